@@ -1,0 +1,716 @@
+Dieburg-LDPC interface specification
+====================================
+
+Dieburg-LDPC is one instance of a 3GPP NR LDPC codec. Software places jobs in two descriptor rings in system memory and rings a doorbell over APB4. The instance fetches each descriptor over its 512-bit AXI4 manager port, reads the job's input from memory, writes the results back and overwrites the descriptor with a job record. Decode jobs carry rate recovery, HARQ combining, layered decoding and CRC checks. Encode jobs are specified at the end of this document but are not part of this release.
+
+This document is the reference for everything that can be observed at the ports. The quantities of 3GPP TS 38.212 keep their names (Z, K', K, F, N, Ncb, E, Qm, rv, k0, C, A, B).
+
+Ports
+-----
+
+The instance has one clock and one reset. Every port is synchronous to ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Function
+   * - ``clk_i``
+     - in
+     - 1
+     - Core, APB and AXI clock, 320 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``paddr_i``, ``psel_i``, ``penable_i``, ``pwrite_i``, ``pwdata_i``, ``pstrb_i``, ``pprot_i``
+     - in
+     - 12, 1, 1, 1, 32, 4, 3
+     - APB4 subordinate request, 4 KB window
+   * - ``pready_o``, ``prdata_o``, ``pslverr_o``
+     - out
+     - 1, 32, 1
+     - APB4 subordinate response
+   * - ``m_axi_aw*``
+     - out/in
+     - id 4, addr 32, len 8, size 3, burst 2
+     - AXI4 write address channel, with ``m_axi_awvalid_o`` and ``m_axi_awready_i``
+   * - ``m_axi_w*``
+     - out/in
+     - data 512, strb 64, last 1
+     - AXI4 write data channel
+   * - ``m_axi_b*``
+     - in/out
+     - id 4, resp 2
+     - AXI4 write response channel, ``m_axi_bready_o``
+   * - ``m_axi_ar*``
+     - out/in
+     - id 4, addr 32, len 8, size 3, burst 2
+     - AXI4 read address channel
+   * - ``m_axi_r*``
+     - in/out
+     - id 4, data 512, resp 2, last 1
+     - AXI4 read data channel, ``m_axi_rready_o``
+   * - ``irq_hi_o``, ``irq_lo_o``, ``irq_err_o``
+     - out
+     - 1 each
+     - Level interrupts: high-ring completion, normal-ring completion, error
+
+The AXI4 signals not listed (lock, cache, prot, qos, region, user) are not present and are tied off by the integration: cache 4'b0011, prot 3'b000.
+
+AXI4 manager behaviour
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every burst is INCR with a beat size of 64 bytes (``axsize`` = 6), one to eight beats long, and never crosses a 512-byte boundary. Burst addresses are 64-byte aligned, and partial beats are written with WSTRB. A byte that the instance does not own is never written, so every WSTRB bit outside the job's output areas is zero.
+
+The manager uses one AXI ID per client, listed below. Beats of one ID are expected in order as AXI4 requires, and responses of different IDs may arrive in any order. ``m_axi_rready_o`` and ``m_axi_bready_o`` are high in every cycle outside reset, because every read burst has its buffer reserved before its AR is issued. W beats follow the order of AW, and AW is issued only when the whole burst is buffered, so WVALID stays high from the first to the last beat of a burst unless WREADY stalls it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ARID
+     - Read client
+     - AWID
+     - Write client
+   * - 0
+     - descriptor fetch
+     - 0
+     - job record
+   * - 1, 2
+     - LLR read, normal and high ring
+     - 1, 2
+     - HARQ write-back, normal and high ring
+   * - 3, 4
+     - HARQ read, normal and high ring
+     - 3, 4
+     - output and code-block records, normal and high ring
+   * - 5, 6
+     - encoder read, normal and high ring (not used in this release)
+     - 5, 6
+     - encoder write, normal and high ring (not used in this release)
+
+At most 32 read bursts are outstanding, and normal-ring clients hold at most 28 of them. One burst is always kept for descriptor fetches. The AR and AW arbiters serve high-ring clients first and rotate among the rest.
+
+Reset
+~~~~~
+
+Reset is asserted asynchronously by ``rst_ni`` and released through a two-flop synchronizer, so the logic leaves reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises. While ``rst_ni`` is low and until the logic leaves reset, ``pready_o``, ``m_axi_rready_o``, ``m_axi_bready_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o`` and ``m_axi_arvalid_o`` are low and the interrupt outputs are low. An APB transfer that is in its access phase during this time is held with ``pready_o`` low and completes normally after the logic leaves reset. A transfer that starts in the first cycle after that completes normally.
+
+Reset discards every job, every pending doorbell and abort, and the error log. All registers return to their reset values. The rings are empty after reset and their indices are zero, so software must program the rings again. The contents of the internal RAMs are not reset, and no result depends on them.
+
+The instance has one clock domain, so there is no partial reset. Transactions outstanding on the AXI port are abandoned, so the interconnect port of the instance must be reset together with it. A response that arrives after reset for a transaction issued before it is not expected and its handling is undefined.
+
+Registers
+---------
+
+All registers are 32 bits wide, at word-aligned offsets in a 4 KB APB window. ``pstrb_i`` must be 4'hF on a write, and a write with any other strobe value is ignored and answered with PSLVERR. ``pprot_i`` is ignored. The subordinate inserts at most one wait state. Reserved bits read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x444C_5043
+     - Identification, "DLPC"
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x0001_0000
+     - Major version in bits 31:16, minor in 15:0
+   * - 0x008
+     - ``CONFIG``
+     - RO
+     - 0x0020_0180
+     - Lanes in bits 15:0 (384), read bursts in bits 23:16 (32), bit 24 set when the encoder is present (0)
+   * - 0x020
+     - ``OMS_OFFSET_BG1``
+     - RW
+     - 2
+     - Offset-min-sum offset for base graph 1, bits 3:0
+   * - 0x024
+     - ``OMS_OFFSET_BG2``
+     - RW
+     - 2
+     - Offset-min-sum offset for base graph 2, bits 3:0
+   * - 0x028
+     - ``MEM_LATENCY``
+     - RW
+     - 200
+     - Longest memory round trip in cycles that the budget guarantee assumes, bits 15:0
+   * - 0x02C
+     - ``CPI_BG1``
+     - RO
+     - table
+     - Decoder cycles per iteration for base graph 1, bits 15:0
+   * - 0x030
+     - ``CPI_BG2``
+     - RO
+     - table
+     - Decoder cycles per iteration for base graph 2, bits 15:0
+   * - 0x040
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Bit 0 high-ring completion, bit 1 normal-ring completion, bit 2 error
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Enables for the three status bits
+   * - 0x048
+     - ``ERR_STATUS``
+     - RO, W1C
+     - 0
+     - Entries in the error log in bits 4:0, overflow in bit 8 (write 1 to clear)
+   * - 0x04C
+     - ``ERR_HEAD0``
+     - RO
+     - 0
+     - Oldest error entry, see below
+   * - 0x050
+     - ``ERR_HEAD1``
+     - RO
+     - 0
+     - Address of the oldest error entry
+   * - 0x054
+     - ``ERR_POP``
+     - WO
+     - n/a
+     - Any write removes the oldest error entry
+   * - 0x100
+     - ``Q_HI_BASE``
+     - RW
+     - 0
+     - High ring base address, bits 31:6 (bits 5:0 read as zero)
+   * - 0x104
+     - ``Q_HI_SIZE``
+     - RW
+     - 0
+     - High ring entry count, 0 to 1024, bits 10:0
+   * - 0x108
+     - ``Q_HI_DB``
+     - WO
+     - n/a
+     - Doorbell, number of new entries in bits 10:0
+   * - 0x10C
+     - ``Q_HI_PROD``
+     - RO
+     - 0
+     - Producer index, the next entry software fills, bits 9:0
+   * - 0x110
+     - ``Q_HI_FETCH``
+     - RO
+     - 0
+     - Index of the next descriptor to be fetched, bits 9:0
+   * - 0x114
+     - ``Q_HI_DONE``
+     - RO
+     - 0
+     - Completion index, the next entry to complete, bits 9:0
+   * - 0x118
+     - ``Q_HI_ABORT``
+     - WO
+     - n/a
+     - Abort request, tag in bits 7:0
+   * - 0x11C
+     - ``Q_HI_STATUS``
+     - RO
+     - 0
+     - Pending entries (rung and not completed) in bits 10:0, bit 16 set while a job of the ring is running
+   * - 0x140 to 0x15C
+     - ``Q_LO_*``
+     - as above
+     - as above
+     - The same eight registers for the normal ring
+
+Writes to a read-only register and accesses to an offset not listed are ignored and answered with PSLVERR. A read that fails returns zero. Accesses to unlisted offsets are also entered in the error log. ``ERR_POP`` and the write-only ring registers read as zero without an error.
+
+Interrupts
+~~~~~~~~~~
+
+A status bit in ``IRQ_STATUS`` is set when its ring's completion index advances, or when an entry is pushed into the error log. Writing 1 clears a bit, and a set event in the same cycle as the clear wins. Each interrupt output is the AND of its status bit and its enable bit.
+
+Error log
+~~~~~~~~~
+
+The error log is a FIFO of 16 entries. A push into a full log is lost and sets the overflow bit. A pop and a push in the same cycle both take effect. ``ERR_HEAD0`` holds the oldest entry and reads as zero when the log is empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ERR_HEAD0`` bits
+     - Field
+   * - 3:0
+     - Code (below)
+   * - 4
+     - Ring, 1 for high and 0 for normal
+   * - 7:5
+     - Channel: 1 read, 2 write, 0 none
+   * - 15:8
+     - Job tag, 0 when no job applies
+   * - 19:16
+     - AXI ID of the failing transaction
+   * - 31
+     - Valid, set when the log holds an entry
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Event
+   * - 1
+     - Read response SLVERR or DECERR on a job's read, or on a descriptor fetch
+   * - 2
+     - Write response error on a job's data write
+   * - 3
+     - Write response error on a job record
+   * - 4
+     - Doorbell that would overflow its ring
+   * - 5
+     - Write to ``Q_*_BASE`` or ``Q_*_SIZE`` while the ring holds pending entries
+   * - 6
+     - APB access to an unlisted offset
+   * - 7
+     - Abort dropped
+   * - 8
+     - Descriptor rejected by the descriptor check
+   * - 9
+     - Job completed after its budget (late completion)
+
+Rings
+-----
+
+A ring is an array of ``Q_*_SIZE`` descriptor slots of 64 bytes at ``Q_*_BASE``. Slot i is at base + 64 i. Software writes descriptors into the slots starting at the producer index and then writes the number of new entries to the doorbell. The producer index advances by that number modulo the size. The instance fetches descriptors in slot order, runs them and completes them in slot order. The completion of a job writes its job record over its own slot, and only after the record's write response has returned does the completion index advance and the ring's interrupt status bit get set. A slot is free again once the completion index has passed it.
+
+A doorbell that would make the number of pending entries exceed the ring size, or any non-zero doorbell on a ring of size zero, is ignored, answered with PSLVERR and logged. A doorbell of zero does nothing. ``Q_*_BASE`` and ``Q_*_SIZE`` can be written only while the ring has no pending entries. A write to ``Q_*_SIZE`` also sets the ring's three indices to zero. A write while entries are pending is ignored, answered with PSLVERR and logged.
+
+The high ring is served strictly first. Whenever a high-ring descriptor is pending and its engine can take it, it is fetched before any normal-ring descriptor. Jobs of the two rings run at the same time, and a high-ring decode preempts a normal one at the next layer boundary (see Decoding). Within one ring, a job's work starts only when its predecessor's work has ended, with one exception: the front end may load the first code block of a decode job while the predecessor's last code block is still decoding.
+
+Descriptors
+-----------
+
+A descriptor is 64 bytes, sixteen little-endian 32-bit words with word 0 at the lowest address. Software computes every quantity that needs a division (C, K', Ncb, the E values and their split) following 3GPP TS 38.212 clauses 5.2.2 and 5.4.2.1, and the instance computes k0 and the iteration cap itself.
+
+.. list-table:: Decode descriptor
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 7:0
+     - ``opcode``
+     - 0x01 decode, 0x02 encode
+   * - 0
+     - 15:8
+     - ``tag``
+     - Job tag, returned in the record and used by abort
+   * - 0
+     - 16
+     - ``bg``
+     - 0 for base graph 1, 1 for base graph 2
+   * - 0
+     - 18:17
+     - ``rv``
+     - Redundancy version
+   * - 0
+     - 22:19
+     - ``qm``
+     - Modulation order, 1, 2, 4, 6 or 8
+   * - 0
+     - 23
+     - ``harq_combine``
+     - Add the stored HARQ buffer before the new LLRs
+   * - 0
+     - 24
+     - ``harq_write``
+     - Write the combined buffer back to HARQ-out
+   * - 0
+     - 31
+     - ``done``
+     - Must be written as 0, set by the job record
+   * - 1
+     - 8:0
+     - ``z``
+     - Lifting size, one of the 51 sizes of TS 38.212 Table 5.3.2-1
+   * - 1
+     - 20:16
+     - ``max_it``
+     - Maximum iterations, 1 to 31
+   * - 1
+     - 31:24
+     - ``c``
+     - Number of code blocks C, 1 to 255
+   * - 2
+     - 20:0
+     - ``tbs``
+     - Transport block size A in bits
+   * - 3
+     - 13:0
+     - ``kp``
+     - Code-block size K' in bits, including the code-block CRC when C > 1
+   * - 3
+     - 30:16
+     - ``ncb``
+     - Circular-buffer length Ncb, 0 for the full length N
+   * - 4
+     - 23:0
+     - ``e0``
+     - E of code blocks 0 to ``e0_count`` - 1
+   * - 4
+     - 31:24
+     - ``e0_count``
+     - Number of code blocks that use ``e0``
+   * - 5
+     - 23:0
+     - ``e1``
+     - E of the remaining code blocks
+   * - 6
+     - 31:0
+     - ``budget``
+     - Cycle budget of the job
+   * - 8
+     - 31:0
+     - ``src_addr``
+     - LLR input address (decode), transport block address (encode)
+   * - 9
+     - 31:0
+     - ``harq_in_addr``
+     - HARQ buffer read address, 64-byte aligned
+   * - 10
+     - 31:0
+     - ``harq_out_addr``
+     - HARQ buffer write address, 64-byte aligned
+   * - 11
+     - 31:0
+     - ``out_addr``
+     - Decoded transport block address (decode), output bit stream address (encode)
+   * - 12
+     - 31:0
+     - ``status_addr``
+     - Code-block record array, 4-byte aligned
+
+Words 7, 13, 14 and 15 and every bit not listed are reserved. Software should write them as zero, and the instance ignores them.
+
+Descriptor check
+~~~~~~~~~~~~~~~~
+
+Each descriptor is checked when it is fetched, before any data traffic. A descriptor that fails any check completes at once with ``desc_error`` set and no data traffic, and the check is logged with code 8. The checks are:
+
+* ``opcode`` is 0x01. An encode descriptor fails, because the encoder is not part of this release.
+* ``z`` is one of the 51 lifting sizes, ``qm`` is 1, 2, 4, 6 or 8, ``max_it`` is 1 to 31, and ``c`` is 1 or more.
+* ``tbs`` is a non-zero multiple of 8.
+* For C = 1, K' = A + L with L = 16 when A <= 3824 and L = 24 otherwise. For C > 1, C (K' - 24) = A + 24 and K' - 24 is a multiple of 8.
+* K' <= K, where K = 22 Z for base graph 1 and 10 Z for base graph 2, so the filler count F = K - K' is not negative.
+* ``ncb`` is 0 or lies in [K - 2Z, N], where N = 66 Z for base graph 1 and 50 Z for base graph 2. Every filler position is therefore inside the circular buffer.
+* ``e0_count`` <= C. ``e0`` is a non-zero multiple of ``qm`` when ``e0_count`` > 0, and ``e1`` is a non-zero multiple of ``qm`` when ``e0_count`` < C.
+* ``harq_in_addr`` and ``harq_out_addr`` are 64-byte aligned when used, and ``status_addr`` is 4-byte aligned.
+
+A descriptor that passes these checks but whose budget does not cover the job at a cap of zero (see Budget) completes at once with ``budget_hit`` set and no data traffic. It is not logged.
+
+Records
+-------
+
+Job record
+~~~~~~~~~~
+
+The job record is written over the job's descriptor slot as one 64-byte beat. Words 3 to 15 are written as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 7:0
+     - ``opcode``
+     - Copied from the descriptor
+   * - 0
+     - 15:8
+     - ``tag``
+     - Copied from the descriptor, 0 after a failed descriptor fetch
+   * - 0
+     - 16
+     - ``tb_crc_pass``
+     - The transport-block CRC passed
+   * - 0
+     - 17
+     - ``axi_error``
+     - A read or write of the job got an error response
+   * - 0
+     - 18
+     - ``aborted``
+     - The job was aborted
+   * - 0
+     - 19
+     - ``desc_error``
+     - The descriptor failed its check
+   * - 0
+     - 20
+     - ``budget_hit``
+     - The budget cut at least one code block short, or did not cover the job at all
+   * - 0
+     - 21
+     - ``budget_overrun``
+     - The budget clock had passed the budget when the record was issued
+   * - 0
+     - 31
+     - ``done``
+     - Always 1
+   * - 1
+     - 31:0
+     - ``cycles``
+     - Budget-clock cycles from the job's start to the issue of this record
+   * - 2
+     - 4:0
+     - ``cap``
+     - The job's iteration cap
+
+``tb_crc_pass`` is set only when every code block was decoded and the CRC over all B bits passes. It is clear for an aborted job, a job with an error and a job with a descriptor error.
+
+Code-block record
+~~~~~~~~~~~~~~~~~
+
+A decode job writes one 32-bit record per code block it decodes, code block r at ``status_addr`` + 4 r. Records of code blocks that were never started (after an abort or an error) are not written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``crc_pass``
+     - CRC24B passed (C > 1 only)
+   * - 1
+     - ``crc_na``
+     - C = 1, so the code block carries no CRC24B
+   * - 2
+     - ``early_term``
+     - Decoding stopped on a zero syndrome
+   * - 3
+     - ``budget_hit``
+     - Decoding stopped at a cap below ``max_it`` without early termination
+   * - 4
+     - ``read_error``
+     - An LLR or HARQ read of this code block got an error response
+   * - 5
+     - ``harq_suppressed``
+     - The HARQ write-back of this code block was suppressed
+   * - 6
+     - ``done``
+     - Always 1
+   * - 12:8
+     - ``iterations``
+     - Iterations run, 0 to the cap
+   * - 20:16
+     - ``cap``
+     - The job's iteration cap
+
+Memory layouts
+--------------
+
+LLR input
+~~~~~~~~~
+
+The LLRs of a decode job are 8-bit two's-complement values, one byte each, in the order received, which is the bit-interleaved sequence f of TS 38.212 clause 5.4.2.2. Code block r uses E_r bytes starting at ``src_addr`` + E_0 + ... + E_(r-1), where E_r is ``e0`` for r < ``e0_count`` and ``e1`` otherwise. The address can have any byte alignment. A positive LLR favours bit 0, and -128 is read as -127.
+
+HARQ buffers
+~~~~~~~~~~~~
+
+The HARQ buffer of code block r holds Ncb bytes, one 8-bit soft value per circular-buffer position d_0 to d_(Ncb-1), starting at the HARQ base address + r Ncb64, where Ncb64 is Ncb rounded up to a multiple of 64. Filler positions are stored as +127. The bytes from Ncb to Ncb64 are not written.
+
+Decoded transport block
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The decoded bits form one stream of B = A + L bits, the payload followed by its transport-block CRC, with L = 16 when A <= 3824 and 24 otherwise. Stream bit b is placed in byte ``out_addr`` + b / 8 at bit 7 - (b mod 8), so the first bit is the most significant bit of the first byte. Code block r contributes its first K' - L_cb bits at stream offset r (K' - L_cb), with L_cb = 24 for C > 1 and 0 for C = 1. The bits are written as decided even when a CRC fails.
+
+Code-block records
+~~~~~~~~~~~~~~~~~~
+
+C consecutive 32-bit little-endian words at ``status_addr``.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Range
+   * - Input LLR
+     - 8-bit two's complement
+     - -127 to +127 (-128 is read as -127)
+   * - Soft buffer and HARQ storage
+     - 8-bit two's complement, saturating
+     - -127 to +127
+   * - APP value
+     - 10-bit two's complement, saturating
+     - -511 to +511
+   * - Check-to-variable magnitude (stored)
+     - 8-bit unsigned, min1 and min2 before the offset
+     - 0 to 255
+   * - Offset
+     - 4-bit unsigned, per base graph
+     - 0 to 15
+
+In the formulas below, sat8 clips to [-127, 127] and sat10 clips to [-511, 511]. A hard decision is 1 when its value is negative and 0 otherwise.
+
+Decoding
+--------
+
+Code-block parameters
+~~~~~~~~~~~~~~~~~~~~~
+
+For a decode job the instance derives, per code block, K = 22 Z or 10 Z, F = K - K', N = 66 Z or 50 Z, and Ncb = N when the descriptor's ``ncb`` is zero. The circular buffer is d_k = c_(k+2Z) for k = 0 to Ncb - 1, so the filler bits c_K' to c_(K-1) sit at positions K' - 2Z to K - 2Z - 1.
+
+k0 follows TS 38.212 Table 5.4.2.1-2: 0 for rv 0, and floor(n Ncb / (66 Z)) Z for base graph 1 with n = 17, 33, 56 for rv 1, 2, 3, or floor(n Ncb / (50 Z)) Z for base graph 2 with n = 13, 25, 43.
+
+Rate recovery
+~~~~~~~~~~~~~
+
+The received sequence is de-interleaved as f_(i + j Qm) = e_(i E/Qm + j), for row i = 0 to Qm - 1 and column j = 0 to E/Qm - 1. Value e_k belongs to the circular-buffer position reached after k non-filler steps from k0: the positions k0, k0 + 1, ... are visited modulo Ncb, filler positions are skipped, and e_k goes to the k-th position not skipped. This is the bit selection of TS 38.212 clause 5.4.2.1 in reverse. When E > Ncb - F, positions are visited more than once and every visit adds its value.
+
+Each code block accumulates in a soft buffer of Ncb entries. The buffer starts from the HARQ buffer read at ``harq_in_addr`` when ``harq_combine`` is set, and from zero otherwise. The contributions are then added one at a time with sat8 after each addition, in this emission order: the columns j are taken in blocks of 64 (j = 0 to 63, then 64 to 127, and so on, the last block shorter), within a block the rows i = 0 to Qm - 1, and within a row the columns of the block in increasing order. Because each addition saturates, this order is part of the result when a position receives several values.
+
+APP load
+~~~~~~~~
+
+Column c of the codeword (c = 0 to 67 for base graph 1, 0 to 51 for base graph 2) holds codeword bits c Z to c Z + Z - 1. Its initial APP value for lane l is 0 for the two punctured columns (c < 2). For c >= 2 and q = (c - 2) Z + l, it is +511 when q is a filler position, 0 when q >= Ncb, and the sign-extended soft-buffer entry q otherwise.
+
+HARQ write-back
+~~~~~~~~~~~~~~~
+
+When ``harq_write`` is set, the soft buffer after accumulation is written to the HARQ buffer at ``harq_out_addr``, all Ncb bytes, with filler positions written as +127. The write-back of a code block is suppressed when any of that code block's LLR or HARQ reads returned an error response. Its HARQ-out buffer is then left unchanged, and its record sets ``read_error`` and ``harq_suppressed``.
+
+A code block's HARQ reads are issued only after every earlier HARQ write of the same ring has its write response. A retransmission queued behind the job that writes its buffer therefore always combines with that job's result.
+
+Layered decoding
+~~~~~~~~~~~~~~~~
+
+Decoding runs layered offset min-sum on the base graph lifted by Z. The entry of row i and column j of the base graph carries the shift V_ij of TS 38.212 Tables 5.3.2-2 and 5.3.2-3 for the lifting set of Z, and the circulant shift is V_ij mod Z. Check node l of row i connects to bit (l + V_ij mod Z) mod Z of column j.
+
+An iteration processes every row once, in the layer order of the schedule table (``dlp_sched_pkg``, generated by ``scripts/gen_sched.py``). For each layer and each lane l < Z, with the edges of the row in the table's read order k = 0, 1, ..., the update is:
+
+#. v_k = sat10(APP_k - c2v_old_k), where c2v_old_k is zero in the first iteration and otherwise the layer's check-to-variable value from the previous iteration.
+#. m_k = min(abs(v_k), 255). min1 is the smallest m_k, idx the first k that reaches it, min2 the smallest m_k over k != idx (equal to min1 when the minimum is reached twice). s_k is 1 when v_k < 0, and p is the XOR of all s_k.
+#. c2v_k = (-1)^(p XOR s_k) max(M_k - offset, 0), with M_k = min2 for k = idx and min1 otherwise, and offset from ``OMS_OFFSET_BG1`` or ``OMS_OFFSET_BG2``.
+#. APP_k = sat10(v_k + c2v_k).
+
+The layer stores min1, min2, idx and the signs s_k as its c2v_old for the next iteration. The offset is sampled when the job is dispatched and holds for the whole job.
+
+Early termination
+~~~~~~~~~~~~~~~~~
+
+During an iteration, each layer computes, for every lane below Z, the XOR of the hard decisions of the APP values it reads, before it updates them. Each update also notes whether the sign of APP_k differs from the sign of the value read. If every layer's XOR is zero in every lane and no sign changed during the iteration, the decisions satisfy every parity check, and decoding stops after that iteration with ``early_term`` set.
+
+Decoding runs at most cap iterations, where cap is the job's static cap (see Budget). ``iterations`` counts the iterations run. With a cap of zero no iteration runs, and the decisions are those of the loaded APP values. A code block reports ``budget_hit`` when it stops at cap < ``max_it`` without early termination.
+
+CRC and output
+~~~~~~~~~~~~~~
+
+The decoded code block is the hard decisions c_0 to c_(K'-1). When C > 1, ``crc_pass`` is set when the CRC24B remainder of these K' bits is zero. When C = 1 there is no CRC24B, and ``crc_na`` is set with ``crc_pass`` clear. The transport-block CRC is CRC16 when A <= 3824 and CRC24A otherwise, and ``tb_crc_pass`` is set when its remainder over the B bits of the transport block is zero. The generator polynomials are those of TS 38.212 clause 5.1, with a zero initial state and no final inversion.
+
+Budget
+------
+
+Static cap
+~~~~~~~~~~
+
+At dispatch each decode job gets one iteration cap for all of its code blocks. It depends only on descriptor fields, the ``MEM_LATENCY`` register (written L below) and the cycles per iteration CPI of the base graph (``CPI_BG1`` or ``CPI_BG2``), so results never depend on memory timing. With ceil64(x) = (x + 63) / 64 rounded down, n_col = 68 or 52, k_sys = 22 or 10, E_max the larger of the E values in use, and the constants of the table below:
+
+* T_fe1 = (``harq_combine`` ? L + ceil64(Ncb) : 0) + L + ceil64(E_max) + 1 + ceil64((n_col - 2) Z) + n_col + FE_OVH
+* T_fe2 = T_fe1 + (``harq_combine`` and ``harq_write`` ? L + ceil64(Ncb) : 0)
+* T_swap = k_sys + SWAP_OVH
+* T_tail = k_sys + floor(K' / 512) + 2 + 2 L + TAIL_OVH
+* T_0 = L + DESC_OVH + INT_OVH + T_fe1 + T_tail
+* X(n) = T_swap + n CPI
+* cost(n) = T_0 + X(n) + (C - 1) Y(n), with Y(n) = X(n) + T_fe2 for the high ring and Y(n) = max(X(n), T_fe2) for the normal ring
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Cycles
+   * - DESC_OVH
+     - 24
+   * - FE_OVH
+     - 32
+   * - SWAP_OVH
+     - 32
+   * - TAIL_OVH
+     - 48
+   * - INT_OVH
+     - 256
+
+The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When cost(0) > ``budget`` the job completes at once with ``budget_hit`` set and no data traffic. The cap is found by a sequential search over n and reported in the job record and in every code-block record. As an example, the decode job with base graph 2, Z = 96, A = 904 (K' = 920), E = 2400, Qm = 4, full Ncb, HARQ combining and a budget of 3,200 on the high ring gets T_0 = 1,611 and cost(n) = 1,653 + n CPI, so its cap is 6 when CPI <= 257.
+
+Budget clock
+~~~~~~~~~~~~
+
+A job's budget clock starts at the later of two events: the doorbell write that made the job visible, and the completion of its predecessor in the same ring. The clock of a normal-ring job pauses in every cycle in which a high-ring job's clock is running. The ``cycles`` field of the job record holds the clock when the record's AW is issued, and ``budget_overrun`` is set when that value exceeds the budget.
+
+The job completes when the record's write response returns. While every memory round trip takes at most L cycles, no job completes after its budget. When memory is slower the job still completes. If the clock at the write response exceeds the budget although the record did not set ``budget_overrun``, the instance logs a late completion (code 9) with the job's tag before it advances the completion index.
+
+Abort
+-----
+
+A write of a tag to ``Q_HI_ABORT`` or ``Q_LO_ABORT`` records the tag with the ring's producer index P at the time of the write. The abort applies to the oldest job of that ring with that tag among the entries from the completion index up to P, that has not completed and that no earlier abort has claimed. Each ring holds up to four unresolved aborts. A fifth is dropped at once and logged with code 7.
+
+* A job that has not started completes with ``aborted`` set and no data traffic other than its descriptor fetch and its record.
+* A running job issues no further code block. The code blocks it has started finish and write their records, the job drains its outstanding transactions and completes with ``aborted`` set. Its output and HARQ-out contents are undefined.
+* A job whose record has already been issued is not affected. The abort then applies to the next job with that tag below P, if any.
+* An abort that matches no job by the time the fetch index reaches P is dropped and logged with code 7, so it can never hit a later job that reuses the tag.
+
+Errors
+------
+
+An error response (SLVERR or DECERR) on any read or write of a job sets the job's ``axi_error`` flag and is logged with code 1 or 2, the channel, the address and the tag. The job starts no further code block, lets the code blocks in flight finish and completes. A code block with a failed read sets ``read_error`` and suppresses its HARQ write-back. An error on a descriptor fetch completes that slot with tag zero, ``axi_error`` set and no further traffic. An error response on a job record write is logged with code 3 and raises the error interrupt, and the completion index still advances.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Two jobs of one ring on one HARQ buffer
+     - The later job's HARQ read is issued after the earlier job's HARQ writes have their responses, so it combines with the earlier result.
+   * - Two jobs of different rings on one HARQ buffer
+     - The order is free and the result undefined. Software must not do this.
+   * - HARQ-in equal to HARQ-out in one job
+     - Supported. Every read of a code block precedes its write-back.
+   * - Overlapping output or record areas of two jobs of one ring
+     - The later job's bytes are written after the earlier job's, so the later job's data remains.
+   * - Overlapping output areas of jobs of different rings, or an output area overlapping a job's input
+     - The order is free and the contents undefined.
+   * - Doorbell in the same cycle as a descriptor fetch decision
+     - The new entries are visible from the next cycle. No entry is lost.
+   * - Abort against the completion of the same job
+     - A job whose record was issued before the abort took effect completes normally, and the abort moves on to a later job with that tag below its P or is dropped.
+   * - Two aborts with one tag
+     - Each claims a different job, oldest first.
+   * - ``IRQ_STATUS`` clear and a new event in one cycle
+     - The bit stays set.
+   * - ``ERR_POP`` and a new error in one cycle
+     - Both take effect, also when the log is full.
+   * - Descriptor slot rewritten by software before it completes
+     - Undefined. The record overwrites the slot.
+
+Encoding
+--------
+
+The encoder is not part of this release, and an encode descriptor completes with ``desc_error``. When it is added, it will follow these rules, which the descriptor layout above already carries. The encoder reads the transport block at ``src_addr``, attaches CRC24A or CRC16, segments it into C code blocks with CRC24B when C > 1 and F fillers (TS 38.212 clause 5.2.2), encodes each with the base graph lifted by Z (clause 5.3.2), selects E bits from k0 with filler skipping and wrap (clause 5.4.2.1), interleaves them (clause 5.4.2.2), and writes the concatenated bits as one continuous stream at ``out_addr``, most significant bit first. A high-ring encode preempts a normal-ring encode at the next circulant or output-beat boundary, using a codeword buffer reserved for the high ring, so the wait for the encoder is a fixed few cycles that the budget formula covers.
