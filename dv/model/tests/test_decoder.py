@@ -1,0 +1,47 @@
+import numpy as np
+import pytest
+
+from dlp_model import codec, crc, frontend
+from dlp_model.decoder import decode_cb
+
+
+def run_cb(tbs, bg, rv, qm, e, snr_db, seed, cap=8, ncb=0, offset=2):
+    rng = np.random.default_rng(seed)
+    seg = codec.segment_params(tbs, bg)
+    tb = codec.attach_tb_crc(rng.integers(0, 2, tbs).astype(np.uint8))
+    info = codec.code_blocks(tb, seg)[0]
+    word = codec.ldpc_encode(info, bg, seg.z)
+    llrs = codec.channel_llrs(codec.rate_match(word, seg, ncb, rv, qm, e), snr_db, qm, rng)
+    soft = frontend.recover(llrs, None, bg, seg.z, seg.kp, ncb, rv, qm, e)
+    values, mask = frontend.finalize_entries(soft, bg, seg.z, seg.kp, ncb)
+    result = decode_cb(frontend.app_load(values, mask, bg, seg.z), bg, seg.z, cap, cap, offset)
+    return seg, info, result
+
+
+# the punctured columns load as 0 and take their sign in the first iteration,
+# which counts as a sign change, so a clean codeword stops after iteration 2
+@pytest.mark.parametrize("tbs,bg,e", [(904, 2, 2400), (8424, 1, 12672), (24, 2, 120)])
+def test_noiseless_stops_early(tbs, bg, e):
+    seg, info, result = run_cb(tbs, bg, 0, 2, e, None, 1)
+    assert result.early_term and result.iterations == 2
+    assert np.array_equal(result.hard.reshape(-1)[:seg.kp], info[:seg.kp])
+
+
+def test_all_zero_word_stops_after_one():
+    # every read agrees with its update when even the punctured columns are positive
+    app = np.full((52, 96), 100)
+    result = decode_cb(app, 2, 96, 8, 8, 2)
+    assert result.early_term and result.iterations == 1 and not result.hard.any()
+
+
+@pytest.mark.parametrize("tbs,bg,qm,e,snr", [(904, 2, 4, 2400, 1.5), (8424, 1, 2, 16896, 2.0)])
+def test_noisy_block_passes_crc(tbs, bg, qm, e, snr):
+    seg, info, result = run_cb(tbs, bg, 0, qm, e, snr, 7, cap=10)
+    bits = result.hard.reshape(-1)[:seg.kp]
+    assert crc.check(bits, crc.tb_crc_name(tbs))
+    assert np.array_equal(bits, info[:seg.kp])
+
+
+def test_cap_zero_returns_load():
+    seg, info, result = run_cb(904, 2, 0, 2, 2400, None, 3, cap=0)
+    assert result.iterations == 0 and not result.early_term
