@@ -1,0 +1,221 @@
+module dlp_shift_tb;
+
+  localparam int unsigned LANES = dlp_pkg::LANES;
+`ifdef SHIFT_WIDTH
+  localparam int unsigned WIDTH = `SHIFT_WIDTH;
+`else
+  localparam int unsigned WIDTH = dlp_pkg::APP_W;
+`endif
+  localparam int unsigned Z_W = dlp_pkg::Z_W;
+  localparam int unsigned RANDOM_AMOUNTS = 5;
+  localparam int unsigned RANDOM_VECTORS = 3000;
+  localparam int unsigned WATCHDOG_CYCLES = 20000;
+
+  typedef logic [LANES-1:0][WIDTH-1:0] word_t;
+
+  logic clk;
+  logic rst_n;
+  logic in_valid;
+  logic [Z_W-1:0] in_z;
+  logic [Z_W-1:0] in_amount;
+  logic in_inverse;
+  word_t in_data;
+  logic out_valid;
+  word_t out_data;
+
+  dlp_shift #(
+      .LANES(LANES),
+      .WIDTH(WIDTH)
+  ) u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .in_valid_i(in_valid),
+      .in_z_i(in_z),
+      .in_amount_i(in_amount),
+      .in_inverse_i(in_inverse),
+      .in_data_i(in_data),
+      .out_valid_o(out_valid),
+      .out_data_o(out_data)
+  );
+
+  bind dlp_shift dlp_shift_chk #(
+      .LANES(LANES),
+      .WIDTH(WIDTH)
+  ) u_chk (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(in_valid_i),
+      .in_z_i(in_z_i),
+      .in_amount_i(in_amount_i),
+      .in_inverse_i(in_inverse_i),
+      .in_data_i(in_data_i),
+      .out_valid_o(out_valid_o),
+      .out_data_o(out_data_o)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // reference rotation, straight from the lane index formula
+  function automatic word_t rotate_ref(input word_t data, input int z, input int amount,
+                                       input logic inverse);
+    word_t result;
+    result = '0;
+    for (int lane = 0; lane < z; lane++) begin
+      if (inverse) begin
+        result[lane] = data[(lane-amount+z)%z];
+      end else begin
+        result[lane] = data[(lane+amount)%z];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic word_t random_word();
+    word_t data;
+    for (int lane = 0; lane < LANES; lane++) begin
+      data[lane] = WIDTH'($urandom);
+    end
+    return data;
+  endfunction
+
+  // legal lifting sizes
+  int z_list[$];
+
+  task automatic build_z_list();
+    int base[8] = '{2, 3, 5, 7, 9, 11, 13, 15};
+    for (int set = 0; set < 8; set++) begin
+      for (int power = 0; power < 8; power++) begin
+        if ((base[set] << power) <= 384) begin
+          z_list.push_back(base[set] << power);
+        end
+      end
+    end
+    z_list.sort();
+  endtask
+
+  // scoreboard
+  word_t expected_q[$];
+  string label_q[$];
+  int checked;
+  int errors;
+  int cycle;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && out_valid) begin
+      if (expected_q.size() == 0) begin
+        $display("ERROR cycle %0d: output without a pending input", cycle);
+        errors++;
+      end else begin
+        word_t expected;
+        string label;
+        expected = expected_q.pop_front();
+        label = label_q.pop_front();
+        checked++;
+        if (out_data !== expected) begin
+          errors++;
+          if (errors <= 10) begin
+            for (int lane = 0; lane < LANES; lane++) begin
+              if (out_data[lane] !== expected[lane]) begin
+                $display("ERROR cycle %0d %s: lane %0d expected %0h got %0h", cycle, label, lane,
+                         expected[lane], out_data[lane]);
+                break;
+              end
+            end
+          end
+        end
+      end
+    end
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("ERROR watchdog at cycle %0d", cycle);
+      $display("FAIL");
+      $fatal(1);
+    end
+  end
+
+  task automatic drive(input int z, input int amount, input logic inverse);
+    word_t data;
+    data = random_word();
+    in_valid <= 1'b1;
+    in_z <= Z_W'(z);
+    in_amount <= Z_W'(amount);
+    in_inverse <= inverse;
+    in_data <= data;
+    expected_q.push_back(rotate_ref(data, z, amount, inverse));
+    label_q.push_back($sformatf("z=%0d amount=%0d inverse=%0b", z, amount, inverse));
+    @(posedge clk);
+  endtask
+
+  task automatic idle(input int cycles);
+    in_valid <= 1'b0;
+    in_z <= Z_W'($urandom);
+    in_amount <= Z_W'($urandom);
+    in_inverse <= 1'($urandom);
+    in_data <= random_word();
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  initial begin
+    int count;
+    cycle = 0;
+    checked = 0;
+    errors = 0;
+    rst_n = 1'b0;
+    in_valid = 1'b0;
+    in_z = '0;
+    in_amount = '0;
+    in_inverse = 1'b0;
+    in_data = '0;
+    build_z_list();
+    if (z_list.size() != 51) begin
+      $display("ERROR %0d lifting sizes", z_list.size());
+      errors++;
+    end
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // every z, fixed and random amounts, back to back
+    foreach (z_list[index]) begin
+      int z;
+      int amounts[$];
+      z = z_list[index];
+      amounts = '{0, 1, z - 1};
+      for (int draw = 0; draw < RANDOM_AMOUNTS; draw++) begin
+        amounts.push_back(int'($urandom_range(z - 1)));
+      end
+      foreach (amounts[pick]) begin
+        drive(z, amounts[pick], 1'b0);
+        drive(z, amounts[pick], 1'b1);
+      end
+    end
+    count = z_list.size() * (RANDOM_AMOUNTS + 3) * 2;
+
+    // random z per cycle with bubbles
+    for (int vector = 0; vector < RANDOM_VECTORS; vector++) begin
+      int z;
+      z = z_list[$urandom_range(z_list.size()-1)];
+      if ($urandom_range(7) == 0) begin
+        idle(int'($urandom_range(3, 1)));
+      end
+      drive(z, int'($urandom_range(z - 1)), 1'($urandom));
+    end
+    count += RANDOM_VECTORS;
+
+    idle(4);
+    if (expected_q.size() != 0 || checked != count) begin
+      $display("ERROR %0d outputs checked, %0d inputs driven", checked, count);
+      errors++;
+    end
+    $display("dlp_shift width %0d: %0d rotations checked, %0d errors", WIDTH, checked, errors);
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL");
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/pkg/dlp_pkg.sv
+rtl/core/dlp_shift.sv
+rtl/checkers/dlp_shift_chk.sv

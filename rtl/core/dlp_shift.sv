@@ -1,0 +1,130 @@
+module dlp_shift #(
+    parameter int unsigned LANES = dlp_pkg::LANES,
+    parameter int unsigned WIDTH = dlp_pkg::APP_W
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               in_valid_i,
+    input  logic [dlp_pkg::Z_W-1:0]            in_z_i,
+    input  logic [dlp_pkg::Z_W-1:0]            in_amount_i,
+    input  logic                               in_inverse_i,
+    input  logic [       LANES-1:0][WIDTH-1:0] in_data_i,
+    output logic                               out_valid_o,
+    output logic [       LANES-1:0][WIDTH-1:0] out_data_o
+);
+
+  // shift levels done in the first stage, the rest follow in the second
+  localparam int unsigned SPLIT = 4;
+  localparam int unsigned Z_W = dlp_pkg::Z_W;
+
+  typedef logic [LANES-1:0][WIDTH-1:0] word_t;
+
+  // amounts
+  // Lane i of the result takes lane i + down of the input while i + down < z and lane
+  // i - up otherwise, with down + up = z. An inverse rotation by s is a forward one by z - s.
+  logic [Z_W-1:0] in_complement_s1;
+  logic [Z_W-1:0] in_down_s1;
+  logic [Z_W-1:0] in_up_s1;
+
+  always_comb begin
+    in_complement_s1 = in_z_i - in_amount_i;
+    if (in_inverse_i) begin
+      in_down_s1 = in_complement_s1;
+      in_up_s1   = in_amount_i;
+    end else begin
+      in_down_s1 = in_amount_i;
+      in_up_s1   = in_complement_s1;
+    end
+  end
+
+  // low shift levels
+  word_t in_down_data_s1;
+  word_t in_up_data_s1;
+
+  always_comb begin
+    in_down_data_s1 = in_data_i;
+    in_up_data_s1   = in_data_i;
+    for (int level = 0; level < SPLIT; level++) begin
+      if (in_down_s1[level]) begin
+        in_down_data_s1 = in_down_data_s1 >> (WIDTH << level);
+      end
+      if (in_up_s1[level]) begin
+        in_up_data_s1 = in_up_data_s1 << (WIDTH << level);
+      end
+    end
+  end
+
+  // stage 1 registers
+  logic            valid_s2;
+  logic  [Z_W-1:0] z_s2;
+  logic  [Z_W-1:0] down_s2;
+  logic  [Z_W-1:0] up_s2;
+  word_t           down_data_s2;
+  word_t           up_data_s2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      z_s2         <= in_z_i;
+      down_s2      <= in_down_s1;
+      up_s2        <= in_up_s1;
+      down_data_s2 <= in_down_data_s1;
+      up_data_s2   <= in_up_data_s1;
+    end
+  end
+
+  // high shift levels
+  word_t down_full_s2;
+  word_t up_full_s2;
+
+  always_comb begin
+    down_full_s2 = down_data_s2;
+    up_full_s2   = up_data_s2;
+    for (int level = SPLIT; level < Z_W; level++) begin
+      if (down_s2[level]) begin
+        down_full_s2 = down_full_s2 >> (WIDTH << level);
+      end
+      if (up_s2[level]) begin
+        up_full_s2 = up_full_s2 << (WIDTH << level);
+      end
+    end
+  end
+
+  // lane select and mask
+  word_t shift_out_data_s2;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane < int'(up_s2)) begin
+        shift_out_data_s2[lane] = down_full_s2[lane];
+      end else if (lane < int'(z_s2)) begin
+        shift_out_data_s2[lane] = up_full_s2[lane];
+      end else begin
+        shift_out_data_s2[lane] = '0;
+      end
+    end
+  end
+
+  // stage 2 registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_o <= 1'b0;
+    end else begin
+      out_valid_o <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_s2) begin
+      out_data_o <= shift_out_data_s2;
+    end
+  end
+
+endmodule
