@@ -1,0 +1,310 @@
+import struct
+from dataclasses import dataclass, field, fields
+
+import numpy as np
+
+from . import crc, frontend
+from .decoder import decode_cb
+from .tables import legal_z
+
+OP_DECODE = 0x01
+OP_ENCODE = 0x02
+
+DESC_OVH = 24
+FE_OVH = 32
+SWAP_OVH = 32
+TAIL_OVH = 48
+INT_OVH = 256
+
+# (word, low bit, width) of every descriptor field; bg is stored as 0 for BG1
+DESC_LAYOUT = {
+    "opcode": (0, 0, 8), "tag": (0, 8, 8), "bg_bit": (0, 16, 1), "rv": (0, 17, 2), "qm": (0, 19, 4),
+    "harq_combine": (0, 23, 1), "harq_write": (0, 24, 1), "done": (0, 31, 1),
+    "z": (1, 0, 9), "max_it": (1, 16, 5), "c": (1, 24, 8),
+    "tbs": (2, 0, 21), "kp": (3, 0, 14), "ncb": (3, 16, 15),
+    "e0": (4, 0, 24), "e0_count": (4, 24, 8), "e1": (5, 0, 24), "budget": (6, 0, 32),
+    "src_addr": (8, 0, 32), "harq_in_addr": (9, 0, 32), "harq_out_addr": (10, 0, 32),
+    "out_addr": (11, 0, 32), "status_addr": (12, 0, 32),
+}
+
+
+@dataclass
+class Descriptor:
+    opcode: int = OP_DECODE
+    tag: int = 0
+    bg: int = 1
+    rv: int = 0
+    qm: int = 2
+    harq_combine: int = 0
+    harq_write: int = 0
+    done: int = 0
+    z: int = 2
+    max_it: int = 8
+    c: int = 1
+    tbs: int = 0
+    kp: int = 0
+    ncb: int = 0
+    e0: int = 0
+    e0_count: int = 0
+    e1: int = 0
+    budget: int = 0
+    src_addr: int = 0
+    harq_in_addr: int = 0
+    harq_out_addr: int = 0
+    out_addr: int = 0
+    status_addr: int = 0
+
+    def pack(self):
+        words = [0] * 16
+        for name, (word, low, width) in DESC_LAYOUT.items():
+            value = self.bg - 1 if name == "bg_bit" else getattr(self, name)
+            if value < 0 or value >> width:
+                raise ValueError(f"descriptor field {name} = {value} does not fit {width} bits")
+            words[word] |= value << low
+        return struct.pack("<16I", *words)
+
+    @classmethod
+    def unpack(cls, data):
+        words = struct.unpack("<16I", bytes(data))
+        values = {}
+        for name, (word, low, width) in DESC_LAYOUT.items():
+            value = (words[word] >> low) & ((1 << width) - 1)
+            if name == "bg_bit":
+                values["bg"] = value + 1
+            else:
+                values[name] = value
+        return cls(**values)
+
+    @property
+    def ncb_full(self):
+        return frontend.resolve_ncb(self.bg, self.z, self.ncb)
+
+    @property
+    def l_cb(self):
+        return 24 if self.c > 1 else 0
+
+    def e_of(self, r):
+        return self.e0 if r < self.e0_count else self.e1
+
+    def llr_start(self, r):
+        return self.src_addr + sum(self.e_of(i) for i in range(r))
+
+
+def ncb64(ncb):
+    return (ncb + 63) // 64 * 64
+
+
+def ceil64(x):
+    return (x + 63) // 64
+
+
+def descriptor_ok(d):
+    if d.opcode != OP_DECODE:
+        return False
+    if not legal_z(d.z) or d.qm not in (1, 2, 4, 6, 8) or not 1 <= d.max_it <= 31 or d.c < 1:
+        return False
+    if d.tbs == 0 or d.tbs % 8:
+        return False
+    if d.c == 1:
+        if d.kp != d.tbs + (16 if d.tbs <= 3824 else 24):
+            return False
+    elif d.c * (d.kp - 24) != d.tbs + 24 or (d.kp - 24) % 8:
+        return False
+    k = frontend.sys_cols(d.bg) * d.z
+    if d.kp > k:
+        return False
+    if d.ncb != 0 and not k - 2 * d.z <= d.ncb <= frontend.full_n(d.bg, d.z):
+        return False
+    if d.e0_count > d.c:
+        return False
+    if d.e0_count > 0 and (d.e0 == 0 or d.e0 % d.qm):
+        return False
+    if d.e0_count < d.c and (d.e1 == 0 or d.e1 % d.qm):
+        return False
+    if d.harq_combine and d.harq_in_addr % 64:
+        return False
+    if d.harq_write and d.harq_out_addr % 64:
+        return False
+    return d.status_addr % 4 == 0
+
+
+def job_cost(d, n, high, mem_latency, cpi):
+    """Cycle cost of a decode job at cap n (interface specification, static cap)."""
+    lat = mem_latency
+    n_col = frontend.cols(d.bg)
+    k_sys = frontend.sys_cols(d.bg)
+    ncb = d.ncb_full
+    e_used = ([d.e0] if d.e0_count > 0 else []) + ([d.e1] if d.e0_count < d.c else [])
+    e_max = max(e_used)
+
+    harq_read = lat + ceil64(ncb) if d.harq_combine else 0
+    t_fe1 = harq_read + lat + ceil64(e_max) + 1 + ceil64((n_col - 2) * d.z) + n_col + FE_OVH
+    t_fe2 = t_fe1 + (lat + ceil64(ncb) if d.harq_combine and d.harq_write else 0)
+    t_swap = k_sys + SWAP_OVH
+    t_tail = k_sys + d.kp // 512 + 2 + 2 * lat + TAIL_OVH
+    t_0 = lat + DESC_OVH + INT_OVH + t_fe1 + t_tail
+    x = t_swap + n * cpi
+    y = x + t_fe2 if high else max(x, t_fe2)
+    return t_0 + x + (d.c - 1) * y
+
+
+def static_cap(d, high, mem_latency, cpi):
+    """The job's iteration cap, or None when the budget does not cover cap 0."""
+    if job_cost(d, 0, high, mem_latency, cpi) > d.budget:
+        return None
+    cap = 0
+    while cap < d.max_it and job_cost(d, cap + 1, high, mem_latency, cpi) <= d.budget:
+        cap += 1
+    return cap
+
+
+@dataclass
+class CbRecord:
+    crc_pass: int = 0
+    crc_na: int = 0
+    early_term: int = 0
+    budget_hit: int = 0
+    read_error: int = 0
+    harq_suppressed: int = 0
+    done: int = 1
+    iterations: int = 0
+    cap: int = 0
+
+    def word(self):
+        return (self.crc_pass | self.crc_na << 1 | self.early_term << 2 | self.budget_hit << 3
+                | self.read_error << 4 | self.harq_suppressed << 5 | self.done << 6
+                | self.iterations << 8 | self.cap << 16)
+
+    @classmethod
+    def from_word(cls, word):
+        return cls(word & 1, word >> 1 & 1, word >> 2 & 1, word >> 3 & 1, word >> 4 & 1, word >> 5 & 1,
+                   word >> 6 & 1, word >> 8 & 0x1F, word >> 16 & 0x1F)
+
+
+@dataclass
+class JobRecord:
+    opcode: int = OP_DECODE
+    tag: int = 0
+    tb_crc_pass: int = 0
+    axi_error: int = 0
+    aborted: int = 0
+    desc_error: int = 0
+    budget_hit: int = 0
+    budget_overrun: int = 0
+    done: int = 1
+    cycles: int = 0
+    cap: int = 0
+
+    def pack(self):
+        word0 = (self.opcode | self.tag << 8 | self.tb_crc_pass << 16 | self.axi_error << 17 | self.aborted << 18
+                 | self.desc_error << 19 | self.budget_hit << 20 | self.budget_overrun << 21 | self.done << 31)
+        return struct.pack("<16I", word0, self.cycles, self.cap, *([0] * 13))
+
+    @classmethod
+    def unpack(cls, data):
+        words = struct.unpack("<16I", bytes(data))
+        w = words[0]
+        return cls(w & 0xFF, w >> 8 & 0xFF, w >> 16 & 1, w >> 17 & 1, w >> 18 & 1, w >> 19 & 1, w >> 20 & 1,
+                   w >> 21 & 1, w >> 31 & 1, words[1], words[2] & 0x1F)
+
+
+def job_record_mask(cycles=False, overrun=False, cap=True, outcome=True):
+    """Byte mask of a job record: which bits a testbench compares."""
+    word0 = 0xFFFFFFFF
+    if not overrun:
+        word0 &= ~(1 << 21)
+    if not outcome:
+        word0 &= ~((1 << 16) | (1 << 18) | (1 << 20))
+    words = [word0, 0xFFFFFFFF if cycles else 0, 0xFFFFFFFF if cap else 0xFFFFFFE0] + [0xFFFFFFFF] * 13
+    return struct.pack("<16I", *words)
+
+
+@dataclass
+class CbResult:
+    record: CbRecord
+    e: int
+    k0: int
+    hard: np.ndarray = field(repr=False)
+
+
+@dataclass
+class JobResult:
+    record: JobRecord
+    cap: object
+    cbs: list
+    writes: list
+
+    def summary(self):
+        return {"cap": self.cap, "record": {f.name: getattr(self.record, f.name) for f in fields(self.record)},
+                "cbs": [{"iterations": cb.record.iterations, "early_term": cb.record.early_term,
+                         "crc_pass": cb.record.crc_pass, "budget_hit": cb.record.budget_hit, "e": cb.e, "k0": cb.k0}
+                        for cb in self.cbs]}
+
+
+def run_job(d, slot_addr, high, mem, offsets, mem_latency, cpi):
+    """Runs one descriptor against the memory image and applies its writes.
+
+    Returns the records and the list of writes as (address, data, kind), in the
+    order of the specification's memory layouts.
+    """
+    writes = []
+    record = JobRecord(opcode=d.opcode, tag=d.tag)
+    if not descriptor_ok(d):
+        record.desc_error = 1
+        result = JobResult(record, None, [], writes)
+        writes.append((slot_addr, record.pack(), "job_record"))
+        mem.write(slot_addr, record.pack())
+        return result
+
+    cap = static_cap(d, high, mem_latency, cpi)
+    if cap is None:
+        record.budget_hit = 1
+        writes.append((slot_addr, record.pack(), "job_record"))
+        mem.write(slot_addr, record.pack())
+        return JobResult(record, None, [], writes)
+    record.cap = cap
+
+    z, bg = d.z, d.bg
+    ncb = d.ncb_full
+    offset = offsets[bg - 1]
+    payload = d.kp - d.l_cb
+    stream = np.zeros(d.c * payload, dtype=np.uint8)
+    cbs = []
+    for r in range(d.c):
+        e = d.e_of(r)
+        llrs = np.frombuffer(mem.read(d.llr_start(r), e), dtype=np.uint8)
+        base = None
+        if d.harq_combine:
+            base = np.frombuffer(mem.read(d.harq_in_addr + r * ncb64(ncb), ncb), dtype=np.uint8)
+        soft = frontend.recover(llrs, base, bg, z, d.kp, ncb, d.rv, d.qm, e)
+        values, mask = frontend.finalize_entries(soft, bg, z, d.kp, ncb)
+        result = decode_cb(frontend.app_load(values, mask, bg, z), bg, z, cap, d.max_it, offset)
+        hard = result.hard.reshape(-1)[:d.kp]
+
+        cb = CbRecord(iterations=result.iterations, early_term=int(result.early_term), cap=cap)
+        cb.budget_hit = int(not result.early_term and result.iterations == cap and cap < d.max_it)
+        if d.c > 1:
+            cb.crc_pass = int(crc.check(hard, "24B"))
+        else:
+            cb.crc_na = 1
+        cbs.append(CbResult(cb, e, frontend.k0(bg, z, ncb, d.rv), hard))
+        stream[r * payload:(r + 1) * payload] = hard[:payload]
+
+        if d.harq_write:
+            stored = frontend.harq_writeback(soft, bg, z, d.kp, ncb)
+            addr = d.harq_out_addr + r * ncb64(ncb)
+            writes.append((addr, stored, "harq"))
+            mem.write(addr, stored)
+
+    out = np.packbits(stream).tobytes()
+    writes.append((d.out_addr, out, "output"))
+    mem.write(d.out_addr, out)
+    status = b"".join(struct.pack("<I", cb.record.word()) for cb in cbs)
+    writes.append((d.status_addr, status, "cb_records"))
+    mem.write(d.status_addr, status)
+
+    record.tb_crc_pass = int(crc.check(stream, crc.tb_crc_name(d.tbs)))
+    record.budget_hit = int(any(cb.record.budget_hit for cb in cbs))
+    writes.append((slot_addr, record.pack(), "job_record"))
+    mem.write(slot_addr, record.pack())
+    return JobResult(record, cap, cbs, writes)

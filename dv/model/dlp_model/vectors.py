@@ -1,0 +1,230 @@
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+from . import codec, frontend
+from .job import OP_DECODE, OP_ENCODE, Descriptor, descriptor_ok, job_record_mask, ncb64, run_job
+from .memory import ByteRanges, SparseMemory, beat_hex
+from .tables import cycles_per_iteration
+
+REPO = Path(__file__).resolve().parents[3]
+
+REG_ID = 0x000
+REG_OMS_OFFSET = (0x020, 0x024)
+REG_MEM_LATENCY = 0x028
+REG_CPI = (0x02C, 0x030)
+RING_BLOCK = {"hi": 0x100, "lo": 0x140}
+RING_BASE, RING_SIZE, RING_DB, RING_STATUS, RING_ABORT = 0x00, 0x04, 0x08, 0x1C, 0x18
+ID_VALUE = 0x444C5043
+
+
+def number(value):
+    return int(value, 0) if isinstance(value, str) else int(value)
+
+
+class Stimulus:
+    """Payloads shared by jobs of one tb_id, and the random streams of one seed."""
+
+    def __init__(self, seed):
+        self.seed = seed
+        self.payloads = {}
+
+    def rng(self, stream, index):
+        return np.random.default_rng([self.seed, stream, index])
+
+    def payload(self, key, tbs):
+        if key not in self.payloads:
+            self.payloads[key] = self.rng(1, len(self.payloads)).integers(0, 2, tbs).astype(np.uint8)
+        if self.payloads[key].size != tbs:
+            raise ValueError(f"tb_id {key} is used with two transport block sizes")
+        return self.payloads[key]
+
+
+def job_descriptor(job):
+    """Descriptor fields of a scenario job, derived the way L1 software would."""
+    bg, tbs, qm = job["bg"], job["tbs"], job.get("qm", 2)
+    if "c" in job and "kp" in job:
+        c, kp, z = job["c"], job["kp"], job["z"]
+    else:
+        seg = codec.segment_params(tbs, bg, job.get("z"))
+        c, kp, z = seg.c, seg.kp, seg.z
+    ncb = job.get("ncb", 0)
+    ncb = 0 if ncb in ("full", None) else number(ncb)
+    if "e0" in job:
+        e0, e0_count, e1 = job["e0"], job["e0_count"], job["e1"]
+    elif "e" in job:
+        e0, e0_count, e1 = job["e"], c, job["e"]
+    else:
+        e0, e0_count, e1 = codec.split_e(job["g"], c, qm)
+    opcode = {"dec": OP_DECODE, "enc": OP_ENCODE}[job.get("op", "dec")]
+    return Descriptor(
+        opcode=opcode, tag=job.get("tag", 0), bg=bg, rv=job.get("rv", 0), qm=qm,
+        harq_combine=job.get("harq_combine", 0), harq_write=job.get("harq_write", 0),
+        z=z, max_it=job.get("max_it", 8), c=c, tbs=tbs, kp=kp, ncb=ncb, e0=e0, e0_count=e0_count, e1=e1,
+        budget=job.get("budget", 0), src_addr=number(job.get("llr", 0)), harq_in_addr=number(job.get("harq_in", 0)),
+        harq_out_addr=number(job.get("harq_out", 0)), out_addr=number(job.get("out", 0)),
+        status_addr=number(job.get("status", 0)))
+
+
+def place_stimulus(d, job, index, stimulus, mem):
+    """LLRs and HARQ initial contents of one job, written into the initial image."""
+    seg = codec.Segmentation(d.tbs, d.bg, d.c * (d.kp - d.l_cb), d.c, d.l_cb, d.kp, d.z)
+    tb = codec.attach_tb_crc(stimulus.payload(job.get("tb_id", f"job{index}"), d.tbs))
+    if tb.size != seg.b:
+        raise ValueError(f"job {index}: TB with CRC has {tb.size} bits, code blocks carry {seg.b}")
+    blocks = codec.code_blocks(tb, seg)
+    noise = stimulus.rng(2, index)
+    for r in range(d.c):
+        e = d.e_of(r)
+        word = codec.ldpc_encode(blocks[r], d.bg, d.z)
+        llrs = codec.channel_llrs(codec.rate_match(word, seg, d.ncb, d.rv, d.qm, e), job.get("snr_db"), d.qm, noise)
+        mem.write(d.llr_start(r), (llrs & 0xFF).astype(np.uint8).tobytes())
+
+    init = job.get("harq_init", "keep")
+    if d.harq_combine and init != "keep":
+        ncb = d.ncb_full
+        fill = stimulus.rng(3, index)
+        for r in range(d.c):
+            if init == "random":
+                data = fill.integers(-127, 128, ncb)
+            elif init == "zero":
+                data = np.zeros(ncb, dtype=np.int64)
+            else:
+                raise ValueError(f"harq_init {init} is not known")
+            mem.write(d.harq_in_addr + r * ncb64(ncb), (data & 0xFF).astype(np.uint8).tobytes())
+
+
+def build(scenario, seed):
+    mem_latency = number(scenario.get("mem_latency", 200))
+    offsets = tuple(scenario.get("oms_offset", [2, 2]))
+    rings = {name: {"base": number(ring["base"]), "size": number(ring["size"])}
+             for name, ring in scenario.get("rings", {}).items()}
+    cpi = {1: cycles_per_iteration(1), 2: cycles_per_iteration(2)}
+    stimulus = Stimulus(seed)
+    initial = SparseMemory()
+
+    # descriptors in ring order, one slot each from slot 0
+    entries = []
+    ring_count = {name: 0 for name in rings}
+    for index, job in enumerate(scenario["jobs"]):
+        ring = job["ring"]
+        slot = ring_count[ring]
+        if slot >= rings[ring]["size"] - 1:
+            raise ValueError(f"ring {ring} holds fewer slots than jobs plus one")
+        ring_count[ring] += 1
+        d = job_descriptor(job)
+        slot_addr = rings[ring]["base"] + 64 * slot
+        initial.write(slot_addr, d.pack())
+        if descriptor_ok(d):
+            place_stimulus(d, job, index, stimulus, initial)
+        entries.append((index, job, ring, slot_addr, d))
+
+    # doorbells and aborts in time order, doorbells first within a cycle
+    events = []
+    for ring in rings:
+        last = None
+        for index, job, job_ring, _, _ in entries:
+            if job_ring != ring:
+                continue
+            at = job.get("doorbell_at", 0)
+            if last is not None and at < last[0]:
+                raise ValueError(f"doorbells of ring {ring} go back in time")
+            if last is not None and last[0] == at:
+                last[2] += 1
+            else:
+                last = [at, ring, 1]
+                events.append(last)
+    aborts = scenario.get("aborts", [])
+    timeline = [(at, 0, f"W {RING_BLOCK[ring] + RING_DB:03X} {count:08X}") for at, ring, count in events]
+    timeline += [(a["at"], 1, f"W {RING_BLOCK[a['ring']] + RING_ABORT:03X} {a['tag']:08X}") for a in aborts]
+    timeline.sort(key=lambda item: (item[0], item[1]))
+
+    def abort_candidate(job, ring):
+        return any(a["ring"] == ring and a["tag"] == job.get("tag", 0) and job.get("doorbell_at", 0) <= a["at"]
+                   for a in aborts)
+
+    # run the jobs in scenario order, which is ring order within each ring
+    image = initial.copy()
+    expected = SparseMemory()
+    mask = SparseMemory()
+    writable = ByteRanges()
+    job_lines, summaries = [], []
+    overrun_known = not scenario.get("slow_memory", False)
+    for index, job, ring, slot_addr, d in entries:
+        result = run_job(d, slot_addr, ring == "hi", image, offsets, mem_latency, cpi.get(d.bg, 0))
+        uncertain = abort_candidate(job, ring)
+        for addr, data, kind in result.writes:
+            writable.add(addr, len(data))
+            expected.write(addr, data)
+            if kind == "job_record":
+                mask.write(addr, job_record_mask(overrun=overrun_known, cap=not uncertain, outcome=not uncertain))
+            else:
+                mask.write(addr, (b"\x00" if uncertain else b"\xff") * len(data))
+        cap = result.cap if result.cap is not None else 0
+        job_lines.append(f"{ring} {slot_addr:08X} {d.tag} {d.budget} {d.c} {cap}")
+        summary = {"index": index, "ring": ring, "slot": f"0x{slot_addr:08X}", "abort_candidate": uncertain,
+                   "descriptor": {k: v for k, v in vars(d).items()}}
+        summary.update(result.summary())
+        summaries.append(summary)
+
+    apb = [f"R {REG_ID:03X} {ID_VALUE:08X} FFFFFFFF",
+           f"R {REG_CPI[0]:03X} {cpi[1]:08X} 0000FFFF",
+           f"R {REG_CPI[1]:03X} {cpi[2]:08X} 0000FFFF",
+           f"W {REG_OMS_OFFSET[0]:03X} {offsets[0]:08X}",
+           f"W {REG_OMS_OFFSET[1]:03X} {offsets[1]:08X}",
+           f"W {REG_MEM_LATENCY:03X} {mem_latency:08X}"]
+    for ring, cfg in rings.items():
+        apb.append(f"W {RING_BLOCK[ring] + RING_BASE:03X} {cfg['base']:08X}")
+        apb.append(f"W {RING_BLOCK[ring] + RING_SIZE:03X} {cfg['size']:08X}")
+    current = None
+    for at, _, line in timeline:
+        if at != current:
+            apb.append(f"AT {at}")
+            current = at
+        apb.append(line)
+    for ring in rings:
+        if ring_count[ring]:
+            apb.append(f"WAITDONE {ring} {ring_count[ring]}")
+            apb.append(f"R {RING_BLOCK[ring] + RING_STATUS:03X} 00000000 000107FF")
+    apb.append("END")
+
+    files = {
+        "mem.hex": [f"{addr:08X} {beat_hex(beat)}" for addr, beat in sorted(initial.beats.items()) if any(beat)],
+        "expect.hex": [f"{addr:08X} {beat_hex(expected.beats[addr])} {beat_hex(mask.beats[addr])}"
+                       for addr in sorted(mask.beats) if any(mask.beats[addr])],
+        "apb.txt": apb,
+        "jobs.txt": job_lines,
+        "writable.txt": [f"{start:08X} {end:08X}" for start, end in writable.merged()],
+    }
+    meta = {"test": scenario.get("name"), "seed": seed, "mem_latency": mem_latency, "oms_offset": list(offsets),
+            "cpi": {"bg1": cpi[1], "bg2": cpi[2]}, "jobs": summaries}
+    return files, meta
+
+
+def write(files, meta, out):
+    out = Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    for name, lines in files.items():
+        (out / name).write_text("".join(line + "\n" for line in lines))
+    (out / "meta.json").write_text(json.dumps(meta, indent=1, default=int) + "\n")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m dlp_model.vectors")
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--cases", default=str(REPO / "dv" / "tests" / "cases"))
+    args = parser.parse_args(argv)
+    path = Path(args.cases) / f"{args.test}.json"
+    scenario = json.loads(path.read_text())
+    files, meta = build(scenario, args.seed)
+    write(files, meta, args.out)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
