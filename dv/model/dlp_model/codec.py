@@ -173,7 +173,7 @@ def channel_llrs(bits, snr_db, qm, rng):
     sigma2 = n0 / 2.0
     y = amp * (1 - 2 * bits) + np.sqrt(sigma2) * rng.standard_normal(bits.size)
     llr = 2.0 * amp * y / sigma2
-    return np.clip(np.rint(llr * LLR_SCALE), -127, 127).astype(np.int64)
+    return np.clip(np.rint(llr * LLR_SCALE), -128, 127).astype(np.int64)
 
 
 def pack_bits(bits):

@@ -1,0 +1,169 @@
+import json
+import re
+import struct
+from pathlib import Path
+
+import pytest
+
+from dlp_model import job, vectors
+from dlp_model.job import CbRecord, Descriptor, JobRecord
+
+PKG = Path(__file__).resolve().parents[3] / "rtl" / "pkg" / "dlp_pkg.sv"
+
+
+def struct_fields(name):
+    """Bit range of every field of a packed struct in dlp_pkg, LSB first."""
+    text = PKG.read_text()
+    params = {k: int(v) for k, v in re.findall(r"localparam int unsigned (\w+) = (\d+);", text)}
+    bodies = dict((n, b) for b, n in re.findall(r"typedef struct packed \{([^{}]*)\}\s*(\w+);", text))
+    body = bodies[name]
+    fields = []
+    for line in body.strip().splitlines():
+        match = re.match(r"\s*logic\s*(\[(.*?):(.*?)\])?\s*(\w+);", line)
+        if not match:
+            raise AssertionError(f"cannot parse {line!r}")
+        width = 1
+        if match.group(1):
+            high = eval(match.group(2), {}, params)
+            low = eval(match.group(3), {}, params)
+            width = high - low + 1
+        fields.append((match.group(4), width))
+    layout, low = {}, 0
+    for field, width in reversed(fields):
+        layout[field] = (low, width)
+        low += width
+    return layout, low
+
+
+def test_descriptor_layout_matches_package():
+    layout, total = struct_fields("dlp_desc_t")
+    assert total == 512
+    for field, (word, low, width) in job.DESC_LAYOUT.items():
+        name = "bg" if field == "bg_bit" else field
+        assert layout[name] == (32 * word + low, width), field
+
+
+def test_record_layouts_match_package():
+    layout, total = struct_fields("dlp_cb_rec_t")
+    assert total == 32
+    rec = CbRecord(crc_pass=1, crc_na=0, early_term=1, budget_hit=0, read_error=1, harq_suppressed=0,
+                   done=1, iterations=17, cap=29)
+    word = rec.word()
+    for field, value in vars(rec).items():
+        low, width = layout[field]
+        assert (word >> low) & ((1 << width) - 1) == value, field
+    assert CbRecord.from_word(word) == rec
+
+    layout, total = struct_fields("dlp_job_rec_t")
+    assert total == 512
+    rec = JobRecord(opcode=1, tag=0xA5, tb_crc_pass=1, axi_error=0, aborted=1, desc_error=0, budget_hit=1,
+                    budget_overrun=0, done=1, cycles=0x12345678, cap=13)
+    value = int.from_bytes(rec.pack(), "little")
+    for field, expected in vars(rec).items():
+        low, width = layout[field]
+        assert (value >> low) & ((1 << width) - 1) == expected, field
+    assert JobRecord.unpack(rec.pack()) == rec
+
+
+def test_descriptor_round_trip():
+    d = Descriptor(tag=9, bg=2, rv=3, qm=6, harq_combine=1, harq_write=1, z=208, max_it=31, c=255, tbs=123456,
+                   kp=2072, ncb=10400, e0=999990, e0_count=17, e1=1000002, budget=0xFFFFFFFF,
+                   src_addr=0xA0000001, harq_in_addr=0x90000000, harq_out_addr=0x90001000,
+                   out_addr=0xB0000000, status_addr=0xB1000000)
+    assert Descriptor.unpack(d.pack()) == d
+
+
+def example_descriptor(**changes):
+    fields = dict(tag=5, bg=2, rv=2, qm=4, harq_combine=1, harq_write=1, z=96, max_it=6, c=1, tbs=904, kp=920,
+                  ncb=0, e0=2400, e0_count=1, e1=2400, budget=3200, harq_in_addr=0x90000000,
+                  harq_out_addr=0x90000000, status_addr=0xB1000000)
+    fields.update(changes)
+    return Descriptor(**fields)
+
+
+def test_example_cap_threshold():
+    # the interface example gets cap 6 exactly while CPI <= 257
+    d = example_descriptor()
+    assert job.static_cap(d, True, 200, 257) == 6
+    assert job.static_cap(d, True, 200, 258) == 5
+    cost0 = job.job_cost(d, 0, True, 200, 257)
+    assert all(job.job_cost(d, n, True, 200, 257) == cost0 + 257 * n for n in range(8))
+
+
+def test_cap_edges():
+    d = example_descriptor()
+    cost0 = job.job_cost(d, 0, True, 200, 300)
+    assert job.static_cap(example_descriptor(budget=cost0 - 1), True, 200, 300) is None
+    assert job.static_cap(example_descriptor(budget=cost0), True, 200, 300) == 0
+    assert job.static_cap(example_descriptor(budget=cost0 + 299), True, 200, 300) == 0
+    assert job.static_cap(example_descriptor(budget=cost0 + 300), True, 200, 300) == 1
+    assert job.static_cap(example_descriptor(budget=1 << 31), True, 200, 300) == 6
+    multi = example_descriptor(c=3, tbs=2136, kp=736, e0_count=3, budget=1 << 20, bg=1, z=36)
+    assert job.job_cost(multi, 2, True, 200, 300) > job.job_cost(multi, 2, False, 200, 300)
+
+
+@pytest.mark.parametrize("change", [dict(opcode=2), dict(z=17), dict(qm=3), dict(max_it=0), dict(c=0),
+                                    dict(tbs=900), dict(kp=928), dict(z=88), dict(ncb=100), dict(ncb=4801),
+                                    dict(e0_count=2), dict(e0=2402), dict(e0_count=0, e1=0),
+                                    dict(harq_in_addr=0x90000020), dict(status_addr=0xB1000002)])
+def test_descriptor_check_rejects(change):
+    assert job.descriptor_ok(example_descriptor())
+    assert not job.descriptor_ok(example_descriptor(**change))
+
+
+def small_scenario():
+    return {
+        "name": "small", "mem_latency": 200, "oms_offset": [2, 3],
+        "rings": {"hi": {"base": "0x80000000", "size": 8}, "lo": {"base": "0x80010000", "size": 8}},
+        "jobs": [
+            {"ring": "lo", "tag": 1, "bg": 2, "tbs": 904, "z": 96, "rv": 0, "qm": 2, "e": 2400, "max_it": 8,
+             "budget": 100000, "harq_write": 1, "llr": "0xA0000000", "harq_out": "0x90000000",
+             "out": "0xB0000000", "status": "0xB1000000", "snr_db": 2.0, "tb_id": "t"},
+            {"ring": "lo", "tag": 2, "bg": 2, "tbs": 904, "z": 96, "rv": 2, "qm": 2, "e": 2400, "max_it": 8,
+             "budget": 100000, "harq_combine": 1, "harq_write": 1, "llr": "0xA0001000",
+             "harq_in": "0x90000000", "harq_out": "0x90000000", "out": "0xB0000100", "status": "0xB1000100",
+             "snr_db": 2.0, "tb_id": "t", "doorbell_at": 50},
+            {"ring": "hi", "tag": 3, "op": "enc", "bg": 1, "tbs": 8424, "rv": 0, "qm": 2, "e": 12000,
+             "budget": 5000, "doorbell_at": 20},
+        ],
+        "aborts": [],
+    }
+
+
+def parse_hex_beats(lines, with_mask):
+    beats = {}
+    for line in lines:
+        parts = line.split()
+        data = bytes(reversed(bytes.fromhex(parts[1])))
+        beats[int(parts[0], 16)] = (data, bytes(reversed(bytes.fromhex(parts[2])))) if with_mask else data
+    return beats
+
+
+def test_vector_set_is_consistent():
+    files, meta = vectors.build(small_scenario(), 4)
+    mem = parse_hex_beats(files["mem.hex"], False)
+    expect = parse_hex_beats(files["expect.hex"], True)
+    assert all(len(data) == 64 for data in mem.values())
+
+    # descriptors are in memory where the rings say
+    first = Descriptor.unpack(mem[0x80010000])
+    assert (first.tag, first.tbs, first.kp, first.z, first.c) == (1, 904, 920, 96, 1)
+    assert Descriptor.unpack(mem[0x80000000]).opcode == 2
+
+    # records: the encode job is rejected, the retransmission combines and passes
+    jobs = meta["jobs"]
+    assert jobs[2]["record"]["desc_error"] == 1
+    assert jobs[1]["record"]["tb_crc_pass"] == 1
+    record, mask = expect[0x80010040]
+    assert JobRecord.unpack(record).tag == 2
+    assert struct.unpack("<I", mask[4:8])[0] == 0
+    assert files["jobs.txt"][0].split()[:3] == ["lo", "80010000", "1"]
+
+    # every expected byte lies in a writable range
+    ranges = [tuple(int(x, 16) for x in line.split()) for line in files["writable.txt"]]
+    for addr, (_, mask) in expect.items():
+        for i, m in enumerate(mask):
+            if m:
+                assert any(lo <= addr + i < hi for lo, hi in ranges)
+    assert "AT 50" in files["apb.txt"] and files["apb.txt"][-1] == "END"
+    json.dumps(meta, default=int)
