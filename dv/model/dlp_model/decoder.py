@@ -3,7 +3,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from . import cnode
-from .tables import GENERATED, base_graph, gather_index
+from .tables import GENERATED, NATURAL, base_graph, gather_index
 
 
 @dataclass
@@ -14,41 +14,62 @@ class DecodeResult:
     app: np.ndarray
 
 
-def decode_cb(app_load, bg, z, cap, max_it, offset, order=GENERATED):
-    """Layered offset min-sum decode of one code block.
+def decode_batch(app_load, bg, z, cap, max_it, offset, order=GENERATED):
+    """Layered offset min-sum decode of a batch of code blocks, shape (frames, Ncols, Z).
 
-    app_load holds the loaded APP words, shape (Ncols, Z). The decode runs at most
-    min(cap, max_it) iterations. hard holds the hard decisions of every column.
+    Every frame follows the single-block rules exactly. A frame that terminates
+    early is frozen while the others go on.
     """
     graph = base_graph(bg)
-    app = np.asarray(app_load, dtype=np.int64).reshape(graph.cols * z).copy()
+    app_load = np.asarray(app_load, dtype=np.int64)
+    frames = app_load.shape[0]
+    app = app_load.reshape(frames, graph.cols * z).copy()
     layers = gather_index(bg, z, order)
     records = [None] * len(layers)
-    iterations = 0
-    early_term = False
+    iterations = np.zeros(frames, dtype=np.int64)
+    early_term = np.zeros(frames, dtype=bool)
+    active = np.ones(frames, dtype=bool)
 
     for iteration in range(min(cap, max_it)):
-        clean = True
+        clean = np.ones(frames, dtype=bool)
         for layer, index in enumerate(layers):
-            read = app[index]
-            pos = np.arange(index.shape[0])[:, None]
+            read = np.moveaxis(app[:, index], 1, 0)
+            pos = np.arange(index.shape[0])[:, None, None]
             v2c = cnode.v2c(read, records[layer], pos, iteration == 0, offset)
             record = cnode.accumulate(v2c)
             update = cnode.app_update(v2c, record, pos, offset)
 
             # syndrome of the values read and sign flips at write
             hard_read = read < 0
-            if np.any(np.bitwise_xor.reduce(hard_read, axis=0)) or np.any((update < 0) != hard_read):
-                clean = False
+            parity = np.bitwise_xor.reduce(hard_read, axis=0).any(axis=-1)
+            flips = ((update < 0) != hard_read).any(axis=(0, 2))
+            clean &= ~parity & ~flips
 
-            app[index] = update
-            records[layer] = record
-        iterations += 1
-        if clean:
-            early_term = True
+            keep = active[None, :, None]
+            app[:, index] = np.moveaxis(np.where(keep, update, read), 0, 1)
+            if records[layer] is None:
+                records[layer] = record
+            else:
+                records[layer] = cnode.C2vRecord(*(np.where(active[:, None], new, old)
+                                                   for new, old in zip(record, records[layer])))
+        iterations += active
+        early_term |= active & clean
+        active &= ~clean
+        if not active.any():
             break
 
-    return DecodeResult((app < 0).astype(np.uint8), iterations, early_term, app.reshape(graph.cols, z))
+    hard = (app < 0).astype(np.uint8)
+    return hard, iterations, early_term, app.reshape(frames, graph.cols, z)
+
+
+def decode_cb(app_load, bg, z, cap, max_it, offset, order=GENERATED):
+    """Decode of one code block from its APP words, shape (Ncols, Z).
+
+    The decode runs at most min(cap, max_it) iterations; hard holds the hard
+    decisions of every column.
+    """
+    hard, iterations, early_term, app = decode_batch(np.asarray(app_load)[None], bg, z, cap, max_it, offset, order)
+    return DecodeResult(hard[0], int(iterations[0]), bool(early_term[0]), app[0])
 
 
 def syndrome_ok(bits, bg, z):
@@ -56,6 +77,6 @@ def syndrome_ok(bits, bg, z):
     graph = base_graph(bg)
     bits = np.asarray(bits, dtype=np.int64).reshape(graph.cols * z)
     ok = True
-    for index in gather_index(bg, z, "natural"):
+    for index in gather_index(bg, z, NATURAL):
         ok &= not np.any(np.bitwise_xor.reduce(bits[index], axis=0))
     return bool(ok)

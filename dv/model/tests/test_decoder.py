@@ -45,3 +45,23 @@ def test_noisy_block_passes_crc(tbs, bg, qm, e, snr):
 def test_cap_zero_returns_load():
     seg, info, result = run_cb(904, 2, 0, 2, 2400, None, 3, cap=0)
     assert result.iterations == 0 and not result.early_term
+
+
+def test_batch_matches_single_blocks():
+    from dlp_model.decoder import decode_batch
+    loads, singles = [], []
+    for seed, snr in ((11, 0.5), (12, 1.0), (13, 1.5), (14, None)):
+        rng = np.random.default_rng(seed)
+        seg = codec.segment_params(904, 2)
+        tb = codec.attach_tb_crc(rng.integers(0, 2, 904).astype(np.uint8))
+        word = codec.ldpc_encode(codec.code_blocks(tb, seg)[0], 2, seg.z)
+        llrs = codec.channel_llrs(codec.rate_match(word, seg, 0, 0, 2, 2400), snr, 2, rng)
+        soft = frontend.recover(llrs, None, 2, seg.z, seg.kp, 0, 0, 2, 2400)
+        load = frontend.app_load(*frontend.finalize_entries(soft, 2, seg.z, seg.kp, 0), 2, seg.z)
+        loads.append(load)
+        singles.append(decode_cb(load, 2, seg.z, 6, 6, 2))
+    hard, iterations, early, app = decode_batch(np.stack(loads), 2, 96, 6, 6, 2)
+    assert len({s.iterations for s in singles}) > 1
+    for i, single in enumerate(singles):
+        assert iterations[i] == single.iterations and early[i] == single.early_term
+        assert np.array_equal(app[i], single.app) and np.array_equal(hard[i], single.hard)
