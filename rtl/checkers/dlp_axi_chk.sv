@@ -1,0 +1,146 @@
+module dlp_axi_chk
+  import dlp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [  AXI_ID_W-1:0] m_axi_awid_o,
+    input logic [AXI_ADDR_W-1:0] m_axi_awaddr_o,
+    input logic [ AXI_LEN_W-1:0] m_axi_awlen_o,
+    input logic [           2:0] m_axi_awsize_o,
+    input logic [           1:0] m_axi_awburst_o,
+    input logic                  m_axi_awvalid_o,
+    input logic                  m_axi_awready_i,
+    input logic [AXI_DATA_W-1:0] m_axi_wdata_o,
+    input logic [AXI_STRB_W-1:0] m_axi_wstrb_o,
+    input logic                  m_axi_wlast_o,
+    input logic                  m_axi_wvalid_o,
+    input logic                  m_axi_wready_i,
+    input logic                  m_axi_bready_o,
+    input logic [  AXI_ID_W-1:0] m_axi_arid_o,
+    input logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
+    input logic [ AXI_LEN_W-1:0] m_axi_arlen_o,
+    input logic [           2:0] m_axi_arsize_o,
+    input logic [           1:0] m_axi_arburst_o,
+    input logic                  m_axi_arvalid_o,
+    input logic                  m_axi_arready_i,
+    input logic                  m_axi_rready_o,
+
+    input logic         [RD_CLIENTS-1:0] axi_client_rd_beat_valid_o,
+    input logic         [RD_CLIENTS-1:0] client_axi_rd_beat_ready_i,
+    input dlp_rd_beat_t [RD_CLIENTS-1:0] axi_client_rd_beat_o,
+    input logic         [WR_CLIENTS-1:0] client_axi_wr_beat_valid_i,
+    input logic         [WR_CLIENTS-1:0] axi_client_wr_beat_ready_o,
+    input dlp_wr_beat_t [WR_CLIENTS-1:0] client_axi_wr_beat_i
+);
+
+  localparam int unsigned BURST_BYTES_W = 9;
+  localparam int unsigned BEAT_BYTES_W = 6;
+  localparam int unsigned LEN_FIFO_DEPTH = 16;
+  localparam int unsigned LEN_FIFO_W = $clog2(LEN_FIFO_DEPTH);
+
+  // quiet in reset
+  assert property (@(posedge clk_i) !rst_ni |-> !m_axi_arvalid_o && !m_axi_awvalid_o
+      && !m_axi_wvalid_o && !m_axi_rready_o && !m_axi_bready_o);
+
+  // valid and payload held until ready
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o
+      && $stable(
+      {m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o
+      && $stable(
+      {m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o
+      && $stable(
+      {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}
+  ));
+
+  // burst shape
+  function automatic logic burst_legal(input logic [BURST_BYTES_W-1:0] addr,
+                                       input logic [AXI_LEN_W-1:0] len, input logic [2:0] size,
+                                       input logic [1:0] burst);
+    logic [AXI_LEN_W:0] end_beat;
+    end_beat = {1'b0, len} + (AXI_LEN_W + 1)'(addr[BURST_BYTES_W-1:BEAT_BYTES_W]);
+    return len < AXI_LEN_W'(BURST_BEATS_MAX) && end_beat < (AXI_LEN_W + 1)'(BURST_BEATS_MAX)
+        && addr[BEAT_BYTES_W-1:0] == '0 && size == AXI_SIZE_64B && burst == AXI_BURST_INCR;
+  endfunction
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_arvalid_o |-> burst_legal(
+      m_axi_araddr_o[BURST_BYTES_W-1:0], m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_awvalid_o |-> burst_legal(
+      m_axi_awaddr_o[BURST_BYTES_W-1:0], m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_arvalid_o |-> m_axi_arid_o < AXI_ID_W'(RD_CLIENTS));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_awvalid_o |-> m_axi_awid_o < AXI_ID_W'(WR_CLIENTS));
+
+  // wlast against the accepted burst lengths
+  logic aw_fire;
+  logic [LEN_FIFO_DEPTH-1:0][AXI_LEN_W-1:0] len_fifo_q;
+  logic [LEN_FIFO_W:0] len_push_q;
+  logic [LEN_FIFO_W:0] len_pop_q;
+  logic [AXI_LEN_W-1:0] w_count_q;
+  logic [AXI_LEN_W-1:0] len_head;
+  logic len_empty;
+  logic w_fire;
+
+  assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
+  assign len_head = len_fifo_q[len_pop_q[LEN_FIFO_W-1:0]];
+  assign len_empty = len_push_q == len_pop_q;
+  assign w_fire = m_axi_wvalid_o && m_axi_wready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      len_push_q <= '0;
+      len_pop_q  <= '0;
+      w_count_q  <= '0;
+    end else begin
+      if (aw_fire) begin
+        len_push_q <= len_push_q + 1'b1;
+      end
+      if (w_fire) begin
+        w_count_q <= m_axi_wlast_o ? '0 : w_count_q + 1'b1;
+        if (m_axi_wlast_o) begin
+          len_pop_q <= len_pop_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_fire) begin
+      len_fifo_q[len_push_q[LEN_FIFO_W-1:0]] <= m_axi_awlen_o;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_wvalid_o |-> !len_empty);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_fire |-> m_axi_wlast_o == (w_count_q == len_head));
+
+  // client side handshakes
+  for (genvar client = 0; client < RD_CLIENTS; client++) begin : g_rd_client
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        axi_client_rd_beat_valid_o[client] && !client_axi_rd_beat_ready_i[client]
+        |=> axi_client_rd_beat_valid_o[client] && $stable(
+        axi_client_rd_beat_o[client]
+    ));
+  end
+
+  for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_wr_client
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        client_axi_wr_beat_valid_i[client] && axi_client_wr_beat_ready_o[client]
+        |=> m_axi_wlast_o == $past(
+        client_axi_wr_beat_i[client].last
+    ));
+  end
+
+endmodule
+
+bind dlp_axi dlp_axi_chk u_axi_chk (.*);
