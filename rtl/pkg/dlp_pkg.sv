@@ -342,4 +342,18 @@ package dlp_pkg;
     return legal;
   endfunction
 
+  // error log entry, ERR_HEAD0 fields in the low 20 bits and ERR_HEAD1 above
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_ID_W-1:0] axi_id;
+    logic [TAG_W-1:0] tag;
+    logic [2:0] channel;
+    logic ring;
+    dlp_err_code_e code;
+  } dlp_err_entry_t;
+
+  localparam logic [2:0] ERR_CHANNEL_NONE = 3'd0;
+  localparam logic [2:0] ERR_CHANNEL_READ = 3'd1;
+  localparam logic [2:0] ERR_CHANNEL_WRITE = 3'd2;
+
 endpackage
