@@ -1,8 +1,12 @@
 rtl/pkg/dlp_pkg.sv
+rtl/pkg/dlp_bg_pkg.sv
+rtl/pkg/dlp_sched_pkg.sv
 rtl/common/dlp_ram_1r1w.sv
 rtl/job/dlp_axi_arb.sv
 rtl/job/dlp_axi_rd.sv
 rtl/job/dlp_axi_wr.sv
 rtl/job/dlp_axi_resp.sv
 rtl/job/dlp_axi.sv
+rtl/job/dlp_regs.sv
 rtl/checkers/dlp_axi_chk.sv
+rtl/checkers/dlp_apb_chk.sv
