@@ -1,0 +1,433 @@
+module dlp_axi_mem_bfm
+  import dlp_tb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic [  3:0] awid_i,
+    input  logic [ 31:0] awaddr_i,
+    input  logic [  7:0] awlen_i,
+    input  logic [  2:0] awsize_i,
+    input  logic [  1:0] awburst_i,
+    input  logic         awvalid_i,
+    output logic         awready_o,
+    input  logic [511:0] wdata_i,
+    input  logic [ 63:0] wstrb_i,
+    input  logic         wlast_i,
+    input  logic         wvalid_i,
+    output logic         wready_o,
+    output logic [  3:0] bid_o,
+    output logic [  1:0] bresp_o,
+    output logic         bvalid_o,
+    input  logic         bready_i,
+    input  logic [  3:0] arid_i,
+    input  logic [ 31:0] araddr_i,
+    input  logic [  7:0] arlen_i,
+    input  logic [  2:0] arsize_i,
+    input  logic [  1:0] arburst_i,
+    input  logic         arvalid_i,
+    output logic         arready_o,
+    output logic [  3:0] rid_o,
+    output logic [511:0] rdata_o,
+    output logic [  1:0] rresp_o,
+    output logic         rlast_o,
+    output logic         rvalid_o,
+    input  logic         rready_i
+);
+
+  localparam int unsigned MAX_BEATS = 8;
+  localparam int unsigned BURST_BITS = MAX_BEATS * BEAT_BITS;
+
+  typedef struct {
+    logic [3:0]            id;
+    logic [31:0]           addr;
+    int unsigned           beats;
+    longint unsigned       due;
+    logic [BURST_BITS-1:0] data;
+    logic [MAX_BEATS-1:0]  err;
+    int unsigned           sent;
+  } rd_burst_t;
+
+  typedef struct {
+    logic [3:0]  id;
+    logic [31:0] addr;
+    int unsigned beats;
+  } aw_cmd_t;
+
+  typedef struct {
+    logic [BEAT_BITS-1:0]  data;
+    logic [BEAT_BYTES-1:0] strb;
+    logic                  last;
+  } w_beat_t;
+
+  typedef struct {
+    logic [3:0]                      id;
+    logic [31:0]                     addr;
+    int unsigned                     beats;
+    longint unsigned                 due;
+    logic                            err;
+    logic [BURST_BITS-1:0]           data;
+    logic [MAX_BEATS*BEAT_BYTES-1:0] strb;
+  } b_resp_t;
+
+  typedef struct {
+    logic [31:0]          addr;
+    longint unsigned      cycle;
+    logic [BEAT_BITS-1:0] data;
+  } wr_event_t;
+
+  // memory image, one entry per 64-byte beat, absent beats read as zero
+  logic            [BEAT_BITS-1:0] mem                    [int unsigned];
+
+  // knobs, set by the runner before reset is released
+  int unsigned                     lat_min = 100;
+  int unsigned                     lat_max = 200;
+  int unsigned                     ar_ready_pct = 100;
+  int unsigned                     aw_ready_pct = 100;
+  int unsigned                     w_ready_pct = 100;
+  int unsigned                     r_gap_pct = 0;
+  bit                              r_interleave = 1'b0;
+  bit                              resp_reorder = 1'b1;
+  bit                              write_at_b = 1'b0;
+
+  logic            [         31:0] writable_lo            [$];
+  logic            [         31:0] writable_hi            [$];
+  logic            [         31:0] slverr_rd_lo           [$];
+  logic            [         31:0] slverr_rd_hi           [$];
+  logic            [         31:0] slverr_wr_lo           [$];
+  logic            [         31:0] slverr_wr_hi           [$];
+
+  // record slots watched for completion order
+  bit                              watch_slot             [int unsigned];
+  wr_event_t                       slot_log               [$];
+
+  rd_burst_t                       rd_q                   [$];
+  aw_cmd_t                         aw_q                   [$];
+  w_beat_t                         w_q                    [$];
+  b_resp_t                         b_q                    [$];
+  int                              r_cur;
+  int                              b_cur;
+
+  longint unsigned                 rd_bursts = 0;
+  longint unsigned                 wr_bursts = 0;
+  longint unsigned                 rd_beats = 0;
+  longint unsigned                 wr_beats = 0;
+  longint unsigned                 rd_errors_injected = 0;
+  longint unsigned                 wr_errors_injected = 0;
+
+  function automatic logic [BEAT_BITS-1:0] peek_beat(input logic [31:0] addr);
+    int unsigned index = addr >> 6;
+    if (mem.exists(index)) begin
+      return mem[index];
+    end
+    return '0;
+  endfunction
+
+  function automatic void poke_beat(input logic [31:0] addr, input logic [BEAT_BITS-1:0] data);
+    mem[addr>>6] = data;
+  endfunction
+
+  function automatic void write_beat(input logic [31:0] addr, input logic [BEAT_BITS-1:0] data,
+                                     input logic [BEAT_BYTES-1:0] strb);
+    logic [BEAT_BITS-1:0] mask;
+    logic [BEAT_BITS-1:0] old;
+    mask = strb_to_mask(strb);
+    old = peek_beat(addr);
+    mem[addr>>6] = (old & ~mask) | (data & mask);
+  endfunction
+
+  function automatic void clear_memory();
+    mem.delete();
+  endfunction
+
+  function automatic bit in_ranges(input logic [31:0] addr, ref logic [31:0] lo[$],
+                                   ref logic [31:0] hi[$]);
+    foreach (lo[i]) begin
+      if (addr >= lo[i] && addr < hi[i]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit burst_hits(input logic [31:0] addr, input int unsigned beats,
+                                    ref logic [31:0] lo[$], ref logic [31:0] hi[$]);
+    logic [31:0] last;
+    last = addr + beats * BEAT_BYTES;
+    foreach (lo[i]) begin
+      if (addr < hi[i] && last > lo[i]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit idle();
+    return rd_q.size() == 0 && aw_q.size() == 0 && w_q.size() == 0 && b_q.size() == 0;
+  endfunction
+
+  function automatic int unsigned draw_latency();
+    return urand_range(lat_min, lat_max);
+  endfunction
+
+  // command checks common to AR and AW
+  function automatic void check_cmd(input string channel, input logic [3:0] id,
+                                    input logic [31:0] addr, input logic [7:0] len,
+                                    input logic [2:0] size, input logic [1:0] burst);
+    if (size != 3'd6) begin
+      tb_fail($sformatf("%s id %0d addr %h: size %0d, expected 6", channel, id, addr, size));
+    end
+    if (burst != 2'b01) begin
+      tb_fail($sformatf("%s id %0d addr %h: burst %0d, expected INCR", channel, id, addr, burst));
+    end
+    if (len > 8'd7) begin
+      tb_fail($sformatf("%s id %0d addr %h: len %0d, expected at most 7", channel, id, addr, len));
+    end
+    if (addr[5:0] != 6'd0) begin
+      tb_fail($sformatf("%s id %0d addr %h: not 64-byte aligned", channel, id, addr));
+    end
+    if ({23'd0, addr[8:0]} + (32'(len) + 1) * BEAT_BYTES > 512) begin
+      tb_fail($sformatf(
+              "%s id %0d addr %h len %0d: crosses a 512-byte boundary", channel, id, addr, len));
+    end
+  endfunction
+
+  function automatic void check_writable(input logic [31:0] addr,
+                                         input logic [BEAT_BYTES-1:0] strb);
+    for (int i = 0; i < BEAT_BYTES; i++) begin
+      if (strb[i] && !in_ranges(addr + i, writable_lo, writable_hi)) begin
+        tb_fail($sformatf(
+                "write to %h outside every writable range (beat %h, strb %h)", addr + i, addr, strb
+                ));
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void commit_burst(input b_resp_t resp);
+    for (int unsigned beat = 0; beat < resp.beats; beat++) begin
+      write_beat(resp.addr + beat * BEAT_BYTES, resp.data[beat*BEAT_BITS+:BEAT_BITS],
+                 resp.strb[beat*BEAT_BYTES+:BEAT_BYTES]);
+    end
+  endfunction
+
+  function automatic void log_slots(input b_resp_t resp);
+    logic [31:0] addr;
+    for (int unsigned beat = 0; beat < resp.beats; beat++) begin
+      addr = resp.addr + beat * BEAT_BYTES;
+      if (watch_slot.exists(addr) && resp.strb[beat*BEAT_BYTES]) begin
+        slot_log.push_back('{addr: addr, cycle: tb_cycle,
+                           data: resp.data[beat*BEAT_BITS+:BEAT_BITS]});
+      end
+    end
+  endfunction
+
+  // oldest entry of each id is eligible once due, pick one of them
+  function automatic int pick_rd();
+    bit seen[logic [3:0]];
+    int candidates[$];
+    foreach (rd_q[i]) begin
+      if (!seen.exists(rd_q[i].id)) begin
+        seen[rd_q[i].id] = 1'b1;
+        if (rd_q[i].due <= tb_cycle) begin
+          candidates.push_back(i);
+        end
+      end
+    end
+    if (candidates.size() == 0) begin
+      return -1;
+    end
+    if (!resp_reorder) begin
+      return candidates[0] == 0 ? 0 : -1;
+    end
+    return candidates[$urandom%candidates.size()];
+  endfunction
+
+  function automatic int pick_b();
+    bit seen[logic [3:0]];
+    int candidates[$];
+    foreach (b_q[i]) begin
+      if (!seen.exists(b_q[i].id)) begin
+        seen[b_q[i].id] = 1'b1;
+        if (b_q[i].due <= tb_cycle) begin
+          candidates.push_back(i);
+        end
+      end
+    end
+    if (candidates.size() == 0) begin
+      return -1;
+    end
+    if (!resp_reorder) begin
+      return candidates[0] == 0 ? 0 : -1;
+    end
+    return candidates[$urandom%candidates.size()];
+  endfunction
+
+  // abandon everything outstanding, as the interconnect port does in reset
+  function automatic void flush();
+    rd_q.delete();
+    aw_q.delete();
+    w_q.delete();
+    b_q.delete();
+    r_cur = -1;
+    b_cur = -1;
+  endfunction
+
+  task automatic drive_r(input int index);
+    rd_burst_t burst;
+    burst = rd_q[index];
+    rid_o <= burst.id;
+    rdata_o <= burst.data[burst.sent*BEAT_BITS+:BEAT_BITS];
+    rresp_o <= burst.err[burst.sent] ? 2'b10 : 2'b00;
+    rlast_o <= (burst.sent + 1 == burst.beats);
+    rvalid_o <= 1'b1;
+  endtask
+
+  initial begin
+    r_cur = -1;
+    b_cur = -1;
+    awready_o = 1'b0;
+    wready_o = 1'b0;
+    arready_o = 1'b0;
+    bvalid_o = 1'b0;
+    bid_o = '0;
+    bresp_o = '0;
+    rvalid_o = 1'b0;
+    rid_o = '0;
+    rdata_o = '0;
+    rresp_o = '0;
+    rlast_o = 1'b0;
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush();
+      awready_o <= 1'b0;
+      wready_o  <= 1'b0;
+      arready_o <= 1'b0;
+      bvalid_o  <= 1'b0;
+      rvalid_o  <= 1'b0;
+      rlast_o   <= 1'b0;
+    end else begin
+      // read address
+      if (arvalid_i && arready_o) begin
+        rd_burst_t burst;
+        check_cmd("AR", arid_i, araddr_i, arlen_i, arsize_i, arburst_i);
+        burst.id = arid_i;
+        burst.addr = {araddr_i[31:6], 6'd0};
+        burst.beats = (arlen_i > 8'd7) ? MAX_BEATS : int'(arlen_i) + 1;
+        burst.due = tb_cycle + 64'(draw_latency());
+        burst.sent = 0;
+        burst.data = '0;
+        burst.err = '0;
+        for (int unsigned beat = 0; beat < burst.beats; beat++) begin
+          logic [31:0] beat_addr;
+          beat_addr = burst.addr + beat * BEAT_BYTES;
+          burst.data[beat*BEAT_BITS+:BEAT_BITS] = peek_beat(beat_addr);
+          if (burst_hits(beat_addr, 1, slverr_rd_lo, slverr_rd_hi)) begin
+            burst.err[beat] = 1'b1;
+            rd_errors_injected++;
+          end
+        end
+        rd_q.push_back(burst);
+        rd_bursts++;
+      end
+
+      // read data
+      if (rvalid_o && rready_i) begin
+        rd_q[r_cur].sent++;
+        rd_beats++;
+        if (rd_q[r_cur].sent == rd_q[r_cur].beats) begin
+          rd_q.delete(r_cur);
+          r_cur = -1;
+        end
+      end
+      if (!(rvalid_o && !rready_i)) begin
+        rvalid_o <= 1'b0;
+        rlast_o  <= 1'b0;
+        if (r_cur < 0 || r_interleave) begin
+          r_cur = pick_rd();
+        end
+        if (r_cur >= 0 && !chance(r_gap_pct)) begin
+          drive_r(r_cur);
+        end else if (r_interleave) begin
+          r_cur = -1;
+        end
+      end
+
+      // write address and data
+      if (awvalid_i && awready_o) begin
+        check_cmd("AW", awid_i, awaddr_i, awlen_i, awsize_i, awburst_i);
+        aw_q.push_back('{id: awid_i, addr: {awaddr_i[31:6], 6'd0},
+                       beats: (awlen_i > 8'd7) ? MAX_BEATS : int'(awlen_i) + 1});
+      end
+      if (wvalid_i && wready_o) begin
+        w_q.push_back('{data: wdata_i, strb: wstrb_i, last: wlast_i});
+        wr_beats++;
+      end
+      while (aw_q.size() > 0 && w_q.size() >= aw_q[0].beats) begin
+        aw_cmd_t cmd;
+        b_resp_t resp;
+        cmd = aw_q.pop_front();
+        resp.id = cmd.id;
+        resp.addr = cmd.addr;
+        resp.beats = cmd.beats;
+        resp.due = tb_cycle + 64'(draw_latency());
+        resp.data = '0;
+        resp.strb = '0;
+        for (int unsigned beat = 0; beat < cmd.beats; beat++) begin
+          w_beat_t wbeat;
+          wbeat = w_q.pop_front();
+          if (wbeat.last != (beat + 1 == cmd.beats)) begin
+            tb_fail($sformatf(
+                    "W id %0d addr %h: WLAST %0d on beat %0d of %0d",
+                    cmd.id,
+                    cmd.addr,
+                    wbeat.last,
+                    beat,
+                    cmd.beats
+                    ));
+          end
+          check_writable(cmd.addr + beat * BEAT_BYTES, wbeat.strb);
+          resp.data[beat*BEAT_BITS+:BEAT_BITS]   = wbeat.data;
+          resp.strb[beat*BEAT_BYTES+:BEAT_BYTES] = wbeat.strb;
+        end
+        resp.err = burst_hits(cmd.addr, cmd.beats, slverr_wr_lo, slverr_wr_hi);
+        if (resp.err) begin
+          wr_errors_injected++;
+        end else if (!write_at_b) begin
+          commit_burst(resp);
+        end
+        b_q.push_back(resp);
+        wr_bursts++;
+      end
+
+      // write response
+      if (bvalid_o && bready_i) begin
+        if (write_at_b && !b_q[b_cur].err) begin
+          commit_burst(b_q[b_cur]);
+        end
+        if (!b_q[b_cur].err) begin
+          log_slots(b_q[b_cur]);
+        end
+        b_q.delete(b_cur);
+        b_cur = -1;
+      end
+      if (!(bvalid_o && !bready_i)) begin
+        bvalid_o <= 1'b0;
+        b_cur = pick_b();
+        if (b_cur >= 0) begin
+          bid_o <= b_q[b_cur].id;
+          bresp_o <= b_q[b_cur].err ? 2'b10 : 2'b00;
+          bvalid_o <= 1'b1;
+        end
+      end
+
+      // ready signals for the next cycle
+      arready_o <= chance(ar_ready_pct);
+      awready_o <= chance(aw_ready_pct);
+      wready_o  <= chance(w_ready_pct);
+    end
+  end
+
+endmodule

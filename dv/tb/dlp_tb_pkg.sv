@@ -1,0 +1,52 @@
+package dlp_tb_pkg;
+
+  localparam int unsigned BEAT_BYTES = 64;
+  localparam int unsigned BEAT_BITS = 512;
+  localparam int unsigned SYNC_CYCLES = 2;
+
+  // register offsets used by the runner
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_Q_HI_BASE = 12'h100;
+  localparam logic [11:0] REG_Q_LO_BASE = 12'h140;
+  localparam logic [11:0] RING_DB = 12'h008;
+  localparam logic [11:0] RING_DONE = 12'h014;
+  localparam logic [31:0] ID_VALUE = 32'h444C_5043;
+
+  int unsigned tb_errors = 0;
+  int unsigned tb_error_limit = 50;
+  longint unsigned tb_cycle = 0;
+
+  function automatic void tb_fail(input string msg);
+    tb_errors++;
+    $display("TB_ERROR cycle %0d: %s", tb_cycle, msg);
+    if (tb_errors >= tb_error_limit) begin
+      $display("TEST FAILED: error limit of %0d reached", tb_error_limit);
+      $finish;
+    end
+  endfunction
+
+  function automatic void tb_info(input string msg);
+    $display("TB_INFO cycle %0d: %s", tb_cycle, msg);
+  endfunction
+
+  // strobe bits to a bit mask
+  function automatic logic [BEAT_BITS-1:0] strb_to_mask(input logic [BEAT_BYTES-1:0] strb);
+    logic [BEAT_BITS-1:0] mask;
+    for (int i = 0; i < BEAT_BYTES; i++) begin
+      mask[8*i+:8] = {8{strb[i]}};
+    end
+    return mask;
+  endfunction
+
+  function automatic int unsigned urand_range(input int unsigned low, input int unsigned high);
+    if (high <= low) begin
+      return low;
+    end
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+endpackage

@@ -1,0 +1,8 @@
+dv/tb/dlp_tb_pkg.sv
+dv/tb/dlp_apb_bfm.sv
+dv/tb/dlp_axi_mem_bfm.sv
+dv/tb/dlp_apb_mon.sv
+dv/tb/dlp_axi_mon.sv
+dv/tb/dlp_tb_scoreboard.sv
+dv/tb/dlp_tb_watchdog.sv
+dv/tb/tb_top.sv

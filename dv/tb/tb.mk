@@ -1,0 +1,64 @@
+TB_DIR := dv/tb
+TB_BUILD := $(BUILD)/tb
+TB_BIN := $(TB_BUILD)/obj/Vtb_top
+TB_CASES := dv/tests/cases
+TB_LIST := rtl/dlp_top.f
+TB_JOBS ?= 4
+VECTOR_DIR ?= build/vectors
+TB_MODEL_SOURCES := $(wildcard dv/model/dlp_model/*.py)
+
+# top-level tests in the order of bring-up
+TOP_TESTS := \
+	example_hi \
+	z_sweep \
+	harq_rv_sweep \
+	qm_sweep \
+	rep_e_gt_ncb \
+	ncb_limited_rv3 \
+	filler_span \
+	c1_crc16 \
+	c1_crc24a \
+	multi_cb \
+	back_to_back \
+	random_latency \
+	harq_sat4 \
+	same_harq_raw \
+	axi_error_harq \
+	preempt_storm \
+	example_hi_loaded \
+	budget_edges \
+	slow_memory \
+	desc_check \
+	reset_mid_traffic \
+	abort_queued \
+	abort_running \
+	abort_tag_reuse
+
+TB_TESTS += $(TOP_TESTS)
+
+TB_SOURCES := $(shell cat $(TB_DIR)/tb.f)
+TB_RTL := $(shell grep -E '\.s?v$$' $(TB_LIST) 2>/dev/null)
+
+TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(TB_JOBS) -Wno-fatal \
+	--x-assign unique --x-initial unique
+
+.PHONY: tb-build tb-vectors-% tb-test-%
+
+tb-build: $(TB_BIN)
+
+$(TB_BIN): $(TB_LIST) $(TB_RTL) $(TB_SOURCES) $(TB_DIR)/tb.f $(TB_DIR)/tb.mk
+	@test -f $(TB_LIST) || { echo "tb: $(TB_LIST) is missing, the top level cannot be built"; exit 1; }
+	mkdir -p $(TB_BUILD)/obj
+	verilator $(TB_FLAGS) -f $(TB_LIST) -f $(TB_DIR)/tb.f --top-module tb_top \
+		-Mdir $(TB_BUILD)/obj -o Vtb_top
+
+# vectors of one scenario at the current SEED, remade when the scenario or the model changes
+$(VECTOR_DIR)/%_s$(SEED)/expect.hex: $(TB_CASES)/%.json $(TB_MODEL_SOURCES)
+	PYTHONPATH=dv/model $(PYTHON) -m dlp_model.vectors --test $* --seed $(SEED) \
+		--out $(VECTOR_DIR)/$*_s$(SEED)
+
+tb-vectors-%: $(VECTOR_DIR)/%_s$(SEED)/expect.hex
+	@true
+
+tb-test-%: $(TB_BIN) $(VECTOR_DIR)/%_s$(SEED)/expect.hex
+	$(TB_DIR)/run_test.sh $(TB_BIN) $* $(SEED) $(VECTOR_DIR)/$*_s$(SEED) $(TB_CASES)/$*.json

@@ -1,0 +1,61 @@
+#!/usr/bin/env python3
+"""Print the testbench plusargs of a scenario: memory model knobs, error ranges, reset timing."""
+
+import json
+import sys
+
+KNOBS = {
+    "lat_min": "LAT_MIN",
+    "lat_max": "LAT_MAX",
+    "ar_ready": "AR_READY",
+    "aw_ready": "AW_READY",
+    "w_ready": "W_READY",
+    "r_gap": "R_GAP",
+    "r_interleave": "R_INTERLEAVE",
+    "reorder": "REORDER",
+    "write_at_b": "WRITE_AT_B",
+    "reset_at": "RESET_AT",
+    "reset_hold": "RESET_HOLD",
+    "timeout": "TIMEOUT",
+}
+
+
+def number(value):
+    return int(value, 0) if isinstance(value, str) else int(value)
+
+
+def plusargs(scenario):
+    latency = number(scenario.get("mem_latency", 200))
+    tb = scenario.get("tb", {})
+    unknown = sorted(set(tb) - set(KNOBS))
+    if unknown:
+        raise SystemExit(f"unknown testbench knobs: {', '.join(unknown)}")
+
+    # the last beat of an 8-beat burst still arrives within MEM_LATENCY
+    values = {"LAT_MIN": latency // 2, "LAT_MAX": max(latency - 8, 1)}
+
+    # watchdog from the budgets, so that a hang fails in bounded time
+    jobs = scenario.get("jobs", [])
+    budgets = sum(number(job.get("budget", 0)) for job in jobs)
+    last_doorbell = max((number(job.get("doorbell_at", 0)) for job in jobs), default=0)
+    values["TIMEOUT"] = min(2 * budgets + last_doorbell + 50_000, 2_000_000)
+    for key, value in tb.items():
+        values[KNOBS[key]] = number(value)
+    if scenario.get("slow_memory", False):
+        values["ALLOW_OVERRUN"] = 1
+    args = [f"+{name}={value}" for name, value in values.items()]
+
+    counts = {"read": 0, "write": 0}
+    for entry in scenario.get("slverr", []):
+        channel = entry["channel"]
+        if channel not in counts:
+            raise SystemExit(f"slverr channel must be read or write, not {channel}")
+        name = "SLVERR_RD" if channel == "read" else "SLVERR_WR"
+        args.append(f"+{name}{counts[channel]}={number(entry['start']):08x}:{number(entry['end']):08x}")
+        counts[channel] += 1
+    return args
+
+
+if __name__ == "__main__":
+    with open(sys.argv[1]) as handle:
+        print(" ".join(plusargs(json.load(handle))))

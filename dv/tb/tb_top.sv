@@ -1,0 +1,584 @@
+module tb_top;
+  import dlp_tb_pkg::*;
+
+  localparam int unsigned POLL_INTERVAL = 64;
+  localparam int unsigned DRAIN_QUIET = 256;
+  localparam int unsigned MAX_SLVERR_RANGES = 4;
+
+  logic         clk_i = 1'b0;
+  logic         rst_ni = 1'b1;
+
+  logic [ 11:0] paddr;
+  logic         psel;
+  logic         penable;
+  logic         pwrite;
+  logic [ 31:0] pwdata;
+  logic [  3:0] pstrb;
+  logic [  2:0] pprot;
+  logic         pready;
+  logic [ 31:0] prdata;
+  logic         pslverr;
+
+  logic [  3:0] awid;
+  logic [ 31:0] awaddr;
+  logic [  7:0] awlen;
+  logic [  2:0] awsize;
+  logic [  1:0] awburst;
+  logic         awvalid;
+  logic         awready;
+  logic [511:0] wdata;
+  logic [ 63:0] wstrb;
+  logic         wlast;
+  logic         wvalid;
+  logic         wready;
+  logic [  3:0] bid;
+  logic [  1:0] bresp;
+  logic         bvalid;
+  logic         bready;
+  logic [  3:0] arid;
+  logic [ 31:0] araddr;
+  logic [  7:0] arlen;
+  logic [  2:0] arsize;
+  logic [  1:0] arburst;
+  logic         arvalid;
+  logic         arready;
+  logic [  3:0] rid;
+  logic [511:0] rdata;
+  logic [  1:0] rresp;
+  logic         rlast;
+  logic         rvalid;
+  logic         rready;
+
+  logic         irq_hi;
+  logic         irq_lo;
+  logic         irq_err;
+
+  always #1 clk_i = ~clk_i;
+
+  always @(posedge clk_i) begin
+    tb_cycle <= tb_cycle + 1;
+  end
+
+  dlp_top u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .paddr_i        (paddr),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .pprot_i        (pprot),
+      .pready_o       (pready),
+      .prdata_o       (prdata),
+      .pslverr_o      (pslverr),
+      .m_axi_awid_o   (awid),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (awsize),
+      .m_axi_awburst_o(awburst),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready),
+      .m_axi_wdata_o  (wdata),
+      .m_axi_wstrb_o  (wstrb),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (wready),
+      .m_axi_bid_i    (bid),
+      .m_axi_bresp_i  (bresp),
+      .m_axi_bvalid_i (bvalid),
+      .m_axi_bready_o (bready),
+      .m_axi_arid_o   (arid),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .m_axi_arsize_o (arsize),
+      .m_axi_arburst_o(arburst),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(arready),
+      .m_axi_rid_i    (rid),
+      .m_axi_rdata_i  (rdata),
+      .m_axi_rresp_i  (rresp),
+      .m_axi_rlast_i  (rlast),
+      .m_axi_rvalid_i (rvalid),
+      .m_axi_rready_o (rready),
+      .irq_hi_o       (irq_hi),
+      .irq_lo_o       (irq_lo),
+      .irq_err_o      (irq_err)
+  );
+
+  dlp_apb_bfm u_apb (
+      .clk_i    (clk_i),
+      .paddr_o  (paddr),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .pprot_o  (pprot),
+      .pready_i (pready),
+      .prdata_i (prdata),
+      .pslverr_i(pslverr)
+  );
+
+  dlp_axi_mem_bfm u_mem (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .awvalid_i(awvalid),
+      .awready_o(awready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .wvalid_i (wvalid),
+      .wready_o (wready),
+      .bid_o    (bid),
+      .bresp_o  (bresp),
+      .bvalid_o (bvalid),
+      .bready_i (bready),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arvalid_i(arvalid),
+      .arready_o(arready),
+      .rid_o    (rid),
+      .rdata_o  (rdata),
+      .rresp_o  (rresp),
+      .rlast_o  (rlast),
+      .rvalid_o (rvalid),
+      .rready_i (rready)
+  );
+
+  dlp_apb_mon u_apb_mon (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .paddr_i  (paddr),
+      .psel_i   (psel),
+      .penable_i(penable),
+      .pwrite_i (pwrite),
+      .pwdata_i (pwdata),
+      .pready_i (pready),
+      .pslverr_i(pslverr)
+  );
+
+  dlp_axi_mon u_axi_mon (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .awvalid_i(awvalid),
+      .awready_i(awready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .wvalid_i (wvalid),
+      .wready_i (wready),
+      .bvalid_i (bvalid),
+      .bready_i (bready),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arvalid_i(arvalid),
+      .arready_i(arready),
+      .rvalid_i (rvalid),
+      .rready_i (rready),
+      .irq_hi_i (irq_hi),
+      .irq_lo_i (irq_lo),
+      .irq_err_i(irq_err)
+  );
+
+  dlp_tb_scoreboard u_sb ();
+
+  dlp_tb_watchdog u_watchdog (.clk_i(clk_i));
+
+  // run options
+  string           test_name;
+  string           vec_dir;
+  int unsigned     seed;
+  longint unsigned reset_at;
+  int unsigned     reset_hold;
+  bit              reset_pending;
+  longint unsigned run_start;
+  string           commands      [$];
+
+  function automatic logic [31:0] plus_hex(input string name, input logic [31:0] fallback);
+    logic [31:0] value;
+    if ($value$plusargs({name, "=%h"}, value)) begin
+      return value;
+    end
+    return fallback;
+  endfunction
+
+  function automatic int unsigned plus_int(input string name, input int unsigned fallback);
+    int unsigned value;
+    if ($value$plusargs({name, "=%d"}, value)) begin
+      return value;
+    end
+    return fallback;
+  endfunction
+
+  function automatic void read_options();
+    string range;
+    logic [31:0] low;
+    logic [31:0] high;
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "unnamed";
+    end
+    if (!$value$plusargs("VEC=%s", vec_dir)) begin
+      tb_fail("no +VEC=<vector directory> given");
+    end
+    seed = plus_int("SEED", 1);
+    void'($urandom(seed));
+    u_mem.lat_min = plus_int("LAT_MIN", 100);
+    u_mem.lat_max = plus_int("LAT_MAX", 200);
+    u_mem.ar_ready_pct = plus_int("AR_READY", 100);
+    u_mem.aw_ready_pct = plus_int("AW_READY", 100);
+    u_mem.w_ready_pct = plus_int("W_READY", 100);
+    u_mem.r_gap_pct = plus_int("R_GAP", 0);
+    u_mem.r_interleave = plus_int("R_INTERLEAVE", 0) != 0;
+    u_mem.resp_reorder = plus_int("REORDER", 1) != 0;
+    u_mem.write_at_b = plus_int("WRITE_AT_B", 0) != 0;
+    u_sb.allow_overrun = plus_int("ALLOW_OVERRUN", 0) != 0;
+    u_watchdog.limit = 64'(plus_int("TIMEOUT", 2_000_000));
+    reset_at = 64'(plus_int("RESET_AT", 0));
+    reset_hold = plus_int("RESET_HOLD", 4);
+    reset_pending = reset_at != 0;
+    for (int i = 0; i < MAX_SLVERR_RANGES; i++) begin
+      if ($value$plusargs($sformatf("SLVERR_RD%0d=%%s", i), range)) begin
+        if ($sscanf(range, "%h:%h", low, high) == 2) begin
+          u_mem.slverr_rd_lo.push_back(low);
+          u_mem.slverr_rd_hi.push_back(high);
+        end else begin
+          tb_fail($sformatf("bad +SLVERR_RD%0d range %s", i, range));
+        end
+      end
+      if ($value$plusargs($sformatf("SLVERR_WR%0d=%%s", i), range)) begin
+        if ($sscanf(range, "%h:%h", low, high) == 2) begin
+          u_mem.slverr_wr_lo.push_back(low);
+          u_mem.slverr_wr_hi.push_back(high);
+        end else begin
+          tb_fail($sformatf("bad +SLVERR_WR%0d range %s", i, range));
+        end
+      end
+    end
+  endfunction
+
+  // vector files
+  function automatic bit load_memory(input string path);
+    int                    fd;
+    int                    line_no;
+    string                 line;
+    logic  [         31:0] addr;
+    logic  [BEAT_BITS-1:0] data;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_fail($sformatf("cannot open %s", path));
+      return 1'b0;
+    end
+    line_no = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_no++;
+      if (line.len() < 2 || line[0] == "#") begin
+        continue;
+      end
+      if ($sscanf(line, "%h %h", addr, data) != 2 || addr[5:0] != 6'd0) begin
+        tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
+        continue;
+      end
+      u_mem.poke_beat(addr, data);
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  function automatic bit load_writable(input string path);
+    int           fd;
+    int           line_no;
+    string        line;
+    logic  [31:0] low;
+    logic  [31:0] high;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_fail($sformatf("cannot open %s", path));
+      return 1'b0;
+    end
+    line_no = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_no++;
+      if (line.len() < 2 || line[0] == "#") begin
+        continue;
+      end
+      if ($sscanf(line, "%h %h", low, high) != 2) begin
+        tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
+        continue;
+      end
+      u_mem.writable_lo.push_back(low);
+      u_mem.writable_hi.push_back(high);
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  function automatic bit load_program(input string path);
+    int    fd;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_fail($sformatf("cannot open %s", path));
+      return 1'b0;
+    end
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() < 2 || line[0] == "#") begin
+        continue;
+      end
+      commands.push_back(line);
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  function automatic longint unsigned run_cycle();
+    return tb_cycle - run_start;
+  endfunction
+
+  // reset sequences
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk_i);
+  endtask
+
+  task automatic check_id_read(input string when);
+    logic [31:0] data;
+    bit          err;
+    u_apb.apb_read(REG_ID, data, err);
+    if (err || data != ID_VALUE) begin
+      tb_fail($sformatf("ID read %s: got %h err %0d, expected %h", when, data, err, ID_VALUE));
+    end
+  endtask
+
+  // power-on reset with an access already in its access phase when rst_ni rises
+  // rst_ni falls before the first edge so that every asynchronous reset fires from random state
+  task automatic power_on_reset();
+    #0.5;
+    rst_ni = 1'b0;
+    wait_cycles(4);
+    fork
+      check_id_read("held through reset release");
+      begin
+        wait_cycles(3);
+        @(negedge clk_i);
+        rst_ni = 1'b1;
+      end
+    join
+    run_start = tb_cycle;
+  endtask
+
+  // reset in mid-traffic, then an access in the first cycle after the logic leaves reset
+  task automatic mid_traffic_reset();
+    logic [31:0] data;
+    bit          err;
+    tb_info($sformatf("reset asserted in mid-traffic, %0d APB transfers so far", u_apb.transfers));
+    #0.4;
+    rst_ni = 1'b0;
+    wait_cycles(reset_hold);
+    u_mem.clear_memory();
+    u_mem.slot_log.delete();
+    u_sb.hi_doorbell_cycle.delete();
+    u_sb.hi_doorbell_count.delete();
+    void'(load_memory({vec_dir, "/mem.hex"}));
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+    wait_cycles(SYNC_CYCLES);
+    run_start = tb_cycle;
+    check_id_read("in the first cycle after reset");
+    u_apb.apb_read(REG_Q_HI_BASE + RING_DONE, data, err);
+    if (err || data != 32'd0) begin
+      tb_fail($sformatf("Q_HI_DONE after reset: %h err %0d, expected 0", data, err));
+    end
+    u_apb.apb_read(REG_Q_LO_BASE + RING_DONE, data, err);
+    if (err || data != 32'd0) begin
+      tb_fail($sformatf("Q_LO_DONE after reset: %h err %0d, expected 0", data, err));
+    end
+    reset_pending = 1'b0;
+  endtask
+
+  function automatic bit reset_due();
+    return reset_pending && run_cycle() >= reset_at;
+  endfunction
+
+  // program interpreter, returns early when a mid-traffic reset falls due
+  task automatic run_program(output bit interrupted);
+    string                  op;
+    string                  ring;
+    logic            [31:0] addr;
+    logic            [31:0] data;
+    logic            [31:0] mask;
+    logic            [31:0] got;
+    longint unsigned        at;
+    int unsigned            count;
+    longint unsigned        limit;
+    bit                     err;
+    interrupted = 1'b0;
+    foreach (commands[i]) begin
+      if (reset_due()) begin
+        interrupted = 1'b1;
+        return;
+      end
+      void'($sscanf(commands[i], "%s", op));
+      case (op)
+        "W": begin
+          if ($sscanf(commands[i], "%s %h %h", op, addr, data) != 3) begin
+            tb_fail($sformatf("apb.txt: cannot parse '%s'", commands[i]));
+            continue;
+          end
+          u_apb.apb_write(addr[11:0], data, err);
+          if (err) begin
+            tb_info($sformatf("APB write %h = %h answered PSLVERR", addr, data));
+          end
+          if (addr[11:0] == REG_Q_HI_BASE + RING_DB && !err) begin
+            u_sb.hi_doorbell_cycle.push_back(tb_cycle);
+            u_sb.hi_doorbell_count.push_back(32'(data[10:0]));
+          end
+        end
+        "R": begin
+          if ($sscanf(commands[i], "%s %h %h %h", op, addr, data, mask) != 4) begin
+            tb_fail($sformatf("apb.txt: cannot parse '%s'", commands[i]));
+            continue;
+          end
+          u_apb.apb_read(addr[11:0], got, err);
+          if (((got ^ data) & mask) != 32'd0) begin
+            tb_fail(
+                $sformatf(
+                "APB read %h: expected %h mask %h, got %h (PSLVERR %0d)", addr, data, mask, got, err
+                ));
+          end
+        end
+        "AT": begin
+          if ($sscanf(commands[i], "%s %d", op, at) != 2) begin
+            tb_fail($sformatf("apb.txt: cannot parse '%s'", commands[i]));
+            continue;
+          end
+          while (run_cycle() < at) begin
+            if (reset_due()) begin
+              interrupted = 1'b1;
+              return;
+            end
+            @(posedge clk_i);
+          end
+        end
+        "WAITDONE": begin
+          if ($sscanf(
+                  commands[i], "%s %s %d", op, ring, count
+              ) != 3 || !(ring == "hi" || ring == "lo")) begin
+            tb_fail($sformatf("apb.txt: cannot parse '%s'", commands[i]));
+            continue;
+          end
+          addr  = {20'd0, (ring == "hi" ? REG_Q_HI_BASE : REG_Q_LO_BASE) + RING_DONE};
+          limit = tb_cycle + u_watchdog.limit;
+          forever begin
+            u_apb.apb_read(addr[11:0], got, err);
+            if (got[9:0] == count[9:0]) begin
+              break;
+            end
+            if (reset_due()) begin
+              interrupted = 1'b1;
+              return;
+            end
+            if (tb_cycle > limit) begin
+              tb_fail($sformatf(
+                      "WAITDONE %s %0d: completion index stuck at %0d", ring, count, got[9:0]));
+              break;
+            end
+            wait_cycles(POLL_INTERVAL);
+          end
+        end
+        "END": begin
+          return;
+        end
+        default: begin
+          tb_fail($sformatf("apb.txt: unknown command '%s'", commands[i]));
+        end
+      endcase
+    end
+    tb_fail("apb.txt: no END");
+  endtask
+
+  // let outstanding traffic finish before memory is compared
+  task automatic drain();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < DRAIN_QUIET) begin
+      @(posedge clk_i);
+      if (u_mem.idle() && !arvalid && !awvalid && !wvalid) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+  endtask
+
+  initial begin
+    bit interrupted;
+    read_options();
+    void'(load_memory({vec_dir, "/mem.hex"}));
+    void'(load_writable({vec_dir, "/writable.txt"}));
+    void'(u_sb.load_expect({vec_dir, "/expect.hex"}));
+    void'(u_sb.load_jobs({vec_dir, "/jobs.txt"}));
+    void'(load_program({vec_dir, "/apb.txt"}));
+    tb_info($sformatf(
+            "test %s seed %0d vectors %s: %0d expected beats, %0d jobs",
+            test_name,
+            seed,
+            vec_dir,
+            u_sb.expect_q.size(),
+            u_sb.jobs.size()
+            ));
+    foreach (u_sb.jobs[i]) begin
+      u_mem.watch_slot[u_sb.jobs[i].slot] = 1'b1;
+    end
+
+    power_on_reset();
+    do begin
+      run_program(interrupted);
+      if (interrupted) begin
+        mid_traffic_reset();
+      end
+    end while (interrupted);
+    if (reset_pending) begin
+      tb_fail($sformatf("reset at cycle %0d never fell due, the program ended first", reset_at));
+    end
+
+    drain();
+    u_sb.check_memory();
+    u_sb.check_records();
+    tb_info($sformatf(
+            "AXI: %0d read bursts, %0d write bursts, %0d read and %0d write errors injected",
+            u_mem.rd_bursts,
+            u_mem.wr_bursts,
+            u_mem.rd_errors_injected,
+            u_mem.wr_errors_injected
+            ));
+    if (tb_errors == 0) begin
+      $display("TEST PASSED %s seed %0d at cycle %0d", test_name, seed, tb_cycle);
+    end else begin
+      $display("TEST FAILED %s seed %0d: %0d errors", test_name, seed, tb_errors);
+    end
+    $finish;
+  end
+
+endmodule
