@@ -1,0 +1,59 @@
+SHELL := /bin/bash
+PYTHON ?= python3
+BUILD := build
+
+TEST ?=
+SEED ?= 1
+UNIT ?=
+
+export PYTHONPATH := $(CURDIR)/dv/model
+
+# registries filled by the included files
+UNIT_TESTS :=
+TB_TESTS :=
+EFFICIENCY_TARGETS :=
+MUTANT_UNITS :=
+MUTANT_CI_UNITS :=
+
+.PHONY: all lint test elab vectors efficiency mutants mutants-ci sched bg-pkg clean
+
+all: lint test elab
+
+-include $(wildcard dv/unit/*/unit.mk) dv/tb/tb.mk dv/model/model.mk
+
+lint:
+	$(PYTHON) scripts/run_checks.py lint
+
+elab:
+	$(PYTHON) scripts/run_checks.py elab
+
+test:
+	$(PYTHON) scripts/run_checks.py test --units "$(UNIT_TESTS)" --tb-tests "$(TB_TESTS)" \
+		--test "$(TEST)" --seed "$(SEED)"
+
+vectors:
+	$(PYTHON) -m dlp_model.vectors
+
+efficiency: $(EFFICIENCY_TARGETS)
+	@if [ -z "$(EFFICIENCY_TARGETS)" ]; then echo "efficiency: no measurement registered"; exit 1; fi
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --unit "$(UNIT)"
+
+mutants-ci:
+	@if [ -z "$(strip $(MUTANT_CI_UNITS))" ]; then \
+		mkdir -p $(BUILD)/checks && echo "0 0 0" > $(BUILD)/checks/mutants.txt; \
+		echo "mutants: no unit enabled, 0 passed, 0 failed"; \
+	else \
+		$(PYTHON) scripts/mutants.py ci --units "$(MUTANT_CI_UNITS)"; \
+	fi
+
+# generated packages, committed; rerun only when the tables or the pipeline change
+bg-pkg:
+	$(PYTHON) scripts/gen_bg_pkg.py
+
+sched:
+	$(PYTHON) scripts/gen_sched.py
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,264 @@
+#!/usr/bin/env python3
+"""Run the lint, elab and test checks and count them.
+
+Each stage prints one line per check and a closing count, and writes the
+count to build/checks/<stage>.txt for .ci/run.
+"""
+
+import argparse
+import os
+import pathlib
+import re
+import subprocess
+import sys
+import xml.etree.ElementTree as ET
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build"
+WAIVERS = ROOT / "rtl" / "lint" / "waivers.vlt"
+KNOWN_FAILING = ROOT / "dv" / "known_failing.txt"
+TOP_LIST = ROOT / "rtl" / "dlp_top.f"
+ELAB_SCRIPT = ROOT / "syn" / "elab.tcl"
+
+# yosys log lines that fail elaboration
+ELAB_FAULTS = re.compile(
+    r"latch inferred|multiple conflicting drivers|is used but has no driver|logic loop"
+    r"|found and reported [1-9]\d* problems|^error|^ERROR", re.I)
+
+ALL_X = re.compile(r"^\d+'x+$")
+
+
+def undriven_wires(rtlil):
+    """Wires that slang tied to x, seen as $buf cells with an all-x input."""
+    found = []
+    cell_type = None
+    source = None
+    for line in rtlil.read_text(errors="replace").splitlines():
+        words = line.split()
+        if words[:1] == ["cell"]:
+            cell_type, source = words[1], None
+        elif words[:1] == ["end"]:
+            cell_type = None
+        elif cell_type == "$buf" and words[:2] == ["connect", "\\A"]:
+            source = words[2]
+        elif cell_type == "$buf" and words[:2] == ["connect", "\\Y"] and source \
+                and ALL_X.match(source):
+            found.append(words[2])
+    return found
+
+
+class Tally:
+    def __init__(self, stage):
+        self.stage = stage
+        self.passed = 0
+        self.failed = 0
+        self.known = 0
+
+    def record(self, name, ok, note=""):
+        if ok:
+            self.passed += 1
+        else:
+            self.failed += 1
+        print(f"{'PASS' if ok else 'FAIL'} {self.stage} {name}{' ' + note if note else ''}",
+              flush=True)
+
+    def record_known(self, name, reason):
+        self.known += 1
+        print(f"KNOWN {self.stage} {name} ({reason})", flush=True)
+
+    def finish(self):
+        line = f"{self.stage}: {self.passed} passed, {self.failed} failed"
+        if self.known:
+            line += f", {self.known} known failures"
+        print(line, flush=True)
+        out = BUILD / "checks"
+        out.mkdir(parents=True, exist_ok=True)
+        (out / f"{self.stage}.txt").write_text(f"{self.passed} {self.failed} {self.known}\n")
+        return 1 if self.failed else 0
+
+
+def run(cmd, log, env=None, timeout=None):
+    """Run a command with output to a log file; a time-out counts as a failure."""
+    log.parent.mkdir(parents=True, exist_ok=True)
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                    env=env, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            handle.write(f"\ntime-out after {timeout} s\n")
+            return False
+        except FileNotFoundError as error:
+            handle.write(f"\n{error}\n")
+            return False
+    return result.returncode == 0
+
+
+def tail(log, lines=15):
+    text = log.read_text(errors="replace").splitlines()
+    for line in text[-lines:]:
+        print(f"    {line}")
+
+
+def builds():
+    """The shipped top, or every unit list whose name is a module in it while the top is missing."""
+    if TOP_LIST.exists():
+        return [(TOP_LIST, "dlp_top")]
+    found = []
+    for flist in sorted((ROOT / "rtl").glob("*/*.f")):
+        top = flist.stem
+        sources = [ROOT / line.strip() for line in flist.read_text().splitlines()
+                   if line.strip().endswith((".sv", ".v"))]
+        if any(re.search(rf"^\s*module\s+{top}\b", path.read_text(), re.M)
+               for path in sources if path.exists()):
+            found.append((flist, top))
+    return found
+
+
+def stage_lint(_args):
+    tally = Tally("lint")
+    targets = builds()
+    if not targets:
+        tally.record("rtl", False, "no file list with a top module found")
+    for flist, top in targets:
+        rel = flist.relative_to(ROOT)
+        log = BUILD / "lint" / f"{top}.verilator.log"
+        ok = run(["verilator", "--lint-only", "-Wall", str(WAIVERS.relative_to(ROOT)),
+                  "-f", str(rel), "--top-module", top], log)
+        tally.record(f"verilator {top}", ok)
+        if not ok:
+            tail(log)
+        log = BUILD / "lint" / f"{top}.slang.log"
+        ok = run(["slang", "-q", "-Werror", "-f", str(rel), "--top", top], log)
+        tally.record(f"slang {top}", ok)
+        if not ok:
+            tail(log)
+    return tally.finish()
+
+
+def stage_elab(_args):
+    tally = Tally("elab")
+    targets = builds()
+    if not targets:
+        tally.record("rtl", False, "no file list with a top module found")
+    for flist, top in targets:
+        log = BUILD / "elab" / f"{top}.log"
+        rtlil = BUILD / "elab" / f"{top}.il"
+        rtlil.unlink(missing_ok=True)
+        env = dict(os.environ, DLP_ELAB_LIST=str(flist.relative_to(ROOT)), DLP_ELAB_TOP=top,
+                   DLP_ELAB_RTLIL=str(rtlil))
+        ok = run(["yosys", "-c", str(ELAB_SCRIPT.relative_to(ROOT))], log, env=env)
+        faults = []
+        if log.exists():
+            faults = [line for line in log.read_text(errors="replace").splitlines()
+                      if ELAB_FAULTS.search(line.strip())]
+        if rtlil.exists():
+            faults += [f"undriven: {wire}" for wire in undriven_wires(rtlil)]
+        elif ok:
+            faults.append("no netlist written")
+        if not ok and not faults:
+            faults = ["yosys did not finish"]
+        tally.record(top, ok and not faults)
+        for line in faults[:20]:
+            print(f"    {line.strip()}")
+    return tally.finish()
+
+
+def known_failing():
+    known = {}
+    if KNOWN_FAILING.exists():
+        for line in KNOWN_FAILING.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip() or "no reason given"
+    return known
+
+
+def check(tally, known, name, ok, log=None):
+    if not ok and name in known:
+        tally.record_known(name, known[name])
+    else:
+        tally.record(name, ok, f"(log {log.relative_to(ROOT)})" if log and not ok else "")
+        if ok and name in known:
+            print(f"    {name} is listed as known failing but passed")
+        if not ok and log:
+            tail(log)
+
+
+def run_pytest(tally, known):
+    log = BUILD / "test" / "pytest.log"
+    report = BUILD / "test" / "pytest.xml"
+    env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
+    report.unlink(missing_ok=True)
+    ok = run([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+              f"--junitxml={report}", "dv/model/tests"], log, env=env, timeout=1200)
+    if not report.exists():
+        tally.record("pytest", False, "(no report)")
+        tail(log)
+        return
+    cases = 0
+    for case in ET.parse(report).iter("testcase"):
+        cases += 1
+        module = case.get("classname", "").split(".")[-1]
+        name = f"{module}::{case.get('name')}"
+        failed = case.find("failure") is not None or case.find("error") is not None
+        if case.find("skipped") is not None:
+            tally.record(name, False, "(skipped)")
+            continue
+        check(tally, known, name, not failed, log if failed else None)
+    if cases == 0 or (not ok and tally.failed == 0 and tally.known == 0):
+        tally.record("pytest", False, "(no test ran or pytest stopped)")
+        tail(log)
+
+
+def stage_test(args):
+    tally = Tally("test")
+    known = known_failing()
+    units = args.units.split()
+    tb_tests = args.tb_tests.split()
+    make = [os.environ.get("MAKE", "make"), "--no-print-directory"]
+    seed = args.seed or "1"
+
+    if args.test:
+        if args.test == "pytest":
+            run_pytest(tally, known)
+        elif args.test in units:
+            log = BUILD / "test" / f"{args.test}.log"
+            check(tally, known, args.test,
+                  run(make + [args.test, f"SEED={seed}"], log, timeout=args.timeout), log)
+        else:
+            if tb_tests and args.test not in tb_tests:
+                print(f"    {args.test} is not a registered top-level test")
+            log = BUILD / "test" / f"tb-{args.test}-{seed}.log"
+            ok = bool(tb_tests) and run(make + [f"tb-test-{args.test}", f"SEED={seed}"], log,
+                                        timeout=args.timeout)
+            check(tally, known, args.test, ok, log)
+        return tally.finish()
+
+    run_pytest(tally, known)
+    for unit in units:
+        log = BUILD / "test" / f"{unit}.log"
+        check(tally, known, unit, run(make + [unit, f"SEED={seed}"], log, timeout=args.timeout),
+              log)
+    for test in tb_tests:
+        log = BUILD / "test" / f"tb-{test}-{seed}.log"
+        check(tally, known, test,
+              run(make + [f"tb-test-{test}", f"SEED={seed}"], log, timeout=args.timeout), log)
+    return tally.finish()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("stage", choices=("lint", "elab", "test"))
+    parser.add_argument("--units", default="")
+    parser.add_argument("--tb-tests", default="")
+    parser.add_argument("--test", default="")
+    parser.add_argument("--seed", default="")
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+    stages = {"lint": stage_lint, "elab": stage_elab, "test": stage_test}
+    sys.exit(stages[args.stage](args))
+
+
+if __name__ == "__main__":
+    main()

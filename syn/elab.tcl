@@ -1,0 +1,18 @@
+yosys -import
+
+set file_list $::env(DLP_ELAB_LIST)
+set top $::env(DLP_ELAB_TOP)
+
+# read and elaborate
+yosys read_slang --ignore-assertions -f $file_list --top $top
+yosys hierarchy -check -top $top
+yosys proc
+
+# structural checks
+# The design is flattened first so that a loop through several modules is found too. slang ties an
+# unassigned variable to x, so the caller looks for all-x connections in the dump.
+yosys flatten
+yosys check
+yosys write_rtlil $::env(DLP_ELAB_RTLIL)
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+yosys stat
