@@ -8,5 +8,10 @@ rtl/job/dlp_axi_wr.sv
 rtl/job/dlp_axi_resp.sv
 rtl/job/dlp_axi.sv
 rtl/job/dlp_regs.sv
+rtl/job/dlp_jobq_setup.sv
+rtl/job/dlp_jobq_ring.sv
+rtl/job/dlp_jobq_log.sv
+rtl/job/dlp_jobq.sv
 rtl/checkers/dlp_axi_chk.sv
 rtl/checkers/dlp_apb_chk.sv
+rtl/checkers/dlp_jobq_chk.sv

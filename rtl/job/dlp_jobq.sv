@@ -1,0 +1,350 @@
+module dlp_jobq
+  import dlp_pkg::*;
+#(
+    localparam int unsigned RD_CLIENT_W = $clog2(RD_CLIENTS),
+    localparam int unsigned WR_CLIENT_W = $clog2(WR_CLIENTS)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // registers
+    input  logic           [           1:0][AXI_ADDR_W-1:0] regs_jobq_ring_base_i,
+    input  logic           [           1:0][RING_IDX_W-1:0] regs_jobq_ring_size_i,
+    input  logic           [           1:0]                 regs_jobq_ring_clear_i,
+    input  logic           [           1:0]                 regs_jobq_db_valid_i,
+    input  logic           [RING_IDX_W-1:0]                 regs_jobq_db_count_i,
+    input  logic           [           1:0]                 regs_jobq_abort_valid_i,
+    input  logic           [     TAG_W-1:0]                 regs_jobq_abort_tag_i,
+    input  logic           [           1:0][  OFFSET_W-1:0] regs_jobq_oms_offset_i,
+    input  logic           [ LATENCY_W-1:0]                 regs_jobq_mem_latency_i,
+    output logic           [           1:0][RING_IDX_W-1:0] jobq_regs_fetch_idx_o,
+    output logic           [           1:0][RING_IDX_W-1:0] jobq_regs_done_idx_o,
+    output logic           [           1:0]                 jobq_regs_done_adv_o,
+    output logic           [           1:0]                 jobq_regs_running_o,
+    output logic                                            jobq_regs_err_valid_o,
+    output dlp_err_entry_t                                  jobq_regs_err_o,
+
+    // code-block tasks, indexed by priority
+    output logic         [1:0] jobq_rrec_task_valid_o,
+    input  logic         [1:0] jobq_rrec_task_ready_i,
+    output dlp_cb_task_t [1:0] jobq_rrec_task_o,
+
+    // code-block completions
+    input  logic         [1:0] out_jobq_cb_done_valid_i,
+    output logic         [1:0] out_jobq_cb_done_ready_o,
+    input  dlp_cb_done_t [1:0] out_jobq_cb_done_i,
+
+    // descriptor read client
+    output logic         jobq_axi_rd_cmd_valid_o,
+    input  logic         axi_jobq_rd_cmd_ready_i,
+    output dlp_rd_cmd_t  jobq_axi_rd_cmd_o,
+    output logic         jobq_axi_desc_hi_o,
+    input  logic         axi_jobq_rd_beat_valid_i,
+    output logic         jobq_axi_rd_beat_ready_o,
+    input  dlp_rd_beat_t axi_jobq_rd_beat_i,
+
+    // record write client
+    output logic         jobq_axi_wr_cmd_valid_o,
+    input  logic         axi_jobq_wr_cmd_ready_i,
+    output dlp_wr_cmd_t  jobq_axi_wr_cmd_o,
+    output logic         jobq_axi_rec_hi_o,
+    output logic         jobq_axi_wr_beat_valid_o,
+    input  logic         axi_jobq_wr_beat_ready_i,
+    output dlp_wr_beat_t jobq_axi_wr_beat_o,
+    input  logic         axi_jobq_wr_resp_valid_i,
+    input  logic         axi_jobq_wr_resp_err_i,
+
+    // AXI outcome
+    input logic [            1:0][1:0] axi_jobq_wr_idle_i,
+    input logic                        axi_jobq_rd_err_valid_i,
+    input logic [RD_CLIENT_W-1:0]      axi_jobq_rd_err_client_i,
+    input logic [ AXI_ADDR_W-1:0]      axi_jobq_rd_err_addr_i,
+    input logic                        axi_jobq_wr_err_valid_i,
+    input logic [WR_CLIENT_W-1:0]      axi_jobq_wr_err_client_i,
+    input logic                        axi_jobq_wr_err_seq_i,
+    input logic [ AXI_ADDR_W-1:0]      axi_jobq_wr_err_addr_i
+);
+
+  localparam int unsigned RING_EVENTS = 5;
+  localparam int unsigned EVENTS = 2 * RING_EVENTS + 2;
+
+  // per-ring wiring
+  logic [1:0] fetch_req;
+  logic [1:0][AXI_ADDR_W-1:0] fetch_addr;
+  logic [1:0] fetch_grant;
+  logic [1:0] desc_valid;
+  logic [1:0] hi_clock_run;
+  logic [1:0] clock_run;
+  logic [1:0] rd_err;
+  logic [1:0] wr_err;
+  logic [1:0][TAG_W-1:0] rd_err_tag;
+  logic [1:0][TAG_W-1:0] wr_err_tag;
+  logic [1:0] rec_req;
+  dlp_job_rec_t [1:0] rec;
+  logic [1:0][AXI_ADDR_W-1:0] rec_addr;
+  logic [1:0] rec_grant;
+  logic [1:0] rec_resp_valid;
+  logic [EVENTS-1:0] event_valid;
+  dlp_err_entry_t [EVENTS-1:0] event_entry;
+
+  assign hi_clock_run = {1'b0, clock_run[PRIO_HI]};
+  assign out_jobq_cb_done_ready_o = '1;
+
+  for (genvar ring = 0; ring < 2; ring++) begin : g_ring
+    dlp_jobq_ring #(
+        .RING_HI(ring == PRIO_HI)
+    ) u_ring (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .regs_ring_base_i  (regs_jobq_ring_base_i[ring]),
+        .regs_ring_size_i  (regs_jobq_ring_size_i[ring]),
+        .regs_ring_clear_i (regs_jobq_ring_clear_i[ring]),
+        .regs_db_valid_i   (regs_jobq_db_valid_i[ring]),
+        .regs_db_count_i   (regs_jobq_db_count_i),
+        .regs_abort_valid_i(regs_jobq_abort_valid_i[ring]),
+        .regs_abort_tag_i  (regs_jobq_abort_tag_i),
+        .regs_oms_offset_i (regs_jobq_oms_offset_i),
+        .regs_mem_latency_i(regs_jobq_mem_latency_i),
+        .ring_fetch_idx_o  (jobq_regs_fetch_idx_o[ring]),
+        .ring_done_idx_o   (jobq_regs_done_idx_o[ring]),
+        .ring_done_adv_o   (jobq_regs_done_adv_o[ring]),
+        .ring_running_o    (jobq_regs_running_o[ring]),
+        .hi_clock_run_i    (hi_clock_run[ring]),
+        .clock_run_o       (clock_run[ring]),
+        .fetch_req_o       (fetch_req[ring]),
+        .fetch_addr_o      (fetch_addr[ring]),
+        .fetch_grant_i     (fetch_grant[ring]),
+        .desc_valid_i      (desc_valid[ring]),
+        .desc_i            (dlp_desc_t'(axi_jobq_rd_beat_i.data)),
+        .desc_err_i        (axi_jobq_rd_beat_i.err),
+        .task_valid_o      (jobq_rrec_task_valid_o[ring]),
+        .task_ready_i      (jobq_rrec_task_ready_i[ring]),
+        .task_o            (jobq_rrec_task_o[ring]),
+        .cb_done_valid_i   (out_jobq_cb_done_valid_i[ring]),
+        .cb_done_i         (out_jobq_cb_done_i[ring]),
+        .wr_idle_i         (axi_jobq_wr_idle_i[ring]),
+        .rd_err_i          (rd_err[ring]),
+        .wr_err_i          (wr_err[ring]),
+        .wr_err_seq_i      (axi_jobq_wr_err_seq_i),
+        .rd_err_tag_o      (rd_err_tag[ring]),
+        .wr_err_tag_o      (wr_err_tag[ring]),
+        .rec_req_o         (rec_req[ring]),
+        .rec_o             (rec[ring]),
+        .rec_addr_o        (rec_addr[ring]),
+        .rec_grant_i       (rec_grant[ring]),
+        .rec_resp_valid_i  (rec_resp_valid[ring]),
+        .rec_resp_err_i    (axi_jobq_wr_resp_err_i),
+        .log_fetch_valid_o (event_valid[ring*RING_EVENTS]),
+        .log_fetch_o       (event_entry[ring*RING_EVENTS]),
+        .log_desc_valid_o  (event_valid[ring*RING_EVENTS+1]),
+        .log_desc_o        (event_entry[ring*RING_EVENTS+1]),
+        .log_abort_valid_o (event_valid[ring*RING_EVENTS+2]),
+        .log_abort_o       (event_entry[ring*RING_EVENTS+2]),
+        .log_rec_valid_o   (event_valid[ring*RING_EVENTS+3]),
+        .log_rec_o         (event_entry[ring*RING_EVENTS+3]),
+        .log_late_valid_o  (event_valid[ring*RING_EVENTS+4]),
+        .log_late_o        (event_entry[ring*RING_EVENTS+4])
+    );
+  end
+
+  // descriptor fetch, high ring first, one command held until accepted
+  logic fetch_cmd_valid_q;
+  logic fetch_cmd_hi_q;
+  logic [AXI_ADDR_W-1:0] fetch_cmd_addr_q;
+  logic fetch_load;
+  logic fetch_pick_hi;
+  logic [1:0] fetch_order_q;
+  logic [1:0] fetch_order_hi_q;
+  logic fetch_beat_hi;
+  logic beat_last_unused;
+
+  assign fetch_load = !fetch_cmd_valid_q && fetch_req != '0 && fetch_order_q != 2'b11;
+  assign fetch_pick_hi = fetch_req[PRIO_HI];
+  assign fetch_grant[PRIO_HI] = fetch_load && fetch_pick_hi;
+  assign fetch_grant[PRIO_LO] = fetch_load && !fetch_pick_hi;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_cmd_valid_q <= 1'b0;
+      fetch_cmd_hi_q <= 1'b0;
+      fetch_cmd_addr_q <= '0;
+    end else if (fetch_load) begin
+      fetch_cmd_valid_q <= 1'b1;
+      fetch_cmd_hi_q <= fetch_pick_hi;
+      fetch_cmd_addr_q <= fetch_addr[fetch_pick_hi];
+    end else if (axi_jobq_rd_cmd_ready_i) begin
+      fetch_cmd_valid_q <= 1'b0;
+    end
+  end
+
+  assign jobq_axi_rd_cmd_valid_o = fetch_cmd_valid_q;
+  assign jobq_axi_rd_cmd_o = '{addr: fetch_cmd_addr_q, len: '0};
+  assign jobq_axi_desc_hi_o = fetch_cmd_hi_q;
+  assign jobq_axi_rd_beat_ready_o = 1'b1;
+  assign beat_last_unused = axi_jobq_rd_beat_i.last;
+
+  // beats return in fetch order, at most one fetch per ring in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_order_q <= '0;
+      fetch_order_hi_q <= '0;
+    end else begin
+      logic [1:0] order;
+      logic [1:0] order_hi;
+      order = fetch_order_q;
+      order_hi = fetch_order_hi_q;
+      if (axi_jobq_rd_beat_valid_i) begin
+        order = {1'b0, order[1]};
+        order_hi = {1'b0, order_hi[1]};
+      end
+      if (fetch_load) begin
+        if (order[0]) begin
+          order[1] = 1'b1;
+          order_hi[1] = fetch_pick_hi;
+        end else begin
+          order[0] = 1'b1;
+          order_hi[0] = fetch_pick_hi;
+        end
+      end
+      fetch_order_q <= order;
+      fetch_order_hi_q <= order_hi;
+    end
+  end
+
+  assign fetch_beat_hi = fetch_order_hi_q[0];
+  assign desc_valid[PRIO_HI] = axi_jobq_rd_beat_valid_i && fetch_beat_hi;
+  assign desc_valid[PRIO_LO] = axi_jobq_rd_beat_valid_i && !fetch_beat_hi;
+
+  // job records, high ring first, one record buffered at a time
+  logic rec_cmd_valid_q;
+  logic rec_beat_valid_q;
+  logic rec_hi_q;
+  logic [AXI_ADDR_W-1:0] rec_addr_q;
+  dlp_job_rec_t rec_q;
+  logic rec_load;
+  logic rec_pick_hi;
+  logic [1:0] rec_order_q;
+  logic [1:0] rec_order_hi_q;
+
+  assign rec_load = !rec_cmd_valid_q && !rec_beat_valid_q && rec_req != '0 && rec_order_q != 2'b11;
+  assign rec_pick_hi = rec_req[PRIO_HI];
+  assign rec_grant[PRIO_HI] = rec_load && rec_pick_hi;
+  assign rec_grant[PRIO_LO] = rec_load && !rec_pick_hi;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_cmd_valid_q <= 1'b0;
+      rec_beat_valid_q <= 1'b0;
+      rec_hi_q <= 1'b0;
+    end else begin
+      if (rec_load) begin
+        rec_cmd_valid_q <= 1'b1;
+        rec_beat_valid_q <= 1'b1;
+        rec_hi_q <= rec_pick_hi;
+      end else begin
+        if (axi_jobq_wr_cmd_ready_i) begin
+          rec_cmd_valid_q <= 1'b0;
+        end
+        if (axi_jobq_wr_beat_ready_i) begin
+          rec_beat_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rec_load) begin
+      rec_addr_q <= rec_addr[rec_pick_hi];
+      rec_q <= rec[rec_pick_hi];
+    end
+  end
+
+  assign jobq_axi_wr_cmd_valid_o = rec_cmd_valid_q;
+  assign jobq_axi_wr_cmd_o = '{addr: rec_addr_q, len: '0, seq: 1'b0};
+  assign jobq_axi_rec_hi_o = rec_hi_q;
+  assign jobq_axi_wr_beat_valid_o = rec_beat_valid_q;
+  assign jobq_axi_wr_beat_o = '{data: rec_q, strb: '1, last: 1'b1};
+
+  // record responses return in command order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_order_q <= '0;
+      rec_order_hi_q <= '0;
+    end else begin
+      logic [1:0] order;
+      logic [1:0] order_hi;
+      order = rec_order_q;
+      order_hi = rec_order_hi_q;
+      if (axi_jobq_wr_resp_valid_i) begin
+        order = {1'b0, order[1]};
+        order_hi = {1'b0, order_hi[1]};
+      end
+      if (rec_load) begin
+        if (order[0]) begin
+          order[1] = 1'b1;
+          order_hi[1] = rec_pick_hi;
+        end else begin
+          order[0] = 1'b1;
+          order_hi[0] = rec_pick_hi;
+        end
+      end
+      rec_order_q <= order;
+      rec_order_hi_q <= order_hi;
+    end
+  end
+
+  assign rec_resp_valid[PRIO_HI] = axi_jobq_wr_resp_valid_i && rec_order_hi_q[0];
+  assign rec_resp_valid[PRIO_LO] = axi_jobq_wr_resp_valid_i && !rec_order_hi_q[0];
+
+  // data errors, attributed by client priority
+  logic rd_err_hi;
+  logic rd_err_data;
+  logic wr_err_hi;
+  logic wr_err_data;
+
+  assign rd_err_data = axi_jobq_rd_err_client_i != RD_CLIENT_W'(RD_DESC);
+  assign rd_err_hi = axi_jobq_rd_err_client_i == RD_CLIENT_W'(RD_LLR_HI)
+      || axi_jobq_rd_err_client_i == RD_CLIENT_W'(RD_HARQ_HI)
+      || axi_jobq_rd_err_client_i == RD_CLIENT_W'(RD_ENC_HI);
+  assign rd_err[PRIO_HI] = axi_jobq_rd_err_valid_i && rd_err_data && rd_err_hi;
+  assign rd_err[PRIO_LO] = axi_jobq_rd_err_valid_i && rd_err_data && !rd_err_hi;
+
+  assign wr_err_data = axi_jobq_wr_err_client_i != WR_CLIENT_W'(WR_REC);
+  assign wr_err_hi = axi_jobq_wr_err_client_i == WR_CLIENT_W'(WR_HARQ_HI)
+      || axi_jobq_wr_err_client_i == WR_CLIENT_W'(WR_OUT_HI)
+      || axi_jobq_wr_err_client_i == WR_CLIENT_W'(WR_ENC_HI);
+  assign wr_err[PRIO_HI] = axi_jobq_wr_err_valid_i && wr_err_data && wr_err_hi;
+  assign wr_err[PRIO_LO] = axi_jobq_wr_err_valid_i && wr_err_data && !wr_err_hi;
+
+  always_comb begin
+    event_valid[2*RING_EVENTS] = rd_err != '0;
+    event_entry[2*RING_EVENTS] = '0;
+    event_entry[2*RING_EVENTS].code = ERR_AXI_READ;
+    event_entry[2*RING_EVENTS].ring = rd_err_hi;
+    event_entry[2*RING_EVENTS].channel = ERR_CHANNEL_READ;
+    event_entry[2*RING_EVENTS].tag = rd_err_tag[rd_err_hi];
+    event_entry[2*RING_EVENTS].axi_id = AXI_ID_W'(axi_jobq_rd_err_client_i);
+    event_entry[2*RING_EVENTS].addr = axi_jobq_rd_err_addr_i;
+
+    event_valid[2*RING_EVENTS+1] = wr_err != '0;
+    event_entry[2*RING_EVENTS+1] = '0;
+    event_entry[2*RING_EVENTS+1].code = ERR_AXI_WRITE;
+    event_entry[2*RING_EVENTS+1].ring = wr_err_hi;
+    event_entry[2*RING_EVENTS+1].channel = ERR_CHANNEL_WRITE;
+    event_entry[2*RING_EVENTS+1].tag = wr_err_tag[wr_err_hi];
+    event_entry[2*RING_EVENTS+1].axi_id = AXI_ID_W'(axi_jobq_wr_err_client_i);
+    event_entry[2*RING_EVENTS+1].addr = axi_jobq_wr_err_addr_i;
+  end
+
+  dlp_jobq_log #(
+      .SOURCES(EVENTS)
+  ) u_log (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .event_valid_i        (event_valid),
+      .event_i              (event_entry),
+      .jobq_regs_err_valid_o(jobq_regs_err_valid_o),
+      .jobq_regs_err_o      (jobq_regs_err_o)
+  );
+
+endmodule

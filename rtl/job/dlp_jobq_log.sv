@@ -1,0 +1,73 @@
+module dlp_jobq_log
+  import dlp_pkg::*;
+#(
+    parameter  int unsigned SOURCES  = 12,
+    localparam int unsigned SOURCE_W = $clog2(SOURCES)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic           [SOURCES-1:0] event_valid_i,
+    input dlp_err_entry_t [SOURCES-1:0] event_i,
+
+    output logic           jobq_regs_err_valid_o,
+    output dlp_err_entry_t jobq_regs_err_o
+);
+
+  // one mailbox per source, drained one entry per cycle
+  logic [SOURCES-1:0] box_full_q;
+  dlp_err_entry_t [SOURCES-1:0] box_q;
+  logic [SOURCE_W-1:0] last_q;
+  logic [SOURCE_W-1:0] pick;
+  logic pick_valid;
+
+  always_comb begin
+    pick = '0;
+    pick_valid = 1'b0;
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      if (!pick_valid && box_full_q[source] && SOURCE_W'(source) > last_q) begin
+        pick = SOURCE_W'(source);
+        pick_valid = 1'b1;
+      end
+    end
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      if (!pick_valid && box_full_q[source]) begin
+        pick = SOURCE_W'(source);
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      box_full_q <= '0;
+      last_q <= '0;
+      jobq_regs_err_valid_o <= 1'b0;
+    end else begin
+      jobq_regs_err_valid_o <= pick_valid;
+      if (pick_valid) begin
+        last_q <= pick;
+      end
+      for (int unsigned source = 0; source < SOURCES; source++) begin
+        if (event_valid_i[source]) begin
+          box_full_q[source] <= 1'b1;
+        end else if (pick_valid && pick == SOURCE_W'(source)) begin
+          box_full_q[source] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // an event that finds its mailbox still full replaces the older one
+  always_ff @(posedge clk_i) begin
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      if (event_valid_i[source]) begin
+        box_q[source] <= event_i[source];
+      end
+    end
+    if (pick_valid) begin
+      jobq_regs_err_o <= box_q[pick];
+    end
+  end
+
+endmodule

@@ -1,0 +1,331 @@
+module dlp_jobq_setup
+  import dlp_pkg::*;
+#(
+    parameter logic RING_HI = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                      start_i,
+    input dlp_desc_t                 desc_i,
+    input logic      [LATENCY_W-1:0] mem_latency_i,
+
+    output logic              done_o,
+    output logic              desc_ok_o,
+    output logic              budget_ok_o,
+    output logic [ITER_W-1:0] cap_o,
+    output logic [ NCB_W-1:0] ncb_o,
+    output logic [ NCB_W-1:0] k0_o,
+    output logic [  KP_W-1:0] fillers_o
+);
+
+  localparam int unsigned COST_W = 40;
+  localparam int unsigned MUL_STEPS = CB_W;
+  localparam int unsigned K0_STEPS = 7;
+  localparam int unsigned K0_NUM_W = 21;
+  localparam int unsigned STEP_W = $clog2(MUL_STEPS + 1);
+  localparam int unsigned TB_CRC16_MAX = 3824;
+
+  typedef logic signed [COST_W-1:0] cost_t;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_PREP1,
+    ST_PREP2,
+    ST_PREP3,
+    ST_PREP4,
+    ST_PREP5,
+    ST_MUL,
+    ST_INIT1,
+    ST_INIT2,
+    ST_CAP,
+    ST_DONE
+  } state_e;
+
+  state_e state_q;
+
+  // qm divides e, with e mod 3 from the base-4 digit sum
+  function automatic logic e_fits_qm(input logic [E_W-1:0] e, input logic [3:0] qm);
+    logic [5:0] digits;
+    logic [3:0] folded;
+    digits = '0;
+    for (int pair = 0; pair < E_W / 2; pair++) begin
+      digits = digits + 6'(e[2*pair+:2]);
+    end
+    folded = 4'(digits[1:0]) + 4'(digits[3:2]) + 4'(digits[5:4]);
+    unique case (qm)
+      4'd1: return e != '0;
+      4'd2: return e != '0 && !e[0];
+      4'd4: return e != '0 && e[1:0] == '0;
+      4'd8: return e != '0 && e[2:0] == '0;
+      4'd6:
+      return e != '0 && !e[0] && (folded == 4'd0 || folded == 4'd3 || folded == 4'd6
+          || folded == 4'd9);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // rate-matching numerator of 38.212 Table 5.4.2.1-2
+  function automatic logic [K0_NUM_W-1:0] k0_numerator(input logic bg, input logic [1:0] rv,
+                                                       input logic [NCB_W-1:0] ncb);
+    logic [K0_NUM_W-1:0] value;
+    value = K0_NUM_W'(ncb);
+    unique case ({
+      bg, rv
+    })
+      3'b0_01: return (value << 4) + value;
+      3'b0_10: return (value << 5) + value;
+      3'b0_11: return (value << 6) - (value << 3);
+      3'b1_01: return (value << 3) + (value << 2) + value;
+      3'b1_10: return (value << 4) + (value << 3) + value;
+      3'b1_11: return (value << 5) + (value << 3) + (value << 1) + value;
+      default: return '0;
+    endcase
+  endfunction
+
+  // code geometry
+  logic [Z_W-1:0] z;
+  logic [NCB_W-1:0] full_n;
+  logic [KP_W-1:0] full_k;
+  logic [KP_W-1:0] two_z;
+  logic e0_used;
+  logic e1_used;
+  logic [E_W-1:0] e_max;
+  logic [A_W:0] tb_plus_crc;
+  logic fields_ok;
+
+  logic desc_unused;
+
+  assign desc_unused = ^desc_i;
+  assign z = desc_i.z;
+  assign full_n = desc_i.bg ? (NCB_W'(z) << 5) + (NCB_W'(z) << 4) + (NCB_W'(z) << 1)
+      : (NCB_W'(z) << 6) + (NCB_W'(z) << 1);
+  assign full_k = desc_i.bg ? (KP_W'(z) << 3) + (KP_W'(z) << 1)
+      : (KP_W'(z) << 4) + (KP_W'(z) << 2) + (KP_W'(z) << 1);
+  assign two_z = KP_W'(z) << 1;
+  assign e0_used = desc_i.e0_count != '0;
+  assign e1_used = desc_i.e0_count < desc_i.c;
+  assign e_max = (e0_used && (!e1_used || desc_i.e0 >= desc_i.e1)) ? desc_i.e0 : desc_i.e1;
+  assign tb_plus_crc = (A_W + 1)'(desc_i.tbs)
+      + ((desc_i.tbs <= A_W'(TB_CRC16_MAX)) ? (A_W + 1)'(16) : (A_W + 1)'(24));
+
+  // every check except the segmentation product
+  logic code_ok;
+  logic ncb_ok;
+  logic e_ok;
+  logic addr_ok;
+  logic seg_ok;
+
+  assign code_ok = desc_i.opcode == OP_DECODE && z_legal(
+      z
+  ) && desc_i.max_it != '0 && desc_i.c != '0 && desc_i.tbs != '0 && desc_i.tbs[2:0] == '0 &&
+      desc_i.kp <= full_k;
+  assign ncb_ok = desc_i.ncb == '0
+      || (desc_i.ncb >= NCB_W'(full_k - two_z) && desc_i.ncb <= full_n);
+  assign e_ok = desc_i.e0_count <= desc_i.c && (!e0_used || e_fits_qm(
+      desc_i.e0, desc_i.qm
+  )) && (!e1_used || e_fits_qm(
+      desc_i.e1, desc_i.qm
+  ));
+  assign addr_ok = (!desc_i.harq_combine || desc_i.harq_in_addr[5:0] == '0)
+      && (!desc_i.harq_write || desc_i.harq_out_addr[5:0] == '0)
+      && desc_i.status_addr[1:0] == '0;
+  assign seg_ok = (desc_i.c == CB_W'(1)) ? (A_W + 1)'(desc_i.kp) == tb_plus_crc
+      : desc_i.kp >= KP_W'(24) && desc_i.kp[2:0] == '0;
+  assign fields_ok = code_ok && ncb_ok && e_ok && addr_ok && seg_ok;
+
+  // cost terms
+  logic [LATENCY_W-1:0] latency_q;
+  logic fields_ok_q;
+  logic [NCB_W-1:0] ncb_q;
+  logic [NCB_W-1:0] full_n_q;
+  logic [KP_W-1:0] fillers_q;
+  logic [E_W-1:0] e_max_q;
+  logic [NCB_W-1:0] ceil_ncb_q;
+  logic [E_W-1:0] ceil_e_q;
+  logic [NCB_W-1:0] ceil_n_q;
+  cost_t lat_ncb_q;
+  cost_t tail_q;
+  cost_t fe_a_q;
+  cost_t fe_b_q;
+  cost_t t_fe1_q;
+  cost_t t0_part_q;
+  cost_t t_fe2_q;
+  cost_t t0_q;
+  cost_t t_swap;
+  cost_t cpi;
+
+  assign t_swap = cost_t'(bg_sys_cols(desc_i.bg)) + cost_t'(CAP_SWAP_OVH);
+  assign cpi = desc_i.bg ? cost_t'(dlp_sched_pkg::CPI_BG2) : cost_t'(dlp_sched_pkg::CPI_BG1);
+
+  // products by shift and add over the code-block count
+  logic [STEP_W-1:0] step_q;
+  cost_t mul_cpi_q;
+  cost_t mul_swap_q;
+  cost_t mul_fe2_q;
+  cost_t mul_kp_q;
+  logic [CB_W-1:0] c_minus_one;
+  cost_t kp_payload;
+
+  assign c_minus_one = desc_i.c - 1'b1;
+  assign kp_payload  = cost_t'(desc_i.kp) - cost_t'(24);
+
+  // k0 quotient search
+  logic [K0_NUM_W-1:0] k0_rem_q;
+  logic [NCB_W-1:0] k0_q;
+  logic [K0_NUM_W-1:0] k0_den;
+  logic [2:0] k0_bit;
+
+  assign k0_bit = 3'(K0_STEPS - 1) - 3'(step_q);
+  assign k0_den = K0_NUM_W'(full_n_q) << k0_bit;
+
+  // cap search, one candidate per cycle
+  logic [ITER_W-1:0] cand_q;
+  cost_t rem_q;
+  cost_t rem_hi_q;
+  cost_t b_q;
+  logic cand_ok;
+  logic desc_ok_q;
+  logic budget_ok_q;
+  logic [ITER_W-1:0] cap_q;
+
+  assign cand_ok = RING_HI ? (b_q <= rem_hi_q) : (b_q <= rem_q && mul_fe2_q <= rem_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ST_IDLE;
+      step_q <= '0;
+      cand_q <= '0;
+      desc_ok_q <= 1'b0;
+      budget_ok_q <= 1'b0;
+      cap_q <= '0;
+    end else begin
+      unique case (state_q)
+        ST_IDLE: begin
+          if (start_i) begin
+            state_q <= ST_PREP1;
+          end
+        end
+        ST_PREP1: state_q <= ST_PREP2;
+        ST_PREP2: state_q <= ST_PREP3;
+        ST_PREP3: state_q <= ST_PREP4;
+        ST_PREP4: state_q <= ST_PREP5;
+        ST_PREP5: begin
+          state_q <= ST_MUL;
+          step_q  <= '0;
+        end
+        ST_MUL: begin
+          step_q <= step_q + 1'b1;
+          if (step_q == STEP_W'(MUL_STEPS - 1)) begin
+            state_q <= ST_INIT1;
+          end
+        end
+        ST_INIT1: begin
+          desc_ok_q <= fields_ok_q
+              && (desc_i.c == CB_W'(1) || mul_kp_q == cost_t'(desc_i.tbs) + cost_t'(24));
+          state_q <= ST_INIT2;
+        end
+        ST_INIT2: begin
+          cand_q <= '0;
+          cap_q <= '0;
+          budget_ok_q <= 1'b0;
+          state_q <= desc_ok_q ? ST_CAP : ST_DONE;
+        end
+        ST_CAP: begin
+          if (cand_ok) begin
+            budget_ok_q <= 1'b1;
+            cap_q <= cand_q;
+            cand_q <= cand_q + 1'b1;
+            if (cand_q == desc_i.max_it) begin
+              state_q <= ST_DONE;
+            end
+          end else begin
+            state_q <= ST_DONE;
+          end
+        end
+        ST_DONE:  state_q <= ST_IDLE;
+        default:  state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // datapath
+  always_ff @(posedge clk_i) begin
+    unique case (state_q)
+      ST_IDLE: begin
+        latency_q <= mem_latency_i;
+      end
+      ST_PREP1: begin
+        fields_ok_q <= fields_ok;
+        ncb_q <= (desc_i.ncb == '0) ? full_n : desc_i.ncb;
+        full_n_q <= full_n;
+        fillers_q <= full_k - desc_i.kp;
+        e_max_q <= e_max;
+      end
+      ST_PREP2: begin
+        ceil_ncb_q <= NCB_W'((32'(ncb_q) + 32'd63) >> 6);
+        ceil_e_q <= E_W'((32'(e_max_q) + 32'd63) >> 6);
+        ceil_n_q <= NCB_W'((32'(full_n_q) + 32'd63) >> 6);
+        tail_q <= cost_t'(bg_sys_cols(
+            desc_i.bg
+        )) + (cost_t'(desc_i.kp) >>> 9) + (cost_t'(latency_q) << 1) + cost_t'(2) +
+            cost_t'(CAP_TAIL_OVH);
+        k0_rem_q <= k0_numerator(desc_i.bg, desc_i.rv, ncb_q);
+        k0_q <= '0;
+      end
+      ST_PREP3: begin
+        lat_ncb_q <= cost_t'(latency_q) + cost_t'(ceil_ncb_q);
+        fe_a_q <= cost_t'(latency_q) + cost_t'(ceil_e_q) + cost_t'(ceil_n_q);
+        fe_b_q <= cost_t'(bg_cols(desc_i.bg)) + cost_t'(1) + cost_t'(CAP_FE_OVH);
+        t0_part_q <= cost_t'(latency_q) + cost_t'(CAP_DESC_OVH) + cost_t'(CAP_INT_OVH) + tail_q;
+      end
+      ST_PREP4: begin
+        t_fe1_q <= fe_a_q + fe_b_q + (desc_i.harq_combine ? lat_ncb_q : '0);
+      end
+      ST_PREP5: begin
+        t_fe2_q <= t_fe1_q + ((desc_i.harq_combine && desc_i.harq_write) ? lat_ncb_q : '0);
+        t0_q <= t0_part_q + t_fe1_q;
+        mul_cpi_q <= '0;
+        mul_swap_q <= '0;
+        mul_fe2_q <= '0;
+        mul_kp_q <= '0;
+      end
+      ST_MUL: begin
+        if (c_minus_one[step_q[STEP_W-2:0]]) begin
+          mul_cpi_q  <= mul_cpi_q + (cpi <<< step_q);
+          mul_swap_q <= mul_swap_q + (t_swap <<< step_q);
+          mul_fe2_q  <= mul_fe2_q + (t_fe2_q <<< step_q);
+        end
+        if (desc_i.c[step_q[STEP_W-2:0]]) begin
+          mul_kp_q <= mul_kp_q + (kp_payload <<< step_q);
+        end
+        if (step_q < STEP_W'(K0_STEPS) && k0_rem_q >= k0_den) begin
+          k0_rem_q <= k0_rem_q - k0_den;
+          k0_q <= k0_q + (NCB_W'(z) << k0_bit);
+        end
+      end
+      ST_INIT1: begin
+        rem_q <= cost_t'(desc_i.budget) - t0_q - t_swap;
+        b_q   <= mul_swap_q;
+      end
+      ST_INIT2: begin
+        rem_hi_q <= rem_q - mul_fe2_q;
+      end
+      ST_CAP: begin
+        rem_q <= rem_q - cpi;
+        rem_hi_q <= rem_hi_q - cpi;
+        b_q <= b_q + mul_cpi_q;
+      end
+      default: ;
+    endcase
+  end
+
+  assign done_o = state_q == ST_DONE;
+  assign desc_ok_o = desc_ok_q;
+  assign budget_ok_o = budget_ok_q;
+  assign cap_o = cap_q;
+  assign ncb_o = ncb_q;
+  assign k0_o = k0_q;
+  assign fillers_o = fillers_q;
+
+endmodule
