@@ -249,6 +249,7 @@ module tb_top;
     u_mem.resp_reorder = plus_int("REORDER", 1) != 0;
     u_mem.write_at_b = plus_int("WRITE_AT_B", 0) != 0;
     u_sb.allow_overrun = plus_int("ALLOW_OVERRUN", 0) != 0;
+    u_sb.reachable_budget = 64'(2 * u_mem.lat_max + 64);
     u_watchdog.limit = 64'(plus_int("TIMEOUT", 2_000_000));
     reset_at = 64'(plus_int("RESET_AT", 0));
     reset_hold = plus_int("RESET_HOLD", 4);
