@@ -27,12 +27,12 @@ TOP_TESTS := \
 	preempt_storm \
 	example_hi_loaded \
 	budget_edges \
-	slow_memory \
+	budget_slow_memory \
 	desc_check \
 	reset_mid_traffic \
 	abort_queued \
 	abort_running \
-	abort_tag_reuse
+	abort_stale
 
 TB_TESTS += $(TOP_TESTS)
 
