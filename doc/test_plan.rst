@@ -1,0 +1,254 @@
+Test plan
+=========
+
+The top-level tests run one Verilator build of ``dlp_top`` at 384 lanes inside the module-based testbench ``tb_top``. Every test is a scenario file in ``dv/tests/cases``. The Python model turns a scenario and a seed into a vector set (initial memory, APB program, expected memory, job list and writable ranges), and the testbench plays the APB program against the design, serves its AXI traffic from a sparse memory and compares the final memory with the model's. Expected values come only from the model. The testbench never reads them from the design.
+
+Running
+-------
+
+The testbench is built once into ``build/tb`` and selects the test at run time, so adding a test needs no rebuild.
+
+.. code-block:: text
+
+    make test                              # pytest, unit benches and every top-level test
+    make test TEST=harq_rv_sweep SEED=7    # one top-level test at one seed
+    make tb-build                          # the testbench binary alone
+    make tb-vectors-z_sweep SEED=3         # the vector set alone, in build/vectors/z_sweep_s3
+
+``make test`` runs every test in ``TOP_TESTS`` (``dv/tb/tb.mk``) at ``SEED`` (default 1). A test listed in ``dv/known_failing.txt`` is still run and reported as a known failure, and it does not fail the target. The vectors of a test are made again whenever its scenario or the model changes. Each run writes its log to ``build/tb/logs/<test>_s<seed>.log``, and a failing run appends its first errors to ``build/failures_tb.txt``.
+
+The simulation starts from random state (``--x-assign unique --x-initial unique`` at build, ``+verilator+rand+reset+2`` at run) with assertions enabled. A test passes when the log ends with ``TEST PASSED`` and no check has failed.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/tb/tb_top.sv``
+     - Clock, reset, the design, the bus models and monitors, the vector loader and the APB program interpreter
+   * - ``dv/tb/dlp_apb_bfm.sv``
+     - APB4 requester with ``apb_write``, ``apb_write_strb`` and ``apb_read`` tasks that return PSLVERR
+   * - ``dv/tb/dlp_axi_mem_bfm.sv``
+     - AXI4 subordinate over a sparse byte memory, with random latency, backpressure, response reordering, read interleaving, SLVERR injection and traffic checks
+   * - ``dv/tb/dlp_apb_mon.sv``, ``dv/tb/dlp_axi_mon.sv``
+     - Port protocol monitors with concurrent assertions
+   * - ``dv/tb/dlp_tb_scoreboard.sv``
+     - Expected memory under mask, completion order and job records
+   * - ``dv/tb/dlp_tb_watchdog.sv``
+     - Cycle limit of a test
+   * - ``dv/tb/tb_args.py``
+     - Plusargs of a scenario's memory-model knobs, error ranges and reset time
+   * - ``dv/tb/run_test.sh``
+     - Runs one test and collects its result
+
+The AXI memory reads a burst's data when its AR is accepted and writes a burst when its last W beat arrives, or at its B response when ``write_at_b`` is set. A read issued before a write's response then sees the old data, which exposes read-after-write hazards between jobs. Bytes never written read as zero. Responses of one ID keep their order, and responses of different IDs are returned in random order among those whose latency has passed. A write that hits an error range is answered with SLVERR and is not written.
+
+The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, measured from the AR handshake to the first R beat and from the last W beat to the B response. Unless a scenario sets them, ``lat_min`` is half of ``MEM_LATENCY`` and ``lat_max`` is ``MEM_LATENCY`` minus 8, so the last beat of an eight-beat burst also arrives within ``MEM_LATENCY``.
+
+.. list-table:: Scenario keys read by the testbench
+   :header-rows: 1
+
+   * - Key
+     - Plusarg
+     - Default
+     - Meaning
+   * - ``tb.lat_min``, ``tb.lat_max``
+     - ``LAT_MIN``, ``LAT_MAX``
+     - L / 2, L - 8
+     - Burst latency range in cycles
+   * - ``tb.ar_ready``, ``tb.aw_ready``, ``tb.w_ready``
+     - ``AR_READY``, ``AW_READY``, ``W_READY``
+     - 100
+     - Percentage of cycles with the ready signal high
+   * - ``tb.r_gap``
+     - ``R_GAP``
+     - 0
+     - Percentage of cycles in which no new R beat is offered
+   * - ``tb.r_interleave``
+     - ``R_INTERLEAVE``
+     - 0
+     - R beats of different IDs interleave beat by beat
+   * - ``tb.reorder``
+     - ``REORDER``
+     - 1
+     - Responses of different IDs are returned out of order
+   * - ``tb.write_at_b``
+     - ``WRITE_AT_B``
+     - 0
+     - Writes become visible at their B response
+   * - ``tb.reset_at``, ``tb.reset_hold``
+     - ``RESET_AT``, ``RESET_HOLD``
+     - none, 4
+     - Cycle of a reset in mid-traffic, counted from the end of reset, and its length
+   * - ``tb.timeout``
+     - ``TIMEOUT``
+     - from the budgets
+     - Cycle limit of the test
+   * - ``slverr``
+     - ``SLVERR_RD<n>``, ``SLVERR_WR<n>``
+     - none
+     - Up to four read and four write byte ranges answered with SLVERR
+   * - ``slow_memory``
+     - ``ALLOW_OVERRUN``
+     - false
+     - Memory slower than ``MEM_LATENCY``, so budgets and ``budget_overrun`` are not checked
+
+Without ``tb.timeout`` the cycle limit is twice the sum of the job budgets plus the last doorbell cycle plus 50,000, at most 2,000,000.
+
+Checks
+------
+
+Every test makes the checks below. Any of them failing fails the test, and a vector file that cannot be opened or a line that cannot be parsed is a failure too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - Final memory equals ``expect.hex`` under its mask: decoded transport blocks, code-block records, HARQ-out buffers and job records (the ``cycles`` word is masked)
+     - scoreboard
+   * - Every job of ``jobs.txt`` writes its record exactly once, in ring order, with the done bit and its tag
+     - scoreboard
+   * - A record's ``cycles`` does not exceed the job's budget and ``budget_overrun`` is clear, for every budget of at least two memory round trips plus 64 cycles
+     - scoreboard
+   * - A high-ring job completes (record B response) within its budget of the later of its doorbell and its predecessor's completion
+     - scoreboard
+   * - No strobed byte is written outside ``writable.txt``
+     - AXI memory
+   * - Every AR and AW is INCR, 64-byte beats, 1 to 8 beats, 64-byte aligned and inside one 512-byte block, and WLAST marks exactly the last beat
+     - AXI memory, AXI monitor
+   * - AR, AW and W hold VALID and payload until accepted, and WVALID does not drop inside a burst
+     - AXI monitor
+   * - While ``rst_ni`` is low and for the two synchronizer cycles after it rises, no VALID, RREADY, BREADY, PREADY or interrupt is high, and afterwards RREADY and BREADY stay high
+     - AXI and APB monitors
+   * - An APB access has at most one wait state outside reset
+     - APB monitor
+   * - APB reads of the program compare under mask, including ``ID``, ``CPI_BG1``, ``CPI_BG2`` and the ring status at the end
+     - runner
+   * - Each test starts with an ``ID`` read whose access phase spans the release of ``rst_ni``, and it must complete with the ID value
+     - runner
+
+When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid-cycle at that cycle, reloads the initial memory, releases reset and starts an ``ID`` read in the first cycle after the logic leaves reset. It then checks that both completion indices read zero and plays the whole APB program again, so the design must run every job correctly after the reset.
+
+Tests
+-----
+
+The status is that of the current tree under ``make test``. A test that has not been run against the design says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 24 16
+
+   * - Test
+     - Scenario and what it checks
+     - Covers
+     - Status
+   * - ``example_hi``
+     - The specification's example job on the high ring (BG2, Z = 96, rv 2, Qm 4, E = 2,400, full Ncb, six iterations, budget 3,200), first without HARQ combining and writing its HARQ buffer, then as a retransmission that combines in place
+     - first end-to-end decode, review 12
+     - not run, no top level
+   * - ``z_sweep``
+     - Twenty single-block jobs, ten lifting sizes per base graph from Z = 2 (BG1) and Z = 3 (BG2) up to 384, including odd sizes of every lifting set
+     - all Z, both base graphs
+     - not run, no top level
+   * - ``harq_rv_sweep``
+     - rv 0, 2, 3, 1 as four retransmissions of one HARQ buffer with F > 0, once for BG2 (one code block, F = 40) and once for BG1 (two code blocks, F = 40), all queued at once
+     - review 1, review 11
+     - not run, no top level
+   * - ``qm_sweep``
+     - Qm 1, 2, 4, 6 and 8 on BG2 with every rv, and Qm 6 and 8 on BG1 on the high ring
+     - de-interleaver for every Qm
+     - not run, no top level
+   * - ``rep_e_gt_ncb``
+     - E up to 2.8 times Ncb - F, with and without a random HARQ base, Qm 1 and 6, and a limited Ncb
+     - corner case E > Ncb, accumulation order
+     - not run, no top level
+   * - ``ncb_limited_rv3``
+     - rv 3 under a reduced Ncb for BG1 (Z = 384, Ncb 12,000 and a two-block job) and BG2, and an rv 0 then rv 3 pair combined in one limited buffer
+     - corner case rv 3 wrap, review 1
+     - not run, no top level
+   * - ``filler_span``
+     - k0 of rv 1, 2 and 3 inside the filler span (BG2, Z = 96, K' = 320, Ncb 768, and BG1, Z = 15, Ncb 300) and spans that cross the filler positions from rv 0 and rv 3
+     - corner case fillers in the span, review 1
+     - not run, no top level
+   * - ``c1_crc16``
+     - Single code blocks with CRC16: A = 3,824 on both base graphs (K' = 3,840) and the smallest transport block A = 8
+     - review 5
+     - not run, no top level
+   * - ``c1_crc24a``
+     - Single code blocks with CRC24A on BG1: A = 3,832, the first CRC24A size, and A = 8,424, the largest single block
+     - review 5
+     - not run, no top level
+   * - ``multi_cb``
+     - Three BG1 blocks at Z = 384, three BG2 blocks with an E split (``e0_count`` = 1) and a two-block high-ring job with an E split
+     - segmentation, CRC24B, output reassembly
+     - not run, no top level
+   * - ``back_to_back``
+     - Six jobs in each ring, the normal ring rung at once and the high ring rung every 300 cycles
+     - ring order, review 7
+     - not run, no top level
+   * - ``random_latency``
+     - Latency 1 to 150 cycles with AR, AW and W backpressure, R gaps and interleaved R beats, over normal and high-ring jobs with HARQ
+     - AXI robustness, review 7, review 8
+     - not run, no top level
+   * - ``harq_sat4``
+     - Four in-place retransmissions at 8 dB so that the stored buffer saturates, once with rv 0 and once with Qm 1 over rv 0 and 2 from a random base
+     - corner case HARQ saturation over four retransmissions
+     - not run, no top level
+   * - ``same_harq_raw``
+     - Two queued jobs on one HARQ buffer in each ring, with writes visible only at the B response and slow responses
+     - review 11
+     - not run, no top level
+   * - ``axi_error_harq``
+     - SLVERR on one LLR beat of an in-place HARQ combine. The HARQ buffer must keep the previous job's contents, the record sets ``read_error``, ``harq_suppressed`` and ``axi_error``, and the next retransmission combines with the unchanged buffer
+     - review 15
+     - not run, expected values need AXI errors in the model
+   * - ``preempt_storm``
+     - Three BG1, Z = 384 normal-ring jobs of twelve iterations with twelve high-ring example jobs rung at irregular times, so preemption meets many layer positions including the capped last iteration
+     - preempted equals unpreempted, corner case preemption in the capped iteration, review 2, review 8
+     - not run, no top level
+   * - ``example_hi_loaded``
+     - The example job with HARQ combining rung at cycle 5,000 while two BG1, Z = 384 jobs of twenty iterations decode, with latencies up to ``MEM_LATENCY``
+     - end-to-end latency target (3,200 cycles from the doorbell)
+     - not run, no top level
+   * - ``budget_edges``
+     - Budgets of 0, one below the cost at cap 0, the cost at cap 0, one above it, and one below and at a cap boundary, on both rings
+     - review 9
+     - not run, no top level
+   * - ``budget_slow_memory``
+     - Latency of 300 to 420 cycles against ``MEM_LATENCY`` = 200 with tight budgets. Data must still be correct, and budgets are not checked
+     - review 14
+     - not run, no top level
+   * - ``desc_check``
+     - Seven descriptors that fail the check (encode opcode, Qm 3, E not a multiple of Qm, ``max_it`` 0, Ncb below K - 2Z, K' inconsistent with A, Z = 97) followed by a valid job
+     - descriptor check
+     - not run, no top level
+   * - ``reset_mid_traffic``
+     - Reset at cycle 3,000 while a BG1 decode, a HARQ combine and a high-ring job are in flight, then an access in the first cycle after reset and the whole program again
+     - reset in mid-traffic and access after reset
+     - not run, no top level
+   * - ``abort_queued``
+     - Abort of a queued normal-ring job behind a long decode. The following job must complete normally
+     - review 10
+     - not run, no top level
+   * - ``abort_running``
+     - Abort of a running three-block BG1 job, with a high-ring job of the same tag that must not be touched
+     - review 10
+     - not run, no top level
+   * - ``abort_stale``
+     - Abort of tag 0x23 written long after that job completed, then a new job with tag 0x23 that must complete normally, and two aborts of one tag on the high ring
+     - review 10
+     - not run, no top level
+
+Not covered
+-----------
+
+The following are not checked by the top-level tests today:
+
+* Interrupt outputs after reset, ``IRQ_STATUS`` and the error log are not compared, because the model does not produce them.
+* Encode jobs are only checked as rejected descriptors, because the encoder is not part of this release.
+* The start-latency target (first check-node update within one layer plus 40 cycles of the last LLR) is an internal event and is not measured at the ports.
+* Decode efficiency is measured by ``make efficiency``, not by these tests.
