@@ -79,6 +79,63 @@ def test_visit_links(name):
             assert t["FIRST"][entry] == (1 if index == 0 else 0)
 
 
+def stepped_reads(name, iterations, entries=64):
+    """Cycle-by-cycle model of the read and write rules, kept apart from the generator's own.
+
+    Returns the first read of every iteration and the read cycle of every entry in the last one.
+    """
+    col = getattr(bg_tables, f"{name}_COL")
+    layers = layers_of(name)
+    reads = [(iteration, layer, entry) for iteration in range(iterations)
+             for layer, (_, order, _) in enumerate(layers) for entry in order]
+    write_at = {}
+    held = []
+    pending = {}
+    last_write = -1
+    first_reads = []
+    read_cycle = {}
+    next_read = 0
+    cycle = 0
+    while next_read < len(reads):
+        iteration, layer, entry = reads[next_read]
+        ready = pending.get(col[entry], -1) <= cycle
+        in_use = sum(1 for start, end in held
+                     if start <= cycle + 3 and (end is None or end >= cycle + 3))
+        if ready and in_use < entries:
+            held.append([cycle + 3, None])
+            write_at[(iteration, layer, entry)] = held[-1]
+            if layer == 0 and entry == layers[0][1][0]:
+                first_reads.append(cycle)
+            read_cycle[entry] = cycle
+            last_of_layer = next_read + 1 == len(reads) or reads[next_read + 1][1] != layer
+            if last_of_layer:
+                start = max(cycle + 5, last_write + 1)
+                for position, written in enumerate(layers[layer][2]):
+                    write_at[(iteration, layer, written)][1] = start + position
+                    pending[col[written]] = start + position
+                last_write = start + len(layers[layer][2]) - 1
+            next_read += 1
+        held = [slot for slot in held if slot[1] is None or slot[1] >= cycle]
+        cycle += 1
+    return first_reads, read_cycle
+
+
+@pytest.mark.parametrize("name", GRAPHS)
+@pytest.mark.parametrize("entries", (64, 19))
+def test_cycle_model_agrees_with_stepped_model(name, entries, monkeypatch):
+    monkeypatch.setattr(gen_sched, "V2C_ENTRIES", entries)
+    graph = gen_sched.Graph(name)
+    first_reads, read_cycle, _ = gen_sched.simulate(graph, layers_of(name), 4)
+    assert stepped_reads(name, 4, entries) == (first_reads, read_cycle)
+
+
+def test_small_v2c_buffer_stalls():
+    graph = gen_sched.Graph("BG1")
+    _, full, _ = gen_sched.simulate(graph, layers_of("BG1"), 2)
+    _, small = stepped_reads("BG1", 2, 19)
+    assert small != full
+
+
 @pytest.mark.parametrize("name", GRAPHS)
 def test_cpi_matches_cycle_model(name):
     graph = gen_sched.Graph(name)
