@@ -99,18 +99,34 @@ def tail(log, lines=15):
         print(f"    {line}")
 
 
+def list_tops(flist):
+    """Top modules of a file list, as slang finds them."""
+    result = subprocess.run(["slang", "-f", str(flist.relative_to(ROOT))], cwd=ROOT,
+                            capture_output=True, text=True)
+    tops = []
+    collecting = False
+    for line in result.stdout.splitlines():
+        if line.startswith("Top level design units:"):
+            collecting = True
+        elif collecting and line.startswith("    "):
+            # a checker that is left unbound in a unit list is not a design top
+            if not line.strip().endswith("_chk"):
+                tops.append(line.strip())
+        else:
+            collecting = False
+    return tops
+
+
 def builds():
-    """The shipped top, or every unit list whose name is a module in it while the top is missing."""
+    """The shipped top, or the tops of every unit list while the top is missing."""
     if TOP_LIST.exists():
         return [(TOP_LIST, "dlp_top")]
     found = []
     for flist in sorted((ROOT / "rtl").glob("*/*.f")):
-        top = flist.stem
-        sources = [ROOT / line.strip() for line in flist.read_text().splitlines()
-                   if line.strip().endswith((".sv", ".v"))]
-        if any(re.search(rf"^\s*module\s+{top}\b", path.read_text(), re.M)
-               for path in sources if path.exists()):
-            found.append((flist, top))
+        tops = list_tops(flist)
+        if not tops:
+            print(f"    {flist.relative_to(ROOT)} has no top module, not checked")
+        found.extend((flist, top) for top in tops)
     return found
 
 
