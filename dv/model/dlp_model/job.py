@@ -208,15 +208,60 @@ class JobRecord:
                    w >> 21 & 1, w >> 31 & 1, words[1], words[2] & 0x1F)
 
 
-def job_record_mask(cycles=False, overrun=False, cap=True, outcome=True):
-    """Byte mask of a job record: which bits a testbench compares."""
-    word0 = 0xFFFFFFFF
-    if not overrun:
-        word0 &= ~(1 << 21)
-    if not outcome:
-        word0 &= ~((1 << 16) | (1 << 18) | (1 << 20))
-    words = [word0, 0xFFFFFFFF if cycles else 0, 0xFFFFFFFF if cap else 0xFFFFFFE0] + [0xFFFFFFFF] * 13
+JOB_RECORD_BITS = {"opcode": (0, 0xFF), "tag": (0, 0xFF00), "tb_crc_pass": (0, 1 << 16), "axi_error": (0, 1 << 17),
+                   "aborted": (0, 1 << 18), "desc_error": (0, 1 << 19), "budget_hit": (0, 1 << 20),
+                   "budget_overrun": (0, 1 << 21), "cycles": (1, 0xFFFFFFFF), "cap": (2, 0x1F)}
+CB_RECORD_OUTCOME = ("crc_pass", "early_term", "budget_hit", "iterations")
+CB_RECORD_BITS = {"crc_pass": 1, "early_term": 1 << 2, "budget_hit": 1 << 3, "iterations": 0x1F << 8}
+
+
+def job_record_mask(unknown=()):
+    """Byte mask of a job record, 1 for every compared bit. cycles is never compared."""
+    words = [0xFFFFFFFF] * 16
+    for name in set(unknown) | {"cycles"}:
+        word, bits = JOB_RECORD_BITS[name]
+        words[word] &= ~bits
     return struct.pack("<16I", *words)
+
+
+def cb_record_mask(unknown=()):
+    word = 0xFFFFFFFF
+    for name in unknown:
+        word &= ~CB_RECORD_BITS[name]
+    return struct.pack("<I", word)
+
+
+class Faults:
+    """Address ranges that answer with an error response, as the memory model injects them.
+
+    A read beat that overlaps a read range fails. A write burst that overlaps a write
+    range fails and writes nothing. Bursts never leave their 512-byte block, so every
+    byte of a write in a block that holds a failing beat is undefined.
+    """
+
+    def __init__(self, read=(), write=()):
+        self.read = list(read)
+        self.write = list(write)
+
+    @staticmethod
+    def _overlap(ranges, start, end):
+        return any(lo < end and start < hi for lo, hi in ranges)
+
+    def read_fails(self, addr, length):
+        return self._overlap(self.read, addr // 64 * 64, -(-(addr + length) // 64) * 64)
+
+    def write_fails(self, addr, length):
+        return self._overlap(self.write, addr // 64 * 64, -(-(addr + length) // 64) * 64)
+
+    def write_lost(self, addr, length):
+        """Byte mask (True = lost or undefined) of a write of length bytes at addr."""
+        lost = np.zeros(length, dtype=bool)
+        for lo, hi in self.write:
+            for block in range(lo // 512 * 512, hi, 512):
+                first, last = max(block, addr), min(block + 512, addr + length)
+                if first < last:
+                    lost[first - addr:last - addr] = True
+        return lost
 
 
 @dataclass
@@ -237,31 +282,50 @@ class JobResult:
     def summary(self):
         return {"cap": self.cap, "record": {f.name: getattr(self.record, f.name) for f in fields(self.record)},
                 "cbs": [{"iterations": cb.record.iterations, "early_term": cb.record.early_term,
-                         "crc_pass": cb.record.crc_pass, "budget_hit": cb.record.budget_hit, "e": cb.e, "k0": cb.k0}
+                         "crc_pass": cb.record.crc_pass, "budget_hit": cb.record.budget_hit,
+                         "read_error": cb.record.read_error, "e": cb.e, "k0": cb.k0}
                         for cb in self.cbs]}
 
 
-def run_job(d, slot_addr, high, mem, offsets, mem_latency, cpi):
+class Write:
+    def __init__(self, addr, data, kind, mask=None, writable=True):
+        self.addr = addr
+        self.data = bytes(data)
+        self.kind = kind
+        self.mask = bytes(mask) if mask is not None else b"\xff" * len(self.data)
+        self.writable = writable
+
+
+def run_job(d, slot_addr, high, mem, offsets, mem_latency, cpi, faults=None):
     """Runs one descriptor against the memory image and applies its writes.
 
-    Returns the records and the list of writes as (address, data, kind), in the
+    Returns the records and the list of writes, each with its compare mask, in the
     order of the specification's memory layouts.
     """
+    faults = faults or Faults()
     writes = []
     record = JobRecord(opcode=d.opcode, tag=d.tag)
+    unknown = set()
+
+    def finish(cap, cbs):
+        if faults.write_fails(slot_addr, 64):
+            writes.append(Write(slot_addr, record.pack(), "job_record", bytes(64)))
+        else:
+            writes.append(Write(slot_addr, record.pack(), "job_record", job_record_mask(unknown)))
+            mem.write(slot_addr, record.pack())
+        return JobResult(record, cap, cbs, writes)
+
+    if faults.read_fails(slot_addr, 64):
+        record = JobRecord(opcode=0, tag=0, axi_error=1)
+        unknown.add("opcode")
+        return finish(None, [])
     if not descriptor_ok(d):
         record.desc_error = 1
-        result = JobResult(record, None, [], writes)
-        writes.append((slot_addr, record.pack(), "job_record"))
-        mem.write(slot_addr, record.pack())
-        return result
-
+        return finish(None, [])
     cap = static_cap(d, high, mem_latency, cpi)
     if cap is None:
         record.budget_hit = 1
-        writes.append((slot_addr, record.pack(), "job_record"))
-        mem.write(slot_addr, record.pack())
-        return JobResult(record, None, [], writes)
+        return finish(None, [])
     record.cap = cap
 
     z, bg = d.z, d.bg
@@ -269,13 +333,18 @@ def run_job(d, slot_addr, high, mem, offsets, mem_latency, cpi):
     offset = offsets[bg - 1]
     payload = d.kp - d.l_cb
     stream = np.zeros(d.c * payload, dtype=np.uint8)
+    stream_known = np.ones(d.c * payload, dtype=bool)
     cbs = []
+    cb_masks = []
+    stopped = False
     for r in range(d.c):
         e = d.e_of(r)
+        harq_in = d.harq_in_addr + r * ncb64(ncb)
+        harq_out = d.harq_out_addr + r * ncb64(ncb)
         llrs = np.frombuffer(mem.read(d.llr_start(r), e), dtype=np.uint8)
-        base = None
-        if d.harq_combine:
-            base = np.frombuffer(mem.read(d.harq_in_addr + r * ncb64(ncb), ncb), dtype=np.uint8)
+        base = np.frombuffer(mem.read(harq_in, ncb), dtype=np.uint8) if d.harq_combine else None
+        read_error = faults.read_fails(d.llr_start(r), e) or (d.harq_combine and faults.read_fails(harq_in, ncb))
+
         soft = frontend.recover(llrs, base, bg, z, d.kp, ncb, d.rv, d.qm, e)
         values, mask = frontend.finalize_entries(soft, bg, z, d.kp, ncb)
         result = decode_cb(frontend.app_load(values, mask, bg, z), bg, z, cap, d.max_it, offset)
@@ -290,21 +359,57 @@ def run_job(d, slot_addr, high, mem, offsets, mem_latency, cpi):
         cbs.append(CbResult(cb, e, frontend.k0(bg, z, ncb, d.rv), hard))
         stream[r * payload:(r + 1) * payload] = hard[:payload]
 
+        # a job that saw an error starts no further code block, but the next one may already run
+        if stopped:
+            cb_masks.append(bytes(4))
+            stream_known[r * payload:(r + 1) * payload] = False
+            if d.harq_write:
+                writes.append(Write(harq_out, frontend.harq_writeback(soft, bg, z, d.kp, ncb), "harq", bytes(ncb)))
+            continue
+        if read_error:
+            cb.read_error = 1
+            cb.harq_suppressed = d.harq_write
+            cb_masks.append(cb_record_mask(CB_RECORD_OUTCOME))
+            stream_known[r * payload:(r + 1) * payload] = False
+            if d.harq_write:
+                writes.append(Write(harq_out, mem.read(harq_out, ncb), "harq_unchanged", writable=False))
+            unknown.add("budget_hit")
+            record.axi_error = 1
+            stopped = True
+            continue
+        cb_masks.append(cb_record_mask())
+
         if d.harq_write:
             stored = frontend.harq_writeback(soft, bg, z, d.kp, ncb)
-            addr = d.harq_out_addr + r * ncb64(ncb)
-            writes.append((addr, stored, "harq"))
-            mem.write(addr, stored)
+            lost = faults.write_lost(harq_out, ncb)
+            if faults.write_fails(harq_out, ncb):
+                record.axi_error = 1
+                stopped = True
+            elif lost.any():
+                unknown.update(("axi_error", "tb_crc_pass"))
+            writes.append(Write(harq_out, stored, "harq", np.where(lost, 0, 0xFF).astype(np.uint8).tobytes()))
+            mem.write(harq_out, stored)
+
+        first_byte, last_byte = r * payload // 8, -(-(r + 1) * payload // 8)
+        for addr, length in ((d.out_addr + first_byte, last_byte - first_byte), (d.status_addr + 4 * r, 4)):
+            if faults.write_fails(addr, length):
+                record.axi_error = 1
+                stopped = True
+            elif faults.write_lost(addr, length).any():
+                unknown.update(("axi_error", "tb_crc_pass"))
 
     out = np.packbits(stream).tobytes()
-    writes.append((d.out_addr, out, "output"))
+    out_known = np.packbits(stream_known).tobytes()
+    out_mask = np.frombuffer(out_known, dtype=np.uint8) & ~np.where(faults.write_lost(d.out_addr, len(out)), 0xFF, 0)
+    writes.append(Write(d.out_addr, out, "output", out_mask.astype(np.uint8).tobytes()))
     mem.write(d.out_addr, out)
+
     status = b"".join(struct.pack("<I", cb.record.word()) for cb in cbs)
-    writes.append((d.status_addr, status, "cb_records"))
+    status_mask = np.frombuffer(b"".join(cb_masks), dtype=np.uint8)
+    status_mask = status_mask & ~np.where(faults.write_lost(d.status_addr, len(status)), 0xFF, 0)
+    writes.append(Write(d.status_addr, status, "cb_records", status_mask.astype(np.uint8).tobytes()))
     mem.write(d.status_addr, status)
 
-    record.tb_crc_pass = int(crc.check(stream, crc.tb_crc_name(d.tbs)))
     record.budget_hit = int(any(cb.record.budget_hit for cb in cbs))
-    writes.append((slot_addr, record.pack(), "job_record"))
-    mem.write(slot_addr, record.pack())
-    return JobResult(record, cap, cbs, writes)
+    record.tb_crc_pass = int(crc.check(stream, crc.tb_crc_name(d.tbs)) and not record.axi_error)
+    return finish(cap, cbs)

@@ -6,7 +6,7 @@ from pathlib import Path
 import numpy as np
 
 from . import codec, frontend
-from .job import OP_DECODE, OP_ENCODE, Descriptor, descriptor_ok, job_record_mask, ncb64, run_job
+from .job import OP_DECODE, OP_ENCODE, Descriptor, Faults, descriptor_ok, job_cost, job_record_mask, ncb64, run_job
 from .memory import ByteRanges, SparseMemory, beat_hex
 from .tables import cycles_per_iteration
 
@@ -64,7 +64,7 @@ def job_descriptor(job):
         opcode=opcode, tag=job.get("tag", 0), bg=bg, rv=job.get("rv", 0), qm=qm,
         harq_combine=job.get("harq_combine", 0), harq_write=job.get("harq_write", 0),
         z=z, max_it=job.get("max_it", 8), c=c, tbs=tbs, kp=kp, ncb=ncb, e0=e0, e0_count=e0_count, e1=e1,
-        budget=job.get("budget", 0), src_addr=number(job.get("llr", 0)), harq_in_addr=number(job.get("harq_in", 0)),
+        budget=job["budget"] if isinstance(job.get("budget"), int) else 0, src_addr=number(job.get("llr", 0)), harq_in_addr=number(job.get("harq_in", 0)),
         harq_out_addr=number(job.get("harq_out", 0)), out_addr=number(job.get("out", 0)),
         status_addr=number(job.get("status", 0)))
 
@@ -116,6 +116,12 @@ def build(scenario, seed):
             raise ValueError(f"ring {ring} holds fewer slots than jobs plus one")
         ring_count[ring] += 1
         d = job_descriptor(job)
+        budget = job.get("budget", 0)
+        if isinstance(budget, dict):
+            # budget relative to the static cost, so edge tests follow the schedule
+            d.budget = job_cost(d, budget["cost"], ring == "hi", mem_latency, cpi[d.bg]) + budget.get("plus", 0)
+        else:
+            d.budget = number(budget)
         slot_addr = rings[ring]["base"] + 64 * slot
         initial.write(slot_addr, d.pack())
         if descriptor_ok(d):
@@ -147,22 +153,29 @@ def build(scenario, seed):
                    for a in aborts)
 
     # run the jobs in scenario order, which is ring order within each ring
+    faults = Faults(
+        [(number(f["start"]), number(f["end"])) for f in scenario.get("slverr", []) if f["channel"] == "read"],
+        [(number(f["start"]), number(f["end"])) for f in scenario.get("slverr", []) if f["channel"] == "write"])
     image = initial.copy()
     expected = SparseMemory()
     mask = SparseMemory()
     writable = ByteRanges()
     job_lines, summaries = [], []
-    overrun_known = not scenario.get("slow_memory", False)
+    overrun = set() if not scenario.get("slow_memory", False) else {"budget_overrun"}
     for index, job, ring, slot_addr, d in entries:
-        result = run_job(d, slot_addr, ring == "hi", image, offsets, mem_latency, cpi.get(d.bg, 0))
+        result = run_job(d, slot_addr, ring == "hi", image, offsets, mem_latency, cpi.get(d.bg, 0), faults)
         uncertain = abort_candidate(job, ring)
-        for addr, data, kind in result.writes:
-            writable.add(addr, len(data))
-            expected.write(addr, data)
-            if kind == "job_record":
-                mask.write(addr, job_record_mask(overrun=overrun_known, cap=not uncertain, outcome=not uncertain))
-            else:
-                mask.write(addr, (b"\x00" if uncertain else b"\xff") * len(data))
+        for write in result.writes:
+            if write.writable:
+                writable.add(write.addr, len(write.data))
+            expected.write(write.addr, write.data)
+            write_mask = np.frombuffer(write.mask, dtype=np.uint8)
+            if write.kind == "job_record":
+                unknown = overrun | ({"tb_crc_pass", "aborted", "budget_hit", "cap"} if uncertain else set())
+                write_mask = write_mask & np.frombuffer(job_record_mask(unknown), dtype=np.uint8)
+            elif uncertain:
+                write_mask = np.zeros_like(write_mask)
+            mask.write(write.addr, write_mask.tobytes())
         cap = result.cap if result.cap is not None else 0
         job_lines.append(f"{ring} {slot_addr:08X} {d.tag} {d.budget} {d.c} {cap}")
         summary = {"index": index, "ring": ring, "slot": f"0x{slot_addr:08X}", "abort_candidate": uncertain,

@@ -167,3 +167,24 @@ def test_vector_set_is_consistent():
                 assert any(lo <= addr + i < hi for lo, hi in ranges)
     assert "AT 50" in files["apb.txt"] and files["apb.txt"][-1] == "END"
     json.dumps(meta, default=int)
+
+
+def test_read_error_and_relative_budget():
+    scenario = small_scenario()
+    scenario["jobs"] = scenario["jobs"][:2]
+    scenario["jobs"][1]["budget"] = {"cost": 3, "plus": 5}
+    scenario["slverr"] = [{"channel": "read", "start": "0xA0001100", "end": "0xA0001101"}]
+    files, meta = vectors.build(scenario, 4)
+    second = meta["jobs"][1]
+    d = job.Descriptor(**second["descriptor"])
+    assert d.budget == job.job_cost(d, 3, False, 200, meta["cpi"]["bg2"]) + 5
+    assert second["cap"] == 3
+    assert second["record"]["axi_error"] == 1 and second["record"]["tb_crc_pass"] == 0
+    assert second["cbs"][0]["read_error"] == 1
+
+    # the suppressed write-back leaves the first job's buffer, which is not writable
+    expect = parse_hex_beats(files["expect.hex"], True)
+    ranges = [tuple(int(x, 16) for x in line.split()) for line in files["writable.txt"]]
+    assert any(lo <= 0x90000000 < hi for lo, hi in ranges)
+    record, mask = expect[0xB1000100]
+    assert struct.unpack("<I", mask[:4])[0] & (0x1F << 8) == 0
