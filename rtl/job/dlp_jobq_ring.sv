@@ -122,6 +122,7 @@ module dlp_jobq_ring
   logic fetch_busy_q;
   logic alloc_seq_q;
   logic proc_seq_q;
+  logic disp_seq_q;
   logic done_seq_q;
   logic ring_pending;
 
@@ -312,9 +313,9 @@ module dlp_jobq_ring
   logic [KP_W-1:0] cb_payload;
 
   assign task_fire = task_valid_q && task_ready_i;
-  assign task_stop = job_q[proc_seq_q].claimed || job_q[proc_seq_q].axi_error;
+  assign task_stop = job_q[disp_seq_q].claimed || job_q[disp_seq_q].axi_error;
   assign task_offer = disp_state_q == DS_DISPATCH && !task_valid_q && !task_stop;
-  assign setup_go = setup_done && setup_desc_ok && setup_budget_ok && !job_q[proc_seq_q].claimed;
+  assign setup_go = setup_done && setup_desc_ok && setup_budget_ok && !job_q[disp_seq_q].claimed;
   assign cb_e = (cb_index_q < desc_q.e0_count) ? desc_q.e0 : desc_q.e1;
   assign ncb_stride = (AXI_ADDR_W'(ncb_q) + AXI_ADDR_W'(63)) & ~AXI_ADDR_W'(63);
   assign cb_payload = (desc_q.c == CB_W'(1)) ? desc_q.kp : desc_q.kp - KP_W'(24);
@@ -347,7 +348,7 @@ module dlp_jobq_ring
           end else if (task_fire) begin
             task_valid_q <= 1'b0;
             cb_index_q <= cb_index_q + 1'b1;
-            last_task_seq_q <= proc_seq_q;
+            last_task_seq_q <= disp_seq_q;
             if (task_q.last_cb) begin
               disp_state_q <= DS_IDLE;
             end
@@ -384,8 +385,8 @@ module dlp_jobq_ring
   always_ff @(posedge clk_i) begin
     if (task_offer) begin
       task_q.prio <= RING_HI;
-      task_q.seq <= proc_seq_q;
-      task_q.slot <= job_q[proc_seq_q].slot;
+      task_q.seq <= disp_seq_q;
+      task_q.slot <= job_q[disp_seq_q].slot;
       task_q.cb_index <= cb_index_q;
       task_q.c <= desc_q.c;
       task_q.first_cb <= cb_index_q == '0;
@@ -507,13 +508,13 @@ module dlp_jobq_ring
           if (abort_job_hit[seq]) begin
             job_q[seq].claimed <= 1'b1;
           end
-          if (disp_state_q == DS_SETUP && setup_done && proc_seq_q == seq[0]) begin
+          if (disp_state_q == DS_SETUP && setup_done && disp_seq_q == seq[0]) begin
             job_q[seq].cap <= setup_cap;
             job_q[seq].desc_error <= !setup_desc_ok;
             job_q[seq].budget_hit <= setup_desc_ok && !setup_budget_ok;
             job_q[seq].dispatched <= !setup_go;
           end
-          if (disp_state_q == DS_DISPATCH && proc_seq_q == seq[0]) begin
+          if (disp_state_q == DS_DISPATCH && disp_seq_q == seq[0]) begin
             if (task_fire) begin
               job_q[seq].issued <= job_q[seq].issued + 1'b1;
               job_q[seq].dispatched <= task_q.last_cb;
@@ -560,6 +561,7 @@ module dlp_jobq_ring
       alloc_seq_q  <= 1'b0;
       proc_seq_q   <= 1'b0;
       done_seq_q   <= 1'b0;
+      disp_seq_q   <= 1'b0;
     end else begin
       if (regs_db_valid_i) begin
         prod_pos_q <= prod_pos_q + pos_t'(regs_db_count_i);
@@ -571,6 +573,9 @@ module dlp_jobq_ring
         alloc_seq_q  <= !alloc_seq_q;
       end else if (regs_ring_clear_i) begin
         fetch_idx_q <= '0;
+      end
+      if (desc_arrive) begin
+        disp_seq_q <= proc_seq_q;
       end
       if (desc_valid_i) begin
         fetch_busy_q <= 1'b0;
@@ -607,7 +612,7 @@ module dlp_jobq_ring
     log_desc_o.code = ERR_DESCRIPTOR;
     log_desc_o.ring = RING_HI;
     log_desc_o.tag = desc_q.tag;
-    log_desc_o.addr = regs_ring_base_i + (AXI_ADDR_W'(job_q[proc_seq_q].slot) << SLOT_BYTES_W);
+    log_desc_o.addr = regs_ring_base_i + (AXI_ADDR_W'(job_q[disp_seq_q].slot) << SLOT_BYTES_W);
 
     log_abort_valid_o = abort_drop_new || sweep_drop;
     log_abort_o = '0;

@@ -29,7 +29,6 @@ module dlp_regs
     output logic [RING_IDX_W-1:0]                 regs_jobq_db_count_o,
     output logic [           1:0]                 regs_jobq_abort_valid_o,
     output logic [     TAG_W-1:0]                 regs_jobq_abort_tag_o,
-    output logic [RING_IDX_W-1:0]                 regs_jobq_abort_prod_o,
     output logic [           1:0][  OFFSET_W-1:0] regs_jobq_oms_offset_o,
     output logic [ LATENCY_W-1:0]                 regs_jobq_mem_latency_o,
 
@@ -321,7 +320,6 @@ module dlp_regs
       regs_jobq_abort_valid_o <= '0;
       regs_jobq_db_count_o <= '0;
       regs_jobq_abort_tag_o <= '0;
-      regs_jobq_abort_prod_o <= '0;
     end else begin
       regs_jobq_ring_clear_o <= '0;
       regs_jobq_db_valid_o <= '0;
@@ -353,9 +351,8 @@ module dlp_regs
         end
       end
       if (ring_write) begin
-        regs_jobq_db_count_o   <= wr_count;
-        regs_jobq_abort_tag_o  <= pwdata_i[TAG_W-1:0];
-        regs_jobq_abort_prod_o <= ring_prod_q[ring_sel];
+        regs_jobq_db_count_o  <= wr_count;
+        regs_jobq_abort_tag_o <= pwdata_i[TAG_W-1:0];
       end
     end
   end
