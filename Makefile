@@ -38,14 +38,16 @@ efficiency: $(EFFICIENCY_TARGETS)
 	@if [ -z "$(EFFICIENCY_TARGETS)" ]; then echo "efficiency: no measurement registered"; exit 1; fi
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --unit "$(UNIT)"
+	$(PYTHON) scripts/mutants.py run --record --unit "$(UNIT)" --unit-tests "$(UNIT_TESTS)" \
+		--tb-tests "$(TB_TESTS)"
 
 mutants-ci:
 	@if [ -z "$(strip $(MUTANT_CI_UNITS))" ]; then \
 		mkdir -p $(BUILD)/checks && echo "0 0 0" > $(BUILD)/checks/mutants.txt; \
 		echo "mutants: no unit enabled, 0 passed, 0 failed"; \
 	else \
-		$(PYTHON) scripts/mutants.py ci --units "$(MUTANT_CI_UNITS)"; \
+		$(PYTHON) scripts/mutants.py ci --units "$(MUTANT_CI_UNITS)" --unit-tests "$(UNIT_TESTS)" \
+			--tb-tests "$(TB_TESTS)"; \
 	fi
 
 # generated packages, committed; rerun only when the tables or the pipeline change

@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Search the layered decoding schedule of both base graphs and write
-rtl/pkg/dlp_sched_pkg.sv and dv/model/dlp_model/sched_tables.py.
-
-The search is deterministic. Run from the repository root; --natural writes
-the table-order schedule without searching.
-"""
+"""Search the layered decoding schedule of both base graphs and write the schedule packages."""
 
 import argparse
 import heapq

@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Run the lint, elab and test checks and count them.
-
-Each stage prints one line per check and a closing count, and writes the
-count to build/checks/<stage>.txt for .ci/run.
-"""
+"""Run the lint, elab and test checks and count them for .ci/run."""
 
 import argparse
 import os
