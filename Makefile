@@ -43,7 +43,7 @@ mutants:
 
 mutants-ci:
 	@if [ -z "$(strip $(MUTANT_CI_UNITS))" ]; then \
-		mkdir -p $(BUILD)/checks && echo "0 0 0" > $(BUILD)/checks/mutants.txt; \
+		mkdir -p $(BUILD)/checks && echo "0 0 0 0" > $(BUILD)/checks/mutants.txt; \
 		echo "mutants: no unit enabled, 0 passed, 0 failed"; \
 	else \
 		$(PYTHON) scripts/mutants.py ci --units "$(MUTANT_CI_UNITS)" --unit-tests "$(UNIT_TESTS)" \

@@ -327,7 +327,7 @@ def cmd_ci(args):
     killed, failed = run_units(set(args.units.split()), args)
     out = ROOT / "build" / "checks"
     out.mkdir(parents=True, exist_ok=True)
-    (out / "mutants.txt").write_text(f"{killed} {failed} 0\n")
+    (out / "mutants.txt").write_text(f"{killed} {failed} 0 0\n")
     print(f"mutants: {killed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 

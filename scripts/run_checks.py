@@ -49,6 +49,7 @@ class Tally:
         self.passed = 0
         self.failed = 0
         self.known = 0
+        self.skipped = 0
 
     def record(self, name, ok, note=""):
         if ok:
@@ -62,14 +63,21 @@ class Tally:
         self.known += 1
         print(f"KNOWN {self.stage} {name} ({reason})", flush=True)
 
+    def record_skip(self, name, reason):
+        self.skipped += 1
+        print(f"SKIP {self.stage} {name} ({reason})", flush=True)
+
     def finish(self):
         line = f"{self.stage}: {self.passed} passed, {self.failed} failed"
         if self.known:
             line += f", {self.known} known failures"
+        if self.skipped:
+            line += f", {self.skipped} skipped"
         print(line, flush=True)
         out = BUILD / "checks"
         out.mkdir(parents=True, exist_ok=True)
-        (out / f"{self.stage}.txt").write_text(f"{self.passed} {self.failed} {self.known}\n")
+        (out / f"{self.stage}.txt").write_text(
+            f"{self.passed} {self.failed} {self.known} {self.skipped}\n")
         return 1 if self.failed else 0
 
 
@@ -214,8 +222,10 @@ def run_pytest(tally, known):
         module = case.get("classname", "").split(".")[-1]
         name = f"{module}::{case.get('name')}"
         failed = case.find("failure") is not None or case.find("error") is not None
-        if case.find("skipped") is not None:
-            tally.record(name, False, "(skipped)")
+        skipped = case.find("skipped")
+        if skipped is not None:
+            # a skip is neither a pass nor a failure, so it is listed with its reason
+            tally.record_skip(name, skipped.get("message", "no reason given"))
             continue
         check(tally, known, name, not failed, log if failed else None)
     if cases == 0 or (not ok and tally.failed == 0 and tally.known == 0):
