@@ -1,0 +1,9 @@
+rtl/pkg/dlp_pkg.sv
+rtl/pkg/dlp_bg_pkg.sv
+rtl/pkg/dlp_sched_pkg.sv
+rtl/common/dlp_ram_1r1w.sv
+rtl/core/dlp_shift.sv
+rtl/out/dlp_crc.sv
+rtl/out/dlp_out_fifo.sv
+rtl/out/dlp_out.sv
+rtl/checkers/dlp_out_chk.sv
