@@ -662,7 +662,7 @@ Budget clock
 
 A job's budget clock starts at the later of two events: the doorbell write that made the job visible, and the completion of its predecessor in the same ring. The clock of a normal-ring job pauses in every cycle in which a high-ring job's clock is running. The ``cycles`` field of the job record holds the clock when the record's AW is issued, and ``budget_overrun`` is set when that value exceeds the budget.
 
-The job completes when the record's write response returns. While every memory round trip takes at most L cycles, no job completes after its budget. When memory is slower the job still completes. If the clock at the write response exceeds the budget although the record did not set ``budget_overrun``, the instance logs a late completion (code 9) with the job's tag before it advances the completion index.
+The job completes when the record's write response returns. While every memory round trip takes at most L cycles, no job that passes the budget check completes after its budget. A job that fails the budget check or the descriptor check completes as soon as its descriptor has been checked, and its record and the error log report its cycles by the same rules as for any other job. When memory is slower the job still completes. If the clock at the write response exceeds the budget although the record did not set ``budget_overrun``, the instance logs a late completion (code 9) with the job's tag before it advances the completion index.
 
 Abort
 -----
