@@ -1,0 +1,482 @@
+module dlp_sched_tb;
+  import dlp_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam real EFFICIENCY_TARGET = 1.15;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // device under test
+  logic                       task_valid;
+  logic                       task_ready;
+  dlp_cb_task_t               task_data;
+  logic                       beat_valid;
+  logic                       beat_ready;
+  dlp_fin_beat_t              beat_data;
+  logic          [       1:0] done_valid;
+  logic          [       1:0] done_ready;
+  dlp_dec_done_t [       1:0] done_data;
+  logic                       rd_valid;
+  logic          [BANK_W-1:0] rd_bank;
+  logic          [ COL_W-1:0] rd_col;
+  logic                       rd_data_valid;
+  logic          [ LANES-1:0] rd_data;
+  logic                       release_valid;
+  logic          [BANK_W-1:0] release_bank;
+
+  dlp_core #(
+      .LANES(LANES)
+  ) u_core (
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .rrec_core_task_valid_i  (task_valid),
+      .rrec_core_task_ready_o  (task_ready),
+      .rrec_core_task_i        (task_data),
+      .rrec_core_beat_valid_i  (beat_valid),
+      .rrec_core_beat_ready_o  (beat_ready),
+      .rrec_core_beat_i        (beat_data),
+      .core_out_done_valid_o   (done_valid),
+      .core_out_done_ready_i   (done_ready),
+      .core_out_done_o         (done_data),
+      .out_core_rd_valid_i     (rd_valid),
+      .out_core_rd_bank_i      (rd_bank),
+      .out_core_rd_col_i       (rd_col),
+      .core_out_rd_valid_o     (rd_data_valid),
+      .core_out_rd_data_o      (rd_data),
+      .out_core_release_valid_i(release_valid),
+      .out_core_release_bank_i (release_bank)
+  );
+
+  // code blocks from the vector files
+  class code_block;
+    string name;
+    int bg;
+    int z;
+    int cap;
+    int max_it;
+    int offset;
+    int count;
+    int fill_lo;
+    int fill_hi;
+    int iterations;
+    int early_term;
+    int values[];
+    logic [LANES-1:0] words[];
+
+    function int cols();
+      return bg != 0 ? 52 : 68;
+    endfunction
+
+    function void load(string folder, string case_name);
+      int fd;
+      int code;
+      name = case_name;
+      fd   = $fopen({folder, "/", case_name, ".txt"}, "r");
+      if (fd == 0) $fatal(1, "cannot open %s/%s.txt", folder, case_name);
+      code   = $fscanf(fd, "%d %d %d %d %d", bg, z, cap, max_it, offset);
+      code   = $fscanf(fd, "%d %d %d", count, fill_lo, fill_hi);
+      values = new[count];
+      for (int entry = 0; entry < count; entry++) begin
+        code = $fscanf(fd, "%d", values[entry]);
+      end
+      code  = $fscanf(fd, "%d %d", iterations, early_term);
+      words = new[cols()];
+      for (int col = 0; col < cols(); col++) begin
+        logic [LANES-1:0] word;
+        code = $fscanf(fd, "%h", word);
+        words[col] = word;
+      end
+      if (code != 1) $fatal(1, "short vector file %s", case_name);
+      $fclose(fd);
+    endfunction
+  endclass
+
+  code_block blocks[string];
+  code_block by_tag[256];
+  logic [LANES-1:0] unpreempted[string][];
+  int errors;
+  int checks;
+
+  function automatic code_block get_block(string folder, string case_name);
+    if (!blocks.exists(case_name)) begin
+      blocks[case_name] = new();
+      blocks[case_name].load(folder, case_name);
+    end
+    return blocks[case_name];
+  endfunction
+
+  // load port driver
+  task automatic send_task(code_block block, int prio, int tag);
+    @(negedge clk);
+    task_data = '0;
+    task_data.prio = 1'(prio);
+    task_data.cb_index = CB_W'(tag);
+    task_data.bg = 1'(block.bg);
+    task_data.z = Z_W'(block.z);
+    task_data.ils = z_to_ils(Z_W'(block.z));
+    task_data.cap = ITER_W'(block.cap);
+    task_data.max_it = ITER_W'(block.max_it);
+    task_data.offset = OFFSET_W'(block.offset);
+    task_valid = 1'b1;
+    #1;
+    while (!task_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    task_valid = 1'b0;
+  endtask
+
+  task automatic send_beat(code_block block, int prio, int beat, int beats);
+    @(negedge clk);
+    beat_data = '0;
+    beat_data.prio = 1'(prio);
+    beat_data.last = beat == beats - 1;
+    for (int lane = 0; lane < FE_LANES; lane++) begin
+      int entry = beat * FE_LANES + lane;
+      if (entry < block.count) begin
+        beat_data.data[lane]   = LLR_W'(block.values[entry]);
+        beat_data.filler[lane] = entry >= block.fill_lo && entry < block.fill_hi;
+      end
+    end
+    beat_valid = 1'b1;
+    #1;
+    while (!beat_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    beat_valid = 1'b0;
+  endtask
+
+  // load a code block; the final beat waits for hold_last to drop
+  logic hold_last;
+
+  task automatic load_block(code_block block, int prio, int tag);
+    int beats;
+    beats = (block.count + FE_LANES - 1) / FE_LANES;
+    by_tag[tag] = block;
+    send_task(block, prio, tag);
+    for (int beat = 0; beat < beats; beat++) begin
+      if (beat == beats - 1 && prio == int'(PRIO_HI)) begin
+        while (hold_last) @(negedge clk);
+      end
+      send_beat(block, prio, beat, beats);
+    end
+  endtask
+
+  // result side: take a result, read its bank out and release it
+  logic [LANES-1:0] readout[COLS_MAX];
+  int readout_count;
+
+  always @(negedge clk) begin
+    if (rst_n && rd_data_valid) begin
+      readout[readout_count] = rd_data;
+      readout_count++;
+    end
+  end
+
+  int finished[2];
+  logic [LANES-1:0] last_words[2][];
+
+  task automatic take_result(int prio);
+    dlp_dec_done_t done;
+    code_block block;
+    logic [LANES-1:0] mask;
+    @(negedge clk);
+    done_ready[prio] = 1'b1;
+    done = done_data[prio];
+    @(posedge clk);
+    #1;
+    done_ready[prio] = 1'b0;
+    block = by_tag[done.task_info.cb_index];
+
+    readout_count = 0;
+    for (int col = 0; col < block.cols(); col++) begin
+      @(negedge clk);
+      rd_valid = 1'b1;
+      rd_bank  = done.res.bank;
+      rd_col   = COL_W'(col);
+    end
+    @(negedge clk);
+    rd_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    release_valid = 1'b1;
+    release_bank  = done.res.bank;
+    @(negedge clk);
+    release_valid = 1'b0;
+
+    checks++;
+    if (int'(done.res.iterations) != block.iterations ||
+        int'(done.res.early_term) != block.early_term) begin
+      errors++;
+      $display("FAIL %s prio %0d: iterations %0d early_term %0d, expected %0d %0d", block.name,
+               prio, done.res.iterations, done.res.early_term, block.iterations, block.early_term);
+    end
+    if (readout_count != block.cols()) begin
+      errors++;
+      $display("FAIL %s: %0d readout words, expected %0d", block.name, readout_count, block.cols());
+    end
+    mask = (LANES'(1) << block.z) - LANES'(1);
+    last_words[prio] = new[block.cols()];
+    for (int col = 0; col < block.cols(); col++) begin
+      last_words[prio][col] = readout[col];
+      if ((readout[col] & mask) !== block.words[col] || (readout[col] & ~mask) != '0) begin
+        errors++;
+        $display("FAIL %s: column %0d differs from the model: %h expected %h", block.name, col,
+                 readout[col] & mask, block.words[col]);
+        break;
+      end
+    end
+    finished[prio]++;
+  endtask
+
+  always begin
+    @(negedge clk);
+    if (rst_n) begin
+      if (done_valid[PRIO_HI]) begin
+        take_result(PRIO_HI);
+      end else if (done_valid[PRIO_LO]) begin
+        take_result(PRIO_LO);
+      end
+    end
+  end
+
+  // first read of every iteration, per context
+  longint unsigned first_read[2][$];
+  int hi_reads_while_lo;
+  int lo_layer_at_preempt;
+  int lo_last_layer;
+
+  always @(negedge clk) begin
+    if (rst_n && u_core.u_sched.issue_go) begin
+      automatic int ctx = int'(u_core.u_sched.issue_ctx);
+      if (u_core.u_sched.head_first[ctx] && u_core.u_sched.head_layer[ctx] == '0) begin
+        first_read[ctx].push_back(cycle);
+      end
+      if (ctx == int'(PRIO_LO)) begin
+        lo_last_layer = int'(u_core.u_sched.head_layer[ctx]);
+      end
+      if (ctx == int'(PRIO_HI) && u_core.u_sched.ctx_q[PRIO_LO].active) begin
+        if (hi_reads_while_lo == 0) begin
+          lo_layer_at_preempt = lo_last_layer;
+        end
+        hi_reads_while_lo++;
+      end
+    end
+  end
+
+  task automatic wait_finished(int prio, int count);
+    longint unsigned start;
+    start = cycle;
+    while (finished[prio] < count) begin
+      @(negedge clk);
+      if (cycle - start > longint'(WATCHDOG_CYCLES)) begin
+        $display("FAIL watchdog: no result after %0d cycles", WATCHDOG_CYCLES);
+        $fatal(1, "watchdog");
+      end
+    end
+  endtask
+
+  // runs
+  string folder;
+  logic efficiency_only;
+  string table_lines[$];
+  int target_missed;
+
+  task automatic run_single(string case_name, int prio, logic measure);
+    code_block block;
+    int done_before;
+    longint unsigned period;
+    longint unsigned worst;
+    int expected;
+    block = get_block(folder, case_name);
+    done_before = finished[prio];
+    first_read[prio].delete();
+    load_block(block, prio, 1);
+    wait_finished(prio, done_before + 1);
+    unpreempted[case_name] = last_words[prio];
+    if (measure) begin
+      worst = 0;
+      for (int index = 1; index < first_read[prio].size(); index++) begin
+        period = first_read[prio][index] - first_read[prio][index-1];
+        if (period > worst) worst = period;
+      end
+      expected = block.bg != 0 ? dlp_sched_pkg::CPI_BG2 : dlp_sched_pkg::CPI_BG1;
+      checks++;
+      if (first_read[prio].size() != block.cap || int'(worst) != expected) begin
+        errors++;
+        $display("FAIL %s: %0d iterations measured, cycles per iteration %0d, package %0d",
+                 case_name, first_read[prio].size(), worst, expected);
+      end
+      begin
+        real per_circulant;
+        int  nnz;
+        nnz = block.bg != 0 ? dlp_bg_pkg::BG2_NNZ : dlp_bg_pkg::BG1_NNZ;
+        per_circulant = real'(worst) / real'(nnz);
+        if (per_circulant > EFFICIENCY_TARGET) target_missed++;
+        table_lines.push_back($sformatf(
+                              "  BG%0d  %3d  %5d  %5d  %4d  %6.3f  %s",
+                              block.bg + 1,
+                              block.z,
+                              worst,
+                              expected,
+                              nnz,
+                              per_circulant,
+                              per_circulant > EFFICIENCY_TARGET ? "missed" : "met"
+                              ));
+      end
+    end
+  endtask
+
+  task automatic run_preempt(int iteration, int layer, string lo_name, string hi_name);
+    code_block lo;
+    code_block hi;
+    int lo_before;
+    int hi_before;
+    lo = get_block(folder, lo_name);
+    hi = get_block(folder, hi_name);
+    lo_before = finished[PRIO_LO];
+    hi_before = finished[PRIO_HI];
+    hi_reads_while_lo = 0;
+    lo_layer_at_preempt = -1;
+    hold_last = 1'b1;
+    load_block(lo, PRIO_LO, 2);
+    fork
+      load_block(hi, PRIO_HI, 3);
+      begin
+        // release the high-ring block as the normal one reaches the chosen layer
+        while (!(u_core.u_sched.issue_go && u_core.u_sched.issue_ctx == 1'b0 &&
+                 u_core.u_sched.head_first[0] &&
+                 int'(u_core.u_sched.head_iter[0]) == iteration &&
+                 int'(u_core.u_sched.head_layer[0]) == layer) &&
+               finished[PRIO_LO] == lo_before) begin
+          @(negedge clk);
+        end
+        hold_last = 1'b0;
+      end
+    join
+    wait_finished(PRIO_LO, lo_before + 1);
+    wait_finished(PRIO_HI, hi_before + 1);
+    checks++;
+    if (!unpreempted.exists(lo_name)) begin
+      errors++;
+      $display("FAIL %s: no unpreempted run to compare with", lo_name);
+    end else begin
+      for (int col = 0; col < lo.cols(); col++) begin
+        if (last_words[PRIO_LO][col] !== unpreempted[lo_name][col]) begin
+          errors++;
+          $display("FAIL %s: preempted at iteration %0d layer %0d, column %0d differs", lo_name,
+                   iteration, layer, col);
+          break;
+        end
+      end
+    end
+    $display(
+        "preempt %s by %s: loaded at iteration %0d layer %0d, normal-ring layer %0d read last, %0d high-ring reads during the normal decode",
+        lo_name, hi_name, iteration, layer, lo_layer_at_preempt, hi_reads_while_lo);
+    if (hi_reads_while_lo == 0) begin
+      errors++;
+      $display("FAIL %s: the high-ring decode did not overlap the normal one", lo_name);
+    end
+  endtask
+
+  initial begin
+    int fd;
+    int code;
+    string kind;
+    string name_a;
+    string name_b;
+    int arg_a;
+    int arg_b;
+
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    finished = '{0, 0};
+    task_valid = 1'b0;
+    beat_valid = 1'b0;
+    task_data = '0;
+    beat_data = '0;
+    done_ready = '0;
+    rd_valid = 1'b0;
+    rd_bank = '0;
+    rd_col = '0;
+    release_valid = 1'b0;
+    release_bank = '0;
+    hold_last = 1'b0;
+
+    // a falling edge on the reset, whatever the start value
+    rst_n = 1'b1;
+    #2;
+    rst_n = 1'b0;
+    if (!$value$plusargs("vectors=%s", folder)) $fatal(1, "+vectors=<folder> missing");
+    efficiency_only = $test$plusargs("efficiency");
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    fd = $fopen({folder, "/runs.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/runs.txt", folder);
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(fd, "%s", kind);
+      if (code != 1) break;
+      if (kind == "measure") begin
+        code = $fscanf(fd, "%d %s", arg_a, name_a);
+        run_single(name_a, arg_a, 1'b1);
+      end else if (kind == "single") begin
+        code = $fscanf(fd, "%d %s", arg_a, name_a);
+        if (!efficiency_only) run_single(name_a, arg_a, 1'b0);
+      end else if (kind == "preempt") begin
+        code = $fscanf(fd, "%d %d %s %s", arg_a, arg_b, name_a, name_b);
+        if (!efficiency_only) run_preempt(arg_a, arg_b, name_a, name_b);
+      end else begin
+        $fatal(1, "unknown run %s", kind);
+      end
+    end
+    $fclose(fd);
+
+    $display("cycles per iteration against the target of %0.2f cycles per circulant",
+             EFFICIENCY_TARGET);
+    $display("  bg   z    measured  package  nnz  per circulant  target");
+    foreach (table_lines[index]) $display("%s", table_lines[index]);
+
+    if (efficiency_only) begin
+      if (errors != 0 || target_missed != 0) begin
+        $display("FAIL efficiency: %0d rows miss the target, %0d mismatches", target_missed,
+                 errors);
+        $fatal(1, "efficiency");
+      end
+      $display("PASS efficiency");
+    end else if (errors != 0) begin
+      $display("FAIL dlp_sched: %0d of %0d checks failed", errors, checks);
+      $fatal(1, "dlp_sched");
+    end else begin
+      $display("PASS dlp_sched: %0d checks", checks);
+    end
+    $finish;
+  end
+
+  // cycle watchdog for the whole run
+  initial begin
+    #(64'd10 * 64'd40000000);
+    $display("FAIL watchdog: run did not finish");
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+"""Writes the code blocks and expected results for the dlp_sched unit bench.
+
+Expected hard decisions, iteration counts and early termination come from
+dlp_model.decoder. The script picks the codes, the noise and the run list:
+measured runs for the cycles per iteration, model checks, and preemption runs.
+"""
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from dlp_model import codec, decoder, frontend, sched_tables, tables  # noqa: E402
+
+# iterations the schedule generator simulates for its cycles per iteration
+MEASURE_ITERATIONS = 10
+MEASURE_Z = (2, 15, 36, 96, 208, 384)
+
+
+class Case:
+    def __init__(self, name, bg, z, cap, max_it, offset, fillers, ncb, snr, rng):
+        self.name = name
+        self.bg = bg
+        self.z = z
+        self.cap = cap
+        self.max_it = max_it
+        self.offset = offset
+        kb = frontend.sys_cols(bg)
+        self.kp = kb * z - fillers
+        n = frontend.full_n(bg, z)
+        self.ncb = n if ncb is None else ncb
+
+        # codeword with zero fillers, noisy LLRs of the transmitted part
+        info = rng.integers(0, 2, kb * z).astype(np.uint8)
+        info[self.kp:] = 0
+        word = codec.ldpc_encode(info, bg, z)
+        if snr is None:
+            soft = rng.integers(-127, 128, n)
+        else:
+            soft = codec.channel_llrs(word[2 * z:], snr, 2, rng)
+        self.values, self.mask = frontend.finalize_entries(soft, bg, z, self.kp, self.ncb)
+        app = frontend.app_load(self.values, self.mask, bg, z)
+        self.result = decoder.decode_cb(app, bg, z, cap, max_it, offset)
+
+    def words(self):
+        """Expected readout words, in the rotation of each column's last visit."""
+        last = getattr(sched_tables, f"SCHED_BG{self.bg}_LAST")
+        hard = np.asarray(self.result.hard).reshape(-1, self.z)
+        out = []
+        for col in range(hard.shape[0]):
+            shift = tables.entry_shift(self.bg, last[col], self.z) if self.result.iterations else 0
+            out.append(np.roll(hard[col], -shift))
+        return out
+
+    def write(self, folder):
+        fill_lo, fill_hi = frontend.filler_range(self.bg, self.z, self.kp)
+        lines = [f"{self.bg - 1} {self.z} {self.cap} {self.max_it} {self.offset}",
+                 f"{len(self.values)} {fill_lo} {fill_hi}"]
+        lines += [str(int(v)) for v in self.values]
+        lines.append(f"{self.result.iterations} {int(self.result.early_term)}")
+        for word in self.words():
+            value = 0
+            for lane, bit in enumerate(word.tolist()):
+                value |= int(bit) << lane
+            lines.append(f"{value:x}")
+        (folder / f"{self.name}.txt").write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--measure-only", action="store_true")
+    args = parser.parse_args()
+    folder = Path(args.out)
+    folder.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+    runs = []
+
+    def add(case):
+        case.write(folder)
+        return case
+
+    # cycles per iteration, noise only so no decode stops early
+    for bg in (2, 1):
+        for z in MEASURE_Z:
+            case = add(Case(f"measure_bg{bg}_z{z}", bg, z, MEASURE_ITERATIONS,
+                            MEASURE_ITERATIONS, 2, 0, None, None, rng))
+            runs.append(f"measure 0 {case.name}")
+
+    if not args.measure_only:
+        # noisy codewords against the model
+        shapes = [(2, 2), (2, 15), (2, 52), (2, 96), (2, 384), (1, 7), (1, 36), (1, 384),
+                  (2, 11), (1, 104), (2, 240), (1, 13)]
+        for index, (bg, z) in enumerate(shapes):
+            max_it = int(rng.integers(3, 9))
+            cap = max_it if index % 3 else int(rng.integers(0, max_it + 1))
+            kb = frontend.sys_cols(bg)
+            fillers = int(rng.integers(0, kb * z // 8 + 1)) if index % 2 else 0
+            n = frontend.full_n(bg, z)
+            ncb = None if index % 4 else int(rng.integers(kb * z, n + 1))
+            snr = float(rng.uniform(-1.5, 2.0))
+            offset = int(rng.integers(0, 4))
+            case = add(Case(f"model_{index}_bg{bg}_z{z}", bg, z, cap, max_it, offset, fillers,
+                            ncb, snr, rng))
+            runs.append(f"single {index % 2} {case.name}")
+
+        # preemption: a normal-ring decode with a binding cap, a high-ring decode loaded at a
+        # chosen layer of it, the last layer of the capped iteration included
+        lo = add(Case("preempt_lo", 1, 96, 3, 6, 2, 40, None, -0.5, rng))
+        hi = add(Case("preempt_hi", 2, 52, 4, 4, 2, 0, None, 0.5, rng))
+        runs.append(f"single 0 {lo.name}")
+        rows = tables.base_graph(1).rows
+        for iteration, layer in ((0, 0), (0, 17), (1, 30), (2, rows - 4), (2, rows - 2),
+                                 (2, rows - 1)):
+            runs.append(f"preempt {iteration} {layer} {lo.name} {hi.name}")
+        lo2 = add(Case("preempt_lo_bg2", 2, 384, 4, 8, 3, 0, None, 0.0, rng))
+        hi2 = add(Case("preempt_hi_bg1", 1, 15, 2, 5, 1, 0, None, 1.0, rng))
+        runs.append(f"single 0 {lo2.name}")
+        rows2 = tables.base_graph(2).rows
+        for iteration, layer in ((1, 5), (3, rows2 - 3)):
+            runs.append(f"preempt {iteration} {layer} {lo2.name} {hi2.name}")
+
+    (folder / "runs.txt").write_text("\n".join(runs) + "\n")
+    print(f"{len(runs)} runs written to {folder}")
+
+
+if __name__ == "__main__":
+    main()

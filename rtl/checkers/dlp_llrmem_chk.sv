@@ -1,0 +1,135 @@
+module dlp_llrmem_chk
+  import dlp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic          rrec_core_task_valid_i,
+    input logic          rrec_core_task_ready_o,
+    input dlp_cb_task_t  rrec_core_task_i,
+    input logic          rrec_core_beat_valid_i,
+    input logic          rrec_core_beat_ready_o,
+    input dlp_fin_beat_t rrec_core_beat_i,
+
+    input logic          [1:0] core_out_done_valid_o,
+    input logic          [1:0] core_out_done_ready_i,
+    input dlp_dec_done_t [1:0] core_out_done_o,
+
+    input logic              out_core_rd_valid_i,
+    input logic [BANK_W-1:0] out_core_rd_bank_i,
+    input logic              out_core_release_valid_i,
+    input logic [BANK_W-1:0] out_core_release_bank_i,
+    input logic              sched_llrmem_app_rd_en_s0_i,
+    input logic [BANK_W-1:0] sched_llrmem_app_rd_bank_s0_i,
+    input logic              sched_llrmem_app_wr_en_s6_i,
+    input logic [BANK_W-1:0] sched_llrmem_app_wr_bank_s6_i,
+
+    input logic [BANKS-1:0]             bank_wr_en,
+    input logic [      1:0]             load_wr_en,
+    input logic [BANKS-1:0]             load_done,
+    input logic [BANKS-1:0]             decode_start,
+    input logic [BANKS-1:0]             decode_done,
+    input logic [BANKS-1:0]             report_take,
+    input logic [BANKS-1:0]             release_take,
+    input logic [BANKS-1:0]             bank_decoding,
+    input logic [BANKS-1:0]             bank_done,
+    input logic [BANKS-1:0]             bank_readout,
+    input logic [      1:0][BANK_W-1:0] load_bank
+);
+
+  // checks start with the first clock edge after reset
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // the load port sees the upstream rules kept
+  logic                task_wait_q;
+  logic                beat_wait_q;
+  logic          [1:0] done_wait_q;
+  dlp_cb_task_t        task_q;
+  dlp_fin_beat_t       beat_q;
+  dlp_dec_done_t [1:0] done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      task_wait_q <= 1'b0;
+      beat_wait_q <= 1'b0;
+      done_wait_q <= '0;
+    end else begin
+      task_wait_q <= rrec_core_task_valid_i && !rrec_core_task_ready_o;
+      beat_wait_q <= rrec_core_beat_valid_i && !rrec_core_beat_ready_o;
+      done_wait_q <= core_out_done_valid_o & ~core_out_done_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rrec_core_task_valid_i) task_q <= rrec_core_task_i;
+    beat_q <= rrec_core_beat_i;
+    done_q <= core_out_done_o;
+  end
+
+  a_task_stable :
+  assert property (@(posedge clk_i) live_q && task_wait_q |-> rrec_core_task_valid_i && rrec_core_task_i == task_q);
+
+  a_beat_stable :
+  assert property (@(posedge clk_i) live_q && beat_wait_q |-> rrec_core_beat_valid_i && rrec_core_beat_i == beat_q);
+
+  a_task_legal :
+  assert property (@(posedge clk_i) live_q && rrec_core_task_valid_i |-> z_legal(
+      rrec_core_task_i.z
+  ) && rrec_core_task_i.ils == z_to_ils(
+      rrec_core_task_i.z
+  ));
+
+  // results hold until taken
+  for (genvar prio = 0; prio < 2; prio++) begin : gen_done
+    a_done_stable :
+    assert property (@(posedge clk_i) live_q && done_wait_q[prio] |->
+                     core_out_done_valid_o[prio] && core_out_done_o[prio] == done_q[prio]);
+  end
+
+  // bank ownership, one event per bank and cycle
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
+    logic [2:0] events;
+    assign events = 3'(load_done[bank]) + 3'(decode_start[bank]) + 3'(decode_done[bank]) +
+        3'(report_take[bank]) + 3'(release_take[bank]);
+
+    a_one_event :
+    assert property (@(posedge clk_i) live_q |-> events <= 3'd1);
+
+    a_release_after_report :
+    assert property (@(posedge clk_i) live_q && release_take[bank] |-> bank_readout[bank]);
+
+    a_readout_of_done_bank :
+    assert property (@(posedge clk_i) live_q && out_core_rd_valid_i && out_core_rd_bank_i == BANK_W'(bank) |->
+                     bank_done[bank] || bank_readout[bank]);
+
+    a_decode_read_of_decoding_bank :
+    assert property (@(posedge clk_i) live_q && sched_llrmem_app_rd_en_s0_i && sched_llrmem_app_rd_bank_s0_i == BANK_W'(bank)
+                     |-> bank_decoding[bank]);
+
+    a_decode_write_of_decoding_bank :
+    assert property (@(posedge clk_i) live_q && sched_llrmem_app_wr_en_s6_i && sched_llrmem_app_wr_bank_s6_i == BANK_W'(bank)
+                     |-> bank_decoding[bank]);
+  end
+
+  a_loaders_apart :
+  assert property (@(posedge clk_i) live_q && load_wr_en == 2'b11 |-> load_bank[0] != load_bank[1]);
+
+  a_release_known :
+  assert property (@(posedge clk_i) live_q |-> !$isunknown(
+      {out_core_rd_valid_i, out_core_release_valid_i, bank_wr_en}
+  ));
+
+  logic unused_ports;
+  assign unused_ports = ^{out_core_release_bank_i};
+
+endmodule
+
+bind dlp_llrmem dlp_llrmem_chk u_llrmem_chk (.*);

@@ -1,0 +1,17 @@
+rtl/pkg/dlp_pkg.sv
+rtl/pkg/dlp_bg_pkg.sv
+rtl/pkg/dlp_sched_pkg.sv
+rtl/common/dlp_ram_1r1w.sv
+rtl/core/dlp_shift.sv
+rtl/core/dlp_cnu_lane.sv
+rtl/core/dlp_cnu.sv
+rtl/core/dlp_llrmem.sv
+rtl/core/dlp_sched_fetch.sv
+rtl/core/dlp_sched.sv
+rtl/core/dlp_term.sv
+rtl/core/dlp_core.sv
+rtl/checkers/dlp_shift_chk.sv
+rtl/checkers/dlp_cnu_chk.sv
+rtl/checkers/dlp_llrmem_chk.sv
+rtl/checkers/dlp_sched_chk.sv
+rtl/checkers/dlp_core_chk.sv
