@@ -120,8 +120,12 @@ module dlp_cnu_tb;
     if (errors > REPORT_MAX) return;
     for (int lane = 0; lane < LANES; lane++) begin
       if (got[lane] !== expected[lane]) begin
+        logic signed [APP_W-1:0] expected_value;
+        logic signed [APP_W-1:0] got_value;
+        expected_value = expected[lane];
+        got_value = got[lane];
         $display("ERROR cycle %0d %s: lane %0d expected %0d got %0d", cycle, what, lane,
-                 $signed(expected[lane]), $signed(got[lane]));
+                 expected_value, got_value);
         return;
       end
     end

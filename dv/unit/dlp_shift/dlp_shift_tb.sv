@@ -98,11 +98,16 @@ module dlp_shift_tb;
   word_t expected_q[$];
   string label_q[$];
   int checked;
+  int driven;
   int errors;
   int cycle;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (!rst_n && out_valid) begin
+      $display("ERROR cycle %0d: output valid during reset", cycle);
+      errors++;
+    end
     if (rst_n && out_valid) begin
       if (expected_q.size() == 0) begin
         $display("ERROR cycle %0d: output without a pending input", cycle);
@@ -143,8 +148,29 @@ module dlp_shift_tb;
     in_inverse <= inverse;
     in_data <= data;
     expected_q.push_back(rotate_ref(data, z, amount, inverse));
+    driven++;
     label_q.push_back($sformatf("z=%0d amount=%0d inverse=%0b", z, amount, inverse));
     @(posedge clk);
+  endtask
+
+  // Inputs keep arriving while reset is low. What was in flight is dropped, and the first
+  // cycle after the release carries a new input.
+  task automatic reset_in_traffic(input int cycles);
+    // let the scoreboard take the output of this edge first
+    #1;
+    rst_n <= 1'b0;
+    driven -= expected_q.size();
+    expected_q.delete();
+    label_q.delete();
+    repeat (cycles) begin
+      in_valid <= 1'b1;
+      in_z <= Z_W'(z_list[$urandom_range(z_list.size()-1)]);
+      in_amount <= '0;
+      in_inverse <= 1'($urandom);
+      in_data <= random_word();
+      @(posedge clk);
+    end
+    rst_n <= 1'b1;
   endtask
 
   task automatic idle(input int cycles);
@@ -157,9 +183,9 @@ module dlp_shift_tb;
   endtask
 
   initial begin
-    int count;
     cycle = 0;
     checked = 0;
+    driven = 0;
     errors = 0;
     rst_n = 1'b0;
     in_valid = 1'b0;
@@ -190,22 +216,22 @@ module dlp_shift_tb;
         drive(z, amounts[pick], 1'b1);
       end
     end
-    count = z_list.size() * (RANDOM_AMOUNTS + 3) * 2;
 
     // random z per cycle with bubbles
     for (int vector = 0; vector < RANDOM_VECTORS; vector++) begin
       int z;
       z = z_list[$urandom_range(z_list.size()-1)];
-      if ($urandom_range(7) == 0) begin
+      if (vector % 1000 == 500) begin
+        reset_in_traffic(int'($urandom_range(3, 1)));
+      end else if ($urandom_range(7) == 0) begin
         idle(int'($urandom_range(3, 1)));
       end
       drive(z, int'($urandom_range(z - 1)), 1'($urandom));
     end
-    count += RANDOM_VECTORS;
 
     idle(4);
-    if (expected_q.size() != 0 || checked != count) begin
-      $display("ERROR %0d outputs checked, %0d inputs driven", checked, count);
+    if (expected_q.size() != 0 || checked != driven || checked < 3700) begin
+      $display("ERROR %0d outputs checked, %0d inputs driven", checked, driven);
       errors++;
     end
     $display("dlp_shift width %0d: %0d rotations checked, %0d errors", WIDTH, checked, errors);
