@@ -1,0 +1,99 @@
+module dlp_harq_chk
+  import dlp_pkg::*;
+#(
+    parameter int unsigned WR_DEPTH = 32
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic        [1:0] rrec_harq_rd_start_i,
+    input logic        [1:0] harq_axi_rd_cmd_valid_o,
+    input logic        [1:0] harq_axi_rd_cmd_ready_i,
+    input dlp_rd_cmd_t [1:0] harq_axi_rd_cmd_o,
+
+    input logic         [1:0] rrec_harq_wr_start_i,
+    input logic         [1:0] rrec_harq_wr_push_i,
+    input logic         [1:0] harq_rrec_wr_idle_o,
+    input logic         [1:0] harq_axi_wr_cmd_valid_o,
+    input logic         [1:0] harq_axi_wr_cmd_ready_i,
+    input dlp_wr_cmd_t  [1:0] harq_axi_wr_cmd_o,
+    input logic         [1:0] harq_axi_wr_beat_valid_o,
+    input logic         [1:0] harq_axi_wr_beat_ready_i,
+    input dlp_wr_beat_t [1:0] harq_axi_wr_beat_o,
+    input logic         [1:0] axi_harq_wr_resp_valid_i
+);
+
+  localparam int unsigned COUNT_W = 16;
+
+  for (genvar prio = 0; prio < 2; prio++) begin : g_prio
+    logic in_burst_q;
+    logic [COUNT_W-1:0] outstanding_q;
+    logic [COUNT_W-1:0] buffered_q;
+    logic cmd_fire;
+    logic beat_fire;
+
+    assign cmd_fire  = harq_axi_wr_cmd_valid_o[prio] && harq_axi_wr_cmd_ready_i[prio];
+    assign beat_fire = harq_axi_wr_beat_valid_o[prio] && harq_axi_wr_beat_ready_i[prio];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_burst_q <= 1'b0;
+        outstanding_q <= '0;
+        buffered_q <= '0;
+      end else begin
+        if (beat_fire) begin
+          in_burst_q <= !harq_axi_wr_beat_o[prio].last;
+        end
+        outstanding_q <= outstanding_q + COUNT_W'(cmd_fire)
+            - COUNT_W'(axi_harq_wr_resp_valid_i[prio]);
+        buffered_q <= buffered_q + COUNT_W'(rrec_harq_wr_push_i[prio]) - COUNT_W'(beat_fire);
+      end
+    end
+
+    // handshakes
+    a_rd_cmd_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        harq_axi_rd_cmd_valid_o[prio] && !harq_axi_rd_cmd_ready_i[prio]
+        |=> harq_axi_rd_cmd_valid_o[prio] && $stable(
+        harq_axi_rd_cmd_o[prio]
+    ));
+
+    a_wr_cmd_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        harq_axi_wr_cmd_valid_o[prio] && !harq_axi_wr_cmd_ready_i[prio]
+        |=> harq_axi_wr_cmd_valid_o[prio] && $stable(
+        harq_axi_wr_cmd_o[prio]
+    ));
+
+    a_wr_beat_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        harq_axi_wr_beat_valid_o[prio] && !harq_axi_wr_beat_ready_i[prio]
+        |=> harq_axi_wr_beat_valid_o[prio] && $stable(
+        harq_axi_wr_beat_o[prio]
+    ));
+
+    a_wr_no_bubble :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        in_burst_q |-> harq_axi_wr_beat_valid_o[prio]);
+
+    // every response belongs to a command, and reads wait for all of them
+    a_resp_expected :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        axi_harq_wr_resp_valid_i[prio] |-> (outstanding_q != '0) || cmd_fire);
+
+    a_read_after_writes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rrec_harq_rd_start_i[prio] |-> (outstanding_q == '0) && harq_rrec_wr_idle_o[prio]);
+
+    a_write_start_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rrec_harq_wr_start_i[prio] |-> (buffered_q == '0) && !in_burst_q);
+
+    // the write-back buffer never overflows
+    a_buffer_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) buffered_q <= COUNT_W'(WR_DEPTH));
+  end
+
+endmodule
+
+bind dlp_harq dlp_harq_chk u_harq_chk (.*);

@@ -1,0 +1,120 @@
+module dlp_rrec_chk
+  import dlp_pkg::*;
+#(
+    localparam int unsigned LEN_W = $clog2(FE_LANES) + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic          [1:0] jobq_rrec_task_valid_i,
+    input logic          [1:0] jobq_rrec_task_ready_o,
+    input logic          [1:0] rrec_axi_llr_cmd_valid_o,
+    input logic          [1:0] rrec_axi_llr_cmd_ready_i,
+    input dlp_rd_cmd_t   [1:0] rrec_axi_llr_cmd_o,
+    input logic          [1:0] axi_rrec_llr_beat_valid_i,
+    input logic          [1:0] axi_rrec_llr_beat_ready_o,
+    input logic          [1:0] axi_harq_rd_beat_valid_i,
+    input logic                rrec_core_task_valid_o,
+    input logic                rrec_core_task_ready_i,
+    input dlp_cb_task_t        rrec_core_task_o,
+    input logic                rrec_core_beat_valid_o,
+    input logic                rrec_core_beat_ready_i,
+    input dlp_fin_beat_t       rrec_core_beat_o,
+
+    input logic [      1:0]            ctx_loading,
+    input logic [      1:0]            ctx_fetch_run,
+    input logic [      1:0]            ctx_offer_valid,
+    input logic [      1:0][NCB_W-1:0] ctx_ncb,
+    input logic [      1:0][NCB_W-1:0] ctx_filler_start,
+    input logic [      1:0][NCB_W-1:0] ctx_fillers,
+    input logic [      1:0]            acc_ctx_done,
+    input logic [      1:0]            fin_ctx_done,
+    input logic                        seg_acc_valid,
+    input logic                        seg_acc_prio,
+    input logic [NCB_W-1:0]            seg_acc_pos,
+    input logic [LEN_W-1:0]            seg_acc_len,
+    input logic                        fin_acc_rd_valid,
+    input logic                        fin_acc_rd_prio
+);
+
+  logic [NCB_W:0] seg_end;
+  logic [NCB_W:0] fill_end;
+
+  assign seg_end  = {1'b0, seg_acc_pos} + (NCB_W + 1)'(seg_acc_len);
+  assign fill_end = {1'b0, ctx_filler_start[seg_acc_prio]} + {1'b0, ctx_fillers[seg_acc_prio]};
+
+  for (genvar prio = 0; prio < 2; prio++) begin : g_prio
+    // read commands hold until taken
+    a_llr_cmd_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rrec_axi_llr_cmd_valid_o[prio] && !rrec_axi_llr_cmd_ready_i[prio]
+        |=> rrec_axi_llr_cmd_valid_o[prio] && $stable(
+        rrec_axi_llr_cmd_o[prio]
+    ));
+
+    // data arrives only for a loading code block
+    a_llr_beat_in_load :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        axi_rrec_llr_beat_valid_i[prio] && axi_rrec_llr_beat_ready_o[prio] |-> ctx_loading[prio]);
+
+    a_harq_beat_in_load :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        axi_harq_rd_beat_valid_i[prio] |-> ctx_loading[prio] && !ctx_fetch_run[prio]);
+
+    a_acc_done_in_load :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        acc_ctx_done[prio] |-> ctx_fetch_run[prio]);
+
+    a_fin_done_after_offer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fin_ctx_done[prio] |-> !ctx_loading[prio] && !ctx_offer_valid[prio]);
+  end
+
+  // the normal ring starts no read while the high ring loads
+  a_lo_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      rrec_axi_llr_cmd_valid_o[PRIO_LO]
+  ) |-> $past(
+      !ctx_loading[PRIO_HI]
+  ));
+
+  // segments stay inside the buffer and off the filler span
+  a_seg_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seg_acc_valid |-> (seg_acc_len != '0) && (seg_acc_len <= LEN_W'(FE_LANES)));
+
+  a_seg_inside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seg_acc_valid |-> seg_end <= {1'b0, ctx_ncb[seg_acc_prio]});
+
+  a_seg_no_filler :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seg_acc_valid && (ctx_fillers[seg_acc_prio] != '0)
+      |-> (seg_end <= {1'b0, ctx_filler_start[seg_acc_prio]}) || ({1'b0, seg_acc_pos} >= fill_end));
+
+  // one soft-buffer read per priority and cycle
+  a_read_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(seg_acc_valid && fin_acc_rd_valid && (seg_acc_prio == fin_acc_rd_prio)));
+
+  // a waiting finalize task changes only when the high ring overtakes it
+  a_core_task_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rrec_core_task_valid_o && !rrec_core_task_ready_i
+      |=> rrec_core_task_valid_o && ($stable(
+      rrec_core_task_o
+  ) || rrec_core_task_o.prio));
+
+  a_core_beat_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rrec_core_beat_valid_o && !rrec_core_beat_ready_i
+      |=> rrec_core_beat_valid_o && $stable(
+      rrec_core_beat_o
+  ));
+
+  logic unused_chk;
+  assign unused_chk = ^{jobq_rrec_task_valid_i, jobq_rrec_task_ready_o};
+
+endmodule
+
+bind dlp_rrec dlp_rrec_chk u_rrec_chk (.*);

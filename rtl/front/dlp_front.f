@@ -1,0 +1,16 @@
+rtl/pkg/dlp_pkg.sv
+rtl/common/dlp_ram_1r1w.sv
+rtl/front/dlp_rrec_fifo.sv
+rtl/front/dlp_rrec_ram_fifo.sv
+rtl/front/dlp_rrec_rdgen.sv
+rtl/front/dlp_rrec_fetch.sv
+rtl/front/dlp_rrec_ctx.sv
+rtl/front/dlp_rrec_ctb.sv
+rtl/front/dlp_rrec_seg.sv
+rtl/front/dlp_rrec_acc.sv
+rtl/front/dlp_rrec_fin.sv
+rtl/front/dlp_rrec.sv
+rtl/front/dlp_harq.sv
+rtl/front/dlp_front.sv
+rtl/checkers/dlp_rrec_chk.sv
+rtl/checkers/dlp_harq_chk.sv

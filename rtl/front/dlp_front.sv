@@ -1,0 +1,137 @@
+module dlp_front
+  import dlp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // code-block tasks
+    input  logic         [1:0] jobq_rrec_task_valid_i,
+    output logic         [1:0] jobq_rrec_task_ready_o,
+    input  dlp_cb_task_t [1:0] jobq_rrec_task_i,
+
+    // LLR reads
+    output logic         [1:0] rrec_axi_llr_cmd_valid_o,
+    input  logic         [1:0] rrec_axi_llr_cmd_ready_i,
+    output dlp_rd_cmd_t  [1:0] rrec_axi_llr_cmd_o,
+    input  logic         [1:0] axi_rrec_llr_beat_valid_i,
+    output logic         [1:0] axi_rrec_llr_beat_ready_o,
+    input  dlp_rd_beat_t [1:0] axi_rrec_llr_beat_i,
+
+    // HARQ reads
+    output logic         [1:0] harq_axi_rd_cmd_valid_o,
+    input  logic         [1:0] harq_axi_rd_cmd_ready_i,
+    output dlp_rd_cmd_t  [1:0] harq_axi_rd_cmd_o,
+    input  logic         [1:0] axi_harq_rd_beat_valid_i,
+    output logic         [1:0] axi_harq_rd_beat_ready_o,
+    input  dlp_rd_beat_t [1:0] axi_harq_rd_beat_i,
+
+    // HARQ write-back
+    output logic         [1:0] harq_axi_wr_cmd_valid_o,
+    input  logic         [1:0] harq_axi_wr_cmd_ready_i,
+    output dlp_wr_cmd_t  [1:0] harq_axi_wr_cmd_o,
+    output logic         [1:0] harq_axi_wr_beat_valid_o,
+    input  logic         [1:0] harq_axi_wr_beat_ready_i,
+    output dlp_wr_beat_t [1:0] harq_axi_wr_beat_o,
+    input  logic         [1:0] axi_harq_wr_resp_valid_i,
+    input  logic         [1:0] axi_harq_wr_resp_err_i,
+
+    // finalize stream to the core
+    output logic          rrec_core_task_valid_o,
+    input  logic          rrec_core_task_ready_i,
+    output dlp_cb_task_t  rrec_core_task_o,
+    output logic          rrec_core_beat_valid_o,
+    input  logic          rrec_core_beat_ready_i,
+    output dlp_fin_beat_t rrec_core_beat_o
+);
+
+  localparam int unsigned ROWS_W = $clog2((COLS_MAX - 2) * LANES / FE_LANES);
+  localparam int unsigned LEN_W = $clog2(FE_LANES) + 1;
+
+  logic [1:0] rrec_harq_rd_start;
+  logic [1:0][AXI_ADDR_W-1:0] rrec_harq_rd_addr;
+  logic [1:0][ROWS_W-1:0] rrec_harq_rd_beats;
+  logic [1:0] rrec_harq_rd_issue_en;
+  logic [1:0] harq_rrec_rd_issued;
+  logic [1:0] rrec_harq_wr_start;
+  logic [1:0][AXI_ADDR_W-1:0] rrec_harq_wr_addr;
+  logic [1:0][ROWS_W-1:0] rrec_harq_wr_beats;
+  logic [1:0][LEN_W-1:0] rrec_harq_wr_tail;
+  logic [1:0] rrec_harq_wr_seq;
+  logic [1:0] rrec_harq_wr_push;
+  logic [FE_LANES-1:0][LLR_W-1:0] rrec_harq_wr_data;
+  logic [1:0] harq_rrec_wr_space;
+  logic [1:0] harq_rrec_wr_idle;
+  logic [1:0] harq_rrec_wr_free;
+
+  dlp_rrec u_rrec (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .jobq_rrec_task_valid_i   (jobq_rrec_task_valid_i),
+      .jobq_rrec_task_ready_o   (jobq_rrec_task_ready_o),
+      .jobq_rrec_task_i         (jobq_rrec_task_i),
+      .rrec_axi_llr_cmd_valid_o (rrec_axi_llr_cmd_valid_o),
+      .rrec_axi_llr_cmd_ready_i (rrec_axi_llr_cmd_ready_i),
+      .rrec_axi_llr_cmd_o       (rrec_axi_llr_cmd_o),
+      .axi_rrec_llr_beat_valid_i(axi_rrec_llr_beat_valid_i),
+      .axi_rrec_llr_beat_ready_o(axi_rrec_llr_beat_ready_o),
+      .axi_rrec_llr_beat_i      (axi_rrec_llr_beat_i),
+      .axi_harq_rd_beat_valid_i (axi_harq_rd_beat_valid_i),
+      .axi_harq_rd_beat_ready_o (axi_harq_rd_beat_ready_o),
+      .axi_harq_rd_beat_i       (axi_harq_rd_beat_i),
+      .rrec_harq_rd_start_o     (rrec_harq_rd_start),
+      .rrec_harq_rd_addr_o      (rrec_harq_rd_addr),
+      .rrec_harq_rd_beats_o     (rrec_harq_rd_beats),
+      .rrec_harq_rd_issue_en_o  (rrec_harq_rd_issue_en),
+      .harq_rrec_rd_issued_i    (harq_rrec_rd_issued),
+      .rrec_harq_wr_start_o     (rrec_harq_wr_start),
+      .rrec_harq_wr_addr_o      (rrec_harq_wr_addr),
+      .rrec_harq_wr_beats_o     (rrec_harq_wr_beats),
+      .rrec_harq_wr_tail_o      (rrec_harq_wr_tail),
+      .rrec_harq_wr_seq_o       (rrec_harq_wr_seq),
+      .rrec_harq_wr_push_o      (rrec_harq_wr_push),
+      .rrec_harq_wr_data_o      (rrec_harq_wr_data),
+      .harq_rrec_wr_space_i     (harq_rrec_wr_space),
+      .harq_rrec_wr_idle_i      (harq_rrec_wr_idle),
+      .harq_rrec_wr_free_i      (harq_rrec_wr_free),
+      .rrec_core_task_valid_o   (rrec_core_task_valid_o),
+      .rrec_core_task_ready_i   (rrec_core_task_ready_i),
+      .rrec_core_task_o         (rrec_core_task_o),
+      .rrec_core_beat_valid_o   (rrec_core_beat_valid_o),
+      .rrec_core_beat_ready_i   (rrec_core_beat_ready_i),
+      .rrec_core_beat_o         (rrec_core_beat_o)
+  );
+
+  dlp_harq #(
+      .ROWS_W(ROWS_W)
+  ) u_harq (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .rrec_harq_rd_start_i    (rrec_harq_rd_start),
+      .rrec_harq_rd_addr_i     (rrec_harq_rd_addr),
+      .rrec_harq_rd_beats_i    (rrec_harq_rd_beats),
+      .rrec_harq_rd_issue_en_i (rrec_harq_rd_issue_en),
+      .harq_rrec_rd_issued_o   (harq_rrec_rd_issued),
+      .harq_axi_rd_cmd_valid_o (harq_axi_rd_cmd_valid_o),
+      .harq_axi_rd_cmd_ready_i (harq_axi_rd_cmd_ready_i),
+      .harq_axi_rd_cmd_o       (harq_axi_rd_cmd_o),
+      .rrec_harq_wr_start_i    (rrec_harq_wr_start),
+      .rrec_harq_wr_addr_i     (rrec_harq_wr_addr),
+      .rrec_harq_wr_beats_i    (rrec_harq_wr_beats),
+      .rrec_harq_wr_tail_i     (rrec_harq_wr_tail),
+      .rrec_harq_wr_seq_i      (rrec_harq_wr_seq),
+      .rrec_harq_wr_push_i     (rrec_harq_wr_push),
+      .rrec_harq_wr_data_i     (rrec_harq_wr_data),
+      .harq_rrec_wr_space_o    (harq_rrec_wr_space),
+      .harq_rrec_wr_idle_o     (harq_rrec_wr_idle),
+      .harq_rrec_wr_free_o     (harq_rrec_wr_free),
+      .harq_axi_wr_cmd_valid_o (harq_axi_wr_cmd_valid_o),
+      .harq_axi_wr_cmd_ready_i (harq_axi_wr_cmd_ready_i),
+      .harq_axi_wr_cmd_o       (harq_axi_wr_cmd_o),
+      .harq_axi_wr_beat_valid_o(harq_axi_wr_beat_valid_o),
+      .harq_axi_wr_beat_ready_i(harq_axi_wr_beat_ready_i),
+      .harq_axi_wr_beat_o      (harq_axi_wr_beat_o),
+      .axi_harq_wr_resp_valid_i(axi_harq_wr_resp_valid_i),
+      .axi_harq_wr_resp_err_i  (axi_harq_wr_resp_err_i)
+  );
+
+endmodule
