@@ -153,7 +153,8 @@ module dlp_cnu_tb;
     int v2c_count;
     int app_new_count;
     int rec_count;
-    int lane_count;
+    int header[9];
+    int header_fields;
     int cycle;
 
     errors = 0;
@@ -171,17 +172,15 @@ module dlp_cnu_tb;
       $display("FAIL");
       $fatal(1);
     end
-    if ($fscanf(
-            file,
-            "%d %d %d %d %d %d",
-            total,
-            app_count,
-            v2c_count,
-            app_new_count,
-            rec_count,
-            lane_count
-        ) != 6 || lane_count != LANES || app_count > WORDS_MAX || v2c_count > WORDS_MAX ||
-            app_new_count > WORDS_MAX || rec_count > RECS_MAX || total > WATCHDOG_CYCLES) begin
+    header_fields = 0;
+    foreach (header[field]) header_fields += $fscanf(file, "%d", header[field]);
+    total = header[0];
+    app_count = header[1];
+    v2c_count = header[2];
+    app_new_count = header[3];
+    rec_count = header[4];
+    if (header_fields != 9 || header[5] != LANES || app_count > WORDS_MAX || v2c_count > WORDS_MAX
+        || app_new_count > WORDS_MAX || rec_count > RECS_MAX || total > WATCHDOG_CYCLES) begin
       $display("ERROR vector header does not fit this bench");
       $display("FAIL");
       $fatal(1);
@@ -199,6 +198,7 @@ module dlp_cnu_tb;
     @(posedge clk);
 
     for (cycle = 0; cycle < total; cycle++) begin
+      int reset;
       int rd_fields[9];
       int wr_fields[5];
       int acc_expected;
@@ -208,15 +208,17 @@ module dlp_cnu_tb;
       int scanned;
 
       @(negedge clk);
-      scanned = 0;
+      scanned = $fscanf(file, "%d", reset);
       foreach (rd_fields[field]) scanned += $fscanf(file, "%d", rd_fields[field]);
       foreach (wr_fields[field]) scanned += $fscanf(file, "%d", wr_fields[field]);
       scanned += $fscanf(file, "%d %d %d %d", acc_expected, acc_index, out_expected, out_index);
-      if (scanned != 18) begin
+      if (scanned != 19) begin
         $display("ERROR cycle %0d: short vector line", cycle);
         errors++;
         break;
       end
+
+      rst_n = reset == 0;
 
       // stage 3 inputs, random data when idle
       rd_valid = rd_fields[0] != 0;
@@ -265,10 +267,9 @@ module dlp_cnu_tb;
     end
     $fclose(file);
 
-    if (checks_v2c != v2c_count || checks_app != app_new_count || checks_rec * 2 != rec_count) begin
-      $display(
-          "ERROR checked %0d v2c, %0d records, %0d updates against %0d, %0d, %0d in the vectors",
-          checks_v2c, checks_rec, checks_app, v2c_count, rec_count / 2, app_new_count);
+    if (checks_v2c != header[6] || checks_rec != header[7] || checks_app != header[8]) begin
+      $display("ERROR checked %0d v2c, %0d records, %0d updates against %0d, %0d, %0d expected",
+               checks_v2c, checks_rec, checks_app, header[6], header[7], header[8]);
       errors++;
     end
     $display("dlp_cnu: %0d cycles, %0d v2c, %0d records, %0d updates checked, %0d errors", total,

@@ -24,6 +24,7 @@ OFFSET_MAX = 15
 
 # cycles from a read at stage 3 to its record at stage 5
 ACC_LATENCY = 2
+RESET_CYCLES = 3
 
 
 class Memory:
@@ -104,6 +105,7 @@ def build(args):
     new_records = {}
     read_cycle = 0
     write_free = 0
+    reset_layer = args.layers // 2
 
     for layer in range(args.layers):
         deg = int(rng.integers(DEG_MIN, DEG_MAX + 1))
@@ -126,6 +128,28 @@ def build(args):
 
         layer_apps = draw_apps(rng, deg, lanes, mode)
         v2c = [cnode.v2c(layer_apps[pos], old, pos, zero, offset) for pos in range(deg)]
+
+        # reset after part of this layer's reads, with earlier writes still in flight
+        if layer == reset_layer:
+            for pos in range(int(rng.integers(1, deg))):
+                app_index = apps.add(layer_apps[pos])
+                slot(read_cycle).update(
+                    rd=(1, int(pos == 0), 0, pos, int(zero), offset, app_index, old_index,
+                        v2cs.add(v2c[pos])))
+                read_cycle += 1
+            reset_cycle = read_cycle
+            read_cycle += RESET_CYCLES
+            write_free = read_cycle
+
+            # the reset drops every write and result still due from the layers before it
+            for cycle, entry in cycles.items():
+                if cycle >= reset_cycle:
+                    for key in ("wr", "acc", "out"):
+                        entry.pop(key, None)
+            for cycle in range(reset_cycle, read_cycle):
+                slot(cycle)["rst"] = 1
+            continue
+
         rec = cnode.accumulate(v2c)
         rec_index = recs.add(cnode.pack_record(rec))
         new_records[deg] = rec
@@ -166,16 +190,18 @@ def build(args):
     recs.write(out / "rec.hex", lanes)
 
     total = max(cycles) + 3
+    counts = [sum(key in entry for entry in cycles.values()) for key in ("rd", "acc", "out")]
     with open(out / "cycles.txt", "w") as handle:
         handle.write(f"{total} {len(apps.words)} {len(v2cs.words)} {len(news.words)} "
-                     f"{len(recs.words)} {lanes}\n")
+                     f"{len(recs.words)} {lanes} {counts[0]} {counts[1]} {counts[2]}\n")
         for cycle in range(total):
             entry = cycles.get(cycle, {})
             rd = entry.get("rd", (0,) * 9)
             wr = entry.get("wr", (0,) * 5)
             acc = entry.get("acc", -1)
             new = entry.get("out", -1)
-            fields = list(rd) + list(wr) + [int(acc >= 0), max(acc, 0), int(new >= 0), max(new, 0)]
+            fields = [entry.get("rst", 0)] + list(rd) + list(wr)
+            fields += [int(acc >= 0), max(acc, 0), int(new >= 0), max(new, 0)]
             handle.write(" ".join(str(value) for value in fields) + "\n")
     print(f"{args.layers} layers, {len(apps.words)} reads, {total} cycles in {out}")
 
