@@ -72,7 +72,6 @@ module dlp_jobq_ring
 );
 
   localparam int unsigned POS_W = 16;
-  localparam int unsigned ABORTS = 4;
   localparam int unsigned CB_CNT_W = CB_W + 1;
   localparam int unsigned SLOT_BYTES_W = 6;
 
@@ -99,12 +98,6 @@ module dlp_jobq_ring
     logic rec_issued;
     logic overrun;
   } job_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [TAG_W-1:0] tag;
-    pos_t pos;
-  } abort_t;
 
   typedef enum logic [1:0] {
     DS_IDLE,
@@ -183,110 +176,42 @@ module dlp_jobq_ring
       .fillers_o    (setup_fillers)
   );
 
-  // pending aborts, oldest in entry 0
-  abort_t [ABORTS-1:0] abort_q;
-  logic abort_in_valid_q;
-  logic [TAG_W-1:0] abort_in_tag_q;
-  pos_t abort_in_pos_q;
-  logic abort_take;
+  // aborts
+  logic [1:0] job_claimable;
+  logic [1:0][TAG_W-1:0] job_tag;
   logic [1:0] abort_job_hit;
-  logic abort_store;
-  logic abort_drop_new;
-  logic [ABORTS-1:0] arrive_hit;
   logic arrive_claim;
-  logic [ABORTS-1:0] sweep_hit;
-  logic sweep_drop;
-  logic [ABORTS-1:0] abort_remove;
-  logic [$clog2(ABORTS):0] abort_count;
-
-  // the arrival claim goes first, and a new abort waits a cycle so it sees the arriving tag
-  assign abort_take = abort_in_valid_q && !desc_valid_i;
+  logic abort_drop;
+  logic [TAG_W-1:0] abort_drop_tag;
 
   always_comb begin
-    abort_count = '0;
-    for (int unsigned entry = 0; entry < ABORTS; entry++) begin
-      abort_count = abort_count + ($clog2(ABORTS) + 1)'(abort_q[entry].valid);
+    for (int unsigned seq = 0; seq < 2; seq++) begin
+      job_claimable[seq] = job_q[seq].valid && job_q[seq].arrived && !job_q[seq].fetch_err
+          && !job_q[seq].claimed && !job_q[seq].rec_issued;
+      job_tag[seq] = job_q[seq].tag;
     end
   end
 
-  always_comb begin
-    logic older_claimable;
-    abort_job_hit = '0;
-    older_claimable = job_q[done_seq_q].valid && job_q[done_seq_q].arrived
-        && !job_q[done_seq_q].fetch_err && !job_q[done_seq_q].claimed
-        && !job_q[done_seq_q].rec_issued && job_q[done_seq_q].tag == abort_in_tag_q;
-    if (older_claimable) begin
-      abort_job_hit[done_seq_q] = abort_take;
-    end else if (job_q[!done_seq_q].valid && job_q[!done_seq_q].arrived
-        && !job_q[!done_seq_q].fetch_err && !job_q[!done_seq_q].claimed
-        && !job_q[!done_seq_q].rec_issued && job_q[!done_seq_q].tag == abort_in_tag_q) begin
-      abort_job_hit[!done_seq_q] = abort_take;
-    end
-    abort_store = abort_take && abort_job_hit == '0 && abort_in_pos_q != proc_pos_q
-        && abort_count < ($clog2(ABORTS) + 1)'(ABORTS);
-    abort_drop_new = abort_take && abort_job_hit == '0 && !abort_store;
-  end
-
-  always_comb begin
-    logic found;
-    arrive_hit = '0;
-    found = 1'b0;
-    for (int unsigned entry = 0; entry < ABORTS; entry++) begin
-      if (!found && desc_arrive && abort_q[entry].valid && abort_q[entry].tag == desc_i.tag) begin
-        arrive_hit[entry] = 1'b1;
-        found = 1'b1;
-      end
-    end
-    arrive_claim = found;
-  end
-
-  always_comb begin
-    logic found;
-    sweep_hit = '0;
-    found = 1'b0;
-    for (int unsigned entry = 0; entry < ABORTS; entry++) begin
-      if (!found && !desc_valid_i && !abort_in_valid_q && abort_q[entry].valid
-          && abort_q[entry].pos == proc_pos_q) begin
-        sweep_hit[entry] = 1'b1;
-        found = 1'b1;
-      end
-    end
-    sweep_drop = found;
-  end
-
-  assign abort_remove = arrive_hit | sweep_hit;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_q <= '0;
-      abort_in_valid_q <= 1'b0;
-      abort_in_tag_q <= '0;
-      abort_in_pos_q <= '0;
-    end else begin
-      if (regs_abort_valid_i) begin
-        abort_in_valid_q <= 1'b1;
-        abort_in_tag_q   <= regs_abort_tag_i;
-        abort_in_pos_q   <= prod_pos_q;
-      end else if (abort_take) begin
-        abort_in_valid_q <= 1'b0;
-      end
-      if (abort_remove != '0) begin
-        for (int unsigned entry = 0; entry < ABORTS; entry++) begin
-          logic shift;
-          shift = 1'b0;
-          for (int unsigned lower = 0; lower <= entry; lower++) begin
-            shift = shift | abort_remove[lower];
-          end
-          if (shift) begin
-            abort_q[entry] <= (entry + 1 < ABORTS) ? abort_q[(entry+1)%ABORTS] : '0;
-          end
-        end
-      end else if (abort_store) begin
-        abort_q[abort_count[$clog2(ABORTS)-1:0]] <=
-            '{valid: 1'b1, tag: abort_in_tag_q, pos: abort_in_pos_q};
-      end
-    end
-  end
+  dlp_jobq_abort #(
+      .POS_W(POS_W)
+  ) u_abort (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .regs_abort_valid_i(regs_abort_valid_i),
+      .regs_abort_tag_i  (regs_abort_tag_i),
+      .prod_pos_i        (prod_pos_q),
+      .proc_pos_i        (proc_pos_q),
+      .desc_valid_i      (desc_valid_i),
+      .desc_arrive_i     (desc_arrive),
+      .desc_tag_i        (desc_i.tag),
+      .job_claimable_i   (job_claimable),
+      .job_tag_i         (job_tag),
+      .done_seq_i        (done_seq_q),
+      .job_hit_o         (abort_job_hit),
+      .arrive_claim_o    (arrive_claim),
+      .drop_valid_o      (abort_drop),
+      .drop_tag_o        (abort_drop_tag)
+  );
 
   // dispatch
   logic task_valid_q;
@@ -614,16 +539,11 @@ module dlp_jobq_ring
     log_desc_o.tag = desc_q.tag;
     log_desc_o.addr = regs_ring_base_i + (AXI_ADDR_W'(job_q[disp_seq_q].slot) << SLOT_BYTES_W);
 
-    log_abort_valid_o = abort_drop_new || sweep_drop;
+    log_abort_valid_o = abort_drop;
     log_abort_o = '0;
     log_abort_o.code = ERR_ABORT_DROPPED;
     log_abort_o.ring = RING_HI;
-    log_abort_o.tag = abort_drop_new ? abort_in_tag_q : '0;
-    for (int unsigned entry = 0; entry < ABORTS; entry++) begin
-      if (sweep_hit[entry]) begin
-        log_abort_o.tag = abort_q[entry].tag;
-      end
-    end
+    log_abort_o.tag = abort_drop_tag;
 
     log_rec_valid_o = rec_resp_valid_i && rec_resp_err_i;
     log_rec_o = '0;

@@ -1,0 +1,146 @@
+module dlp_jobq_abort
+  import dlp_pkg::*;
+#(
+    parameter int unsigned POS_W = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                        regs_abort_valid_i,
+    input logic [TAG_W-1:0]            regs_abort_tag_i,
+    input logic [POS_W-1:0]            prod_pos_i,
+    input logic [POS_W-1:0]            proc_pos_i,
+    input logic                        desc_valid_i,
+    input logic                        desc_arrive_i,
+    input logic [TAG_W-1:0]            desc_tag_i,
+    input logic [      1:0]            job_claimable_i,
+    input logic [      1:0][TAG_W-1:0] job_tag_i,
+    input logic                        done_seq_i,
+
+    output logic [      1:0] job_hit_o,
+    output logic             arrive_claim_o,
+    output logic             drop_valid_o,
+    output logic [TAG_W-1:0] drop_tag_o
+);
+
+  localparam int unsigned ABORTS = 4;
+
+  typedef logic [POS_W-1:0] pos_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [TAG_W-1:0] tag;
+    pos_t pos;
+  } abort_t;
+
+  // pending aborts, oldest in entry 0
+  abort_t [ABORTS-1:0] abort_q;
+  logic abort_in_valid_q;
+  logic [TAG_W-1:0] abort_in_tag_q;
+  pos_t abort_in_pos_q;
+  logic abort_take;
+  logic abort_store;
+  logic abort_drop_new;
+  logic [ABORTS-1:0] arrive_hit;
+  logic [ABORTS-1:0] sweep_hit;
+  logic sweep_drop;
+  logic [ABORTS-1:0] abort_remove;
+  logic [$clog2(ABORTS):0] abort_count;
+
+  // the arrival claim goes first, and a new abort waits a cycle so it sees the arriving tag
+  assign abort_take = abort_in_valid_q && !desc_valid_i;
+
+  always_comb begin
+    abort_count = '0;
+    for (int unsigned entry = 0; entry < ABORTS; entry++) begin
+      abort_count = abort_count + ($clog2(ABORTS) + 1)'(abort_q[entry].valid);
+    end
+  end
+
+  always_comb begin
+    logic older_claimable;
+    job_hit_o = '0;
+    older_claimable = job_claimable_i[done_seq_i] && job_tag_i[done_seq_i] == abort_in_tag_q;
+    if (older_claimable) begin
+      job_hit_o[done_seq_i] = abort_take;
+    end else if (job_claimable_i[!done_seq_i] && job_tag_i[!done_seq_i] == abort_in_tag_q) begin
+      job_hit_o[!done_seq_i] = abort_take;
+    end
+    abort_store = abort_take && job_hit_o == '0 && abort_in_pos_q != proc_pos_i
+        && abort_count < ($clog2(ABORTS) + 1)'(ABORTS);
+    abort_drop_new = abort_take && job_hit_o == '0 && !abort_store;
+  end
+
+  always_comb begin
+    logic found;
+    arrive_hit = '0;
+    found = 1'b0;
+    for (int unsigned entry = 0; entry < ABORTS; entry++) begin
+      if (!found && desc_arrive_i && abort_q[entry].valid && abort_q[entry].tag == desc_tag_i) begin
+        arrive_hit[entry] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    arrive_claim_o = found;
+  end
+
+  always_comb begin
+    logic found;
+    sweep_hit = '0;
+    found = 1'b0;
+    for (int unsigned entry = 0; entry < ABORTS; entry++) begin
+      if (!found && !desc_valid_i && !abort_in_valid_q && abort_q[entry].valid
+          && abort_q[entry].pos == proc_pos_i) begin
+        sweep_hit[entry] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    sweep_drop = found;
+  end
+
+  assign abort_remove = arrive_hit | sweep_hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= '0;
+      abort_in_valid_q <= 1'b0;
+      abort_in_tag_q <= '0;
+      abort_in_pos_q <= '0;
+    end else begin
+      if (regs_abort_valid_i) begin
+        abort_in_valid_q <= 1'b1;
+        abort_in_tag_q   <= regs_abort_tag_i;
+        abort_in_pos_q   <= prod_pos_i;
+      end else if (abort_take) begin
+        abort_in_valid_q <= 1'b0;
+      end
+      if (abort_remove != '0) begin
+        for (int unsigned entry = 0; entry < ABORTS; entry++) begin
+          logic shift;
+          shift = 1'b0;
+          for (int unsigned lower = 0; lower <= entry; lower++) begin
+            shift = shift | abort_remove[lower];
+          end
+          if (shift) begin
+            abort_q[entry] <= (entry + 1 < ABORTS) ? abort_q[(entry+1)%ABORTS] : '0;
+          end
+        end
+      end else if (abort_store) begin
+        abort_q[abort_count[$clog2(ABORTS)-1:0]] <=
+            '{valid: 1'b1, tag: abort_in_tag_q, pos: abort_in_pos_q};
+      end
+    end
+  end
+
+  // drops, one per cycle
+  always_comb begin
+    drop_valid_o = abort_drop_new || sweep_drop;
+    drop_tag_o   = abort_drop_new ? abort_in_tag_q : '0;
+    for (int unsigned entry = 0; entry < ABORTS; entry++) begin
+      if (sweep_hit[entry]) begin
+        drop_tag_o = abort_q[entry].tag;
+      end
+    end
+  end
+
+endmodule
