@@ -17,8 +17,8 @@ ITERATIONS = 8
 FILLER_LLR = 1e3
 
 CODES = {
-    "bg1_z384": {"bg": 1, "tbs": 8424, "z": 384, "e": 12672, "snr": [3.0, 3.25, 3.5, 3.75, 4.0, 4.25]},
-    "bg2_z96": {"bg": 2, "tbs": 904, "z": 96, "e": 2760, "snr": [-0.75, -0.5, -0.25, 0.0, 0.25, 0.5]},
+    "bg1_z384": {"bg": 1, "tbs": 8424, "z": 384, "e": 12672, "snr": [3.3, 3.4, 3.5, 3.6, 3.7, 3.8]},
+    "bg2_z96": {"bg": 2, "tbs": 904, "z": 96, "e": 2760, "snr": [-0.8, -0.7, -0.6, -0.5, -0.4, -0.3, -0.2, -0.1, 0.0]},
 }
 
 
@@ -68,13 +68,15 @@ def frames_at(code, snr, count, rng, scale):
     return seg, np.array(infos), np.array(floats), np.array(fixed)
 
 
-def crossing(snrs, fers, target):
-    """SNR where the FER curve crosses the target, by log-linear interpolation."""
+def crossing(snrs, fers, target, frames):
+    """SNR where the FER curve crosses the target, by log-linear interpolation.
+
+    A point without errors counts as half an error, which keeps the logarithm finite.
+    """
+    floor = 0.5 / frames
     for i in range(len(snrs) - 1):
-        a, b = fers[i], fers[i + 1]
+        a, b = max(fers[i], floor), max(fers[i + 1], floor)
         if a >= target > b:
-            if b == 0:
-                return snrs[i + 1]
             t = (np.log(a) - np.log(target)) / (np.log(a) - np.log(b))
             return snrs[i] + t * (snrs[i + 1] - snrs[i])
     return None
@@ -122,11 +124,11 @@ def main():
             row += "  ".join(f"{errors[o][point] / args.frames:9.4f}" for o in args.offsets)
             print(row)
 
-        reference = crossing(code["snr"], errors["float"] / args.frames, TARGET_FER)
+        reference = crossing(code["snr"], errors["float"] / args.frames, TARGET_FER, args.frames)
         print(f"SNR at FER {TARGET_FER:g}: float SPA "
               + (f"{reference:.2f} dB" if reference is not None else "not bracketed"))
         for offset in args.offsets:
-            point = crossing(code["snr"], errors[offset] / args.frames, TARGET_FER)
+            point = crossing(code["snr"], errors[offset] / args.frames, TARGET_FER, args.frames)
             if point is None or reference is None:
                 print(f"  offset {offset}: not bracketed")
                 continue
