@@ -188,3 +188,27 @@ def test_read_error_and_relative_budget():
     assert any(lo <= 0x90000000 < hi for lo, hi in ranges)
     record, mask = expect[0xB1000100]
     assert struct.unpack("<I", mask[:4])[0] & (0x1F << 8) == 0
+
+
+def test_vectors_replay_from_memory_alone():
+    # the descriptors in mem.hex must carry everything the expected memory depends on
+    from dlp_model.memory import SparseMemory
+    scenario = small_scenario()
+    scenario["jobs"][0]["budget"] = {"cost": 2, "plus": 1}
+    files, meta = vectors.build(scenario, 9)
+    image = SparseMemory()
+    for addr, data in parse_hex_beats(files["mem.hex"], False).items():
+        image.write(addr, data)
+    expect = parse_hex_beats(files["expect.hex"], True)
+    replay = SparseMemory()
+    for line in files["jobs.txt"]:
+        ring, slot = line.split()[0], int(line.split()[1], 16)
+        d = Descriptor.unpack(image.read(slot, 64))
+        result = job.run_job(d, slot, ring == "hi", image, tuple(scenario["oms_offset"]), 200,
+                             meta["cpi"][f"bg{d.bg}"])
+        assert str(result.cap if result.cap is not None else 0) == line.split()[5]
+        for write in result.writes:
+            replay.write(write.addr, write.data)
+    for addr, (data, mask) in expect.items():
+        got = replay.read(addr, 64)
+        assert all((g ^ e) & m == 0 for g, e, m in zip(got, data, mask)), hex(addr)
