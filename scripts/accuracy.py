@@ -10,6 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv" / "model"))
 from dlp_model import codec, frontend  # noqa: E402
 from dlp_model.decoder import decode_batch  # noqa: E402
 from dlp_model.tables import gather_index  # noqa: E402
+from py3gpp.nrLDPCDecode import nrLDPCDecode  # noqa: E402
 
 TARGET_FER = 1e-2
 TARGET_GAP_DB = 0.3
@@ -90,6 +91,8 @@ def main():
     parser.add_argument("--codes", nargs="+", default=list(CODES))
     parser.add_argument("--snr", type=float, nargs="+", help="Es/N0 points in dB for every code")
     parser.add_argument("--scale", type=float, default=codec.LLR_SCALE, help="LLR quantization steps per nat")
+    parser.add_argument("--py3gpp-frames", type=int, default=0,
+                        help="frames per point also decoded by py3gpp's normalized min-sum (slow)")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
 
@@ -101,6 +104,7 @@ def main():
         errors = {"float": np.zeros(len(code["snr"]), dtype=int)}
         for offset in args.offsets:
             errors[offset] = np.zeros(len(code["snr"]), dtype=int)
+        errors["py3gpp"] = np.zeros(len(code["snr"]), dtype=int)
         for point, snr in enumerate(code["snr"]):
             rng = np.random.default_rng([args.seed, point, code["bg"]])
             done = 0
@@ -113,15 +117,25 @@ def main():
                     bits = decode_batch(fixed, code["bg"], code["z"], ITERATIONS, ITERATIONS, offset)[0]
                     bits = bits.reshape(count, -1)[:, :seg.kp]
                     errors[offset][point] += np.any(bits != info, axis=1).sum()
+
+                # py3gpp 0.6.0 takes the N transmitted positions and scales min-sum by 0.75
+                for frame in range(max(0, min(count, args.py3gpp_frames - done))):
+                    llrs = floats[frame, 2 * code["z"]:][:, None].copy()
+                    bits, _ = nrLDPCDecode(llrs, code["bg"], ITERATIONS, Algorithm="Normalized min-sum")
+                    errors["py3gpp"][point] += np.any(bits[:seg.kp, 0] != info[frame])
                 done += count
 
         print(f"\n{name}: QPSK, AWGN, K' = {seg.kp}, E = {code['e']}, {ITERATIONS} iterations, "
               f"{args.frames} frames per point, {args.scale:g} LLR steps per nat")
         header = "Es/N0 dB  float SPA  " + "  ".join(f"OMS off {o}" for o in args.offsets)
+        if args.py3gpp_frames:
+            header += f"  py3gpp NMS ({min(args.py3gpp_frames, args.frames)} frames)"
         print(header)
         for point, snr in enumerate(code["snr"]):
             row = f"{snr:8.2f}  {errors['float'][point] / args.frames:9.4f}  "
             row += "  ".join(f"{errors[o][point] / args.frames:9.4f}" for o in args.offsets)
+            if args.py3gpp_frames:
+                row += f"  {errors['py3gpp'][point] / min(args.py3gpp_frames, args.frames):9.4f}"
             print(row)
 
         reference = crossing(code["snr"], errors["float"] / args.frames, TARGET_FER, args.frames)
