@@ -183,3 +183,10 @@ def pack_bits(bits):
 
 def info_bits(hard, seg):
     return np.asarray(hard, dtype=np.uint8).reshape(-1)[:seg.kp]
+
+
+def encode_stream(payload_bits, seg, ncb, rv, qm, e0, e0_count, e1):
+    """Rate-matched bits of a whole transport block, code block after code block."""
+    blocks = code_blocks(attach_tb_crc(payload_bits), seg)
+    return np.concatenate([rate_match(ldpc_encode(blocks[r], seg.bg, seg.z), seg, ncb, rv, qm, e_of(r, e0, e0_count, e1))
+                           for r in range(seg.c)])

@@ -145,3 +145,14 @@ def test_rate_recovery_matches_py3gpp(rv, tbs, rate, qm, g):
         expected[fill_lo:fill_hi] = 0
         soft[fill_lo:fill_hi] = 0
         assert np.array_equal(soft, expected.astype(np.int64))
+
+
+@pytest.mark.parametrize("tbs,bg,qm,g,rv", [(1544, 2, 4, 4000, 1), (20496, 1, 6, 36000, 3)])
+def test_transport_block_chain_matches_py3gpp(tbs, bg, qm, g, rv):
+    rng = np.random.default_rng(g)
+    payload = rng.integers(0, 2, tbs).astype(np.uint8)
+    seg = codec.segment_params(tbs, bg)
+    ours = codec.encode_stream(payload, seg, 0, rv, qm, *codec.split_e(g, seg.c, qm))
+    tb = nrCRCEncode(payload.astype(int), crc.tb_crc_name(tbs))[:, 0]
+    theirs = nrRateMatchLDPC(nrLDPCEncode(nrCodeBlockSegmentLDPC(tb, bg), bg), g, rv, MODULATION[qm], 1)
+    assert np.array_equal(ours, theirs)
