@@ -1,8 +1,3 @@
-"""Offset min-sum check-node arithmetic of one layer, bit exact.
-
-Every function works on numpy integer arrays with the lanes on the last axis.
-"""
-
 from dataclasses import dataclass
 
 import numpy as np

@@ -182,10 +182,11 @@ def test_read_error_and_relative_budget():
     assert second["record"]["axi_error"] == 1 and second["record"]["tb_crc_pass"] == 0
     assert second["cbs"][0]["read_error"] == 1
 
-    # the suppressed write-back leaves the first job's buffer, which is not writable
+    # the suppressed write-back leaves the first job's HARQ buffer in place
     expect = parse_hex_beats(files["expect.hex"], True)
-    ranges = [tuple(int(x, 16) for x in line.split()) for line in files["writable.txt"]]
-    assert any(lo <= 0x90000000 < hi for lo, hi in ranges)
+    alone = dict(scenario, jobs=scenario["jobs"][:1])
+    first = parse_hex_beats(vectors.build(alone, 4)[0]["expect.hex"], True)
+    assert expect[0x90000000] == first[0x90000000]
     record, mask = expect[0xB1000100]
     assert struct.unpack("<I", mask[:4])[0] & (0x1F << 8) == 0
 
