@@ -98,12 +98,13 @@ def test_rate_match_full_buffer_matches_py3gpp(rv, tbs, bg, qm, g):
 
 
 @pytest.mark.parametrize("rv", [0, 1, 2, 3])
-@pytest.mark.parametrize("ncb_cut", [0, 1, 7])
-def test_rate_match_limited_buffer(rv, ncb_cut):
+@pytest.mark.parametrize("ncb_cut", [0, 1, 7, 30])
+@pytest.mark.parametrize("bg,tbs,z", [(2, 904, 96), (1, 3824, 208)])
+def test_rate_match_limited_buffer(rv, ncb_cut, bg, tbs, z):
     # py3gpp computes k0 only for Ncb = N, so its bit selection is driven here with
     # d cut to Ncb and the model's k0, and k0 itself is checked against the table
-    bg, tbs, qm, e = 2, 904, 4, 5200
-    seg = codec.segment_params(tbs, bg)
+    qm, e = 4, 5200
+    seg = codec.segment_params(tbs, bg, z)
     n = frontend.full_n(bg, seg.z)
     ncb = n - ncb_cut * seg.z
     rng = np.random.default_rng(rv * 10 + ncb_cut)
@@ -114,7 +115,7 @@ def test_rate_match_limited_buffer(rv, ncb_cut):
     d = word[2 * seg.z:].astype(int)
     d[seg.kp - 2 * seg.z:seg.k - 2 * seg.z] = -1
     k0 = frontend.k0(bg, seg.z, ncb, rv)
-    assert k0 == ((0, 13, 25, 43)[rv] * ncb // n) * seg.z
+    assert k0 == ({1: (0, 17, 33, 56), 2: (0, 13, 25, 43)}[bg][rv] * ncb // n) * seg.z
     theirs = _rateMatch(d[:ncb], e, k0, ncb, qm)
     assert np.array_equal(ours, theirs)
 
