@@ -32,18 +32,18 @@ module dlp_cnu_lane (
     logic [MAG_W-1:0] mag;
   } c2v_t;
 
-  // Both minima are reduced by the offset before the index compare resolves, so the two
-  // subtractions run in parallel with it.
+  // both minima are reduced by the offset before the index compare resolves, which takes the
+  // two subtractions off the stage 3 path
   function automatic c2v_t expand(
       input dlp_pkg::dlp_c2v_rec_t rec, input logic [dlp_pkg::DEG_W-1:0] pos,
       input logic [dlp_pkg::DEG_MAX-1:0] pos_onehot, input logic [dlp_pkg::OFFSET_W-1:0] offset);
-    logic [MAG_W:0] min1_less;
-    logic [MAG_W:0] min2_less;
+    logic [MAG_W:0] min1_reduced;
+    logic [MAG_W:0] min2_reduced;
     logic [MAG_W:0] picked;
     c2v_t c2v;
-    min1_less = {1'b0, rec.min1} - {{(MAG_W - dlp_pkg::OFFSET_W + 1) {1'b0}}, offset};
-    min2_less = {1'b0, rec.min2} - {{(MAG_W - dlp_pkg::OFFSET_W + 1) {1'b0}}, offset};
-    picked = (rec.idx == pos) ? min2_less : min1_less;
+    min1_reduced = {1'b0, rec.min1} - {{(MAG_W - dlp_pkg::OFFSET_W + 1) {1'b0}}, offset};
+    min2_reduced = {1'b0, rec.min2} - {{(MAG_W - dlp_pkg::OFFSET_W + 1) {1'b0}}, offset};
+    picked = (rec.idx == pos) ? min2_reduced : min1_reduced;
     c2v.mag = picked[MAG_W] ? '0 : picked[MAG_W-1:0];
     c2v.sign = (^rec.signs) ^ (|(rec.signs & pos_onehot));
     return c2v;

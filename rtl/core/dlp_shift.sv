@@ -20,8 +20,8 @@ module dlp_shift #(
   typedef logic [LANES-1:0][WIDTH-1:0] word_t;
 
   // amounts
-  // Lane i of the result takes lane i + down of the input while i + down < z and lane
-  // i - up otherwise, with down + up = z. An inverse rotation by s is a forward one by z - s.
+  // lane i of the result takes input lane i + down while i + down < z and input lane i - up
+  // otherwise, with down + up = z. an inverse rotation by s is a forward one by z - s.
   logic [Z_W-1:0] in_complement_s1;
   logic [Z_W-1:0] in_down_s1;
   logic [Z_W-1:0] in_up_s1;

@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Writes stimulus and expected values for the dlp_cnu unit bench.
-
-Every expected value comes from dlp_model.cnode. The script only decides the
-layer shapes, the input data and the cycle on which each read and write is
-presented.
-"""
+"""Stimulus for the dlp_cnu unit bench, with expected values from dlp_model.cnode."""
 
 import argparse
 import sys

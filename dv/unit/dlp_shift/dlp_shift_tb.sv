@@ -153,7 +153,7 @@ module dlp_shift_tb;
     @(posedge clk);
   endtask
 
-  // Inputs keep arriving while reset is low. What was in flight is dropped, and the first
+  // inputs keep arriving while reset is low. what was in flight is dropped, and the first
   // cycle after the release carries a new input.
   task automatic reset_in_traffic(input int cycles);
     // let the scoreboard take the output of this edge first
