@@ -144,12 +144,23 @@ module dlp_llrmem #(
     end
   end
 
-  // task acceptance
+  // task acceptance, closed while in reset
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   logic [BANK_W-1:0] task_bank;
   logic              task_take;
 
   assign task_bank = rrec_core_task_i.prio ? BANK_H : lo_load_bank_q;
-  assign rrec_core_task_ready_o = !load_q[rrec_core_task_i.prio].busy && bank_free[task_bank];
+  assign rrec_core_task_ready_o = live_q && !load_q[rrec_core_task_i.prio].busy &&
+      bank_free[task_bank];
   assign task_take = rrec_core_task_valid_i && rrec_core_task_ready_o;
 
   // beat packing

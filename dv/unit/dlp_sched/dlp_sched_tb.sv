@@ -116,8 +116,12 @@ module dlp_sched_tb;
     return blocks[case_name];
   endfunction
 
-  // load port driver
+  // load port driver, shared beat by beat by the two rings
+  semaphore task_lock = new(1);
+  semaphore beat_lock = new(1);
+
   task automatic send_task(code_block block, int prio, int tag);
+    task_lock.get(1);
     @(negedge clk);
     task_data = '0;
     task_data.prio = 1'(prio);
@@ -137,9 +141,11 @@ module dlp_sched_tb;
     @(posedge clk);
     #1;
     task_valid = 1'b0;
+    task_lock.put(1);
   endtask
 
   task automatic send_beat(code_block block, int prio, int beat, int beats);
+    beat_lock.get(1);
     @(negedge clk);
     beat_data = '0;
     beat_data.prio = 1'(prio);
@@ -160,19 +166,28 @@ module dlp_sched_tb;
     @(posedge clk);
     #1;
     beat_valid = 1'b0;
+    beat_lock.put(1);
   endtask
 
   // load a code block; the final beat waits for hold_last to drop
   logic hold_last;
+  logic abort_load;
+  int   next_tag;
+  int   expect_tag [2][$];
 
-  task automatic load_block(code_block block, int prio, int tag);
+  task automatic load_block(code_block block, int prio);
     int beats;
+    int tag;
     beats = (block.count + FE_LANES - 1) / FE_LANES;
+    tag = next_tag;
+    next_tag = next_tag % 255 + 1;
     by_tag[tag] = block;
     send_task(block, prio, tag);
+    expect_tag[prio].push_back(tag);
     for (int beat = 0; beat < beats; beat++) begin
       if (beat == beats - 1 && prio == int'(PRIO_HI)) begin
-        while (hold_last) @(negedge clk);
+        while (hold_last && !abort_load) @(negedge clk);
+        if (abort_load) return;
       end
       send_beat(block, prio, beat, beats);
     end
@@ -192,10 +207,14 @@ module dlp_sched_tb;
   int finished[2];
   logic [LANES-1:0] last_words[2][];
 
+  int done_delay_max;
+
   task automatic take_result(int prio);
     dlp_dec_done_t done;
     code_block block;
     logic [LANES-1:0] mask;
+    int expected_tag;
+    repeat ($urandom_range(0, done_delay_max)) @(negedge clk);
     @(negedge clk);
     done_ready[prio] = 1'b1;
     done = done_data[prio];
@@ -203,6 +222,12 @@ module dlp_sched_tb;
     #1;
     done_ready[prio] = 1'b0;
     block = by_tag[done.task_info.cb_index];
+    expected_tag = expect_tag[prio].size() != 0 ? expect_tag[prio].pop_front() : -1;
+    if (int'(done.task_info.cb_index) != expected_tag) begin
+      errors++;
+      $display("FAIL prio %0d: result of tag %0d, expected tag %0d first", prio,
+               done.task_info.cb_index, expected_tag);
+    end
 
     readout_count = 0;
     for (int col = 0; col < block.cols(); col++) begin
@@ -306,7 +331,7 @@ module dlp_sched_tb;
     block = get_block(folder, case_name);
     done_before = finished[prio];
     first_read[prio].delete();
-    load_block(block, prio, 1);
+    load_block(block, prio);
     wait_finished(prio, done_before + 1);
     unpreempted[case_name] = last_words[prio];
     if (measure) begin
@@ -354,9 +379,9 @@ module dlp_sched_tb;
     hi_reads_while_lo = 0;
     lo_layer_at_preempt = -1;
     hold_last = 1'b1;
-    load_block(lo, PRIO_LO, 2);
+    load_block(lo, PRIO_LO);
     fork
-      load_block(hi, PRIO_HI, 3);
+      load_block(hi, PRIO_HI);
       begin
         // release the high-ring block as the normal one reaches the chosen layer
         while (!(u_core.u_sched.issue_go && u_core.u_sched.issue_ctx == 1'b0 &&
@@ -394,6 +419,58 @@ module dlp_sched_tb;
     end
   endtask
 
+  task automatic run_stream(string lo_names[$], string hi_names[$]);
+    int lo_before;
+    int hi_before;
+    lo_before = finished[PRIO_LO];
+    hi_before = finished[PRIO_HI];
+    done_delay_max = 6;
+    fork
+      foreach (lo_names[index]) load_block(get_block(folder, lo_names[index]), PRIO_LO);
+      foreach (hi_names[index]) begin
+        repeat ($urandom_range(50, 1500)) @(negedge clk);
+        load_block(get_block(folder, hi_names[index]), PRIO_HI);
+      end
+    join
+    wait_finished(PRIO_LO, lo_before + lo_names.size());
+    wait_finished(PRIO_HI, hi_before + hi_names.size());
+    done_delay_max = 0;
+    $display("stream: %0d normal-ring and %0d high-ring blocks", lo_names.size(), hi_names.size());
+  endtask
+
+  // reset during a decode with a high-ring block half loaded, then a task in the first
+  // cycle after the reset
+  task automatic run_reset(string lo_name, string hi_name, int delay);
+    code_block lo;
+    lo = get_block(folder, lo_name);
+    hold_last = 1'b1;
+    abort_load = 1'b0;
+    load_block(lo, PRIO_LO);
+    fork
+      load_block(get_block(folder, hi_name), PRIO_HI);
+    join_none
+    repeat (delay) @(negedge clk);
+    rst_n = 1'b0;
+    abort_load = 1'b1;
+    repeat (4) begin
+      @(negedge clk);
+      #1;
+      checks++;
+      if (task_ready || beat_ready || done_valid != '0 || rd_data_valid) begin
+        errors++;
+        $display("FAIL reset: a port is open while in reset");
+      end
+    end
+    wait fork;
+    expect_tag[PRIO_LO].delete();
+    expect_tag[PRIO_HI].delete();
+    hold_last = 1'b0;
+    abort_load = 1'b0;
+    rst_n = 1'b1;
+    run_single(lo_name, PRIO_LO, 1'b0);
+    $display("reset after %0d cycles of decode, then a task in the first cycle", delay);
+  endtask
+
   initial begin
     int fd;
     int code;
@@ -418,6 +495,9 @@ module dlp_sched_tb;
     release_valid = 1'b0;
     release_bank = '0;
     hold_last = 1'b0;
+    abort_load = 1'b0;
+    next_tag = 1;
+    done_delay_max = 0;
 
     // a falling edge on the reset, whatever the start value
     rst_n = 1'b1;
@@ -442,6 +522,23 @@ module dlp_sched_tb;
       end else if (kind == "single") begin
         code = $fscanf(fd, "%d %s", arg_a, name_a);
         if (!efficiency_only) run_single(name_a, arg_a, 1'b0);
+      end else if (kind == "stream") begin
+        string lo_names[$];
+        string hi_names[$];
+        code = $fscanf(fd, "%d", arg_a);
+        repeat (arg_a) begin
+          code = $fscanf(fd, "%s", name_a);
+          lo_names.push_back(name_a);
+        end
+        code = $fscanf(fd, "%d", arg_b);
+        repeat (arg_b) begin
+          code = $fscanf(fd, "%s", name_b);
+          hi_names.push_back(name_b);
+        end
+        if (!efficiency_only) run_stream(lo_names, hi_names);
+      end else if (kind == "reset") begin
+        code = $fscanf(fd, "%s %s %d", name_a, name_b, arg_a);
+        if (!efficiency_only) run_reset(name_a, name_b, arg_a);
       end else if (kind == "preempt") begin
         code = $fscanf(fd, "%d %d %s %s", arg_a, arg_b, name_a, name_b);
         if (!efficiency_only) run_preempt(arg_a, arg_b, name_a, name_b);

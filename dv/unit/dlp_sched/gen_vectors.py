@@ -125,6 +125,15 @@ def main():
         for iteration, layer in ((1, 5), (3, rows2 - 3)):
             runs.append(f"preempt {iteration} {layer} {lo2.name} {hi2.name}")
 
+        # normal-ring blocks back to back with high-ring blocks in between, sharing the load
+        # port beat by beat, then a reset in the middle of a decode
+        lo_names = [f"model_{index}_bg{bg}_z{z}" for index, (bg, z) in enumerate(shapes)]
+        hi_names = [lo.name, hi.name, hi2.name, "model_1_bg2_z15"]
+        runs.append(f"stream {len(lo_names)} {' '.join(lo_names)} {len(hi_names)} "
+                    f"{' '.join(hi_names)}")
+        runs.append(f"reset {lo.name} {hi.name} {int(rng.integers(200, 800))}")
+        runs.append(f"single 0 {lo2.name}")
+
     (folder / "runs.txt").write_text("\n".join(runs) + "\n")
     print(f"{len(runs)} runs written to {folder}")
 
