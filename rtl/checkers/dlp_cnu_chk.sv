@@ -58,9 +58,11 @@ module dlp_cnu_chk #(
       {rd_first_s3_i, rd_last_s3_i, rd_pos_s3_i, rd_msg_zero_s3_i, rd_offset_s3_i}
   ));
 
-  a_rd_first_opens_layer :
+  // a first edge may cut an open layer short, because reads already issued for a squashed
+  // iteration end without their last edge
+  a_rd_edge_inside_layer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rd_valid_s3_i |-> rd_first_s3_i == !in_layer_q);
+                   rd_valid_s3_i && !rd_first_s3_i |-> in_layer_q);
 
   a_rd_first_pos_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -124,14 +124,17 @@ def build(args):
         layer_apps = draw_apps(rng, deg, lanes, mode)
         v2c = [cnode.v2c(layer_apps[pos], old, pos, zero, offset) for pos in range(deg)]
 
-        # reset after part of this layer's reads, with earlier writes still in flight
-        if layer == reset_layer:
+        # a layer cut short, as a squashed iteration leaves it, or a reset after part of the
+        # layer's reads with earlier writes still in flight
+        if layer == reset_layer or layer % 23 == 11:
             for pos in range(int(rng.integers(1, deg))):
                 app_index = apps.add(layer_apps[pos])
                 slot(read_cycle).update(
                     rd=(1, int(pos == 0), 0, pos, int(zero), offset, app_index, old_index,
                         v2cs.add(v2c[pos])))
                 read_cycle += 1
+            if layer != reset_layer:
+                continue
             reset_cycle = read_cycle
             read_cycle += RESET_CYCLES
             write_free = read_cycle
