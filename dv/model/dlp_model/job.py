@@ -287,6 +287,10 @@ class JobResult:
                         for cb in self.cbs]}
 
 
+def reject_cycles_max(mem_latency):
+    return 4 * mem_latency + 512
+
+
 class Write:
     def __init__(self, addr, data, kind, mask=None, writable=True):
         self.addr = addr
@@ -308,6 +312,11 @@ def run_job(d, slot_addr, high, mem, offsets, mem_latency, cpi, faults=None):
     unknown = set()
 
     def finish(cap, cbs):
+        # a rejected job's record time is a memory round trip or so, which a small budget may not cover
+        if cap is None and high and d.budget == 0:
+            record.budget_overrun = 1
+        elif cap is None and d.budget < reject_cycles_max(mem_latency):
+            unknown.add("budget_overrun")
         if faults.write_fails(slot_addr, 64):
             writes.append(Write(slot_addr, record.pack(), "job_record", bytes(64)))
         else:
