@@ -53,6 +53,7 @@ $(TB_BIN): $(TB_LIST) $(TB_RTL) $(TB_SOURCES) $(TB_DIR)/tb.f $(TB_DIR)/tb.mk
 		-Mdir $(TB_BUILD)/obj -o Vtb_top
 
 # vectors of one scenario at the current SEED, remade when the scenario or the model changes
+.PRECIOUS: $(VECTOR_DIR)/%_s$(SEED)/expect.hex
 $(VECTOR_DIR)/%_s$(SEED)/expect.hex: $(TB_CASES)/%.json $(TB_MODEL_SOURCES)
 	PYTHONPATH=dv/model $(PYTHON) -m dlp_model.vectors --test $* --seed $(SEED) \
 		--out $(VECTOR_DIR)/$*_s$(SEED)
