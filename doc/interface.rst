@@ -241,7 +241,7 @@ A status bit in ``IRQ_STATUS`` is set when its ring's completion index advances,
 Error log
 ~~~~~~~~~
 
-The error log is a FIFO of 16 entries. A push into a full log is lost and sets the overflow bit. A pop and a push in the same cycle both take effect. ``ERR_HEAD0`` holds the oldest entry and reads as zero when the log is empty.
+The error log is a FIFO of 16 entries. A push into a full log is lost, sets the overflow bit and still sets the error status bit. A pop and a push in the same cycle both take effect. ``ERR_HEAD0`` holds the oldest entry and reads as zero when the log is empty.
 
 .. list-table::
    :header-rows: 1
@@ -290,9 +290,9 @@ Rings
 
 A ring is an array of ``Q_*_SIZE`` descriptor slots of 64 bytes at ``Q_*_BASE``. Slot i is at base + 64 i. Software writes descriptors into the slots starting at the producer index and then writes the number of new entries to the doorbell. The producer index advances by that number modulo the size. The instance fetches descriptors in slot order, runs them and completes them in slot order. The completion of a job writes its job record over its own slot, and only after the record's write response has returned does the completion index advance and the ring's interrupt status bit get set. A slot is free again once the completion index has passed it.
 
-A doorbell that would make the number of pending entries exceed the ring size, or any non-zero doorbell on a ring of size zero, is ignored, answered with PSLVERR and logged. A doorbell of zero does nothing. ``Q_*_BASE`` and ``Q_*_SIZE`` can be written only while the ring has no pending entries. A write to ``Q_*_SIZE`` also sets the ring's three indices to zero. A write while entries are pending is ignored, answered with PSLVERR and logged.
+A doorbell that would make the number of pending entries exceed the ring size, or any non-zero doorbell on a ring of size zero, is ignored, answered with PSLVERR and logged. A doorbell of zero does nothing. ``Q_*_BASE`` and ``Q_*_SIZE`` can be written only while the ring has no pending entries. A write to ``Q_*_SIZE`` also sets the ring's three indices to zero. A write while entries are pending is ignored, answered with PSLVERR and logged. A size above 1024 is ignored and answered with PSLVERR without a log entry.
 
-The high ring is served strictly first. Whenever a high-ring descriptor is pending and its engine can take it, it is fetched before any normal-ring descriptor. Jobs of the two rings run at the same time, and a high-ring decode preempts a normal one at the next layer boundary (see Decoding). Within one ring, a job's work starts only when its predecessor's work has ended, with one exception: the front end may load the first code block of a decode job while the predecessor's last code block is still decoding.
+The high ring is served strictly first. Whenever a high-ring descriptor is pending and its engine can take it, it is fetched before any normal-ring descriptor. At most two jobs of one ring are in flight, the running one and the next one in its front end. Jobs of the two rings run at the same time, and a high-ring decode preempts a normal one at the next layer boundary (see Decoding). Within one ring, a job's work starts only when its predecessor's work has ended, with one exception: the front end may load the first code block of a decode job while the predecessor's last code block is still decoding.
 
 Descriptors
 -----------
@@ -660,7 +660,7 @@ The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When c
 Budget clock
 ~~~~~~~~~~~~
 
-A job's budget clock starts at the later of two events: the doorbell write that made the job visible, and the completion of its predecessor in the same ring. The clock of a normal-ring job pauses in every cycle in which a high-ring job's clock is running. The ``cycles`` field of the job record holds the clock when the record's AW is issued, and ``budget_overrun`` is set when that value exceeds the budget.
+A job's budget clock starts at the later of two events: the doorbell write that made the job visible, and the completion of its predecessor in the same ring. The clock of a normal-ring job pauses in every cycle in which a high-ring job's clock is running. The ``cycles`` field of the job record holds the clock in the cycle the record write is granted inside the instance, which is at most four cycles before its AW is issued, and ``budget_overrun`` is set when that value exceeds the budget.
 
 The job completes when the record's write response returns. While every memory round trip takes at most L cycles, no job that passes the budget check completes after its budget. A job that fails the budget check or the descriptor check completes as soon as its descriptor has been checked, and its record and the error log report its cycles by the same rules as for any other job. When memory is slower the job still completes. If the clock at the write response exceeds the budget although the record did not set ``budget_overrun``, the instance logs a late completion (code 9) with the job's tag before it advances the completion index.
 
@@ -677,7 +677,7 @@ A write of a tag to ``Q_HI_ABORT`` or ``Q_LO_ABORT`` records the tag with the ri
 Errors
 ------
 
-An error response (SLVERR or DECERR) on any read or write of a job sets the job's ``axi_error`` flag and is logged with code 1 or 2, the channel, the address and the tag. The job starts no further code block, lets the code blocks in flight finish and completes. A code block with a failed read sets ``read_error`` and suppresses its HARQ write-back. An error on a descriptor fetch completes that slot with tag zero, ``axi_error`` set and no further traffic. An error response on a job record write is logged with code 3 and raises the error interrupt, and the completion index still advances.
+An error response (SLVERR or DECERR) on any read or write of a job sets the job's ``axi_error`` flag and is logged with code 1 or 2, the channel, the address and the tag. The job starts no further code block, lets the code blocks in flight finish and completes. A code block with a failed read sets ``read_error`` and suppresses its HARQ write-back. An error on a descriptor fetch completes that slot with opcode and tag zero, ``axi_error`` set and no further traffic. An error response on a job record write is logged with code 3 and raises the error interrupt, and the completion index still advances.
 
 Requests that meet
 ------------------
