@@ -207,7 +207,17 @@ module dlp_sched
     return int'(entry) < BG1_NNZ ? SCHED_BG1_POS[$clog2(BG1_NNZ)'(entry)] : '0;
   endfunction
 
-  ctx_t                    ctx_q          [2];
+  ctx_t                   ctx_q     [2];
+
+  // iteration cap, never above max_it
+  logic [1:0][ITER_W-1:0] start_cap;
+
+  always_comb begin
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      start_cap[ctx] = llrmem_sched_task_i[ctx].cap < llrmem_sched_task_i[ctx].max_it ?
+          llrmem_sched_task_i[ctx].cap : llrmem_sched_task_i[ctx].max_it;
+    end
+  end
 
   // per-context read streams
   logic [1:0]              fetch_start;
@@ -231,7 +241,7 @@ module dlp_sched
         .start_bg_i      (llrmem_sched_task_i[ctx].bg),
         .start_z_i       (llrmem_sched_task_i[ctx].z),
         .start_ils_i     (llrmem_sched_task_i[ctx].ils),
-        .start_cap_i     (llrmem_sched_task_i[ctx].cap),
+        .start_cap_i     (start_cap[ctx]),
         .flush_i         (fetch_flush[ctx]),
         .pop_i           (fetch_pop[ctx]),
         .head_valid_o    (head_valid[ctx]),
@@ -708,14 +718,14 @@ module dlp_sched
       for (int ctx = 0; ctx < 2; ctx++) begin
         if (fetch_start[ctx]) begin
           ctx_q[ctx].active <= 1'b1;
-          ctx_q[ctx].stop <= llrmem_sched_task_i[ctx].cap == '0;
-          ctx_q[ctx].finish <= llrmem_sched_task_i[ctx].cap == '0;
+          ctx_q[ctx].stop <= start_cap[ctx] == '0;
+          ctx_q[ctx].finish <= start_cap[ctx] == '0;
           ctx_q[ctx].squash <= 1'b0;
           ctx_q[ctx].bank <= llrmem_sched_bank_i[ctx];
           ctx_q[ctx].bg <= llrmem_sched_task_i[ctx].bg;
           ctx_q[ctx].z <= llrmem_sched_task_i[ctx].z;
           ctx_q[ctx].offset <= llrmem_sched_task_i[ctx].offset;
-          ctx_q[ctx].cap <= llrmem_sched_task_i[ctx].cap;
+          ctx_q[ctx].cap <= start_cap[ctx];
           ctx_q[ctx].iterations <= '0;
           ctx_q[ctx].early_term <= 1'b0;
           ctx_q[ctx].layers <= '0;

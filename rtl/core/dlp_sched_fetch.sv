@@ -81,6 +81,21 @@ module dlp_sched_fetch
     return int'(entry) < BG1_NNZ ? BG1_SHIFT[$clog2(BG1_NNZ)'(entry)][ils] : '0;
   endfunction
 
+  // v mod z by conditional subtraction of z << step, for steps top down to bottom
+  localparam int unsigned LADDER_SPLIT = 4;
+
+  function automatic logic [Z_W-1:0] reduce(input logic [Z_W-1:0] value, input logic [Z_W-1:0] z,
+                                            input int top, input int bottom);
+    logic [2*Z_W-1:0] rem;
+    rem = (2 * Z_W)'(value);
+    for (int step = Z_W - 1; step >= 0; step--) begin
+      if (step <= top && step >= bottom && rem >= ((2 * Z_W)'(z) << step)) begin
+        rem = rem - ((2 * Z_W)'(z) << step);
+      end
+    end
+    return rem[Z_W-1:0];
+  endfunction
+
   // code-block parameters
   logic              bg_q;
   logic [   Z_W-1:0] z_q;
@@ -115,9 +130,11 @@ module dlp_sched_fetch
   logic               valid_s1;
   logic               valid_s2;
   logic               valid_s3;
+  logic               valid_s4;
   logic [COUNT_W-1:0] in_flight;
 
-  assign in_flight = COUNT_W'(valid_s1) + COUNT_W'(valid_s2) + COUNT_W'(valid_s3);
+  assign in_flight = COUNT_W'(valid_s1) + COUNT_W'(valid_s2) + COUNT_W'(valid_s3) +
+      COUNT_W'(valid_s4);
   assign walk_step = run_q && !flush_i && (fifo_count_q + in_flight) < COUNT_W'(DEPTH);
   assign walk_layer_last = slot_q + ENTRY_W'(1) == layer_end_q;
   assign walk_iter_last = layer_q == bg_rows(bg_q) - LAYER_W'(1);
@@ -169,7 +186,10 @@ module dlp_sched_fetch
   logic       [    Z_W-1:0] shift_raw_s2;
   fetch_tag_t               tag_s3;
   logic       [  COL_W-1:0] col_s3;
-  logic       [    Z_W-1:0] shift_s3;
+  logic       [    Z_W-1:0] shift_part_s3;
+  fetch_tag_t               tag_s4;
+  logic       [  COL_W-1:0] col_s4;
+  logic       [    Z_W-1:0] shift_s4;
   logic       [ENTRY_W-1:0] entry_s1;
 
   assign entry_s1 = rd_entry(bg_q, slot_s1);
@@ -179,14 +199,17 @@ module dlp_sched_fetch
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
     end else if (flush_i || start_i) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
     end else begin
       valid_s1 <= walk_step;
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
     end
   end
 
@@ -206,21 +229,26 @@ module dlp_sched_fetch
       shift_raw_s2 <= entry_shift(bg_q, entry_s1, ils_q);
     end
 
-    // stage 2: shift of this visit
+    // stages 2 and 3: shift of this visit, the subtraction ladder split in two
     if (valid_s2) begin
-      tag_s3   <= tag_s2;
-      col_s3   <= col_s2;
-      shift_s3 <= mod_z(shift_raw_s2, z_q);
+      tag_s3        <= tag_s2;
+      col_s3        <= col_s2;
+      shift_part_s3 <= reduce(shift_raw_s2, z_q, Z_W - 1, LADDER_SPLIT);
+    end
+    if (valid_s3) begin
+      tag_s4   <= tag_s3;
+      col_s4   <= col_s3;
+      shift_s4 <= reduce(shift_part_s3, z_q, LADDER_SPLIT - 1, 0);
     end
   end
 
-  // stage 3: rotation from the stored one; the column keeps the shift of its latest visit
+  // stage 4: rotation from the stored one; the column keeps the shift of its latest visit
   logic [Z_W-1:0] stored_q  [COLS_MAX];
-  logic [Z_W-1:0] stored_s3;
-  logic [Z_W-1:0] delta_s3;
+  logic [Z_W-1:0] stored_s4;
+  logic [Z_W-1:0] delta_s4;
 
-  assign stored_s3 = stored_q[col_s3];
-  assign delta_s3  = shift_s3 >= stored_s3 ? shift_s3 - stored_s3 : shift_s3 + z_q - stored_s3;
+  assign stored_s4 = stored_q[col_s4];
+  assign delta_s4  = shift_s4 >= stored_s4 ? shift_s4 - stored_s4 : shift_s4 + z_q - stored_s4;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,8 +259,8 @@ module dlp_sched_fetch
       for (int col = 0; col < COLS_MAX; col++) begin
         stored_q[col] <= '0;
       end
-    end else if (valid_s3 && !flush_i) begin
-      stored_q[col_s3] <= shift_s3;
+    end else if (valid_s4 && !flush_i) begin
+      stored_q[col_s4] <= shift_s4;
     end
   end
 
@@ -244,18 +272,18 @@ module dlp_sched_fetch
   logic                  push;
   logic                  pop;
 
-  assign push = valid_s3 && !flush_i;
+  assign push = valid_s4 && !flush_i;
   assign pop  = pop_i && fifo_count_q != '0;
 
   always_comb begin
-    fifo_in.col = col_s3;
-    fifo_in.delta = delta_s3;
-    fifo_in.pos = tag_s3.pos;
-    fifo_in.layer = tag_s3.layer;
-    fifo_in.iter = tag_s3.iter;
-    fifo_in.first = tag_s3.first;
-    fifo_in.last = tag_s3.last;
-    fifo_in.iter_last = tag_s3.iter_last;
+    fifo_in.col = col_s4;
+    fifo_in.delta = delta_s4;
+    fifo_in.pos = tag_s4.pos;
+    fifo_in.layer = tag_s4.layer;
+    fifo_in.iter = tag_s4.iter;
+    fifo_in.first = tag_s4.first;
+    fifo_in.last = tag_s4.last;
+    fifo_in.iter_last = tag_s4.iter_last;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -109,6 +109,13 @@ def main():
                             ncb, snr, rng))
             runs.append(f"single {index % 2} {case.name}")
 
+        # no iteration, and a clean codeword that stops after its first iteration
+        for prio, (bg, z) in enumerate(((2, 36), (1, 22))):
+            case = add(Case(f"cap0_bg{bg}_z{z}", bg, z, 0, 4, 2, 8, None, 1.0, rng))
+            runs.append(f"single {prio} {case.name}")
+        case = add(Case("clean_bg2_z64", 2, 64, 5, 5, 2, 16, None, 8.0, rng))
+        runs.append(f"single 1 {case.name}")
+
         # preemption: a normal-ring decode with a binding cap, a high-ring decode loaded at a
         # chosen layer of it, the last layer of the capped iteration included
         lo = add(Case("preempt_lo", 1, 96, 3, 6, 2, 40, None, -0.5, rng))
