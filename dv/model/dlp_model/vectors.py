@@ -16,6 +16,10 @@ REG_ID = 0x000
 REG_OMS_OFFSET = (0x020, 0x024)
 REG_MEM_LATENCY = 0x028
 REG_CPI = (0x02C, 0x030)
+REG_IRQ_STATUS = 0x040
+REG_ERR_STATUS, REG_ERR_HEAD0, REG_ERR_POP = 0x048, 0x04C, 0x054
+ERR_DESCRIPTOR = 8
+ERR_LOG_DEPTH = 16
 RING_BLOCK = {"hi": 0x100, "lo": 0x140}
 RING_BASE, RING_SIZE, RING_DB, RING_STATUS, RING_ABORT = 0x00, 0x04, 0x08, 0x1C, 0x18
 ID_VALUE = 0x444C5043
@@ -161,10 +165,13 @@ def build(scenario, seed):
     mask = SparseMemory()
     writable = ByteRanges()
     job_lines, summaries = [], []
+    rejected = []
     overrun = set() if not scenario.get("slow_memory", False) else {"budget_overrun"}
     for index, job, ring, slot_addr, d in entries:
         result = run_job(d, slot_addr, ring == "hi", image, offsets, mem_latency, cpi.get(d.bg, 0), faults)
         uncertain = abort_candidate(job, ring)
+        if result.record.desc_error:
+            rejected.append((ring, d.tag))
         for write in result.writes:
             if write.writable:
                 writable.add(write.addr, len(write.data))
@@ -202,6 +209,20 @@ def build(scenario, seed):
         if ring_count[ring]:
             apb.append(f"WAITDONE {ring} {ring_count[ring]}")
             apb.append(f"R {RING_BLOCK[ring] + RING_STATUS:03X} 00000000 000107FF")
+
+    # interrupt status and error log, where the run decides them
+    used = {ring for ring, count in ring_count.items() if count}
+    errors_known = not faults.read and not faults.write and not aborts and not scenario.get("slow_memory", False)
+    irq = int("hi" in used) | int("lo" in used) << 1 | int(bool(rejected)) << 2
+    apb.append(f"R {REG_IRQ_STATUS:03X} {irq:08X} {0x7 if errors_known else 0x3:08X}")
+    if errors_known:
+        count = min(len(rejected), ERR_LOG_DEPTH) | int(len(rejected) > ERR_LOG_DEPTH) << 8
+        apb.append(f"R {REG_ERR_STATUS:03X} {count:08X} 0000011F")
+        if len({ring for ring, _ in rejected}) == 1 and len(rejected) <= ERR_LOG_DEPTH:
+            for ring, tag in rejected:
+                entry = 1 << 31 | tag << 8 | int(ring == "hi") << 4 | ERR_DESCRIPTOR
+                apb.append(f"R {REG_ERR_HEAD0:03X} {entry:08X} 8000FFFF")
+                apb.append(f"W {REG_ERR_POP:03X} 00000000")
     apb.append("END")
 
     files = {
