@@ -285,6 +285,20 @@ module dlp_sched_tb;
   int hi_reads_while_lo;
   int lo_layer_at_preempt;
   int lo_last_layer;
+  longint unsigned hi_loaded_cycle;
+  longint unsigned hi_first_read_cycle;
+  int start_latency_worst;
+
+  always @(negedge clk) begin
+    if (rst_n && beat_valid && beat_ready && beat_data.last && beat_data.prio == 1'(PRIO_HI)) begin
+      hi_loaded_cycle = cycle;
+      hi_first_read_cycle = 0;
+    end
+    if (rst_n && u_core.u_sched.issue_go && u_core.u_sched.issue_ctx == 1'(PRIO_HI) &&
+        hi_first_read_cycle == 0) begin
+      hi_first_read_cycle = cycle;
+    end
+  end
 
   always @(negedge clk) begin
     if (rst_n && u_core.u_sched.issue_go) begin
@@ -417,6 +431,19 @@ module dlp_sched_tb;
       errors++;
       $display("FAIL %s: the high-ring decode did not overlap the normal one", lo_name);
     end
+    begin
+      // cycles from the last loaded beat to the first check-node update, stage 3
+      int latency;
+      latency = int'(hi_first_read_cycle - hi_loaded_cycle) + 3;
+      if (latency > start_latency_worst) start_latency_worst = latency;
+      $display("  start latency %0d cycles", latency);
+      checks++;
+      if (latency > int'(DEG_MAX) + 40) begin
+        errors++;
+        $display("FAIL %s: high-ring start latency %0d cycles, above one layer and 40", hi_name,
+                 latency);
+      end
+    end
   endtask
 
   task automatic run_stream(string lo_names[$], string hi_names[$]);
@@ -497,6 +524,7 @@ module dlp_sched_tb;
     hold_last = 1'b0;
     abort_load = 1'b0;
     next_tag = 1;
+    start_latency_worst = 0;
     done_delay_max = 0;
 
     // a falling edge on the reset, whatever the start value
@@ -548,6 +576,10 @@ module dlp_sched_tb;
     end
     $fclose(fd);
 
+    if (!efficiency_only) begin
+      $display("high-ring start latency, worst of the preemption runs: %0d cycles",
+               start_latency_worst);
+    end
     $display("cycles per iteration against the target of %0.2f cycles per circulant",
              EFFICIENCY_TARGET);
     $display("  bg   z    measured  package  nnz  per circulant  target");
