@@ -1,5 +1,3 @@
-yosys -import
-
 set file_list $::env(DLP_ELAB_LIST)
 set top $::env(DLP_ELAB_TOP)
 
