@@ -28,8 +28,8 @@ CONTROL_NAME = re.compile(r"(state|valid|ready|_en\b|_en_|enable|busy|done|last|
                           r"|start|grant|sel|pending|flag|count|cnt|ptr|idx|hit|ok|full|empty)",
                           re.I)
 LITERAL = re.compile(r"\b(\d+)'d(\d+)\b")
-SWAP = re.compile(r"(?<![\w'])([A-Za-z_][\w.]*(?:\[[^\]]*\])?) (-|<|>) "
-                  r"([A-Za-z_][\w.]*(?:\[[^\]]*\])?)(?![\w'(\[])")
+OPERAND = r"[A-Za-z_][\w.]*(?:::\w+)?(?:\[[^\]]*\])?"
+SWAP = re.compile(rf"(?<![\w':])({OPERAND}) (-|<|>) ({OPERAND})(?![\w'(\[:])")
 
 
 def lhs_name(text):
@@ -73,7 +73,7 @@ def op_lt_le(text):
     return None
 
 
-CONSTANT_TERM = re.compile(r"^[A-Z0-9_']+$")
+CONSTANT_TERM = re.compile(r"^(\w+::)?[A-Z0-9_']+$")
 
 
 def op_plus_minus(text):
@@ -154,19 +154,27 @@ def unit_of(path):
     return max(matches, key=len) if matches else stem
 
 
+def committed_sources():
+    """Unit RTL files as committed, so that work in progress is never drawn."""
+    listing = subprocess.run(["git", "ls-files"] + [f"rtl/{area}/*.sv" for area in UNIT_DIRS],
+                             cwd=ROOT, capture_output=True, text=True, check=True)
+    for name in sorted(listing.stdout.split()):
+        text = subprocess.run(["git", "show", f"HEAD:{name}"], cwd=ROOT, capture_output=True,
+                              text=True, check=True).stdout
+        yield name, text.splitlines()
+
+
 def candidates(taken):
     """Every mutable line of the unit RTL, split into control and datapath lines."""
     control, data = [], []
-    for area in UNIT_DIRS:
-        for path in sorted((ROOT / "rtl" / area).glob("*.sv")):
-            rel = path.relative_to(ROOT)
-            for number, text in enumerate(path.read_text().splitlines(), start=1):
-                if SKIP.match(text) or "rst_n" in text or not text.strip() \
-                        or (str(rel), number) in taken:
-                    continue
-                ops = CONTROL_OPS if is_control(text) else DATA_OPS
-                if any(OPERATORS[op](text) not in (None, text) for op in ops):
-                    (control if ops is CONTROL_OPS else data).append(f"{rel}:{number}")
+    for name, lines in committed_sources():
+        for number, text in enumerate(lines, start=1):
+            if SKIP.match(text) or "rst_n" in text or not text.strip() \
+                    or (name, number) in taken:
+                continue
+            ops = CONTROL_OPS if is_control(text) else DATA_OPS
+            if any(OPERATORS[op](text) not in (None, text) for op in ops):
+                (control if ops is CONTROL_OPS else data).append(f"{name}:{number}")
     return control, data
 
 
@@ -212,9 +220,10 @@ def cmd_draw(args):
     control, data = candidates(taken)
     drawn = [("control", entry) for entry in shuf(control, count // 2)]
     drawn += [("data", entry) for entry in shuf(data, count - count // 2)]
+    sources = dict(committed_sources())
     for kind, entry in drawn:
         file_name, number = entry.rsplit(":", 1)
-        text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+        text = sources[file_name][int(number) - 1]
         ops = [op for op in (CONTROL_OPS if kind == "control" else DATA_OPS)
                if OPERATORS[op](text) not in (None, text)]
         index = len(rows) + 1
