@@ -136,7 +136,7 @@ When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid
 Tests
 -----
 
-The status is that of the current tree under ``make test``. A test that has not been run against the design says so.
+The status is that of the current tree under ``make test`` at seed 1. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires.
 
 .. list-table::
    :header-rows: 1
@@ -149,99 +149,124 @@ The status is that of the current tree under ``make test``. A test that has not 
    * - ``example_hi``
      - The specification's example job on the high ring (BG2, Z = 96, rv 2, Qm 4, E = 2,400, full Ncb, six iterations, budget 3,200), first without HARQ combining and writing its HARQ buffer, then as a retransmission that combines in place
      - first end-to-end decode, review 12
-     - not run, no top level
+     - passes, seed 1
    * - ``z_sweep``
      - Twenty single-block jobs, ten lifting sizes per base graph from Z = 2 (BG1) and Z = 3 (BG2) up to 384, including odd sizes of every lifting set
      - all Z, both base graphs
-     - not run, no top level
+     - passes, seed 1
    * - ``harq_rv_sweep``
      - rv 0, 2, 3, 1 as four retransmissions of one HARQ buffer with F > 0, once for BG2 (one code block, F = 40) and once for BG1 (two code blocks, F = 40), all queued at once
      - review 1, review 11
-     - not run, no top level
+     - passes, seed 1
    * - ``qm_sweep``
      - Qm 1, 2, 4, 6 and 8 on BG2 with every rv, and Qm 6 and 8 on BG1 on the high ring
      - de-interleaver for every Qm
-     - not run, no top level
+     - passes, seed 1
    * - ``rep_e_gt_ncb``
      - E up to 2.8 times Ncb - F, with and without a random HARQ base, Qm 1 and 6, and a limited Ncb
      - corner case E > Ncb, accumulation order
-     - not run, no top level
+     - fails, known issue (dlp_rrec checker ``a_seg_length`` with k0 inside the filler span)
    * - ``ncb_limited_rv3``
      - rv 3 under a reduced Ncb for BG1 (Z = 384, Ncb 12,000 and a two-block job) and BG2, and an rv 0 then rv 3 pair combined in one limited buffer
      - corner case rv 3 wrap, review 1
-     - not run, no top level
+     - passes, seed 1
    * - ``filler_span``
      - k0 of rv 1, 2 and 3 inside the filler span (BG2, Z = 96, K' = 320, Ncb 768, and BG1, Z = 15, Ncb 300) and spans that cross the filler positions from rv 0 and rv 3
      - corner case fillers in the span, review 1
-     - not run, no top level
+     - fails, known issue (dlp_rrec checker ``a_seg_length`` with k0 inside the filler span)
    * - ``c1_crc16``
      - Single code blocks with CRC16: A = 3,824 on both base graphs (K' = 3,840) and the smallest transport block A = 8
      - review 5
-     - not run, no top level
+     - passes, seed 1
    * - ``c1_crc24a``
      - Single code blocks with CRC24A on BG1: A = 3,832, the first CRC24A size, and A = 8,424, the largest single block
      - review 5
-     - not run, no top level
+     - passes, seed 1
    * - ``multi_cb``
      - Three BG1 blocks at Z = 384, three BG2 blocks with an E split (``e0_count`` = 1) and a two-block high-ring job with an E split
      - segmentation, CRC24B, output reassembly
-     - not run, no top level
+     - passes, seed 1
    * - ``back_to_back``
      - Six jobs in each ring, the normal ring rung at once and the high ring rung every 300 cycles
      - ring order, review 7
-     - not run, no top level
+     - passes, seed 1
    * - ``random_latency``
      - Latency 1 to 150 cycles with AR, AW and W backpressure, R gaps and interleaved R beats, over normal and high-ring jobs with HARQ
      - AXI robustness, review 7, review 8
-     - not run, no top level
+     - fails, known issue (dlp_llrmem checker ``a_task_stable``)
    * - ``harq_sat4``
      - Four in-place retransmissions at 8 dB so that the stored buffer saturates, once with rv 0 and once with Qm 1 over rv 0 and 2 from a random base
      - corner case HARQ saturation over four retransmissions
-     - not run, no top level
+     - passes, seed 1
    * - ``same_harq_raw``
      - Two queued jobs on one HARQ buffer in each ring, with writes visible only at the B response and slow responses
      - review 11
-     - not run, no top level
+     - passes, seed 1
    * - ``axi_error_harq``
      - SLVERR on one LLR beat of an in-place HARQ combine. The HARQ buffer must keep the previous job's contents, the record sets ``read_error``, ``harq_suppressed`` and ``axi_error``, and the next retransmission combines with the unchanged buffer
      - review 15
-     - not run, expected values need AXI errors in the model
+     - passes, seed 1
    * - ``preempt_storm``
      - Three BG1, Z = 384 normal-ring jobs of twelve iterations with twelve high-ring example jobs rung at irregular times, so preemption meets many layer positions including the capped last iteration
      - preempted equals unpreempted, corner case preemption in the capped iteration, review 2, review 8
-     - not run, no top level
+     - passes, seed 1
    * - ``example_hi_loaded``
      - The example job with HARQ combining rung at cycle 5,000 while two BG1, Z = 384 jobs of twenty iterations decode, with latencies up to ``MEM_LATENCY``
      - end-to-end latency target (3,200 cycles from the doorbell)
-     - not run, no top level
+     - passes, seed 1
    * - ``budget_edges``
      - Budgets of 0, one below the cost at cap 0, the cost at cap 0, one above it, and one below and at a cap boundary, on both rings
      - review 9
-     - not run, no top level
+     - passes, seed 1
    * - ``budget_slow_memory``
      - Latency of 300 to 420 cycles against ``MEM_LATENCY`` = 200 with tight budgets. Data must still be correct, and budgets are not checked
      - review 14
-     - not run, no top level
+     - passes, seed 1
    * - ``desc_check``
      - Seven descriptors that fail the check (encode opcode, Qm 3, E not a multiple of Qm, ``max_it`` 0, Ncb below K - 2Z, K' inconsistent with A, Z = 97) followed by a valid job
      - descriptor check
-     - not run, no top level
+     - passes, seed 1
    * - ``reset_mid_traffic``
      - Reset at cycle 3,000 while a BG1 decode, a HARQ combine and a high-ring job are in flight, then an access in the first cycle after reset and the whole program again
      - reset in mid-traffic and access after reset
-     - not run, no top level
+     - passes, seed 1
    * - ``abort_queued``
      - Abort of a queued normal-ring job behind a long decode. The following job must complete normally
      - review 10
-     - not run, no top level
+     - passes, seed 1
    * - ``abort_running``
      - Abort of a running three-block BG1 job, with a high-ring job of the same tag that must not be touched
      - review 10
-     - not run, no top level
+     - passes, seed 1
    * - ``abort_stale``
      - Abort of tag 0x23 written long after that job completed, then a new job with tag 0x23 that must complete normally, and two aborts of one tag on the high ring
      - review 10
-     - not run, no top level
+     - passes, seed 1
+
+Measured latency
+----------------
+
+The scoreboard reports, for every high-ring job, the cycles from its doorbell (or its predecessor's completion) to the write response of its record. The figures below were measured at seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Condition
+     - Cycles
+     - Target
+   * - ``example_hi``
+     - Example job alone, latency 100 to 192 cycles
+     - 2,153 and 2,214
+     - 3,200
+   * - ``example_hi_loaded``
+     - Example job with HARQ combining while BG1, Z = 384 jobs of twenty iterations decode, latency 192 cycles
+     - 2,386
+     - 3,200
+   * - ``preempt_storm``
+     - Worst of twelve example jobs preempting BG1, Z = 384 decodes
+     - 2,148
+     - 3,200
 
 Not covered
 -----------
