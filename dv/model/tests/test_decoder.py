@@ -18,12 +18,13 @@ def run_cb(tbs, bg, rv, qm, e, snr_db, seed, cap=8, ncb=0, offset=2):
     return seg, info, result
 
 
-# the punctured columns load as 0 and take their sign in the first iteration,
-# which counts as a sign change, so a clean codeword stops after iteration 2
+# the punctured and untransmitted columns load as 0 and take their sign in the first
+# iteration, which counts as a sign change, so a clean codeword cannot stop after one
+# iteration; how many more it needs depends on the layer order
 @pytest.mark.parametrize("tbs,bg,e", [(904, 2, 2400), (8424, 1, 12672), (24, 2, 120)])
 def test_noiseless_stops_early(tbs, bg, e):
     seg, info, result = run_cb(tbs, bg, 0, 2, e, None, 1)
-    assert result.early_term and result.iterations == 2
+    assert result.early_term and 2 <= result.iterations <= 3
     assert np.array_equal(result.hard.reshape(-1)[:seg.kp], info[:seg.kp])
 
 
