@@ -184,7 +184,7 @@ def build(scenario, seed):
                 write_mask = np.zeros_like(write_mask)
             mask.write(write.addr, write_mask.tobytes())
         cap = result.cap if result.cap is not None else 0
-        job_lines.append(f"{ring} {slot_addr:08X} {d.tag} {d.budget} {d.c} {cap}")
+        job_lines.append(f"{ring} {slot_addr:08X} {d.tag} {d.budget} {d.c} {cap} {0 if uncertain else 1}")
         summary = {"index": index, "ring": ring, "slot": f"0x{slot_addr:08X}", "abort_candidate": uncertain,
                    "descriptor": {k: v for k, v in vars(d).items()}}
         summary.update(result.summary())
