@@ -7,9 +7,8 @@ module dlp_shift_tb;
   localparam int unsigned WIDTH = dlp_pkg::APP_W;
 `endif
   localparam int unsigned Z_W = dlp_pkg::Z_W;
-  localparam int unsigned RANDOM_AMOUNTS = 5;
   localparam int unsigned RANDOM_VECTORS = 3000;
-  localparam int unsigned WATCHDOG_CYCLES = 20000;
+  localparam int unsigned WATCHDOG_CYCLES = 40000;
 
   typedef logic [LANES-1:0][WIDTH-1:0] word_t;
 
@@ -98,6 +97,7 @@ module dlp_shift_tb;
   word_t expected_q[$];
   string label_q[$];
   int checked;
+  int exhaustive;
   int driven;
   int errors;
   int cycle;
@@ -185,6 +185,7 @@ module dlp_shift_tb;
   initial begin
     cycle = 0;
     checked = 0;
+    exhaustive = 0;
     driven = 0;
     errors = 0;
     rst_n = 1'b0;
@@ -202,18 +203,12 @@ module dlp_shift_tb;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // every z, fixed and random amounts, back to back
+    // every z and every amount in both directions, back to back
     foreach (z_list[index]) begin
-      int z;
-      int amounts[$];
-      z = z_list[index];
-      amounts = '{0, 1, z - 1};
-      for (int draw = 0; draw < RANDOM_AMOUNTS; draw++) begin
-        amounts.push_back(int'($urandom_range(z - 1)));
-      end
-      foreach (amounts[pick]) begin
-        drive(z, amounts[pick], 1'b0);
-        drive(z, amounts[pick], 1'b1);
+      for (int amount = 0; amount < z_list[index]; amount++) begin
+        drive(z_list[index], amount, 1'b0);
+        drive(z_list[index], amount, 1'b1);
+        exhaustive += 2;
       end
     end
 
@@ -230,7 +225,8 @@ module dlp_shift_tb;
     end
 
     idle(4);
-    if (expected_q.size() != 0 || checked != driven || checked < 3700) begin
+    if (expected_q.size() != 0 || checked != driven
+        || checked < exhaustive + RANDOM_VECTORS / 2) begin
       $display("ERROR %0d outputs checked, %0d inputs driven", checked, driven);
       errors++;
     end
