@@ -202,7 +202,7 @@ module dlp_rrec
     );
 
     // HARQ base rows are written as they arrive
-    assign axi_harq_rd_beat_ready_o[prio] = 1'b1;
+    assign axi_harq_rd_beat_ready_o[prio] = ctx_loading[prio];
     assign base_valid[prio] = axi_harq_rd_beat_valid_i[prio];
 
     always_comb begin

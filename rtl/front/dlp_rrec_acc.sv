@@ -70,6 +70,7 @@ module dlp_rrec_acc
   logic [1:0] s1_re_q;
   logic [1:0][BANK_ADDR_W-1:0] s1_addr_q;
   logic [1:0][FE_LANES-1:0] s1_mask_q;
+  logic [1:0] s1_row_valid_q;
   row_t s1_data_q;
   row_t [1:0] s1_old;
   row_t [1:0] s1_new;
@@ -139,6 +140,7 @@ module dlp_rrec_acc
       s1_re_q <= '0;
       s1_addr_q <= '0;
       s1_mask_q <= '0;
+      s1_row_valid_q <= '0;
     end else begin
       s1_valid_q <= seg_valid_i;
       s1_re_q <= s0_re;
@@ -147,6 +149,9 @@ module dlp_rrec_acc
         s1_last_q <= seg_last_i;
         s1_addr_q <= s0_addr;
         s1_mask_q <= s0_mask;
+        for (int bank = 0; bank < 2; bank++) begin
+          s1_row_valid_q[bank] <= s0_re[bank] && row_valid_q[seg_prio_i][{s0_addr[bank], bank[0]}];
+        end
       end
     end
   end
@@ -166,7 +171,7 @@ module dlp_rrec_acc
       end else if (s3_q.valid && s3_q.we[bank] && (s3_q.prio == s1_prio_q)
           && (s3_q.addr[bank] == s1_addr_q[bank])) begin
         s1_old[bank] = s3_data_q[bank];
-      end else if (row_valid_q[s1_prio_q][{s1_addr_q[bank], bank[0]}]) begin
+      end else if (s1_row_valid_q[bank]) begin
         s1_old[bank] = ram_rd_data[s1_prio_q][bank];
       end else begin
         s1_old[bank] = '0;

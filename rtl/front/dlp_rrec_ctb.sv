@@ -47,12 +47,18 @@ module dlp_rrec_ctb
   block_t [1:0] block_q;
   logic [1:0][ROW_IDX_W-1:0] fill_beat_q;
   flat_t [1:0] store_q;
-  logic fill_half_q;
-  logic drain_half_q;
+  logic older_q;
   logic [ROW_IDX_W-1:0] drain_row_q;
 
-  logic fill_open;
+  logic [1:0] open_found;
+  logic [1:0] open_half;
+  logic free_found;
+  logic free_half;
+  logic [1:0] can_take;
   logic fill_prio;
+  logic fill_half;
+  logic drain_half;
+  logic drain_finish;
   logic fill_take;
   logic drain_take;
   logic last_row;
@@ -64,31 +70,45 @@ module dlp_rrec_ctb
   logic [FE_LANES-1:0][QM_MAX-1:0][LLR_W-1:0] group6;
   logic [FE_LANES-1:0][QM_MAX-1:0][LLR_W-1:0] group8;
 
-  // fill side picks the high ring at every block start
+  // each ring fills its own open block, or starts one in a free half, the high ring first
   always_comb begin
-    fill_open = (state_q[fill_half_q] != HALF_FULL);
-    if (state_q[fill_half_q] == HALF_FILL) begin
-      fill_prio = block_q[fill_half_q].prio;
-    end else begin
-      fill_prio = in_valid_i[PRIO_HI] ? 1'b1 : 1'b0;
+    for (int prio = 0; prio < 2; prio++) begin
+      open_found[prio] = 1'b0;
+      open_half[prio]  = 1'b0;
+      for (int half = 0; half < 2; half++) begin
+        if (state_q[half] == HALF_FILL && block_q[half].prio == prio[0]) begin
+          open_found[prio] = 1'b1;
+          open_half[prio]  = half[0];
+        end
+      end
     end
+    free_found = (state_q[0] == HALF_FREE) || (state_q[1] == HALF_FREE);
+    free_half  = (state_q[0] == HALF_FREE) ? 1'b0 : 1'b1;
+    for (int prio = 0; prio < 2; prio++) begin
+      can_take[prio] = open_found[prio] || free_found;
+    end
+    fill_prio = (in_valid_i[PRIO_HI] && can_take[PRIO_HI]) ? 1'b1 : 1'b0;
+    fill_half = open_found[fill_prio] ? open_half[fill_prio] : free_half;
     in_ready_o = '0;
-    in_ready_o[fill_prio] = fill_open;
+    in_ready_o[fill_prio] = can_take[fill_prio];
   end
 
-  assign fill_take = fill_open && in_valid_i[fill_prio];
+  assign fill_take = can_take[fill_prio] && in_valid_i[fill_prio];
 
   always_ff @(posedge clk_i) begin
     if (fill_take) begin
-      store_q[fill_half_q][fill_beat_q[fill_half_q]*FE_LANES+:FE_LANES] <= in_data_i[fill_prio];
+      store_q[fill_half][fill_beat_q[fill_half]*FE_LANES+:FE_LANES] <= in_data_i[fill_prio];
     end
   end
 
-  // drain side, one interleaver row per cycle
-  assign drain_take = (state_q[drain_half_q] == HALF_FULL) && (!out_valid_o || out_ready_i);
-  assign drain_flat = store_q[drain_half_q];
-  assign drain_qm   = block_q[drain_half_q].qm;
-  assign last_row   = (drain_row_q == ROW_IDX_W'(drain_qm - 1'b1));
+  // drain side, blocks in the order they completed, one interleaver row per cycle
+  assign drain_half = (state_q[0] == HALF_FULL && state_q[1] == HALF_FULL) ? older_q
+                    : (state_q[1] == HALF_FULL);
+  assign drain_take = (state_q[drain_half] == HALF_FULL) && (!out_valid_o || out_ready_i);
+  assign drain_flat = store_q[drain_half];
+  assign drain_qm = block_q[drain_half].qm;
+  assign last_row = (drain_row_q == ROW_IDX_W'(drain_qm - 1'b1));
+  assign drain_finish = drain_take && last_row;
 
   // each output lane picks one of Qm neighbouring input entries
   always_comb begin
@@ -112,8 +132,7 @@ module dlp_rrec_ctb
       state_q <= {HALF_FREE, HALF_FREE};
       block_q <= '0;
       fill_beat_q <= '0;
-      fill_half_q <= 1'b0;
-      drain_half_q <= 1'b0;
+      older_q <= 1'b0;
       drain_row_q <= '0;
       out_valid_o <= 1'b0;
       out_prio_o <= 1'b0;
@@ -122,32 +141,35 @@ module dlp_rrec_ctb
       out_last_o <= 1'b0;
     end else begin
       if (fill_take) begin
-        if (state_q[fill_half_q] == HALF_FREE) begin
-          block_q[fill_half_q].prio <= fill_prio;
-          block_q[fill_half_q].qm   <= qm_i[fill_prio];
+        if (state_q[fill_half] == HALF_FREE) begin
+          block_q[fill_half].prio <= fill_prio;
+          block_q[fill_half].qm   <= qm_i[fill_prio];
         end
         if (in_block_end_i[fill_prio]) begin
-          state_q[fill_half_q] <= HALF_FULL;
-          block_q[fill_half_q].columns <= in_columns_i[fill_prio];
-          block_q[fill_half_q].last <= in_last_i[fill_prio];
-          fill_beat_q[fill_half_q] <= '0;
-          fill_half_q <= !fill_half_q;
+          state_q[fill_half] <= HALF_FULL;
+          block_q[fill_half].columns <= in_columns_i[fill_prio];
+          block_q[fill_half].last <= in_last_i[fill_prio];
+          fill_beat_q[fill_half] <= '0;
+          if (state_q[!fill_half] == HALF_FULL && !(drain_finish && drain_half == !fill_half)) begin
+            older_q <= !fill_half;
+          end else begin
+            older_q <= fill_half;
+          end
         end else begin
-          state_q[fill_half_q] <= HALF_FILL;
-          fill_beat_q[fill_half_q] <= fill_beat_q[fill_half_q] + 1'b1;
+          state_q[fill_half] <= HALF_FILL;
+          fill_beat_q[fill_half] <= fill_beat_q[fill_half] + 1'b1;
         end
       end
 
       if (drain_take) begin
         out_valid_o <= 1'b1;
-        out_prio_o <= block_q[drain_half_q].prio;
+        out_prio_o <= block_q[drain_half].prio;
         out_row_o <= drain_row_q;
-        out_columns_o <= block_q[drain_half_q].columns;
-        out_last_o <= block_q[drain_half_q].last && last_row;
+        out_columns_o <= block_q[drain_half].columns;
+        out_last_o <= block_q[drain_half].last && last_row;
         if (last_row) begin
           drain_row_q <= '0;
-          state_q[drain_half_q] <= HALF_FREE;
-          drain_half_q <= !drain_half_q;
+          state_q[drain_half] <= HALF_FREE;
         end else begin
           drain_row_q <= drain_row_q + 1'b1;
         end

@@ -89,6 +89,7 @@ module dlp_rrec_ctx
   dlp_cb_task_t task_q;
   dlp_cb_task_t pend_q;
   logic pend_valid_q;
+  logic out_of_reset_q;
   logic clear_q;
   logic rows_load_q;
   logic fetch_started_q;
@@ -132,7 +133,9 @@ module dlp_rrec_ctx
   logic [NCB_W-1:0] prep_fillers;
   logic [NCB_W+6:0] prep_n;
 
-  assign task_ready_o = !pend_valid_q && ((phase_q == PH_IDLE) || (phase_q == PH_FIN));
+  // no task is taken while the unit is held in reset
+  assign task_ready_o = out_of_reset_q && !pend_valid_q
+      && ((phase_q == PH_IDLE) || (phase_q == PH_FIN));
   assign task_fire = task_valid_i && task_ready_o;
   assign start_load = (phase_q == PH_IDLE) && pend_valid_q;
 
@@ -164,6 +167,7 @@ module dlp_rrec_ctx
       task_q <= '0;
       pend_q <= '0;
       pend_valid_q <= 1'b0;
+      out_of_reset_q <= 1'b0;
       clear_q <= 1'b0;
       rows_load_q <= 1'b0;
       fetch_started_q <= 1'b0;
@@ -189,6 +193,7 @@ module dlp_rrec_ctx
       row_fill_q <= '0;
       row_ahead_q <= '0;
     end else begin
+      out_of_reset_q <= 1'b1;
       clear_q <= start_load;
       rows_load_q <= 1'b0;
 

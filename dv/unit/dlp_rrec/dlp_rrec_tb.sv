@@ -48,6 +48,7 @@ module dlp_rrec_tb;
   int unsigned errors;
   bit perf_mode;
   bit trace;
+  bit offer_in_reset;
 
   case_t cases[MAX_CASES];
   int unsigned case_count;
@@ -286,7 +287,17 @@ module dlp_rrec_tb;
   bit case_pushed[MAX_CASES];
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      for (int prio = 0; prio < 2; prio++) begin
+        if (offer_in_reset && !jobq_rrec_task_valid[prio] && offer_queue[prio].size() != 0) begin
+          offer_case[prio] = offer_queue[prio].pop_front();
+          jobq_rrec_task[prio] <= make_task(cases[offer_case[prio]]);
+          jobq_rrec_task_valid[prio] <= 1'b1;
+        end else if (!offer_in_reset) begin
+          jobq_rrec_task_valid[prio] <= 1'b0;
+        end
+      end
+    end else begin
       for (int prio = 0; prio < 2; prio++) begin
         if (jobq_rrec_task_valid[prio] && jobq_rrec_task_ready[prio]) begin
           case_push_cycle[offer_case[prio]] = cycle;
@@ -363,7 +374,12 @@ module dlp_rrec_tb;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      rrec_axi_llr_cmd_ready  <= '0;
+      harq_axi_rd_cmd_ready   <= '0;
+      axi_rrec_llr_beat_valid <= '0;
+      axi_harq_rd_beat_valid  <= '0;
+    end else begin
       for (int client = 0; client < 4; client++) begin
         logic cmd_valid;
         logic cmd_ready;
@@ -402,7 +418,13 @@ module dlp_rrec_tb;
                                      });
         end
         if (client < 2) begin
-          rrec_axi_llr_cmd_ready[prio] <= chance(70);
+          // normal-ring commands are granted slowly and never while the high ring loads,
+          // as an arbiter serving the high ring first can do
+          rrec_axi_llr_cmd_ready[prio] <= (prio == PRIO_HI) ? chance(
+              70
+          ) : chance(
+              4
+          ) && !dut.u_rrec.ctx_loading[PRIO_HI];
         end else begin
           harq_axi_rd_cmd_ready[prio] <= chance(70);
         end
@@ -459,7 +481,11 @@ module dlp_rrec_tb;
   int unsigned wb_beats_left[2];
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      harq_axi_wr_cmd_ready  <= '0;
+      harq_axi_wr_beat_ready <= '0;
+      axi_harq_wr_resp_valid <= '0;
+    end else begin
       for (int prio = 0; prio < 2; prio++) begin
         axi_harq_wr_resp_valid[prio] <= 1'b0;
         axi_harq_wr_resp_err[prio]   <= 1'b0;
@@ -541,7 +567,10 @@ module dlp_rrec_tb;
   int unsigned core_beat[2];
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      rrec_core_task_ready <= 1'b0;
+      rrec_core_beat_ready <= 1'b0;
+    end else begin
       if (rrec_core_task_valid && rrec_core_task_ready) begin
         int unsigned  prio;
         int unsigned  index;
@@ -596,17 +625,17 @@ module dlp_rrec_tb;
               if (rrec_core_beat.data[lane] != exp_value[c.fin_offset+entry]
                   || rrec_core_beat.filler[lane] != exp_filler[c.fin_offset+entry]) begin
                 if (mismatches < 4) begin
+                  byte got;
+                  byte want;
+                  got  = rrec_core_beat.data[lane];
+                  want = exp_value[c.fin_offset+entry];
                   fail($sformatf(
                        "%s: entry %0d got %0d filler %0d, expected %0d filler %0d",
                        c.name,
                        entry,
-                       $signed(
-                           rrec_core_beat.data[lane]
-                       ),
+                       got,
                        rrec_core_beat.filler[lane],
-                       $signed(
-                           exp_value[c.fin_offset+entry]
-                       ),
+                       want,
                        exp_filler[c.fin_offset+entry]
                        ));
                 end
@@ -688,6 +717,73 @@ module dlp_rrec_tb;
     end
   endtask
 
+  function automatic int find_case(input string name);
+    for (int unsigned index = 0; index < case_count; index++) begin
+      if (cases[index].name == name) return index;
+    end
+    $display("FAIL: no case %s", name);
+    $finish;
+    return 0;
+  endfunction
+
+  // reset while both rings load, then replay with a task offered in the first cycle after reset
+  task automatic reset_in_traffic();
+    int unsigned cut[2];
+    int unsigned replay[6];
+    cut[0] = find_case("lo_long_0");
+    cut[1] = find_case("hi_1_wait2");
+    replay = '{
+        find_case("hi_1_wait2"),
+        find_case("bg2_z96_f40_rv0"),
+        find_case("rv3_ncb2000_wrap"),
+        find_case("qm1_bg2_z20"),
+        find_case("repeat_bg2_z2"),
+        find_case("lo_long_0")
+    };
+    foreach (cut[i]) begin
+      case_pushed[cut[i]] = 1'b0;
+      offer_queue[cases[cut[i]].prio].push_back(cut[i]);
+    end
+    repeat (150 + $urandom % 300) @(posedge clk);
+
+    rst_n <= 1'b0;
+    @(posedge clk);
+    for (int prio = 0; prio < 2; prio++) begin
+      offer_queue[prio].delete();
+      pushed_queue[prio].delete();
+      wb_queue[prio].delete();
+      wr_cmds[prio].delete();
+      wr_resp[prio].delete();
+      rd_queue[prio].delete();
+      rd_queue[prio+2].delete();
+      rd_beat[prio] = 0;
+      rd_beat[prio+2] = 0;
+      wr_beat[prio] = 0;
+      wr_in_burst[prio] = 1'b0;
+      wb_beats_left[prio] = 0;
+      wr_outstanding[prio] = 0;
+      core_active[prio] = 1'b0;
+    end
+    repeat (4) @(posedge clk);
+    foreach (replay[i]) begin
+      case_pushed[replay[i]] = 1'b0;
+      case_done[replay[i]]   = 1'b0;
+      offer_queue[cases[replay[i]].prio].push_back(replay[i]);
+    end
+    // offer from the last reset cycle on, so the first cycle after reset can transfer
+    offer_in_reset = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    offer_in_reset = 1'b0;
+    $display("reset in traffic at cycle %0d, replaying %0d code blocks", cycle, $size(replay));
+    foreach (replay[i]) begin
+      while (!case_done[replay[i]]) @(posedge clk);
+    end
+    wait_writes();
+    check_harq();
+  endtask
+
   task automatic report_rate(input int unsigned index);
     real   rate;
     case_t c;
@@ -758,6 +854,7 @@ module dlp_rrec_tb;
     wait_done(perf_count, case_count - 1);
     wait_writes();
     check_harq();
+    reset_in_traffic();
 
     for (int unsigned index = perf_count; index < case_count; index++) begin
       $display(
