@@ -19,7 +19,6 @@ module dlp_shift #(
 
   typedef logic [LANES-1:0][WIDTH-1:0] word_t;
 
-  // amounts
   // lane i of the result takes input lane i + down while i + down < z and input lane i - up
   // otherwise, with down + up = z. an inverse rotation by s is a forward one by z - s.
   logic [Z_W-1:0] in_complement_s1;
