@@ -299,7 +299,8 @@ module dlp_rrec
       .fin_rd_row_valid_o(acc_fin_rd_row_valid)
   );
 
-  // finalize offer, high ring first
+  // A high-ring offer replaces a waiting normal-ring one, because the normal-ring bank can stay
+  // busy for a whole decode.
   assign core_offer_prio = ctx_offer_valid[PRIO_HI];
   assign rrec_core_task_valid_o = |ctx_offer_valid;
   assign rrec_core_task_o = ctx_offer_task[core_offer_prio];

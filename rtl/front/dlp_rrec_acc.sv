@@ -162,7 +162,8 @@ module dlp_rrec_acc
     end
   end
 
-  // s1: forward rows written in the last two cycles, then add
+  // A row written in either of the last two cycles is not yet in the RAM read data, so its
+  // write data is forwarded instead.
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
       if (s2_q.valid && s2_q.we[bank] && (s2_q.prio == s1_prio_q)

@@ -70,7 +70,9 @@ module dlp_rrec_ctb
   logic [FE_LANES-1:0][QM_MAX-1:0][LLR_W-1:0] group6;
   logic [FE_LANES-1:0][QM_MAX-1:0][LLR_W-1:0] group8;
 
-  // each ring fills its own open block, or starts one in a free half, the high ring first
+  // Each ring fills its own open block or starts one in a free half, the high ring first. A
+  // normal-ring block can wait for reads that are held back while the high ring loads, so the
+  // high ring must never queue behind it.
   always_comb begin
     for (int prio = 0; prio < 2; prio++) begin
       open_found[prio] = 1'b0;

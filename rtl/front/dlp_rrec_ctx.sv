@@ -152,7 +152,8 @@ module dlp_rrec_ctx
 
   assign row_sum = {1'b0, row_next_q} + {1'b0, div_rem_q};
 
-  // phase control
+  // LLR reads start once every HARQ base read is issued. Earlier LLR data could hold the read
+  // slots that the base reads, which have to complete first, are waiting for.
   assign harq_start = (phase_q == PH_LOAD) && (harq_q == HQ_WAIT) && harq_wr_idle_i
       && (setup_q != SU_PREP);
   assign fetch_start = (phase_q == PH_LOAD) && !fetch_started_q && (harq_q == HQ_DONE);

@@ -168,7 +168,6 @@ module dlp_rrec_tb;
   task automatic load_cases(input string path);
     int fd;
     int unsigned count;
-    int unsigned value;
     int unsigned ncb64;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -243,7 +242,6 @@ module dlp_rrec_tb;
       cases[index] = c;
     end
     $fclose(fd);
-    value = 0;
   endtask
 
   function automatic dlp_cb_task_t make_task(input case_t c);
