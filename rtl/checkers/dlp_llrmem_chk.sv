@@ -34,7 +34,8 @@ module dlp_llrmem_chk
     input logic [BANKS-1:0]             bank_decoding,
     input logic [BANKS-1:0]             bank_done,
     input logic [BANKS-1:0]             bank_readout,
-    input logic [      1:0][BANK_W-1:0] load_bank
+    input logic [      1:0][BANK_W-1:0] load_bank,
+    input logic [      1:0]             load_busy
 );
 
   // checks start with the first clock edge after reset
@@ -79,6 +80,10 @@ module dlp_llrmem_chk
 
   a_beat_stable :
   assert property (@(posedge clk_i) live_q && beat_wait_q |-> rrec_core_beat_valid_i && rrec_core_beat_i == beat_q);
+
+  a_beat_while_loading :
+  assert property (@(posedge clk_i) live_q && rrec_core_beat_valid_i |->
+                   load_busy[rrec_core_beat_i.prio]);
 
   a_task_legal :
   assert property (@(posedge clk_i) live_q && rrec_core_task_valid_i |-> z_legal(

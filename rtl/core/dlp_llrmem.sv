@@ -88,7 +88,6 @@ module dlp_llrmem #(
 
   // record sources of the write phase
   localparam logic [1:0] REC_SEL_ACC = 2'd0;
-  localparam logic [1:0] REC_SEL_HELD = 2'd1;
   localparam logic [1:0] REC_SEL_QUEUE = 2'd2;
 
   typedef logic [LANES-1:0][APP_W-1:0] word_t;
@@ -130,6 +129,7 @@ module dlp_llrmem #(
   logic         [        BANKS-1:0]             bank_done;
   logic         [        BANKS-1:0]             bank_readout;
   logic         [              1:0][BANK_W-1:0] load_bank;
+  logic         [              1:0]             load_busy;
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
@@ -141,6 +141,7 @@ module dlp_llrmem #(
     end
     for (int prio = 0; prio < 2; prio++) begin
       load_bank[prio] = load_q[prio].bank;
+      load_busy[prio] = load_q[prio].busy;
     end
   end
 
@@ -159,7 +160,7 @@ module dlp_llrmem #(
   logic              task_take;
 
   assign task_bank = rrec_core_task_i.prio ? BANK_H : lo_load_bank_q;
-  assign rrec_core_task_ready_o = live_q && !load_q[rrec_core_task_i.prio].busy &&
+  assign rrec_core_task_ready_o = live_q && !load_busy[rrec_core_task_i.prio] &&
       bank_free[task_bank];
   assign task_take = rrec_core_task_valid_i && rrec_core_task_ready_o;
 
@@ -167,7 +168,6 @@ module dlp_llrmem #(
   logic                             beat_prio;
   load_state_t                      beat_state;
   logic                             beat_active;
-  logic                             beat_drop;
   logic        [        TAKE_W-1:0] beat_left;
   logic        [           Z_W-1:0] word_left;
   logic        [        TAKE_W-1:0] beat_take;
@@ -185,7 +185,6 @@ module dlp_llrmem #(
   assign beat_state = load_q[beat_prio];
   assign beat_active = rrec_core_beat_valid_i && beat_state.busy && beat_state.col >= COL_W'(2) &&
       beat_state.col < beat_state.cols;
-  assign beat_drop = rrec_core_beat_valid_i && beat_state.busy && beat_state.col == beat_state.cols;
 
   always_comb begin
     beat_left = TAKE_W'(FE_LANES) - TAKE_W'(beat_offset_q);
@@ -196,7 +195,7 @@ module dlp_llrmem #(
     beat_consumed = Z_W'(beat_left) <= word_left || (word_full && word_last);
   end
 
-  assign rrec_core_beat_ready_o = (beat_active && beat_consumed) || beat_drop;
+  assign rrec_core_beat_ready_o = beat_active && beat_consumed;
   assign beat_accept = rrec_core_beat_valid_i && rrec_core_beat_ready_o;
 
   // fillers load as the most positive APP value
@@ -273,8 +272,6 @@ module dlp_llrmem #(
           if (beat_accept && rrec_core_beat_i.last) begin
             load_q[prio].busy <= 1'b0;
           end
-        end else if (beat_accept && beat_prio == 1'(prio) && rrec_core_beat_i.last) begin
-          load_q[prio].busy <= 1'b0;
         end
       end
     end
@@ -584,12 +581,13 @@ module dlp_llrmem #(
   );
 
   always_comb begin
-    unique case (sched_llrmem_rec_sel_s5_i)
-      REC_SEL_ACC: llrmem_cnu_rec_s5_o = cnu_llrmem_rec_s5_i;
-      REC_SEL_QUEUE: llrmem_cnu_rec_s5_o = rec_queue_data;
-      REC_SEL_HELD: llrmem_cnu_rec_s5_o = rec_held_q;
-      default: llrmem_cnu_rec_s5_o = rec_held_q;
-    endcase
+    if (sched_llrmem_rec_sel_s5_i == REC_SEL_ACC) begin
+      llrmem_cnu_rec_s5_o = cnu_llrmem_rec_s5_i;
+    end else if (sched_llrmem_rec_sel_s5_i == REC_SEL_QUEUE) begin
+      llrmem_cnu_rec_s5_o = rec_queue_data;
+    end else begin
+      llrmem_cnu_rec_s5_o = rec_held_q;
+    end
   end
 
   always_ff @(posedge clk_i) begin
