@@ -791,7 +791,7 @@ module dlp_rrec_tb;
         "RATE %s: %0d LLRs in %0d cycles of accumulate, %0.2f LLRs per cycle, %0d cycles from task to last beat",
         c.name, c.e, last_llr_cycle[c.prio] - first_llr_cycle[c.prio] + 1, rate,
         case_done_cycle[index] - case_push_cycle[index]);
-    if (rate < PERF_MIN_RATE) begin
+    if (c.perf == 1 && rate < PERF_MIN_RATE) begin
       fail($sformatf("%s: %0.2f LLRs per cycle is below %0.1f", c.name, rate, PERF_MIN_RATE));
     end
   endtask

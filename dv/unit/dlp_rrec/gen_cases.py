@@ -42,7 +42,7 @@ def random_llrs(rng, count, strong):
 class Case:
     def __init__(self, name, prio, bg, z, kp, ncb, rv, qm, e, combine=False, write=True,
                  strong=False, err=ERR_NONE, wait=WAIT_NONE, harq_in=None, harq_out=None,
-                 base=None, preload=True, perf=False):
+                 base=None, preload=True, perf=0):
         self.name = name
         self.prio = prio
         self.bg = bg
@@ -114,13 +114,40 @@ def build_cases(rng):
     for index in range(4):
         cases.append(Case(f"lo_long_{index}", lo, 1, 384, 8448 - 8 * index, 0, index, 8,
                           16000, combine=True))
+    cases += random_cases(rng)
+    return cases
+
+
+def legal_z():
+    return sorted({a << j for a in (2, 3, 5, 7, 9, 11, 13, 15) for j in range(8) if a << j <= 384})
+
+
+def random_cases(rng):
+    cases = []
+    sizes = legal_z()
+    for index in range(16):
+        prio = 1 if index % 4 == 3 else 0
+        bg = int(rng.integers(1, 3))
+        z = int(rng.choice(sizes))
+        k = sys_cols(bg) * z
+        n = frontend.full_n(bg, z)
+        kp = k - int(rng.integers(0, min(k - 2 * z, 200) + 1))
+        ncb = 0 if rng.random() < 0.4 else int(rng.integers(k - 2 * z, n + 1))
+        qm = int(rng.choice((1, 2, 4, 6, 8)))
+        span = frontend.resolve_ncb(bg, z, ncb) - (k - kp)
+        e = qm * int(rng.integers(1, max(2, min(3 * span, 24000) // qm)))
+        cases.append(Case(f"random_{index}", prio, bg, z, kp, ncb, int(rng.integers(0, 4)), qm, e,
+                          combine=bool(rng.random() < 0.5), write=bool(rng.random() < 0.7),
+                          strong=bool(rng.random() < 0.3)))
     return cases
 
 
 def perf_cases():
     return [
-        Case("perf_bg1_z384_qm8", 0, 1, 384, 8448, 0, 0, 8, 25344, write=False, perf=True),
-        Case("perf_bg2_z384_qm2", 1, 2, 384, 3840, 0, 0, 2, 19200, write=False, perf=True),
+        Case("perf_bg1_z384_qm8", 0, 1, 384, 8448, 0, 0, 8, 25344, write=False, perf=1),
+        Case("perf_bg2_z384_qm2", 1, 2, 384, 3840, 0, 0, 2, 19200, write=False, perf=1),
+        # measured only: every pass over a short buffer costs a wrap and a filler crossing
+        Case("perf_repeat_bg2_z16_qm8", 0, 2, 16, 150, 0, 2, 8, 8000, write=False, perf=2),
     ]
 
 
@@ -162,7 +189,7 @@ def write_case(out, index, case, rng, buffers):
 
     fields = [index, case.prio, bg - 1, z, case.kp, fillers, case.ncb, k0, case.rv, case.qm,
               case.e, llr_addr, harq_in, harq_out, int(case.combine), int(case.write),
-              case.err, err_beat, case.wait, int(case.perf), len(preload)]
+              case.err, err_beat, case.wait, case.perf, len(preload)]
     out.write("case " + " ".join(f"{v:x}" for v in fields) + f" {case.name}\n")
     write_bytes(out, llrs)
     write_bytes(out, preload)
