@@ -213,3 +213,15 @@ def test_vectors_replay_from_memory_alone():
     for addr, (data, mask) in expect.items():
         got = replay.read(addr, 64)
         assert all((g ^ e) & m == 0 for g, e, m in zip(got, data, mask)), hex(addr)
+
+
+CASES = sorted((Path(__file__).resolve().parents[2] / "tests" / "cases").glob("*.json"))
+
+
+@pytest.mark.parametrize("path", CASES, ids=[p.stem for p in CASES])
+def test_scenario_descriptors_pack(path):
+    scenario = json.loads(path.read_text())
+    for entry in scenario["jobs"]:
+        d = vectors.job_descriptor(entry)
+        assert len(d.pack()) == 64
+        assert entry["ring"] in scenario["rings"]
