@@ -422,3 +422,13 @@ def run_job(d, slot_addr, high, mem, offsets, mem_latency, cpi, faults=None):
     record.budget_hit = int(any(cb.record.budget_hit for cb in cbs))
     record.tb_crc_pass = int(crc.check(stream, crc.tb_crc_name(d.tbs)) and not record.axi_error)
     return finish(cap, cbs)
+
+
+def abort_queued_job(d, slot_addr, high, mem, mem_latency, cpi):
+    """Record of a job aborted before it started: no data traffic, only the record."""
+    record = JobRecord(opcode=d.opcode, tag=d.tag, aborted=1)
+    unknown = {"cap"}
+    if not descriptor_ok(d) or static_cap(d, high, mem_latency, cpi) is None:
+        unknown.update(("desc_error", "budget_hit"))
+    mem.write(slot_addr, record.pack())
+    return JobResult(record, None, [], [Write(slot_addr, record.pack(), "job_record", job_record_mask(unknown))])

@@ -6,7 +6,8 @@ from pathlib import Path
 import numpy as np
 
 from . import codec, frontend
-from .job import OP_DECODE, OP_ENCODE, Descriptor, Faults, descriptor_ok, job_cost, job_record_mask, ncb64, run_job
+from .job import (OP_DECODE, OP_ENCODE, Descriptor, Faults, abort_queued_job, descriptor_ok, job_cost, job_record_mask,
+                  ncb64, run_job)
 from .memory import ByteRanges, SparseMemory, beat_hex
 from .tables import cycles_per_iteration
 
@@ -154,7 +155,17 @@ def build(scenario, seed):
 
     def abort_candidate(job, ring):
         return any(a["ring"] == ring and a["tag"] == job.get("tag", 0) and job.get("doorbell_at", 0) <= a["at"]
-                   for a in aborts)
+                   for a in aborts if a.get("expect") != "queued")
+
+    # an abort marked queued claims the oldest matching job, which has certainly not started
+    queued_hits = set()
+    for a in aborts:
+        if a.get("expect") == "queued":
+            hits = [index for index, job, ring, _, _ in entries if ring == a["ring"] and index not in queued_hits
+                    and job.get("tag", 0) == a["tag"] and job.get("doorbell_at", 0) <= a["at"]]
+            if not hits:
+                raise ValueError(f"queued abort of tag {a['tag']} matches no job")
+            queued_hits.add(hits[0])
 
     # run the jobs in scenario order, which is ring order within each ring
     faults = Faults(
@@ -168,8 +179,12 @@ def build(scenario, seed):
     rejected = []
     overrun = set() if not scenario.get("slow_memory", False) else {"budget_overrun"}
     for index, job, ring, slot_addr, d in entries:
-        result = run_job(d, slot_addr, ring == "hi", image, offsets, mem_latency, cpi.get(d.bg, 0), faults)
-        uncertain = abort_candidate(job, ring)
+        if index in queued_hits:
+            result = abort_queued_job(d, slot_addr, ring == "hi", image, mem_latency, cpi.get(d.bg, 0))
+            uncertain = True
+        else:
+            result = run_job(d, slot_addr, ring == "hi", image, offsets, mem_latency, cpi.get(d.bg, 0), faults)
+            uncertain = abort_candidate(job, ring)
         if result.record.desc_error:
             rejected.append((ring, d.tag))
         for write in result.writes:
@@ -177,7 +192,9 @@ def build(scenario, seed):
                 writable.add(write.addr, len(write.data))
             expected.write(write.addr, write.data)
             write_mask = np.frombuffer(write.mask, dtype=np.uint8)
-            if write.kind == "job_record":
+            if write.kind == "job_record" and index in queued_hits:
+                write_mask = write_mask & np.frombuffer(job_record_mask(overrun), dtype=np.uint8)
+            elif write.kind == "job_record":
                 unknown = overrun | ({"tb_crc_pass", "aborted", "budget_hit", "cap"} if uncertain else set())
                 write_mask = write_mask & np.frombuffer(job_record_mask(unknown), dtype=np.uint8)
             elif uncertain:

@@ -225,3 +225,16 @@ def test_scenario_descriptors_pack(path):
         d = vectors.job_descriptor(entry)
         assert len(d.pack()) == 64
         assert entry["ring"] in scenario["rings"]
+
+
+def test_queued_abort_writes_only_the_record():
+    scenario = small_scenario()
+    scenario["aborts"] = [{"ring": "lo", "tag": 2, "at": 60, "expect": "queued"}]
+    files, meta = vectors.build(scenario, 4)
+    expect = parse_hex_beats(files["expect.hex"], True)
+    record, mask = expect[0x80010040]
+    assert JobRecord.unpack(record).aborted == 1 and JobRecord.unpack(record).tb_crc_pass == 0
+    assert struct.unpack("<I", mask[:4])[0] & (1 << 18)
+    ranges = [tuple(int(x, 16) for x in line.split()) for line in files["writable.txt"]]
+    assert not any(lo <= 0xB0000100 < hi for lo, hi in ranges)
+    assert files["jobs.txt"][1].split()[6] == "0" and files["jobs.txt"][0].split()[6] == "1"
