@@ -34,10 +34,10 @@ def _as_record(rec):
 
 
 def _parity(signs):
-    parity = np.zeros_like(signs)
-    for bit in range(DEG_MAX):
-        parity ^= (signs >> bit) & 1
-    return parity
+    folded = signs ^ (signs >> 16)
+    for shift in (8, 4, 2, 1):
+        folded = folded ^ (folded >> shift)
+    return folded & 1
 
 
 def c2v(rec, pos, offset):
