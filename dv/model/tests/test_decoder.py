@@ -66,3 +66,61 @@ def test_batch_matches_single_blocks():
     for i, single in enumerate(singles):
         assert iterations[i] == single.iterations and early[i] == single.early_term
         assert np.array_equal(app[i], single.app) and np.array_equal(hard[i], single.hard)
+
+
+def scalar_decode(app, bg, z, cap, offset):
+    """Loop transcription of the layered decode rules, one lane and edge at a time."""
+    from dlp_model.tables import base_graph, entry_shift, layer_schedule
+    graph = base_graph(bg)
+    app = [[int(x) for x in row] for row in app]
+    records = {}
+    iterations, early = 0, False
+    for iteration in range(cap):
+        clean = True
+        for row, reads, _ in layer_schedule(bg):
+            edges = [(graph.col[e], entry_shift(bg, e, z)) for e in reads]
+            for lane in range(z):
+                read = [app[c][(lane + s) % z] for c, s in edges]
+                v = []
+                for k, value in enumerate(read):
+                    old = 0
+                    if iteration:
+                        min1, min2, idx, signs = records[row, lane]
+                        mag = max((min2 if k == idx else min1) - offset, 0)
+                        sign = (bin(signs).count("1") + (signs >> k)) & 1
+                        old = -mag if sign else mag
+                    v.append(max(-511, min(511, value - old)))
+                mags = [min(abs(x), 255) for x in v]
+                min1 = min(mags)
+                idx = mags.index(min1)
+                min2 = min(mags[:idx] + mags[idx + 1:])
+                signs = sum(1 << k for k, x in enumerate(v) if x < 0)
+                records[row, lane] = (min1, min2, idx, signs)
+                parity = 0
+                for k, (c, s) in enumerate(edges):
+                    mag = max((min2 if k == idx else min1) - offset, 0)
+                    sign = (bin(signs).count("1") + (signs >> k)) & 1
+                    new = max(-511, min(511, v[k] + (-mag if sign else mag)))
+                    parity ^= int(read[k] < 0)
+                    if (new < 0) != (read[k] < 0):
+                        clean = False
+                    app[c][(lane + s) % z] = new
+                if parity:
+                    clean = False
+        iterations += 1
+        if clean:
+            early = True
+            break
+    return np.array(app), iterations, early
+
+
+@pytest.mark.parametrize("bg,z,scale", [(2, 3, 40), (1, 2, 30), (2, 5, 200)])
+def test_decode_matches_loop_transcription(bg, z, scale):
+    rng = np.random.default_rng(z)
+    cols = 68 if bg == 1 else 52
+    load = rng.integers(-scale, scale + 1, size=(cols, z)) + 6
+    load[:2] = 0
+    result = decode_cb(load, bg, z, 4, 4, 1)
+    app, iterations, early = scalar_decode(load, bg, z, 4, 1)
+    assert (result.iterations, result.early_term) == (iterations, early)
+    assert np.array_equal(result.app, app)
