@@ -318,6 +318,15 @@ module dlp_sched_tb;
     end
   end
 
+  // both normal-ring banks holding results at once
+  int both_done_cycles;
+
+  always @(negedge clk) begin
+    if (rst_n && u_core.u_llrmem.bank_done[BANK_A] && u_core.u_llrmem.bank_done[BANK_B]) begin
+      both_done_cycles++;
+    end
+  end
+
   task automatic wait_finished(int prio, int count);
     longint unsigned start;
     start = cycle;
@@ -446,12 +455,13 @@ module dlp_sched_tb;
     end
   endtask
 
-  task automatic run_stream(string lo_names[$], string hi_names[$]);
+  task automatic run_stream(int delay, string lo_names[$], string hi_names[$]);
     int lo_before;
     int hi_before;
     lo_before = finished[PRIO_LO];
     hi_before = finished[PRIO_HI];
-    done_delay_max = 6;
+    done_delay_max = delay;
+    both_done_cycles = 0;
     fork
       foreach (lo_names[index]) load_block(get_block(folder, lo_names[index]), PRIO_LO);
       foreach (hi_names[index]) begin
@@ -462,7 +472,10 @@ module dlp_sched_tb;
     wait_finished(PRIO_LO, lo_before + lo_names.size());
     wait_finished(PRIO_HI, hi_before + hi_names.size());
     done_delay_max = 0;
-    $display("stream: %0d normal-ring and %0d high-ring blocks", lo_names.size(), hi_names.size());
+    $display(
+        "stream: %0d normal-ring and %0d high-ring blocks, results taken after up to %0d cycles",
+        lo_names.size(), hi_names.size(), delay);
+    $display("  %0d cycles with results waiting in both normal-ring banks", both_done_cycles);
   endtask
 
   // reset during a decode with a high-ring block half loaded, then a task in the first
@@ -553,6 +566,10 @@ module dlp_sched_tb;
       end else if (kind == "stream") begin
         string lo_names[$];
         string hi_names[$];
+        int delay;
+        lo_names.delete();
+        hi_names.delete();
+        code = $fscanf(fd, "%d", delay);
         code = $fscanf(fd, "%d", arg_a);
         repeat (arg_a) begin
           code = $fscanf(fd, "%s", name_a);
@@ -563,7 +580,7 @@ module dlp_sched_tb;
           code = $fscanf(fd, "%s", name_b);
           hi_names.push_back(name_b);
         end
-        if (!efficiency_only) run_stream(lo_names, hi_names);
+        if (!efficiency_only) run_stream(delay, lo_names, hi_names);
       end else if (kind == "reset") begin
         code = $fscanf(fd, "%s %s %d", name_a, name_b, arg_a);
         if (!efficiency_only) run_reset(name_a, name_b, arg_a);

@@ -136,8 +136,9 @@ def main():
         # port beat by beat, then a reset in the middle of a decode
         lo_names = [f"model_{index}_bg{bg}_z{z}" for index, (bg, z) in enumerate(shapes)]
         hi_names = [lo.name, hi.name, hi2.name, "model_1_bg2_z15"]
-        runs.append(f"stream {len(lo_names)} {' '.join(lo_names)} {len(hi_names)} "
-                    f"{' '.join(hi_names)}")
+        for delay in (6, 900):
+            runs.append(f"stream {delay} {len(lo_names)} {' '.join(lo_names)} {len(hi_names)} "
+                        f"{' '.join(hi_names)}")
         runs.append(f"reset {lo.name} {hi.name} {int(rng.integers(200, 800))}")
         runs.append(f"single 0 {lo2.name}")
 
