@@ -68,7 +68,7 @@ module dlp_sched_chk
     end
   end
 
-  // no read passes a pending write; the write in stage 5 of this cycle is forwarded
+  // no read passes a pending write, except the one in stage 5 of this cycle, which is forwarded
   a_read_after_write :
   assert property (@(posedge clk_i) live_q && sched_llrmem_app_rd_en_s0_o |->
                    waiting_q[sched_llrmem_app_rd_bank_s0_o][sched_llrmem_app_rd_col_s0_o] ==

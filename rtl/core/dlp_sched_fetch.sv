@@ -242,7 +242,7 @@ module dlp_sched_fetch
     end
   end
 
-  // stage 4: rotation from the stored one; the column keeps the shift of its latest visit
+  // stage 4: rotation from the stored shift, which is that of the latest visit
   logic [Z_W-1:0] stored_q  [COLS_MAX];
   logic [Z_W-1:0] stored_s4;
   logic [Z_W-1:0] delta_s4;
