@@ -238,3 +238,15 @@ def test_queued_abort_writes_only_the_record():
     ranges = [tuple(int(x, 16) for x in line.split()) for line in files["writable.txt"]]
     assert not any(lo <= 0xB0000100 < hi for lo, hi in ranges)
     assert files["jobs.txt"][1].split()[6] == "0" and files["jobs.txt"][0].split()[6] == "1"
+
+
+def test_command_line_writes_the_vector_set(tmp_path):
+    cases = tmp_path / "cases"
+    cases.mkdir()
+    (cases / "small.json").write_text(json.dumps(small_scenario()))
+    out = tmp_path / "vectors"
+    assert vectors.main(["--test", "small", "--seed", "3", "--out", str(out), "--cases", str(cases)]) == 0
+    names = {"mem.hex", "apb.txt", "expect.hex", "jobs.txt", "writable.txt", "meta.json"}
+    assert names <= {p.name for p in out.iterdir()}
+    assert (out / "apb.txt").read_text().rstrip().endswith("END")
+    assert len((out / "jobs.txt").read_text().splitlines()) == 3
