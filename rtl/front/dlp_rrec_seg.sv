@@ -47,9 +47,6 @@ module dlp_rrec_seg
 
   walk_t [1:0][QM_MAX-1:0] table_q;
   walk_t cur_q;
-  logic cur_prio_q;
-  logic [ROW_IDX_W-1:0] cur_row_q;
-  logic cur_valid_q;
   logic mid_q;
   logic [LEN_W-1:0] rem_q;
   logic [LANE_W-1:0] offset_q;
@@ -58,47 +55,51 @@ module dlp_rrec_seg
   walk_t walk_next;
   logic [LEN_W-1:0] rem;
   logic [LANE_W-1:0] offset;
+  logic wrap_hit;
+  logic fill_hit;
   logic [LEN_W-1:0] len;
-  logic [LEN_W-1:0] rem_next;
   logic beat_done;
 
-  // position walk of the current row
+  // A finished beat writes its row back at the clock edge, so the next beat of the same row
+  // reads the table directly.
   always_comb begin
     if (mid_q) begin
       walk = cur_q;
       rem = rem_q;
       offset = offset_q;
     end else begin
-      if (cur_valid_q && (cur_prio_q == in_prio_i) && (cur_row_q == in_row_i)) begin
-        walk = cur_q;
-      end else begin
-        walk = table_q[in_prio_i][in_row_i];
-      end
+      walk = table_q[in_prio_i][in_row_i];
       rem = in_columns_i;
       offset = '0;
     end
 
-    // stop at the wrap and at the start of the filler span
-    len = rem;
-    if (walk.wrap < NCB_W'(len)) begin
+    // stop at the wrap and at the start of the filler span, the wrap first on a tie
+    wrap_hit  = (walk.wrap <= NCB_W'(rem)) && (!walk.ahead || (walk.wrap <= walk.fill));
+    fill_hit  = walk.ahead && (walk.fill <= NCB_W'(rem)) && (walk.fill < walk.wrap);
+    beat_done = (NCB_W'(rem) <= walk.wrap) && (!walk.ahead || (NCB_W'(rem) <= walk.fill));
+    if (wrap_hit) begin
       len = LEN_W'(walk.wrap);
-    end
-    if (walk.ahead && (walk.fill < NCB_W'(len))) begin
+    end else if (fill_hit) begin
       len = LEN_W'(walk.fill);
+    end else begin
+      len = rem;
     end
-    rem_next  = rem - len;
-    beat_done = (rem_next == '0);
 
-    if (walk.wrap == NCB_W'(len)) begin
+    if (wrap_hit) begin
       walk_next.pos   = '0;
       walk_next.wrap  = free_length_i[in_prio_i];
       walk_next.fill  = filler_start_i[in_prio_i];
       walk_next.ahead = (fillers_i[in_prio_i] != '0) && (filler_start_i[in_prio_i] != '0);
+    end else if (fill_hit) begin
+      walk_next.pos   = filler_start_i[in_prio_i];
+      walk_next.wrap  = free_length_i[in_prio_i] - filler_start_i[in_prio_i];
+      walk_next.fill  = '0;
+      walk_next.ahead = 1'b0;
     end else begin
-      walk_next.pos   = walk.pos + NCB_W'(len);
-      walk_next.wrap  = walk.wrap - NCB_W'(len);
-      walk_next.fill  = walk.fill - NCB_W'(len);
-      walk_next.ahead = walk.ahead && (walk.fill != NCB_W'(len));
+      walk_next.pos   = walk.pos + NCB_W'(rem);
+      walk_next.wrap  = walk.wrap - NCB_W'(rem);
+      walk_next.fill  = walk.fill - NCB_W'(rem);
+      walk_next.ahead = walk.ahead;
     end
   end
 
@@ -108,20 +109,14 @@ module dlp_rrec_seg
     if (!rst_ni) begin
       table_q <= '0;
       cur_q <= '0;
-      cur_prio_q <= 1'b0;
-      cur_row_q <= '0;
-      cur_valid_q <= 1'b0;
       mid_q <= 1'b0;
       rem_q <= '0;
       offset_q <= '0;
     end else begin
       if (in_valid_i) begin
         cur_q <= walk_next;
-        cur_prio_q <= in_prio_i;
-        cur_row_q <= in_row_i;
-        cur_valid_q <= 1'b1;
         mid_q <= !beat_done;
-        rem_q <= rem_next;
+        rem_q <= rem - len;
         offset_q <= offset + LANE_W'(len);
         if (beat_done) begin
           table_q[in_prio_i][in_row_i] <= walk_next;
@@ -136,9 +131,6 @@ module dlp_rrec_seg
                 fill: row_fill_i[prio][row],
                 ahead: row_ahead_i[prio][row]
             };
-          end
-          if (cur_prio_q == prio[0]) begin
-            cur_valid_q <= 1'b0;
           end
         end
       end
