@@ -1,0 +1,52 @@
+rtl/pkg/dlp_pkg.sv
+rtl/pkg/dlp_bg_pkg.sv
+rtl/pkg/dlp_sched_pkg.sv
+rtl/common/dlp_ram_1r1w.sv
+rtl/common/dlp_rst_sync.sv
+rtl/core/dlp_shift.sv
+rtl/core/dlp_cnu_lane.sv
+rtl/core/dlp_cnu.sv
+rtl/core/dlp_llrmem.sv
+rtl/core/dlp_sched_fetch.sv
+rtl/core/dlp_sched.sv
+rtl/core/dlp_term.sv
+rtl/core/dlp_core.sv
+rtl/front/dlp_rrec_fifo.sv
+rtl/front/dlp_rrec_ram_fifo.sv
+rtl/front/dlp_rrec_rdgen.sv
+rtl/front/dlp_rrec_fetch.sv
+rtl/front/dlp_rrec_ctx.sv
+rtl/front/dlp_rrec_ctb.sv
+rtl/front/dlp_rrec_seg.sv
+rtl/front/dlp_rrec_acc.sv
+rtl/front/dlp_rrec_fin.sv
+rtl/front/dlp_rrec.sv
+rtl/front/dlp_harq.sv
+rtl/front/dlp_front.sv
+rtl/job/dlp_axi_arb.sv
+rtl/job/dlp_axi_rd.sv
+rtl/job/dlp_axi_wr.sv
+rtl/job/dlp_axi_resp.sv
+rtl/job/dlp_axi.sv
+rtl/job/dlp_regs.sv
+rtl/job/dlp_jobq_setup.sv
+rtl/job/dlp_jobq_abort.sv
+rtl/job/dlp_jobq_ring.sv
+rtl/job/dlp_jobq_log.sv
+rtl/job/dlp_jobq.sv
+rtl/out/dlp_crc.sv
+rtl/out/dlp_out_fifo.sv
+rtl/out/dlp_out.sv
+rtl/dlp_top.sv
+rtl/checkers/dlp_apb_chk.sv
+rtl/checkers/dlp_axi_chk.sv
+rtl/checkers/dlp_cnu_chk.sv
+rtl/checkers/dlp_core_chk.sv
+rtl/checkers/dlp_harq_chk.sv
+rtl/checkers/dlp_jobq_chk.sv
+rtl/checkers/dlp_llrmem_chk.sv
+rtl/checkers/dlp_out_chk.sv
+rtl/checkers/dlp_rrec_chk.sv
+rtl/checkers/dlp_sched_chk.sv
+rtl/checkers/dlp_shift_chk.sv
+rtl/checkers/dlp_top_chk.sv
