@@ -75,8 +75,11 @@ module dlp_llrmem_chk
     done_q <= core_out_done_o;
   end
 
+  // A waiting normal-ring task may give way to a high-ring one, because its bank can stay
+  // busy for a whole decode. It is offered again later.
   a_task_stable :
-  assert property (@(posedge clk_i) live_q && task_wait_q |-> rrec_core_task_valid_i && rrec_core_task_i == task_q);
+  assert property (@(posedge clk_i) live_q && task_wait_q |-> rrec_core_task_valid_i &&
+                   (rrec_core_task_i == task_q || (!task_q.prio && rrec_core_task_i.prio)));
 
   a_beat_stable :
   assert property (@(posedge clk_i) live_q && beat_wait_q |-> rrec_core_beat_valid_i && rrec_core_beat_i == beat_q);

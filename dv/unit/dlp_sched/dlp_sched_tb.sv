@@ -117,31 +117,47 @@ module dlp_sched_tb;
   endfunction
 
   // load port driver, shared beat by beat by the two rings
-  semaphore task_lock = new(1);
-  semaphore beat_lock = new(1);
+  semaphore     beat_lock = new(1);
+
+  // One task port for both rings. As in the front end, a high-ring task takes the port from a
+  // normal-ring one that is still waiting for its bank.
+  logic         task_pending       [2];
+  dlp_cb_task_t task_offer         [2];
+
+  always begin
+    int offer;
+    @(negedge clk);
+    offer = task_pending[PRIO_HI] ? int'(PRIO_HI) : (task_pending[PRIO_LO] ? int'(PRIO_LO) : -1);
+    if (!rst_n || offer < 0) begin
+      task_valid = 1'b0;
+    end else begin
+      task_valid = 1'b1;
+      task_data  = task_offer[offer];
+      #1;
+      if (task_ready) begin
+        @(posedge clk);
+        #1;
+        task_pending[offer] = 1'b0;
+        task_valid = 1'b0;
+      end
+    end
+  end
 
   task automatic send_task(code_block block, int prio, int tag);
-    task_lock.get(1);
-    @(negedge clk);
-    task_data = '0;
-    task_data.prio = 1'(prio);
-    task_data.cb_index = CB_W'(tag);
-    task_data.bg = 1'(block.bg);
-    task_data.z = Z_W'(block.z);
-    task_data.ils = z_to_ils(Z_W'(block.z));
-    task_data.cap = ITER_W'(block.cap);
-    task_data.max_it = ITER_W'(block.max_it);
-    task_data.offset = OFFSET_W'(block.offset);
-    task_valid = 1'b1;
-    #1;
-    while (!task_ready) begin
-      @(negedge clk);
-      #1;
-    end
-    @(posedge clk);
-    #1;
-    task_valid = 1'b0;
-    task_lock.put(1);
+    dlp_cb_task_t offer;
+    offer = '0;
+    offer.prio = 1'(prio);
+    offer.cb_index = CB_W'(tag);
+    offer.bg = 1'(block.bg);
+    offer.z = Z_W'(block.z);
+    offer.ils = z_to_ils(Z_W'(block.z));
+    offer.cap = ITER_W'(block.cap);
+    offer.max_it = ITER_W'(block.max_it);
+    offer.offset = OFFSET_W'(block.offset);
+    while (task_pending[prio]) @(negedge clk);
+    task_offer[prio]   = offer;
+    task_pending[prio] = 1'b1;
+    while (task_pending[prio]) @(negedge clk);
   endtask
 
   task automatic send_beat(code_block block, int prio, int beat, int beats);
@@ -318,8 +334,15 @@ module dlp_sched_tb;
     end
   end
 
-  // both normal-ring banks holding results at once
-  int both_done_cycles;
+  // both normal-ring banks holding results at once, and normal-ring tasks that gave way
+  int   both_done_cycles;
+  int   task_replaced;
+  logic lo_task_waiting;
+
+  always @(posedge clk) begin
+    if (rst_n && lo_task_waiting && task_valid && task_data.prio) task_replaced++;
+    lo_task_waiting <= task_valid && !task_ready && !task_data.prio;
+  end
 
   always @(negedge clk) begin
     if (rst_n && u_core.u_llrmem.bank_done[BANK_A] && u_core.u_llrmem.bank_done[BANK_B]) begin
@@ -462,6 +485,7 @@ module dlp_sched_tb;
     hi_before = finished[PRIO_HI];
     done_delay_max = delay;
     both_done_cycles = 0;
+    task_replaced = 0;
     fork
       foreach (lo_names[index]) load_block(get_block(folder, lo_names[index]), PRIO_LO);
       foreach (hi_names[index]) begin
@@ -476,6 +500,7 @@ module dlp_sched_tb;
         "stream: %0d normal-ring and %0d high-ring blocks, results taken after up to %0d cycles",
         lo_names.size(), hi_names.size(), delay);
     $display("  %0d cycles with results waiting in both normal-ring banks", both_done_cycles);
+    $display("  %0d waiting normal-ring tasks replaced by high-ring ones", task_replaced);
   endtask
 
   // reset during a decode with a high-ring block half loaded, then a task in the first
@@ -536,6 +561,7 @@ module dlp_sched_tb;
     release_bank = '0;
     hold_last = 1'b0;
     abort_load = 1'b0;
+    task_pending = '{1'b0, 1'b0};
     next_tag = 1;
     start_latency_worst = 0;
     done_delay_max = 0;
