@@ -12,8 +12,9 @@ export PYTHONPATH := $(CURDIR)/dv/model
 UNIT_TESTS :=
 TB_TESTS :=
 EFFICIENCY_TARGETS :=
-MUTANT_UNITS :=
-MUTANT_CI_UNITS :=
+
+# units whose mutants have been run and caught by their own tests
+MUTANT_CI_UNITS := dlp_cnu
 
 .PHONY: all lint test elab vectors efficiency mutants mutants-ci sched bg-pkg clean
 
