@@ -218,15 +218,16 @@ def cmd_draw(args):
     count = args.add or args.count
     taken = {(row["file"], int(row["line"])) for row in rows}
     control, data = candidates(taken)
-    drawn = [("control", entry) for entry in shuf(control, count // 2)]
-    drawn += [("data", entry) for entry in shuf(data, count - count // 2)]
+    control_count = {"control": count, "data": 0}.get(args.kind, count // 2)
+    drawn = [("control", entry) for entry in shuf(control, control_count)]
+    drawn += [("data", entry) for entry in shuf(data, count - control_count)]
     sources = dict(committed_sources())
     for kind, entry in drawn:
         file_name, number = entry.rsplit(":", 1)
         text = sources[file_name][int(number) - 1]
         ops = [op for op in (CONTROL_OPS if kind == "control" else DATA_OPS)
                if OPERATORS[op](text) not in (None, text)]
-        index = len(rows) + 1
+        index = max([int(row["id"][1:]) for row in rows], default=0) + 1
         used = [row.get("op", "") for row in rows]
         op = min(ops, key=used.count)
         rows.append({"id": f"m{index:02d}", "unit": unit_of(pathlib.Path(file_name)),
@@ -236,16 +237,38 @@ def cmd_draw(args):
     write_table(rows)
 
 
+def locate(row, lines):
+    """Line number of the row's text, following a line that moved; None when it is gone."""
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    matching = [i for i, line in enumerate(lines, start=1) if line.strip() == row["old"]]
+    return matching[0] if len(matching) == 1 else None
+
+
+def cmd_prune(_args):
+    """Follow moved lines and drop the rows whose line is gone from the committed RTL."""
+    sources = dict(committed_sources())
+    kept = []
+    for row in read_table():
+        number = locate(row, sources.get(row["file"], []))
+        if number is None:
+            print(f"{row['id']} {row['file']}:{row['line']} line gone, row removed")
+            continue
+        if number != int(row["line"]):
+            print(f"{row['id']} {row['file']} moved from line {row['line']} to {number}")
+            row["line"] = str(number)
+        kept.append(row)
+    write_table(kept)
+
+
 def prepare(row):
     """Copy rtl/ with the mutant applied; returns the copy or a reason why it cannot be made."""
     target = ROOT / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        matching = [i for i, line in enumerate(lines, start=1) if line.strip() == row["old"]]
-        if len(matching) != 1:
-            return None, "line gone"
-        number = matching[0]
+    number = locate(row, lines)
+    if number is None:
+        return None, "line gone"
     work = WORK / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
@@ -261,6 +284,7 @@ def prepare(row):
 
 
 BUILD_ERROR = re.compile(r"%Error: Exiting due to|%Error-|\.(cpp|h):\d+:\d+: error:")
+FAILURE_TEXT = re.compile(r"^\s*FAIL(ED)?\b|%Error|%Fatal|Assertion failed", re.M)
 
 
 def run_mutant(row, tests, timeout):
@@ -276,9 +300,10 @@ def run_mutant(row, tests, timeout):
                                         timeout=timeout)
             except subprocess.TimeoutExpired:
                 return "time-out", test
-        if result.returncode != 0:
-            if BUILD_ERROR.search(log.read_text(errors="replace")):
-                return "build error", test
+        text = log.read_text(errors="replace")
+        if result.returncode != 0 and BUILD_ERROR.search(text):
+            return "build error", test
+        if result.returncode != 0 or FAILURE_TEXT.search(text):
             return "killed", test
     return "survived", ""
 
@@ -348,6 +373,7 @@ def main():
     draw.add_argument("--count", type=int, default=30)
     draw.add_argument("--add", type=int, default=0)
     draw.add_argument("--table", type=pathlib.Path, default=TABLE)
+    draw.add_argument("--kind", choices=("control", "data"), default=None)
     for name in ("run", "ci"):
         command = sub.add_parser(name)
         command.add_argument("--unit", default="")
@@ -358,7 +384,8 @@ def main():
         command.add_argument("--record", action="store_true")
         command.add_argument("--table", type=pathlib.Path, default=TABLE)
     args = parser.parse_args()
-    {"draw": cmd_draw, "run": cmd_run, "ci": cmd_ci}[args.command](args)
+    sub.add_parser("prune")
+    {"draw": cmd_draw, "run": cmd_run, "ci": cmd_ci, "prune": cmd_prune}[args.command](args)
 
 
 if __name__ == "__main__":

@@ -21,6 +21,9 @@ ELAB_FAULTS = re.compile(
     r"latch inferred|multiple conflicting drivers|is used but has no driver|logic loop"
     r"|found and reported [1-9]\d* problems|^error|^ERROR", re.I)
 
+# a bench that reports a failure but still exits with 0 has failed all the same
+FAILURE_TEXT = re.compile(r"^\s*FAIL(ED)?\b|%Error|%Fatal|Assertion failed", re.M)
+
 ALL_X = re.compile(r"^\d+'x+$")
 
 
@@ -194,6 +197,14 @@ def known_failing():
     return known
 
 
+def bench_ok(cmd, log, timeout):
+    ok = run(cmd, log, timeout=timeout)
+    if ok and FAILURE_TEXT.search(log.read_text(errors="replace")):
+        print(f"    {log.relative_to(ROOT)} reports a failure although the bench exited with 0")
+        return False
+    return ok
+
+
 def check(tally, known, name, ok, log=None):
     if not ok and name in known:
         tally.record_known(name, known[name])
@@ -247,25 +258,24 @@ def stage_test(args):
         elif args.test in units:
             log = BUILD / "test" / f"{args.test}.log"
             check(tally, known, args.test,
-                  run(make + [args.test, f"SEED={seed}"], log, timeout=args.timeout), log)
+                  bench_ok(make + [args.test, f"SEED={seed}"], log, args.timeout), log)
         else:
             if tb_tests and args.test not in tb_tests:
                 print(f"    {args.test} is not a registered top-level test")
             log = BUILD / "test" / f"tb-{args.test}-{seed}.log"
-            ok = bool(tb_tests) and run(make + [f"tb-test-{args.test}", f"SEED={seed}"], log,
-                                        timeout=args.timeout)
+            ok = bool(tb_tests) and bench_ok(make + [f"tb-test-{args.test}", f"SEED={seed}"],
+                                             log, args.timeout)
             check(tally, known, args.test, ok, log)
         return tally.finish()
 
     run_pytest(tally, known)
     for unit in units:
         log = BUILD / "test" / f"{unit}.log"
-        check(tally, known, unit, run(make + [unit, f"SEED={seed}"], log, timeout=args.timeout),
-              log)
+        check(tally, known, unit, bench_ok(make + [unit, f"SEED={seed}"], log, args.timeout), log)
     for test in tb_tests:
         log = BUILD / "test" / f"tb-{test}-{seed}.log"
         check(tally, known, test,
-              run(make + [f"tb-test-{test}", f"SEED={seed}"], log, timeout=args.timeout), log)
+              bench_ok(make + [f"tb-test-{test}", f"SEED={seed}"], log, args.timeout), log)
     return tally.finish()
 
 
