@@ -10,26 +10,16 @@ module dlp_core_chk (
     input logic cnu_wr_valid_s6
 );
 
-  // checks start with the first clock edge after reset
-  logic live_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
 
   // the rotator, check-node lanes and sequencer stay in step
   a_rotator_step :
-  assert property (@(posedge clk_i) live_q |-> shift_cnu_valid_s3 == sched_cnu_rd_valid_s3);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shift_cnu_valid_s3 == sched_cnu_rd_valid_s3);
 
   a_record_step :
-  assert property (@(posedge clk_i) live_q |-> cnu_rec_valid_s5 == sched_llrmem_rec_wr_en_s5);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cnu_rec_valid_s5 == sched_llrmem_rec_wr_en_s5);
 
   a_write_step :
-  assert property (@(posedge clk_i) live_q |-> cnu_wr_valid_s6 == sched_term_wr_valid_s6);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cnu_wr_valid_s6 == sched_term_wr_valid_s6);
 
 endmodule
 

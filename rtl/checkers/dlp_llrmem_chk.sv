@@ -38,16 +38,6 @@ module dlp_llrmem_chk
     input logic [      1:0]             load_busy
 );
 
-  // checks start with the first clock edge after reset
-  logic live_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
 
   // the load port sees the upstream rules kept
   logic                task_wait_q;
@@ -78,18 +68,18 @@ module dlp_llrmem_chk
   // A waiting normal-ring task may give way to a high-ring one, because its bank can stay
   // busy for a whole decode. It is offered again later.
   a_task_stable :
-  assert property (@(posedge clk_i) live_q && task_wait_q |-> rrec_core_task_valid_i &&
+  assert property (@(posedge clk_i) disable iff (!rst_ni) task_wait_q |-> rrec_core_task_valid_i &&
                    (rrec_core_task_i == task_q || (!task_q.prio && rrec_core_task_i.prio)));
 
   a_beat_stable :
-  assert property (@(posedge clk_i) live_q && beat_wait_q |-> rrec_core_beat_valid_i && rrec_core_beat_i == beat_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_wait_q |-> rrec_core_beat_valid_i && rrec_core_beat_i == beat_q);
 
   a_beat_while_loading :
-  assert property (@(posedge clk_i) live_q && rrec_core_beat_valid_i |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rrec_core_beat_valid_i |->
                    load_busy[rrec_core_beat_i.prio]);
 
   a_task_legal :
-  assert property (@(posedge clk_i) live_q && rrec_core_task_valid_i |-> z_legal(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rrec_core_task_valid_i |-> z_legal(
       rrec_core_task_i.z
   ) && rrec_core_task_i.ils == z_to_ils(
       rrec_core_task_i.z
@@ -98,7 +88,7 @@ module dlp_llrmem_chk
   // results hold until taken
   for (genvar prio = 0; prio < 2; prio++) begin : gen_done
     a_done_stable :
-    assert property (@(posedge clk_i) live_q && done_wait_q[prio] |->
+    assert property (@(posedge clk_i) disable iff (!rst_ni) done_wait_q[prio] |->
                      core_out_done_valid_o[prio] && core_out_done_o[prio] == done_q[prio]);
   end
 
@@ -109,29 +99,29 @@ module dlp_llrmem_chk
         3'(report_take[bank]) + 3'(release_take[bank]);
 
     a_one_event :
-    assert property (@(posedge clk_i) live_q |-> events <= 3'd1);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) events <= 3'd1);
 
     a_release_after_report :
-    assert property (@(posedge clk_i) live_q && release_take[bank] |-> bank_readout[bank]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) release_take[bank] |-> bank_readout[bank]);
 
     a_readout_of_done_bank :
-    assert property (@(posedge clk_i) live_q && out_core_rd_valid_i && out_core_rd_bank_i == BANK_W'(bank) |->
+    assert property (@(posedge clk_i) disable iff (!rst_ni) out_core_rd_valid_i && out_core_rd_bank_i == BANK_W'(bank) |->
                      bank_done[bank] || bank_readout[bank]);
 
     a_decode_read_of_decoding_bank :
-    assert property (@(posedge clk_i) live_q && sched_llrmem_app_rd_en_s0_i && sched_llrmem_app_rd_bank_s0_i == BANK_W'(bank)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sched_llrmem_app_rd_en_s0_i && sched_llrmem_app_rd_bank_s0_i == BANK_W'(bank)
                      |-> bank_decoding[bank]);
 
     a_decode_write_of_decoding_bank :
-    assert property (@(posedge clk_i) live_q && sched_llrmem_app_wr_en_s6_i && sched_llrmem_app_wr_bank_s6_i == BANK_W'(bank)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sched_llrmem_app_wr_en_s6_i && sched_llrmem_app_wr_bank_s6_i == BANK_W'(bank)
                      |-> bank_decoding[bank]);
   end
 
   a_loaders_apart :
-  assert property (@(posedge clk_i) live_q && load_wr_en == 2'b11 |-> load_bank[0] != load_bank[1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_wr_en == 2'b11 |-> load_bank[0] != load_bank[1]);
 
   a_release_known :
-  assert property (@(posedge clk_i) live_q |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {out_core_rd_valid_i, out_core_release_valid_i, bank_wr_en}
   ));
 

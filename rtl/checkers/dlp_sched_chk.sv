@@ -28,16 +28,6 @@ module dlp_sched_chk
     input logic [$clog2(SLOTS+1)-1:0] slot_count_q
 );
 
-  // checks start with the first clock edge after reset
-  logic live_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
 
   localparam int unsigned COUNT_W = 4;
 
@@ -70,7 +60,7 @@ module dlp_sched_chk
 
   // no read passes a pending write, except the one in stage 5 of this cycle, which is forwarded
   a_read_after_write :
-  assert property (@(posedge clk_i) live_q && sched_llrmem_app_rd_en_s0_o |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_llrmem_app_rd_en_s0_o |->
                    waiting_q[sched_llrmem_app_rd_bank_s0_o][sched_llrmem_app_rd_col_s0_o] ==
                    COUNT_W'(write_here));
 
@@ -87,30 +77,34 @@ module dlp_sched_chk
   end
 
   a_v2c_depth :
-  assert property (@(posedge clk_i) live_q |-> entries_q <= $bits(entries_q)'(V2C_DEPTH));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entries_q <= $bits(
+      entries_q
+  )'(V2C_DEPTH));
 
   a_layer_slots :
-  assert property (@(posedge clk_i) live_q |-> slot_count_q <= $bits(slot_count_q)'(SLOTS));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_count_q <= $bits(
+      slot_count_q
+  )'(SLOTS));
 
   // a layer's reads come from one context
   a_layer_one_ctx :
-  assert property (@(posedge clk_i) live_q && issue_go && in_layer_q |-> issue_ctx == issue_ctx_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_go && in_layer_q |-> issue_ctx == issue_ctx_q);
 
   // writes follow their stage-5 decisions
   a_cnu_write :
-  assert property (@(posedge clk_i) live_q |-> sched_cnu_wr_valid_s5_o == wr_valid_s5);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_cnu_wr_valid_s5_o == wr_valid_s5);
 
   a_app_write :
-  assert property (@(posedge clk_i) live_q && sched_llrmem_app_wr_en_s6_o |-> wr_valid_s6);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_llrmem_app_wr_en_s6_o |-> wr_valid_s6);
 
   a_record_hold_once :
-  assert property (@(posedge clk_i) live_q |-> !(sched_llrmem_rec_hold_s5_o && sched_llrmem_rec_hold_acc_s5_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sched_llrmem_rec_hold_s5_o && sched_llrmem_rec_hold_acc_s5_o));
 
   a_start_done_apart :
-  assert property (@(posedge clk_i) live_q |-> (sched_llrmem_start_o & sched_llrmem_done_o) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (sched_llrmem_start_o & sched_llrmem_done_o) == '0);
 
   a_controls_known :
-  assert property (@(posedge clk_i) live_q |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {
         sched_llrmem_app_rd_en_s0_o,
         sched_llrmem_app_wr_en_s6_o,

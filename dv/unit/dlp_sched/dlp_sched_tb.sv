@@ -566,9 +566,7 @@ module dlp_sched_tb;
     start_latency_worst = 0;
     done_delay_max = 0;
 
-    // a falling edge on the reset, whatever the start value
-    rst_n = 1'b1;
-    #2;
+    // reset from time zero without a falling edge, so the first clock edges reset the flops
     rst_n = 1'b0;
     if (!$value$plusargs("vectors=%s", folder)) $fatal(1, "+vectors=<folder> missing");
     efficiency_only = $test$plusargs("efficiency");
