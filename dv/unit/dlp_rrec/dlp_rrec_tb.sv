@@ -3,6 +3,7 @@ module dlp_rrec_tb;
 
   localparam int unsigned MAX_CASES = 64;
   localparam longint unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam longint unsigned STALL_CYCLES = 200_000;
   localparam int unsigned LATENCY_MAX = 200;
   localparam int unsigned PERF_LATENCY = 200;
   localparam int unsigned WAIT_TIMEOUT = 100_000;
@@ -64,6 +65,8 @@ module dlp_rrec_tb;
   longint unsigned first_llr_cycle[2];
   longint unsigned last_llr_cycle[2];
   int unsigned done_count;
+  int unsigned progress_count;
+  longint unsigned progress_cycle;
 
   // DUT ports
   logic [1:0] jobq_rrec_task_valid;
@@ -135,10 +138,14 @@ module dlp_rrec_tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle > WATCHDOG_CYCLES || cycle > progress_cycle + STALL_CYCLES) begin
       $display("FAIL: watchdog after %0d cycles, %0d of %0d code blocks done", cycle, done_count,
                case_count);
       $finish;
+    end
+    if (done_count != progress_count) begin
+      progress_count <= done_count;
+      progress_cycle <= cycle;
     end
   end
 
