@@ -90,6 +90,8 @@ def build_cases(rng):
     cases.append(Case("repeat_bg2_z16", lo, 2, 16, 150, 0, 2, 2, 2000))
     cases.append(Case("repeat_bg2_z2", lo, 2, 2, 16, 0, 1, 4, 400))
     cases.append(Case("repeat_qm6_bg1_z4", lo, 1, 4, 80, 200, 3, 6, 1200, strong=True))
+    for rv in range(4):
+        cases.append(Case(f"tiny_ncb40_rv{rv}", lo, 2, 2, 16, 40, rv, 2, 300, strong=True))
 
     # four retransmissions into one HARQ buffer, saturating
     chain_in = HARQ_IN_BASE + 0x80_0000
