@@ -43,7 +43,7 @@ class Graph:
         self.row_entries = [list(range(start[r], start[r + 1])) for r in range(self.rows)]
 
 
-def simulate(graph, layers, iterations=SIM_ITERATIONS):
+def simulate(graph, layers, iterations=SIM_ITERATIONS, et_delay=None):
     """Cycle model of the layered core.
 
     layers: list of (row, read order, write order), entries by index.
@@ -78,7 +78,8 @@ def simulate(graph, layers, iterations=SIM_ITERATIONS):
                 last_read = cycle
             first_write = max(last_read + WRITE_AFTER_LAST_READ, last_write + 1)
             if layer == 0 and iteration > 0:
-                first_write = max(first_write, last_write + ET_DELAY)
+                first_write = max(first_write,
+                                  last_write + (ET_DELAY if et_delay is None else et_delay))
             for position, entry in enumerate(writes):
                 cycle = first_write + position
                 write_cycle[entry] = cycle
@@ -98,6 +99,14 @@ def score(graph, layers):
     first_reads, _, write_cycle = simulate(graph, layers)
     period = max(b - a for a, b in zip(first_reads, first_reads[1:]))
     return period, max(write_cycle.values()) - first_reads[-1]
+
+
+def polish_score(graph, layers):
+    """As score, but preferring schedules that keep their CPI if the termination decision
+    came one cycle later."""
+    period, lag = score(graph, layers)
+    first_reads, _, _ = simulate(graph, layers, 4, ET_DELAY + 1)
+    return period, max(b - a for a, b in zip(first_reads, first_reads[1:])), lag
 
 
 def natural_layers(graph):
@@ -168,7 +177,7 @@ def search_layer_order(graph, rng, steps):
 
 def polish(graph, layers, rng, steps):
     """Swap pairs inside one read or write order while the score does not grow."""
-    best = score(graph, layers)
+    best = polish_score(graph, layers)
     layers = [(row, list(reads), list(writes)) for row, reads, writes in layers]
     for _ in range(steps):
         layer = rng.randrange(len(layers))
@@ -178,12 +187,21 @@ def polish(graph, layers, rng, steps):
         target = reads if rng.random() < 0.5 else writes
         i, j = rng.sample(range(len(target)), 2)
         target[i], target[j] = target[j], target[i]
-        current = score(graph, layers)
+        current = polish_score(graph, layers)
         if current <= best:
             best = current
         else:
             target[i], target[j] = target[j], target[i]
     return layers, best
+
+
+def best_rotation(graph, layers):
+    """Pick the layer that starts an iteration.
+
+    A rotation keeps the steady state and only moves the termination wait, so every one is tried.
+    """
+    options = [layers[start:] + layers[:start] for start in range(len(layers))]
+    return min(options, key=lambda option: polish_score(graph, option))
 
 
 def tables(graph, layers):
@@ -277,6 +295,7 @@ def main():
         else:
             layers, _ = search_layer_order(graph, rng, args.steps)
             layers, _ = polish(graph, layers, rng, args.polish)
+            layers = best_rotation(graph, layers)
         period = cpi(graph, layers)
         print(f"{name}: CPI {period} against {CPI_TARGET[name]}"
               f" ({graph.nnz} circulants, {period / graph.nnz:.3f} cycles each)")
