@@ -383,8 +383,8 @@ def main():
         command.add_argument("--timeout", type=int, default=900)
         command.add_argument("--record", action="store_true")
         command.add_argument("--table", type=pathlib.Path, default=TABLE)
-    args = parser.parse_args()
     sub.add_parser("prune")
+    args = parser.parse_args()
     {"draw": cmd_draw, "run": cmd_run, "ci": cmd_ci, "prune": cmd_prune}[args.command](args)
 
 
