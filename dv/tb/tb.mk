@@ -32,7 +32,9 @@ TOP_TESTS := \
 	reset_mid_traffic \
 	abort_queued \
 	abort_running \
-	abort_stale
+	abort_stale \
+	random_jobs \
+	random_memory
 
 TB_TESTS += $(TOP_TESTS)
 
@@ -46,20 +48,23 @@ TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(TB_JOBS) -Wno-fa
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_LIST) $(TB_RTL) $(TB_SOURCES) $(TB_DIR)/tb.f $(TB_DIR)/tb.mk
+$(TB_BIN): $(TB_LIST) $(TB_RTL) $(TB_SOURCES) $(TB_DIR)/tb.f
 	@test -f $(TB_LIST) || { echo "tb: $(TB_LIST) is missing, the top level cannot be built"; exit 1; }
 	mkdir -p $(TB_BUILD)/obj
 	verilator $(TB_FLAGS) -f $(TB_LIST) -f $(TB_DIR)/tb.f --top-module tb_top \
 		-Mdir $(TB_BUILD)/obj -o Vtb_top
 
-# vectors of one scenario at the current SEED, remade when the scenario or the model changes
+# vectors of one scenario at the current SEED, remade when the scenario or the model changes;
+# a random case first gets its jobs drawn from the seed
 .PRECIOUS: $(VECTOR_DIR)/%_s$(SEED)/expect.hex
-$(VECTOR_DIR)/%_s$(SEED)/expect.hex: $(TB_CASES)/%.json $(TB_MODEL_SOURCES)
+$(VECTOR_DIR)/%_s$(SEED)/expect.hex: $(TB_CASES)/%.json $(TB_MODEL_SOURCES) $(TB_DIR)/expand_case.py
+	PYTHONPATH=dv/model $(PYTHON) $(TB_DIR)/expand_case.py $< $(SEED) $(TB_BUILD)/cases/$*_s$(SEED)
 	PYTHONPATH=dv/model $(PYTHON) -m dlp_model.vectors --test $* --seed $(SEED) \
-		--out $(VECTOR_DIR)/$*_s$(SEED)
+		--cases $(TB_BUILD)/cases/$*_s$(SEED) --out $(VECTOR_DIR)/$*_s$(SEED)
 
 tb-vectors-%: $(VECTOR_DIR)/%_s$(SEED)/expect.hex
 	@true
 
 tb-test-%: $(TB_BIN) $(VECTOR_DIR)/%_s$(SEED)/expect.hex
-	$(TB_DIR)/run_test.sh $(TB_BIN) $* $(SEED) $(VECTOR_DIR)/$*_s$(SEED) $(TB_CASES)/$*.json
+	$(TB_DIR)/run_test.sh $(TB_BIN) $* $(SEED) $(VECTOR_DIR)/$*_s$(SEED) \
+		$(TB_BUILD)/cases/$*_s$(SEED)/$*.json
