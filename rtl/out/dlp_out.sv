@@ -559,12 +559,9 @@ module dlp_out #(
   logic [23:0] tb_state_end;
   dlp_cb_rec_t record;
   dlp_cb_done_t done_entry;
-  logic [1:0] resp_error;
-  logic [1:0] resp_error_q;
 
   assign record_fire  = (state_q == ST_RECORD) && beat_room[cb_prio_q];
   assign tb_state_end = cb_tb16_q ? {8'd0, crc_tb16_state} : crc_tb24_state;
-  assign resp_error   = axi_out_wr_resp_valid_i & axi_out_wr_resp_err_i;
 
   always_comb begin
     record = '0;
@@ -586,24 +583,17 @@ module dlp_out #(
     done_entry.seq = cb_q.task_info.seq;
     done_entry.last_cb = cb_q.task_info.last_cb;
     done_entry.tb_crc_pass = cb_q.task_info.last_cb && (tb_state_end == '0);
-    // write errors of the ring that came back since its previous record was queued
-    done_entry.write_error = resp_error_q[cb_prio_q] || resp_error[cb_prio_q];
+    // Write responses mostly return after the completion is offered, so their errors reach
+    // the job queue through dlp_axi, tagged with the job, and write_error stays clear here.
+    done_entry.write_error = 1'b0;
     done_entry.rec = record;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tb_state_q   <= '0;
-      resp_error_q <= '0;
-    end else begin
-      for (int prio = 0; prio < 2; prio++) begin
-        if (record_fire && cb_prio_q == prio[0]) begin
-          tb_state_q[prio]   <= tb_state_end;
-          resp_error_q[prio] <= 1'b0;
-        end else if (resp_error[prio]) begin
-          resp_error_q[prio] <= 1'b1;
-        end
-      end
+      tb_state_q <= '0;
+    end else if (record_fire) begin
+      tb_state_q[cb_prio_q] <= tb_state_end;
     end
   end
 
@@ -798,12 +788,13 @@ module dlp_out #(
 
   logic unused_signals;
   assign unused_signals = ^{
+    axi_out_wr_resp_valid_i,
+    axi_out_wr_resp_err_i,
     shift_valid_s6,
     crc_cb_valid,
     crc_tb24_valid,
     crc_tb16_valid,
-    seq_col_q[COL_W-1:5],
-    check_wait_q
+    seq_col_q[COL_W-1:5]
   };
 
 endmodule
