@@ -529,7 +529,7 @@ The LLRs of a decode job are 8-bit two's-complement values, one byte each, in th
 HARQ buffers
 ~~~~~~~~~~~~
 
-The HARQ buffer of code block r holds Ncb bytes, one 8-bit soft value per circular-buffer position d_0 to d_(Ncb-1), starting at the HARQ base address + r Ncb64, where Ncb64 is Ncb rounded up to a multiple of 64. Filler positions are stored as +127. The bytes from Ncb to Ncb64 are not written.
+The HARQ buffer of code block r holds Ncb bytes, one 8-bit soft value per circular-buffer position d_0 to d_(Ncb-1), starting at the HARQ base address + r Ncb64, where Ncb64 is Ncb rounded up to a multiple of 64. Filler positions are stored as +127. The bytes from Ncb to Ncb64 are not written. A stored byte of 0x80 is read as -127.
 
 Decoded transport block
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -593,7 +593,7 @@ Column c of the codeword (c = 0 to 67 for base graph 1, 0 to 51 for base graph 2
 HARQ write-back
 ~~~~~~~~~~~~~~~
 
-When ``harq_write`` is set, the soft buffer after accumulation is written to the HARQ buffer at ``harq_out_addr``, all Ncb bytes, with filler positions written as +127. The write-back of a code block is suppressed when any of that code block's LLR or HARQ reads returned an error response. Its HARQ-out buffer is then left unchanged, and its record sets ``read_error`` and ``harq_suppressed``.
+When ``harq_write`` is set, the soft buffer after accumulation is written to the HARQ buffer at ``harq_out_addr``, all Ncb bytes, with filler positions written as +127. The write-back of a code block is suppressed when any of that code block's LLR or HARQ reads returned an error response. Its HARQ-out buffer is then left unchanged, and its record sets ``read_error``, and also ``harq_suppressed`` when ``harq_write`` is set.
 
 A code block's HARQ reads are issued only after every earlier HARQ write of the same ring has its write response. A retransmission queued behind the job that writes its buffer therefore always combines with that job's result.
 
@@ -655,7 +655,7 @@ At dispatch each decode job gets one iteration cap for all of its code blocks. I
    * - INT_OVH
      - 256
 
-The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When cost(0) > ``budget`` the job completes at once with ``budget_hit`` set and no data traffic. The cap is found by a sequential search over n and reported in the job record and in every code-block record. As an example, the decode job with base graph 2, Z = 96, A = 904 (K' = 920), E = 2400, Qm = 4, full Ncb, HARQ combining and a budget of 3,200 on the high ring gets T_0 = 1,611 and cost(n) = 1,653 + n CPI, so its cap is 6 when CPI <= 257.
+The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When cost(0) > ``budget`` the job completes at once with ``budget_hit`` set, a cap of 0 in its record and no data traffic. A job rejected by the descriptor check also reports a cap of 0. The cap is found by a sequential search over n and reported in the job record and in every code-block record. As an example, the decode job with base graph 2, Z = 96, A = 904 (K' = 920), E = 2400, Qm = 4, full Ncb, HARQ combining and a budget of 3,200 on the high ring gets T_0 = 1,614 and cost(n) = 1,656 + n CPI, so its cap is 6 when CPI <= 257.
 
 Budget clock
 ~~~~~~~~~~~~
