@@ -14,7 +14,7 @@ TB_TESTS :=
 EFFICIENCY_TARGETS :=
 
 # units whose mutants have been run and caught by their own tests
-MUTANT_CI_UNITS := dlp_cnu
+MUTANT_CI_UNITS := dlp_cnu dlp_rrec dlp_sched
 
 .PHONY: all lint test elab vectors efficiency mutants mutants-ci sched bg-pkg clean
 

@@ -2,6 +2,7 @@
 """Draw one-line RTL faults into a table and run them against the unit and top-level tests."""
 
 import argparse
+import concurrent.futures
 import os
 import pathlib
 import re
@@ -324,26 +325,30 @@ def run_units(units, args):
     if not rows:
         print("mutants: the table is empty or missing")
         return 0, 1
-    killed = failed = 0
+    selected = []
     for row in rows:
         if row["unit"] not in units:
             continue
         if row["test"].startswith("waived"):
             print(f"{row['id']} {row['unit']} waived: {row['test']}")
             continue
+        selected.append(row)
+
+    def attempt(row):
         tests = tests_for(row, args.unit_tests.split(), args.tb_tests.split())
-        if not tests:
-            outcome, test = "no test", ""
-        else:
-            outcome, test = run_mutant(row, tests, args.timeout)
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}"
-              f"{' by ' + test if test else ''}", flush=True)
-        if outcome == "killed":
-            killed += 1
-            if not row["test"]:
-                row["test"] = test.removeprefix("tb-test-")
-        else:
-            failed += 1
+        return run_mutant(row, tests, args.timeout) if tests else ("no test", "")
+
+    killed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, (outcome, test) in zip(selected, pool.map(attempt, selected)):
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}"
+                  f"{' by ' + test if test else ''}", flush=True)
+            if outcome == "killed":
+                killed += 1
+                if not row["test"]:
+                    row["test"] = test.removeprefix("tb-test-")
+            else:
+                failed += 1
     if args.record:
         write_table(rows)
     return killed, failed
@@ -382,6 +387,7 @@ def main():
         command.add_argument("--tb-tests", default="")
         command.add_argument("--timeout", type=int, default=900)
         command.add_argument("--record", action="store_true")
+        command.add_argument("--jobs", type=int, default=2)
         command.add_argument("--table", type=pathlib.Path, default=TABLE)
     sub.add_parser("prune")
     args = parser.parse_args()
