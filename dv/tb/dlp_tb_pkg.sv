@@ -6,6 +6,7 @@ package dlp_tb_pkg;
 
   // register offsets used by the runner
   localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h044;
   localparam logic [11:0] REG_Q_HI_BASE = 12'h100;
   localparam logic [11:0] REG_Q_LO_BASE = 12'h140;
   localparam logic [11:0] RING_DB = 12'h008;

@@ -110,6 +110,11 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     (out / source.name).write_text(json.dumps(case, indent=1) + "\n")
 
+    # APB commands played before the model's program and after it
+    for key, name in (("apb_prologue", "apb_pre.txt"), ("apb_epilogue", "apb_post.txt")):
+        if key in case:
+            (out / name).write_text("\n".join(case[key] + ["END"]) + "\n")
+
 
 if __name__ == "__main__":
     main()

@@ -34,7 +34,8 @@ TOP_TESTS := \
 	abort_running \
 	abort_stale \
 	random_jobs \
-	random_memory
+	random_memory \
+	regs_errors
 
 TB_TESTS += $(TOP_TESTS)
 

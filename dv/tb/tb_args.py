@@ -3,6 +3,7 @@
 
 import json
 import sys
+from pathlib import Path
 
 KNOBS = {
     "lat_min": "LAT_MIN",
@@ -24,7 +25,7 @@ def number(value):
     return int(value, 0) if isinstance(value, str) else int(value)
 
 
-def plusargs(scenario):
+def plusargs(scenario, folder):
     latency = number(scenario.get("mem_latency", 200))
     tb = scenario.get("tb", {})
     unknown = sorted(set(tb) - set(KNOBS))
@@ -53,9 +54,13 @@ def plusargs(scenario):
         name = "SLVERR_RD" if channel == "read" else "SLVERR_WR"
         args.append(f"+{name}{counts[channel]}={number(entry['start']):08x}:{number(entry['end']):08x}")
         counts[channel] += 1
+    for key, name, plusarg in (("apb_prologue", "apb_pre.txt", "APB_PRE"),
+                               ("apb_epilogue", "apb_post.txt", "APB_POST")):
+        if key in scenario:
+            args.append(f"+{plusarg}={folder / name}")
     return args
 
 
 if __name__ == "__main__":
-    with open(sys.argv[1]) as handle:
-        print(" ".join(plusargs(json.load(handle))))
+    path = Path(sys.argv[1])
+    print(" ".join(plusargs(json.loads(path.read_text()), path.parent)))

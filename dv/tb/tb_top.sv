@@ -59,6 +59,17 @@ module tb_top;
     tb_cycle <= tb_cycle + 1;
   end
 
+  // an interrupt stays low while its enable is clear, with two cycles of grace after a write
+  always @(posedge clk_i) begin
+    irq_enable_q  <= irq_enable;
+    irq_enable_q2 <= irq_enable_q;
+    if (rst_ni && ({irq_err, irq_lo, irq_hi} & ~(irq_enable | irq_enable_q | irq_enable_q2)) != 3'd0)
+    begin
+      tb_fail($sformatf(
+              "interrupt raised while disabled: hi %0d lo %0d err %0d", irq_hi, irq_lo, irq_err));
+    end
+  end
+
   dlp_top u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -202,14 +213,20 @@ module tb_top;
   dlp_tb_watchdog u_watchdog (.clk_i(clk_i));
 
   // run options
-  string           test_name;
-  string           vec_dir;
-  int unsigned     seed;
-  longint unsigned reset_at;
-  int unsigned     reset_hold;
-  bit              reset_pending;
-  longint unsigned run_start;
-  string           commands      [$];
+  string                 test_name;
+  string                 vec_dir;
+  int unsigned           seed;
+  longint unsigned       reset_at;
+  int unsigned           reset_hold;
+  bit                    reset_pending;
+  longint unsigned       run_start;
+  string                 commands           [$];
+  string                 prologue           [$];
+  string                 epilogue           [$];
+  bit                    trace_apb;
+  logic            [2:0] irq_enable = '0;
+  logic            [2:0] irq_enable_q = '0;
+  logic            [2:0] irq_enable_q2 = '0;
 
   function automatic logic [31:0] plus_hex(input string name, input logic [31:0] fallback);
     logic [31:0] value;
@@ -253,6 +270,7 @@ module tb_top;
     u_watchdog.limit = 64'(plus_int("TIMEOUT", 2_000_000));
     reset_at = 64'(plus_int("RESET_AT", 0));
     reset_hold = plus_int("RESET_HOLD", 4);
+    trace_apb = plus_int("TRACE_APB", 0) != 0;
     reset_pending = reset_at != 0;
     for (int i = 0; i < MAX_SLVERR_RANGES; i++) begin
       if ($value$plusargs($sformatf("SLVERR_RD%0d=%%s", i), range)) begin
@@ -334,7 +352,7 @@ module tb_top;
     return 1'b1;
   endfunction
 
-  function automatic bit load_program(input string path);
+  function automatic bit load_program(input string path, ref string lines[$]);
     int    fd;
     string line;
     fd = $fopen(path, "r");
@@ -348,7 +366,7 @@ module tb_top;
       if (line.len() < 2 || line[0] == "#") begin
         continue;
       end
-      commands.push_back(line);
+      lines.push_back(line);
     end
     $fclose(fd);
     return 1'b1;
@@ -396,6 +414,7 @@ module tb_top;
     tb_info($sformatf("reset asserted in mid-traffic, %0d APB transfers so far", u_apb.transfers));
     #0.4;
     rst_ni = 1'b0;
+    irq_enable = '0;
     wait_cycles(reset_hold);
     u_mem.clear_memory();
     u_mem.slot_log.delete();
@@ -422,46 +441,100 @@ module tb_top;
     return reset_pending && run_cycle() >= reset_at;
   endfunction
 
+  // PSLVERR against an optional OK or ERR token
+  function automatic void check_slverr(input string response, input bit err, input string line);
+    if ((response == "OK" && err) || (response == "ERR" && !err)) begin
+      tb_fail($sformatf("'%s': PSLVERR %0d", line, err));
+    end else if (response != "" && response != "OK" && response != "ERR") begin
+      tb_fail($sformatf("'%s': unknown response token", line));
+    end
+  endfunction
+
+  // the optional OK or ERR at the end of a command line
+  function automatic string last_token(input string line);
+    string token;
+    int    stop;
+    stop = line.len();
+    while (stop > 0 && (line[stop-1] == "\n" || line[stop-1] == " " || line[stop-1] == "\r")) begin
+      stop--;
+    end
+    token = "";
+    for (int i = stop - 1; i >= 0 && line[i] != " "; i--) begin
+      token = {line.substr(i, i), token};
+    end
+    return (token == "OK" || token == "ERR") ? token : "";
+  endfunction
+
+  function automatic bit pin_matches(input string level, input logic value);
+    return level == "-" || (level == "1" && value) || (level == "0" && !value);
+  endfunction
+
   // program interpreter, returns early when a mid-traffic reset falls due
-  task automatic run_program(output bit interrupted);
+  task automatic run_program(ref string lines[$], input string source, output bit interrupted);
     string                  op;
     string                  ring;
+    string                  response;
+    logic            [ 2:0] enable_before;
+    string                  pins          [3];
     logic            [31:0] addr;
     logic            [31:0] data;
     logic            [31:0] mask;
     logic            [31:0] got;
+    logic            [ 3:0] strb;
     longint unsigned        at;
     int unsigned            count;
     longint unsigned        limit;
     bit                     err;
     interrupted = 1'b0;
-    foreach (commands[i]) begin
+    foreach (lines[i]) begin
       if (reset_due()) begin
         interrupted = 1'b1;
         return;
       end
-      void'($sscanf(commands[i], "%s", op));
+      response = last_token(lines[i]);
+      if (trace_apb) begin
+        tb_info($sformatf("%s: %s", source, lines[i].substr(0, lines[i].len() - 2)));
+      end
+      void'($sscanf(lines[i], "%s", op));
       case (op)
         "W": begin
-          if ($sscanf(commands[i], "%s %h %h", op, addr, data) != 3) begin
-            tb_fail($sformatf("apb.txt: cannot parse '%s'", commands[i]));
+          if ($sscanf(lines[i], "%s %h %h", op, addr, data) != 3) begin
+            tb_fail($sformatf("%s: cannot parse '%s'", source, lines[i]));
             continue;
           end
+          // a new enable may take effect from the access phase, before PREADY
+          enable_before = irq_enable;
+          if (addr[11:0] == REG_IRQ_ENABLE) begin
+            irq_enable = irq_enable | data[2:0];
+          end
           u_apb.apb_write(addr[11:0], data, err);
-          if (err) begin
+          check_slverr(response, err, lines[i]);
+          if (err && response == "") begin
             tb_info($sformatf("APB write %h = %h answered PSLVERR", addr, data));
           end
           if (addr[11:0] == REG_Q_HI_BASE + RING_DB && !err) begin
             u_sb.hi_doorbell_cycle.push_back(tb_cycle);
             u_sb.hi_doorbell_count.push_back(32'(data[10:0]));
           end
+          if (addr[11:0] == REG_IRQ_ENABLE) begin
+            irq_enable = err ? enable_before : data[2:0];
+          end
+        end
+        "WS": begin
+          if ($sscanf(lines[i], "%s %h %h %h", op, addr, data, strb) != 4) begin
+            tb_fail($sformatf("%s: cannot parse '%s'", source, lines[i]));
+            continue;
+          end
+          u_apb.apb_write_strb(addr[11:0], data, strb, err);
+          check_slverr(response, err, lines[i]);
         end
         "R": begin
-          if ($sscanf(commands[i], "%s %h %h %h", op, addr, data, mask) != 4) begin
-            tb_fail($sformatf("apb.txt: cannot parse '%s'", commands[i]));
+          if ($sscanf(lines[i], "%s %h %h %h", op, addr, data, mask) != 4) begin
+            tb_fail($sformatf("%s: cannot parse '%s'", source, lines[i]));
             continue;
           end
           u_apb.apb_read(addr[11:0], got, err);
+          check_slverr(response, err, lines[i]);
           if (((got ^ data) & mask) != 32'd0) begin
             tb_fail(
                 $sformatf(
@@ -469,9 +542,26 @@ module tb_top;
                 ));
           end
         end
+        "PIN": begin
+          if ($sscanf(lines[i], "%s %s %s %s", op, pins[0], pins[1], pins[2]) != 4) begin
+            tb_fail($sformatf("%s: cannot parse '%s'", source, lines[i]));
+            continue;
+          end
+          @(posedge clk_i);
+          if (!pin_matches(
+                  pins[0], irq_hi
+              ) || !pin_matches(
+                  pins[1], irq_lo
+              ) || !pin_matches(
+                  pins[2], irq_err
+              )) begin
+            tb_fail($sformatf(
+                    "'%s': interrupts hi %0d lo %0d err %0d", lines[i], irq_hi, irq_lo, irq_err));
+          end
+        end
         "AT": begin
-          if ($sscanf(commands[i], "%s %d", op, at) != 2) begin
-            tb_fail($sformatf("apb.txt: cannot parse '%s'", commands[i]));
+          if ($sscanf(lines[i], "%s %d", op, at) != 2) begin
+            tb_fail($sformatf("%s: cannot parse '%s'", source, lines[i]));
             continue;
           end
           while (run_cycle() < at) begin
@@ -484,9 +574,9 @@ module tb_top;
         end
         "WAITDONE": begin
           if ($sscanf(
-                  commands[i], "%s %s %d", op, ring, count
+                  lines[i], "%s %s %d", op, ring, count
               ) != 3 || !(ring == "hi" || ring == "lo")) begin
-            tb_fail($sformatf("apb.txt: cannot parse '%s'", commands[i]));
+            tb_fail($sformatf("%s: cannot parse '%s'", source, lines[i]));
             continue;
           end
           addr  = {20'd0, (ring == "hi" ? REG_Q_HI_BASE : REG_Q_LO_BASE) + RING_DONE};
@@ -512,11 +602,11 @@ module tb_top;
           return;
         end
         default: begin
-          tb_fail($sformatf("apb.txt: unknown command '%s'", commands[i]));
+          tb_fail($sformatf("%s: unknown command '%s'", source, lines[i]));
         end
       endcase
     end
-    tb_fail("apb.txt: no END");
+    tb_fail($sformatf("%s: no END", source));
   endtask
 
   // let outstanding traffic finish before memory is compared
@@ -534,13 +624,20 @@ module tb_top;
   endtask
 
   initial begin
-    bit interrupted;
+    bit    interrupted;
+    string path;
     read_options();
     void'(load_memory({vec_dir, "/mem.hex"}));
     void'(load_writable({vec_dir, "/writable.txt"}));
     void'(u_sb.load_expect({vec_dir, "/expect.hex"}));
     void'(u_sb.load_jobs({vec_dir, "/jobs.txt"}));
-    void'(load_program({vec_dir, "/apb.txt"}));
+    void'(load_program({vec_dir, "/apb.txt"}, commands));
+    if ($value$plusargs("APB_PRE=%s", path)) begin
+      void'(load_program(path, prologue));
+    end
+    if ($value$plusargs("APB_POST=%s", path)) begin
+      void'(load_program(path, epilogue));
+    end
     tb_info($sformatf(
             "test %s seed %0d vectors %s: %0d expected beats, %0d jobs",
             test_name,
@@ -554,14 +651,20 @@ module tb_top;
     end
 
     power_on_reset();
+    if (prologue.size() > 0) begin
+      run_program(prologue, "prologue", interrupted);
+    end
     do begin
-      run_program(interrupted);
+      run_program(commands, "apb.txt", interrupted);
       if (interrupted) begin
         mid_traffic_reset();
       end
     end while (interrupted);
     if (reset_pending) begin
       tb_fail($sformatf("reset at cycle %0d never fell due, the program ended first", reset_at));
+    end
+    if (epilogue.size() > 0) begin
+      run_program(epilogue, "epilogue", interrupted);
     end
 
     drain();
