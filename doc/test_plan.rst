@@ -95,6 +95,16 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``ALLOW_OVERRUN``
      - false
      - Memory slower than ``MEM_LATENCY``, so budgets and ``budget_overrun`` are not checked
+   * - ``apb_prologue``, ``apb_epilogue``
+     - ``APB_PRE``, ``APB_POST``
+     - none
+     - APB commands played before the model's program and after it
+   * - ``random``
+     - none
+     - none
+     - Jobs (and with ``memory`` set, the memory-model knobs) drawn from the seed by ``dv/tb/expand_case.py``
+
+The APB programs are text files of one command per line. ``W <offset> <data>`` writes, ``WS <offset> <data> <strb>`` writes with a strobe, ``R <offset> <data> <mask>`` reads and compares under the mask, and each of them can end in ``OK`` or ``ERR`` to require PSLVERR low or high. ``PIN <hi> <lo> <err>`` compares the interrupt outputs with 0, 1 or ``-`` (not compared). ``AT <cycle>`` waits until that cycle after reset, ``WAITDONE <ring> <count>`` polls the ring's completion index, and ``END`` ends the program. The model writes the main program, and a scenario adds the prologue and epilogue. Register values in those are taken from the interface specification. ``+TRACE_APB=1`` logs every command.
 
 Without ``tb.timeout`` the cycle limit is twice the sum of the job budgets plus the last doorbell cycle plus 50,000, at most 2,000,000.
 
@@ -126,6 +136,8 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
      - AXI and APB monitors
    * - An APB access has at most one wait state outside reset
      - APB monitor
+   * - An interrupt output stays low while its ``IRQ_ENABLE`` bit is clear, allowing two cycles after a write that clears it
+     - runner
    * - APB reads of the program compare under mask, including ``ID``, ``CPI_BG1``, ``CPI_BG2`` and the ring status at the end
      - runner
    * - Each test starts with an ``ID`` read whose access phase spans the release of ``rst_ni``, and it must complete with the ID value
@@ -136,7 +148,7 @@ When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid
 Tests
 -----
 
-The status is that of the current tree under ``make test`` at seed 1. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires.
+The status is that of the current tree under ``make test`` at seed 1, and the directed tests were also run at seeds 2 and 3 with the random initial state of seed 1. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. At seed 2 (and at random-state seeds 5, 6 and 8) every test fails at the first clock edge, because the core and sequencer checkers (``a_write_step``, ``a_record_step``, ``a_layer_slots``) evaluate flops that the reset has not yet reached.
 
 .. list-table::
    :header-rows: 1
@@ -242,6 +254,18 @@ The status is that of the current tree under ``make test`` at seed 1. A failing 
      - Abort of tag 0x23 written long after that job completed, then a new job with tag 0x23 that must complete normally, and two aborts of one tag on the high ring
      - review 10
      - passes, seed 1
+   * - ``random_jobs``
+     - Six to ten jobs drawn from the seed: both rings, both base graphs, one to three code blocks, every Qm and rv, limited Ncb, HARQ retransmissions chained in one ring, budgets from below the cap-0 cost up to the full cap, and doorbells spread over 20,000 cycles
+     - random regression, no job past its budget
+     - passes, seeds 1 to 8
+   * - ``random_memory``
+     - The same kind of job mix with the memory latency, backpressure, R gaps and interleaving also drawn from the seed, and offsets 3 and 1
+     - random regression, review 7, review 8
+     - passes, seeds 1 to 8
+   * - ``regs_errors``
+     - Reset values of the registers, a read-only write, a write with a partial strobe, unlisted offsets, the error log with its entry format, pop, overflow and clear, the interrupt status and enable with the output pins, doorbell overflow and a doorbell on an empty ring, then a job in each ring and the completion interrupts
+     - registers, error log, interrupts
+     - passes, seed 1
 
 Measured latency
 ----------------
@@ -273,7 +297,7 @@ Not covered
 
 The following are not checked by the top-level tests today:
 
-* Interrupt outputs after reset, ``IRQ_STATUS`` and the error log are not compared, because the model does not produce them.
+* The error log and the interrupts are checked only by ``regs_errors`` and by the interrupt-low check, because the model does not produce them. Error-log entries of AXI errors and aborts are not compared.
 * Encode jobs are only checked as rejected descriptors, because the encoder is not part of this release.
 * The start-latency target (first check-node update within one layer plus 40 cycles of the last LLR) is an internal event and is not measured at the ports.
 * Decode efficiency is measured by ``make efficiency``, not by these tests.
