@@ -108,12 +108,14 @@ module dlp_rrec_ctx
 
   // shift-subtract divider
   logic [E_W-1:0] div_dividend_q;
-  logic [E_W-2:0] div_quotient_q;
+  logic [E_W-3:0] div_quotient_q;
   logic [NCB_W-1:0] div_rem_q;
   logic [NCB_W-1:0] div_divisor_q;
   logic [STEP_W-1:0] div_step_q;
-  logic [NCB_W:0] div_rem_shift;
-  logic div_take;
+  logic [1:0][NCB_W:0] div_rem_shift;
+  logic [1:0][NCB_W-1:0] div_rem_next;
+  logic [1:0] div_take;
+  logic [E_W-1:0] div_quotient;
 
   // row start positions
   logic [ROW_IDX_W:0] row_idx_q;
@@ -147,8 +149,19 @@ module dlp_rrec_ctx
                             : (((NCB_W + 7)'(task_q.z) << 6) + ((NCB_W + 7)'(task_q.z) << 1));
 
   // divider step
-  assign div_rem_shift = {div_rem_q, div_dividend_q[E_W-1]};
-  assign div_take = (div_rem_shift >= {1'b0, div_divisor_q});
+  // two quotient bits per cycle
+  always_comb begin
+    div_rem_shift[0] = {div_rem_q, div_dividend_q[E_W-1]};
+    div_take[0] = (div_rem_shift[0] >= {1'b0, div_divisor_q});
+    div_rem_next[0] = div_take[0] ? NCB_W'(div_rem_shift[0] - {1'b0, div_divisor_q})
+                                  : NCB_W'(div_rem_shift[0]);
+    div_rem_shift[1] = {div_rem_next[0], div_dividend_q[E_W-2]};
+    div_take[1] = (div_rem_shift[1] >= {1'b0, div_divisor_q});
+    div_rem_next[1] = div_take[1] ? NCB_W'(div_rem_shift[1] - {1'b0, div_divisor_q})
+                                  : NCB_W'(div_rem_shift[1]);
+  end
+
+  assign div_quotient = {div_quotient_q, div_take[0], div_take[1]};
 
   assign row_sum = {1'b0, row_next_q} + {1'b0, div_rem_q};
 
@@ -283,16 +296,15 @@ module dlp_rrec_ctx
           setup_q <= SU_DIV;
         end
         SU_DIV, SU_MOD: begin
-          div_dividend_q <= div_dividend_q << 1;
-          div_quotient_q <= {div_quotient_q[E_W-3:0], div_take};
-          div_rem_q <= div_take ? NCB_W'(div_rem_shift - {1'b0, div_divisor_q})
-                                : NCB_W'(div_rem_shift);
+          div_dividend_q <= div_dividend_q << 2;
+          div_quotient_q <= div_quotient[E_W-3:0];
+          div_rem_q <= div_rem_next[1];
           div_step_q <= div_step_q + 1'b1;
-          if (div_step_q == STEP_W'(E_W - 1)) begin
+          if (div_step_q == STEP_W'(E_W / 2 - 1)) begin
             div_step_q <= '0;
             if (setup_q == SU_DIV) begin
-              columns_q <= {div_quotient_q[E_W-2:0], div_take};
-              div_dividend_q <= {div_quotient_q[E_W-2:0], div_take};
+              columns_q <= div_quotient;
+              div_dividend_q <= div_quotient;
               div_divisor_q <= free_length_q;
               div_rem_q <= '0;
               setup_q <= SU_MOD;

@@ -5,7 +5,6 @@ module dlp_rrec_tb;
   localparam longint unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam longint unsigned STALL_CYCLES = 200_000;
   localparam int unsigned LATENCY_MAX = 200;
-  localparam int unsigned PERF_LATENCY = 200;
   localparam int unsigned WAIT_TIMEOUT = 100_000;
   localparam real PERF_MIN_RATE = 63.0;
 
@@ -48,6 +47,7 @@ module dlp_rrec_tb;
   longint unsigned cycle;
   int unsigned errors;
   bit perf_mode;
+  int unsigned perf_latency;
   bit trace;
   bit offer_in_reset;
 
@@ -375,7 +375,7 @@ module dlp_rrec_tb;
   endfunction
 
   function automatic int unsigned latency();
-    return perf_mode ? PERF_LATENCY : 1 + ($urandom % LATENCY_MAX);
+    return perf_mode ? perf_latency : 1 + ($urandom % LATENCY_MAX);
   endfunction
 
   always @(posedge clk) begin
@@ -834,6 +834,9 @@ module dlp_rrec_tb;
       void'($urandom(seed));
     end
     trace = $test$plusargs("trace");
+    if (!$value$plusargs("perf_latency=%d", perf_latency)) begin
+      perf_latency = LATENCY_MAX;
+    end
     load_cases(path);
     $display("loaded %0d cases", case_count);
     repeat (5) @(posedge clk);
