@@ -242,6 +242,14 @@ The status is that of the current tree under ``make test`` at seed 1, and the di
      - Reset at cycle 3,000 while a BG1 decode, a HARQ combine and a high-ring job are in flight, then an access in the first cycle after reset and the whole program again
      - reset in mid-traffic and access after reset
      - passes, seed 1
+   * - ``reset_mid_load``
+     - The same jobs with the reset at cycle 700, while the first descriptors and LLR bursts are in flight
+     - reset in mid-traffic and access after reset
+     - passes, seed 1
+   * - ``reset_early``
+     - The same jobs with the reset at cycle 12, while the rings are being programmed
+     - reset in mid-traffic and access after reset
+     - passes, seed 1
    * - ``abort_queued``
      - Abort of a queued normal-ring job behind a long decode. The following job must complete normally
      - review 10

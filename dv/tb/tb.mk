@@ -30,6 +30,8 @@ TOP_TESTS := \
 	budget_slow_memory \
 	desc_check \
 	reset_mid_traffic \
+	reset_mid_load \
+	reset_early \
 	abort_queued \
 	abort_running \
 	abort_stale \
