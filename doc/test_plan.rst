@@ -205,7 +205,7 @@ The status is that of the current tree under ``make test`` at seed 1, and the di
    * - ``random_latency``
      - Latency 1 to 150 cycles with AR, AW and W backpressure, R gaps and interleaved R beats, over normal and high-ring jobs with HARQ
      - AXI robustness, review 7, review 8
-     - fails, known issue (dlp_llrmem checker ``a_task_stable``)
+     - passes, seed 1
    * - ``harq_sat4``
      - Four in-place retransmissions at 8 dB so that the stored buffer saturates, once with rv 0 and once with Qm 1 over rv 0 and 2 from a random base
      - corner case HARQ saturation over four retransmissions
