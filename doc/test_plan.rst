@@ -222,6 +222,10 @@ The status is that of the current tree under ``make test`` at seed 1, and the di
      - Three BG1, Z = 384 normal-ring jobs of twelve iterations with twelve high-ring example jobs rung at irregular times, so preemption meets many layer positions including the capped last iteration
      - preempted equals unpreempted, corner case preemption in the capped iteration, review 2, review 8
      - passes, seed 1
+   * - ``preempt_sweep``
+     - Sixteen BG2 normal-ring jobs held to cap 2 by their budgets, with sixteen high-ring jobs rung every 523 cycles, so preemption lands at a different layer of each normal-ring decode, including the last layer of the capped iteration
+     - corner case preemption in the capped iteration, review 7, review 8
+     - passes, seed 1
    * - ``example_hi_loaded``
      - The example job with HARQ combining rung at cycle 5,000 while two BG1, Z = 384 jobs of twenty iterations decode, with latencies up to ``MEM_LATENCY``
      - end-to-end latency target (3,200 cycles from the doorbell)

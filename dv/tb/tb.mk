@@ -25,6 +25,7 @@ TOP_TESTS := \
 	same_harq_raw \
 	axi_error_harq \
 	preempt_storm \
+	preempt_sweep \
 	example_hi_loaded \
 	budget_edges \
 	budget_slow_memory \
