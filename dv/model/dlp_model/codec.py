@@ -49,7 +49,7 @@ def min_z(bg, b, kp):
 
 def segment_params(tbs, bg, z=None):
     """Code-block segmentation of 38.212 clause 5.2.2 for a TB of tbs bits."""
-    b = tbs + (16 if tbs <= 3824 else 24)
+    b = tbs + crc.tb_crc_length(tbs)
     kcb = 8448 if bg == 1 else 3840
     if b <= kcb:
         c, l, b_prime = 1, 0, b

@@ -3,6 +3,8 @@ import numpy as np
 # 38.212 clause 5.1 generator polynomials, without the leading term
 POLY = {"24A": (24, 0x864CFB), "24B": (24, 0x800063), "16": (16, 0x1021)}
 
+CRC16_TBS_MAX = 3824
+
 
 def _table(length, poly):
     table = []
@@ -48,4 +50,12 @@ def check(bits, name):
 
 
 def tb_crc_name(tbs):
-    return "16" if tbs <= 3824 else "24A"
+    return "16" if tbs <= CRC16_TBS_MAX else "24A"
+
+
+def tb_crc_length(tbs):
+    return POLY[tb_crc_name(tbs)][0]
+
+
+def cb_crc_length(c):
+    return POLY["24B"][0] if c > 1 else 0

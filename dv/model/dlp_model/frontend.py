@@ -1,7 +1,8 @@
 import numpy as np
 
+from .cnode import APP_MAX
+
 LLR_MAX = 127
-APP_MAX = 511
 ROW_BLOCK = 64
 
 K0_NUM = {1: (0, 17, 33, 56), 2: (0, 13, 25, 43)}

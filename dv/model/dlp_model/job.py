@@ -16,7 +16,7 @@ SWAP_OVH = 32
 TAIL_OVH = 48
 INT_OVH = 256
 
-# (word, low bit, width) of every descriptor field; bg is stored as 0 for BG1
+# (word, low bit, width) of every descriptor field, with bg stored as 0 for BG1
 DESC_LAYOUT = {
     "opcode": (0, 0, 8), "tag": (0, 8, 8), "bg_bit": (0, 16, 1), "rv": (0, 17, 2), "qm": (0, 19, 4),
     "harq_combine": (0, 23, 1), "harq_write": (0, 24, 1), "done": (0, 31, 1),
@@ -81,7 +81,7 @@ class Descriptor:
 
     @property
     def l_cb(self):
-        return 24 if self.c > 1 else 0
+        return crc.cb_crc_length(self.c)
 
     def e_of(self, r):
         return self.e0 if r < self.e0_count else self.e1
@@ -90,12 +90,12 @@ class Descriptor:
         return self.src_addr + sum(self.e_of(i) for i in range(r))
 
 
-def ncb64(ncb):
-    return (ncb + 63) // 64 * 64
-
-
 def ceil64(x):
     return (x + 63) // 64
+
+
+def ncb64(ncb):
+    return ceil64(ncb) * 64
 
 
 def descriptor_ok(d):
@@ -106,7 +106,7 @@ def descriptor_ok(d):
     if d.tbs == 0 or d.tbs % 8:
         return False
     if d.c == 1:
-        if d.kp != d.tbs + (16 if d.tbs <= 3824 else 24):
+        if d.kp != d.tbs + crc.tb_crc_length(d.tbs):
             return False
     elif d.c * (d.kp - 24) != d.tbs + 24 or (d.kp - 24) % 8:
         return False

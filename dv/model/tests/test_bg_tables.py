@@ -1,11 +1,11 @@
 import pathlib
-import re
 
 import numpy as np
 import pytest
 from py3gpp.nrLDPCEncode import _load_basegraph
 
 from dlp_model import bg_tables
+from sv_package import parse_localparams
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 PKG = ROOT / "rtl" / "pkg" / "dlp_bg_pkg.sv"
@@ -13,23 +13,9 @@ PKG = ROOT / "rtl" / "pkg" / "dlp_bg_pkg.sv"
 GRAPHS = {"BG1": (1, 46, 68, 316), "BG2": (2, 42, 52, 197)}
 
 
-def parse_pkg():
-    """Return the scalar and array localparams of the package as ints and int lists."""
-    text = PKG.read_text()
-    scalars = {
-        name: int(value)
-        for name, value in re.findall(r"localparam int unsigned (\w+) = (\d+);", text)
-    }
-    arrays = {}
-    for name, body in re.findall(r"localparam logic \[[^\]]+\] (\w+)\[[^=]+= '\{(.*?)\n  \};",
-                                 text, re.S):
-        arrays[name] = [int(value) for value in re.findall(r"\d+'d(\d+)", body)]
-    return scalars, arrays
-
-
 @pytest.fixture(scope="module")
 def pkg():
-    return parse_pkg()
+    return parse_localparams(PKG)
 
 
 @pytest.mark.parametrize("name", GRAPHS)

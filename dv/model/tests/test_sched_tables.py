@@ -1,10 +1,10 @@
 import importlib.util
 import pathlib
-import re
 
 import pytest
 
 from dlp_model import bg_tables, sched_tables
+from sv_package import parse_localparams
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 PKG = ROOT / "rtl" / "pkg" / "dlp_sched_pkg.sv"
@@ -15,19 +15,6 @@ spec.loader.exec_module(gen_sched)
 
 GRAPHS = ("BG1", "BG2")
 FIELDS = ("LAYER", "LSTART", "RD", "WR", "PREV", "FIRST", "LAST", "POS")
-
-
-def parse_pkg():
-    text = PKG.read_text()
-    scalars = {
-        name: int(value)
-        for name, value in re.findall(r"localparam int unsigned (\w+) = (\d+);", text)
-    }
-    arrays = {}
-    for name, body in re.findall(r"localparam logic(?: \[[^\]]+\])? (\w+)\[[^=]+= '\{(.*?)\n  \};",
-                                 text, re.S):
-        arrays[name] = [int(value) for value in re.findall(r"\d+'d(\d+)", body)]
-    return scalars, arrays
 
 
 def graph_tables(name):
@@ -42,7 +29,7 @@ def layers_of(name):
 
 @pytest.mark.parametrize("name", GRAPHS)
 def test_package_matches_model_tables(name):
-    scalars, arrays = parse_pkg()
+    scalars, arrays = parse_localparams(PKG)
     assert scalars[f"CPI_{name}"] == getattr(sched_tables, f"CPI_{name}")
     for field in FIELDS:
         assert arrays[f"SCHED_{name}_{field}"] == getattr(sched_tables, f"SCHED_{name}_{field}"), field
