@@ -1,5 +1,7 @@
 module dlp_core #(
-    parameter int unsigned LANES = dlp_pkg::LANES
+    parameter int unsigned LANES = dlp_pkg::LANES,
+    parameter int unsigned SLOTS = 8,
+    parameter int unsigned V2C_DEPTH = 64
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -29,8 +31,6 @@ module dlp_core #(
 
   import dlp_pkg::*;
 
-  localparam int unsigned SLOTS = 8;
-  localparam int unsigned V2C_DEPTH = 64;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned IDX_W = $clog2(V2C_DEPTH);
 

@@ -468,11 +468,11 @@ module dlp_sched
       free_tail_q <= '0;
     end else begin
       if (rd_valid_s3) begin
-        free_head_q <= free_head_q + IDX_W'(1);
+        free_head_q <= free_head_q == IDX_W'(V2C_DEPTH - 1) ? '0 : free_head_q + IDX_W'(1);
       end
       if (wr_valid_s5) begin
         free_q[free_tail_q] <= wr_idx_s5;
-        free_tail_q <= free_tail_q + IDX_W'(1);
+        free_tail_q <= free_tail_q == IDX_W'(V2C_DEPTH - 1) ? '0 : free_tail_q + IDX_W'(1);
       end
     end
   end

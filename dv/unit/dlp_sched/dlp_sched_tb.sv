@@ -1,5 +1,12 @@
-module dlp_sched_tb;
+module dlp_sched_tb #(
+    parameter int unsigned LANES = dlp_pkg::LANES,
+    parameter int unsigned SLOTS = 8,
+    parameter int unsigned V2C_DEPTH = 64
+);
   import dlp_pkg::*;
+
+  // smaller buffers than the schedule assumes, to make the interlocks stall
+  localparam logic REDUCED = SLOTS != 8 || V2C_DEPTH != 64;
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam real EFFICIENCY_TARGET = 1.15;
@@ -36,7 +43,9 @@ module dlp_sched_tb;
   logic          [BANK_W-1:0] release_bank;
 
   dlp_core #(
-      .LANES(LANES)
+      .LANES    (LANES),
+      .SLOTS    (SLOTS),
+      .V2C_DEPTH(V2C_DEPTH)
   ) u_core (
       .clk_i                   (clk),
       .rst_ni                  (rst_n),
@@ -334,6 +343,19 @@ module dlp_sched_tb;
     end
   end
 
+  // read stalls by cause
+  int stall_hazard;
+  int stall_v2c;
+  int stall_slots;
+
+  always @(negedge clk) begin
+    if (rst_n && u_core.u_sched.issue_valid) begin
+      if (u_core.u_sched.issue_hazard) stall_hazard++;
+      if (!u_core.u_sched.issue_v2c_ok) stall_v2c++;
+      if (!u_core.u_sched.issue_slot_ok) stall_slots++;
+    end
+  end
+
   // both normal-ring banks holding results at once, and normal-ring tasks that gave way
   int   both_done_cycles;
   int   task_replaced;
@@ -388,7 +410,7 @@ module dlp_sched_tb;
       end
       expected = block.bg != 0 ? dlp_sched_pkg::CPI_BG2 : dlp_sched_pkg::CPI_BG1;
       checks++;
-      if (first_read[prio].size() != block.cap || int'(worst) != expected) begin
+      if (first_read[prio].size() != block.cap || (!REDUCED && int'(worst) != expected)) begin
         errors++;
         $display("FAIL %s: %0d iterations measured, cycles per iteration %0d, package %0d",
                  case_name, first_read[prio].size(), worst, expected);
@@ -564,6 +586,9 @@ module dlp_sched_tb;
     task_pending = '{1'b0, 1'b0};
     next_tag = 1;
     start_latency_worst = 0;
+    stall_hazard = 0;
+    stall_v2c = 0;
+    stall_slots = 0;
     done_delay_max = 0;
 
     // reset from time zero without a falling edge, so the first clock edges reset the flops
@@ -620,6 +645,17 @@ module dlp_sched_tb;
     if (!efficiency_only) begin
       $display("high-ring start latency, worst of the preemption runs: %0d cycles",
                start_latency_worst);
+    end
+    $display("read stalls: %0d on a pending write, %0d on a full V2C buffer, %0d on layer slots",
+             stall_hazard, stall_v2c, stall_slots);
+    if (REDUCED) begin
+      $display("reduced build: %0d lanes, %0d V2C entries, %0d layer slots", LANES, V2C_DEPTH,
+               SLOTS);
+      checks++;
+      if (stall_v2c == 0 || stall_slots == 0) begin
+        errors++;
+        $display("FAIL reduced build: the V2C and layer-slot interlocks never stalled");
+      end
     end
     $display("cycles per iteration against the target of %0.2f cycles per circulant",
              EFFICIENCY_TARGET);

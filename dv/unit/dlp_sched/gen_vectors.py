@@ -75,6 +75,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--measure-only", action="store_true")
+    parser.add_argument("--lanes", type=int, default=384)
     args = parser.parse_args()
     folder = Path(args.out)
     folder.mkdir(parents=True, exist_ok=True)
@@ -85,9 +86,10 @@ def main():
         case.write(folder)
         return case
 
+
     # cycles per iteration, noise only so no decode stops early
     for bg in (2, 1):
-        for z in MEASURE_Z:
+        for z in [z for z in MEASURE_Z if z <= args.lanes]:
             case = add(Case(f"measure_bg{bg}_z{z}", bg, z, MEASURE_ITERATIONS,
                             MEASURE_ITERATIONS, 2, 0, None, None, rng))
             runs.append(f"measure 0 {case.name}")
@@ -96,6 +98,8 @@ def main():
         # noisy codewords against the model
         shapes = [(2, 2), (2, 15), (2, 52), (2, 96), (2, 384), (1, 7), (1, 36), (1, 384),
                   (2, 11), (1, 104), (2, 240), (1, 13)]
+        if args.lanes < 384:
+            shapes = [(2, 2), (2, 15), (2, 52), (1, 64), (1, 7), (1, 36), (2, 11), (1, 13)]
         for index, (bg, z) in enumerate(shapes):
             max_it = int(rng.integers(3, 9))
             cap = max_it if index % 3 else int(rng.integers(0, max_it + 1))
@@ -118,14 +122,16 @@ def main():
 
         # preemption: a normal-ring decode with a binding cap, a high-ring decode loaded at a
         # chosen layer of it, the last layer of the capped iteration included
-        lo = add(Case("preempt_lo", 1, 96, 3, 6, 2, 40, None, -0.5, rng))
+        lo = add(Case("preempt_lo", 1, 96 if args.lanes >= 96 else 64, 3, 6, 2, 40, None, -0.5,
+                      rng))
         hi = add(Case("preempt_hi", 2, 52, 4, 4, 2, 0, None, 0.5, rng))
         runs.append(f"single 0 {lo.name}")
         rows = tables.base_graph(1).rows
         for iteration, layer in ((0, 0), (0, 17), (1, 30), (2, rows - 4), (2, rows - 2),
                                  (2, rows - 1)):
             runs.append(f"preempt {iteration} {layer} {lo.name} {hi.name}")
-        lo2 = add(Case("preempt_lo_bg2", 2, 384, 4, 8, 3, 0, None, 0.0, rng))
+        lo2 = add(Case("preempt_lo_bg2", 2, 384 if args.lanes >= 384 else 48, 4, 8, 3, 0, None,
+                       0.0, rng))
         hi2 = add(Case("preempt_hi_bg1", 1, 15, 2, 5, 1, 0, None, 1.0, rng))
         runs.append(f"single 0 {lo2.name}")
         rows2 = tables.base_graph(2).rows
