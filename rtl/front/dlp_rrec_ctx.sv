@@ -133,6 +133,7 @@ module dlp_rrec_ctx
   logic run_start;
   logic [NCB_W-1:0] prep_filler_start;
   logic [NCB_W-1:0] prep_fillers;
+  logic [NCB_W-1:0] prep_free_length;
   logic [NCB_W+6:0] prep_n;
 
   // no task is taken while the unit is held in reset
@@ -144,6 +145,7 @@ module dlp_rrec_ctx
   // parameters of the circular buffer
   assign prep_filler_start = NCB_W'(task_q.kp) - (NCB_W'(task_q.z) << 1);
   assign prep_fillers = NCB_W'(task_q.fillers);
+  assign prep_free_length = NCB_W'(task_q.ncb) - prep_fillers;
   assign prep_n = task_q.bg ? (((NCB_W + 7)'(task_q.z) << 5) + ((NCB_W + 7)'(task_q.z) << 4)
                                + ((NCB_W + 7)'(task_q.z) << 1))
                             : (((NCB_W + 7)'(task_q.z) << 6) + ((NCB_W + 7)'(task_q.z) << 1));
@@ -278,11 +280,12 @@ module dlp_rrec_ctx
       unique case (setup_q)
         SU_PREP: begin
           filler_start_q <= prep_filler_start;
-          free_length_q  <= NCB_W'(task_q.ncb) - prep_fillers;
+          free_length_q  <= prep_free_length;
           if (task_q.k0 <= prep_filler_start) begin
             k0_free_q <= task_q.k0;
           end else if (task_q.k0 < prep_filler_start + prep_fillers) begin
-            k0_free_q <= prep_filler_start;
+            // a filler span that ends the buffer puts this start on the wrap point
+            k0_free_q <= (prep_filler_start == prep_free_length) ? '0 : prep_filler_start;
           end else begin
             k0_free_q <= task_q.k0 - prep_fillers;
           end

@@ -79,6 +79,10 @@ def build_cases(rng):
     # k0 inside the filler span (BG2 Z=32 K'=250 Ncb=896 rv1 gives k0=224)
     cases.append(Case("k0_in_filler_span", lo, 2, 32, 250, 896, 1, 2, 700))
 
+    # filler span ending the buffer (Ncb = K - 2Z), so k0 inside it lands on the wrap point
+    for rv in range(1, 4):
+        cases.append(Case(f"filler_at_end_rv{rv}", lo, 2, 96, 320, 768, rv, 2, 600))
+
     # every modulation order
     cases.append(Case("qm1_bg2_z20", lo, 2, 20, 180, 0, 0, 1, 777))
     cases.append(Case("qm2_bg1_z64", lo, 1, 64, 1300, 0, 1, 2, 3000))
