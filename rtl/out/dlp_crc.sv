@@ -14,7 +14,7 @@ module dlp_crc #(
     output logic [DEGREE-1:0] out_state_o
 );
 
-  // x^power mod g, one bit per column of the update matrices
+  // multiply by x modulo the generator
   function automatic logic [DEGREE-1:0] step_x(input logic [DEGREE-1:0] value);
     return value[DEGREE-1] ? ((value << 1) ^ POLY) : (value << 1);
   endfunction
