@@ -1,0 +1,76 @@
+# Dieburg-LDPC
+
+Dieburg-LDPC is a 3GPP NR (TS 38.212) LDPC codec instance for a 5G base-station baseband SoC, written in SystemVerilog. It decodes uplink code blocks with rate recovery and HARQ soft combining, for both base graphs and all 51 lifting sizes up to Z = 384, on 384 check-node lanes. Software drives it through two descriptor rings over APB4, and the instance moves its data over one 512-bit AXI4 manager port. High-priority jobs preempt normal ones at layer boundaries, and every job has a hard cycle budget. The target is ASAP7 at 320 MHz with one clock for the core and both ports.
+
+```
+ APB4 --- dlp_regs --- dlp_jobq ------------------------------------------+
+                          | code-block tasks                              | code-block done
+                          v                                               |
+ AXI4 === dlp_axi === dlp_front ------> dlp_core --------------------> dlp_out
+            ||        dlp_rrec          dlp_llrmem  dlp_sched             1-bit dlp_shift
+            ||        dlp_harq          dlp_shift   dlp_cnu   dlp_term    dlp_crc
+            ||        soft buffers                                        |
+            ++============================================================+ output, HARQ and record writes
+```
+
+## Features
+
+- Decode jobs on two rings (high and normal), in-order completion records, abort by tag, descriptor checks, AXI error reporting and an error log.
+- Rate recovery at 64 LLRs per cycle: de-interleaving for Qm 1, 2, 4, 6 and 8, bit de-selection from k0 for rv 0 to 3 with full or limited Ncb, filler skipping and saturating repetition.
+- HARQ combining with 8-bit saturating storage, prefetched while the previous code block decodes, and suppressed write-back after a read error.
+- Layered offset min-sum decoding with a generated schedule per base graph, a two-stage cyclic shifter for every legal Z, compressed check-to-variable messages, early termination on a zero syndrome, and a programmable offset per base graph.
+- A static iteration cap per job from its cycle budget, so results never depend on memory timing.
+- Preemption of a normal decode by a high-priority one at the next layer boundary, with separate APP banks and message stores, bit-identical to the unpreempted decode.
+- CRC24B per code block, CRC24A or CRC16 per transport block, and transport-block reassembly at any byte offset.
+
+The encoder (dlp_enc) is specified in `doc/interface.rst` but not built in this release.
+
+## Layout
+
+| Path | Contents |
+|---|---|
+| `rtl/` | RTL by area (`pkg`, `common`, `core`, `front`, `job`, `out`), bound checker modules in `rtl/checkers`, file lists (`rtl/dlp_top.f` is the shipped build) |
+| `dv/model/` | Bit-exact transaction-level reference model in Python with its py3gpp cross-checks |
+| `dv/tb/` | Top-level testbench with APB4 and AXI4 bus-functional models |
+| `dv/unit/` | Unit benches of dlp_shift, dlp_cnu, dlp_rrec and dlp_sched |
+| `dv/tests/cases/` | Top-level scenarios |
+| `dv/mutants/` | Mutant table and its fixed random source |
+| `doc/` | Interface specification, architecture, design review, test plan |
+| `sw/include/dlp_regs.h` | Register and descriptor layout for software |
+| `scripts/` | Table and schedule generators, check runner, mutant runner, accuracy study |
+| `syn/` | Yosys elaboration script |
+
+## Building and testing
+
+The test command is `bash .ci/run`. It installs the Python packages it uses (NumPy, py3gpp 0.6.0, pytest), then runs `make lint`, `make test`, `make elab` and the mutants of the units whose benches pass, and closes with a line `N passed, N failed`. The tools are Verilator 5.052, slang, Yosys with read_slang, and Python 3.11.
+
+| Target | Function |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped build, with the waivers in `rtl/lint/waivers.vlt` |
+| `make test` | Model tests, unit benches and every top-level test; `make test TEST=harq_rv_sweep SEED=7` runs one |
+| `make elab` | Yosys reads the design and fails on latches, combinational loops, undriven or multiply driven nets |
+| `make efficiency` | Decoder cycles per iteration per base graph and Z against the target |
+| `make mutants UNIT=<unit>` | Runs the mutants of one unit against its bench |
+| `make model-vectors TEST=<t> SEED=<s>` | Writes one vector set into `build/vectors` |
+
+## Measured results
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Decode efficiency, BG1 | at most 1.15 cycles per circulant | 345 cycles per iteration, 1.092 per circulant, every Z measured | `make efficiency` |
+| Decode efficiency, BG2 | at most 1.15 cycles per circulant | 213 cycles per iteration, 1.081 per circulant, every Z measured | `make efficiency` |
+| End-to-end latency of the example job under a saturated normal ring | within its 3,200-cycle budget | 2,396 cycles, doorbell to completion, seed 1 | `make test TEST=example_hi_loaded` |
+| Accuracy, BG2 Z = 96, QPSK, 8 iterations, offset 2 | within 0.3 dB of layered sum-product at FER 1e-2 | 0.17 dB (500 frames per point) | `python3 scripts/accuracy.py --frames 500 --codes bg2_z96` |
+| Accuracy, BG1 Z = 384, QPSK, 8 iterations, offset 2 | within 0.3 dB | 0.15 dB (400 frames per point) | `python3 scripts/accuracy.py --frames 400 --codes bg1_z384` |
+
+Each accuracy crossing rests on four or five frame errors near FER 1e-2, so it is uncertain by about 0.1 dB. Synthesis and layout (`make synth`, `make pnr`) have not been run for this release.
+
+## Known issues
+
+Tests in `dv/known_failing.txt` are run by `make test` and reported as known failures without failing it.
+
+| Issue | Reason |
+|---|---|
+| The encoder is not built | An encode descriptor completes with `desc_error`. |
+| `make synth` and `make pnr` do not exist yet | Timing at 320 MHz in ASAP7 has not been measured for the full instance. |
+| Coverage and formal proofs are not run | They join once every unit, the encoder included, runs at the top level. |
