@@ -16,8 +16,8 @@ module dlp_ram_1r1w #(
   // macro mapping hook
   localparam int unsigned MACRO_MIN_BITS = 4096;
 
-  // Arrays over MACRO_MIN_BITS bits are meant for fakeregfile_* macros. No mapping is written yet,
-  // so such a build stops here rather than inferring a flop array.
+  // arrays over MACRO_MIN_BITS bits belong on fakeregfile_* macros, and until that mapping is
+  // written such a build stops here rather than inferring a flop array
   if (WIDTH * DEPTH > MACRO_MIN_BITS) begin : gen_macro
     $error("dlp_ram_1r1w: no macro mapping for %0d x %0d", DEPTH, WIDTH);
   end
