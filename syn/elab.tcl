@@ -7,8 +7,8 @@ yosys hierarchy -check -top $top
 yosys proc
 
 # structural checks
-# The design is flattened first so that a loop through several modules is found too. slang ties an
-# unassigned variable to x, so the caller looks for all-x connections in the dump.
+# the design is flattened so that a loop through several modules is found too, and because slang
+# ties an unassigned variable to x the caller looks for all-x connections in the dump
 yosys flatten
 yosys check
 yosys write_rtlil $::env(DLP_ELAB_RTLIL)
