@@ -40,7 +40,7 @@ efficiency: $(EFFICIENCY_TARGETS)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --record --unit "$(UNIT)" --unit-tests "$(UNIT_TESTS)" \
-		--tb-tests "$(TB_TESTS)"
+		--tb-tests "$(TB_TESTS)" --test "$(TEST)"
 
 mutants-ci:
 	@if [ -z "$(strip $(MUTANT_CI_UNITS))" ]; then \

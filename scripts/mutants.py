@@ -309,7 +309,9 @@ def run_mutant(row, tests, timeout):
     return "survived", ""
 
 
-def tests_for(row, unit_tests, tb_tests):
+def tests_for(row, unit_tests, tb_tests, only=""):
+    if only:
+        return [only if only.startswith("unit-") else f"tb-test-{only}"]
     bench = f"unit-{row['unit']}"
     if bench in unit_tests:
         return [bench]
@@ -335,7 +337,7 @@ def run_units(units, args):
         selected.append(row)
 
     def attempt(row):
-        tests = tests_for(row, args.unit_tests.split(), args.tb_tests.split())
+        tests = tests_for(row, args.unit_tests.split(), args.tb_tests.split(), args.test)
         return run_mutant(row, tests, args.timeout) if tests else ("no test", "")
 
     killed = failed = 0
@@ -388,6 +390,7 @@ def main():
         command.add_argument("--timeout", type=int, default=900)
         command.add_argument("--record", action="store_true")
         command.add_argument("--jobs", type=int, default=2)
+        command.add_argument("--test", default="")
         command.add_argument("--table", type=pathlib.Path, default=TABLE)
     sub.add_parser("prune")
     args = parser.parse_args()
