@@ -16,21 +16,28 @@ module dlp_apb_chk
 );
 
   // subordinate quiet in reset
+  a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !pready_o && !pslverr_o);
 
   // manager sequencing
+  a_setup_then_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       psel_i && !penable_i |=> psel_i && penable_i);
+  a_access_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       psel_i && penable_i && !pready_o |=> psel_i && penable_i
       && $stable(
       {paddr_i, pwrite_i, pwdata_i, pstrb_i, pprot_i}
   ));
+  a_enable_with_select :
   assert property (@(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i);
 
   // response timing, at most one wait state
+  a_ready_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> psel_i && penable_i);
+  a_error_with_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> pready_o);
+  a_one_wait_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       psel_i && penable_i && !pready_o |=> pready_o);
 

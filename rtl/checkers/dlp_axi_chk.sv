@@ -40,20 +40,24 @@ module dlp_axi_chk
   localparam int unsigned LEN_FIFO_W = $clog2(LEN_FIFO_DEPTH);
 
   // quiet in reset
+  a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !m_axi_arvalid_o && !m_axi_awvalid_o
       && !m_axi_wvalid_o && !m_axi_rready_o && !m_axi_bready_o);
 
   // valid and payload held until ready
+  a_ar_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o
       && $stable(
       {m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o}
   ));
+  a_aw_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o
       && $stable(
       {m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o}
   ));
+  a_w_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o
       && $stable(
@@ -70,14 +74,18 @@ module dlp_axi_chk
         && addr[BEAT_BYTES_W-1:0] == '0 && size == AXI_SIZE_64B && burst == AXI_BURST_INCR;
   endfunction
 
+  a_ar_burst_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_arvalid_o |-> burst_legal(
       m_axi_araddr_o[BURST_BYTES_W-1:0], m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o
   ));
+  a_aw_burst_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_awvalid_o |-> burst_legal(
       m_axi_awaddr_o[BURST_BYTES_W-1:0], m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o
   ));
+  a_ar_id_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_arvalid_o |-> m_axi_arid_o < AXI_ID_W'(RD_CLIENTS));
+  a_aw_id_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_awvalid_o |-> m_axi_awid_o < AXI_ID_W'(WR_CLIENTS));
 
@@ -120,12 +128,15 @@ module dlp_axi_chk
     end
   end
 
+  a_w_after_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_wvalid_o |-> !len_empty);
+  a_wlast_position :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       w_fire |-> m_axi_wlast_o == (w_count_q == len_head));
 
   // client side handshakes
   for (genvar client = 0; client < RD_CLIENTS; client++) begin : g_rd_client
+    a_rd_beat_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         axi_client_rd_beat_valid_o[client] && !client_axi_rd_beat_ready_i[client]
         |=> axi_client_rd_beat_valid_o[client] && $stable(
@@ -134,6 +145,7 @@ module dlp_axi_chk
   end
 
   for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_wr_client
+    a_wr_beat_last :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         client_axi_wr_beat_valid_i[client] && axi_client_wr_beat_ready_o[client]
         |=> m_axi_wlast_o == $past(

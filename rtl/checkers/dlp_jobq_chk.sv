@@ -10,11 +10,11 @@ module dlp_jobq_chk
     input logic                          rec_resp_valid_i,
     input logic                          ring_done_adv_o,
     input logic         [RING_IDX_W-1:0] ring_done_idx_o,
-    input logic                          done_valid,
-    input logic                          done_rec_issued,
-    input logic                          done_idle,
-    input logic                          done_drained,
-    input logic         [RING_IDX_W-1:0] done_slot,
+    input logic                          done_valid_i,
+    input logic                          done_rec_issued_i,
+    input logic                          done_idle_i,
+    input logic                          done_drained_i,
+    input logic         [RING_IDX_W-1:0] done_slot_i,
     input logic                          task_valid_o,
     input logic                          task_ready_i,
     input dlp_cb_task_t                  task_o
@@ -42,16 +42,22 @@ module dlp_jobq_chk
     end
   end
 
+  a_record_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_grant_i |-> done_valid && !done_rec_issued && done_slot == expect_idx_q);
+      rec_grant_i |-> done_valid_i && !done_rec_issued_i && done_slot_i == expect_idx_q);
+  a_record_after_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_grant_i |-> done_idle && done_drained);
+      rec_grant_i |-> done_idle_i && done_drained_i);
+  a_one_record_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_grant_i |-> !record_open_q);
 
   // the completion index moves only on the record's write response
+  a_done_on_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ring_done_adv_o |-> rec_resp_valid_i && record_open_q && done_rec_issued);
+      ring_done_adv_o |-> rec_resp_valid_i && record_open_q && done_rec_issued_i);
+  a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_resp_valid_i |-> record_open_q);
+  a_done_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_done_idx_o == expect_idx_q);
 
   // tasks of one job in code-block order
@@ -65,10 +71,13 @@ module dlp_jobq_chk
     end
   end
 
+  a_first_cb_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       task_valid_o && task_o.first_cb |-> task_o.cb_index == '0);
+  a_cb_index_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       task_valid_o && !task_o.first_cb |-> task_o.cb_index == expect_cb_q);
+  a_task_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       task_valid_o && !task_ready_i |=> task_valid_o && $stable(
       task_o
@@ -85,11 +94,11 @@ bind dlp_jobq_ring dlp_jobq_chk u_jobq_chk (
     .rec_resp_valid_i (rec_resp_valid_i),
     .ring_done_adv_o  (ring_done_adv_o),
     .ring_done_idx_o  (ring_done_idx_o),
-    .done_valid       (job_q[done_seq_q].valid),
-    .done_rec_issued  (job_q[done_seq_q].rec_issued),
-    .done_idle        (wr_idle_i[done_seq_q]),
-    .done_drained     (job_q[done_seq_q].finished == job_q[done_seq_q].issued),
-    .done_slot        (job_q[done_seq_q].slot),
+    .done_valid_i     (job_q[done_seq_q].valid),
+    .done_rec_issued_i(job_q[done_seq_q].rec_issued),
+    .done_idle_i      (wr_idle_i[done_seq_q]),
+    .done_drained_i   (job_q[done_seq_q].finished == job_q[done_seq_q].issued),
+    .done_slot_i      (job_q[done_seq_q].slot),
     .task_valid_o     (task_valid_o),
     .task_ready_i     (task_ready_i),
     .task_o           (task_o)

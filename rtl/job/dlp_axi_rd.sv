@@ -180,7 +180,7 @@ module dlp_axi_rd
 
   assign m_axi_rready_o = rready_q;
 
-  // burst ends are counted from the command length, so rlast is only checked
+  // burst ends are counted from the command length, so rlast goes unused
   assign r_unused = {m_axi_rlast_i, m_axi_rresp_i[0]};
 
   // slot fill

@@ -68,6 +68,32 @@ module dlp_jobq
   localparam int unsigned RING_EVENTS = 5;
   localparam int unsigned EVENTS = 2 * RING_EVENTS + 2;
 
+  // two outstanding transfers in issue order, oldest in entry 0
+  typedef struct packed {
+    logic [1:0] valid;
+    logic [1:0] hi;
+  } order_t;
+
+  function automatic order_t order_step(input order_t order, input logic pop, input logic push,
+                                        input logic push_hi);
+    order_t next;
+    next = order;
+    if (pop) begin
+      next.valid = {1'b0, next.valid[1]};
+      next.hi = {1'b0, next.hi[1]};
+    end
+    if (push) begin
+      if (next.valid[0]) begin
+        next.valid[1] = 1'b1;
+        next.hi[1] = push_hi;
+      end else begin
+        next.valid[0] = 1'b1;
+        next.hi[0] = push_hi;
+      end
+    end
+    return next;
+  endfunction
+
   // per-ring wiring
   logic [1:0] fetch_req;
   logic [1:0][AXI_ADDR_W-1:0] fetch_addr;
@@ -153,12 +179,11 @@ module dlp_jobq
   logic [AXI_ADDR_W-1:0] fetch_cmd_addr_q;
   logic fetch_load;
   logic fetch_pick_hi;
-  logic [1:0] fetch_order_q;
-  logic [1:0] fetch_order_hi_q;
+  order_t fetch_order_q;
   logic fetch_beat_hi;
   logic beat_last_unused;
 
-  assign fetch_load = !fetch_cmd_valid_q && fetch_req != '0 && fetch_order_q != 2'b11;
+  assign fetch_load = !fetch_cmd_valid_q && fetch_req != '0 && fetch_order_q.valid != 2'b11;
   assign fetch_pick_hi = fetch_req[PRIO_HI];
   assign fetch_grant[PRIO_HI] = fetch_load && fetch_pick_hi;
   assign fetch_grant[PRIO_LO] = fetch_load && !fetch_pick_hi;
@@ -187,31 +212,13 @@ module dlp_jobq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_order_q <= '0;
-      fetch_order_hi_q <= '0;
-    end else begin
-      logic [1:0] order;
-      logic [1:0] order_hi;
-      order = fetch_order_q;
-      order_hi = fetch_order_hi_q;
-      if (axi_jobq_rd_beat_valid_i) begin
-        order = {1'b0, order[1]};
-        order_hi = {1'b0, order_hi[1]};
-      end
-      if (fetch_load) begin
-        if (order[0]) begin
-          order[1] = 1'b1;
-          order_hi[1] = fetch_pick_hi;
-        end else begin
-          order[0] = 1'b1;
-          order_hi[0] = fetch_pick_hi;
-        end
-      end
-      fetch_order_q <= order;
-      fetch_order_hi_q <= order_hi;
+    end else if (axi_jobq_rd_beat_valid_i || fetch_load) begin
+      fetch_order_q <=
+          order_step(fetch_order_q, axi_jobq_rd_beat_valid_i, fetch_load, fetch_pick_hi);
     end
   end
 
-  assign fetch_beat_hi = fetch_order_hi_q[0];
+  assign fetch_beat_hi = fetch_order_q.hi[0];
   assign desc_valid[PRIO_HI] = axi_jobq_rd_beat_valid_i && fetch_beat_hi;
   assign desc_valid[PRIO_LO] = axi_jobq_rd_beat_valid_i && !fetch_beat_hi;
 
@@ -223,10 +230,9 @@ module dlp_jobq
   dlp_job_rec_t rec_q;
   logic rec_load;
   logic rec_pick_hi;
-  logic [1:0] rec_order_q;
-  logic [1:0] rec_order_hi_q;
+  order_t rec_order_q;
 
-  assign rec_load = !rec_cmd_valid_q && !rec_beat_valid_q && rec_req != '0 && rec_order_q != 2'b11;
+  assign rec_load = !rec_cmd_valid_q && !rec_beat_valid_q && rec_req != '0 && rec_order_q.valid != 2'b11;
   assign rec_pick_hi = rec_req[PRIO_HI];
   assign rec_grant[PRIO_HI] = rec_load && rec_pick_hi;
   assign rec_grant[PRIO_LO] = rec_load && !rec_pick_hi;
@@ -269,32 +275,13 @@ module dlp_jobq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_order_q <= '0;
-      rec_order_hi_q <= '0;
-    end else begin
-      logic [1:0] order;
-      logic [1:0] order_hi;
-      order = rec_order_q;
-      order_hi = rec_order_hi_q;
-      if (axi_jobq_wr_resp_valid_i) begin
-        order = {1'b0, order[1]};
-        order_hi = {1'b0, order_hi[1]};
-      end
-      if (rec_load) begin
-        if (order[0]) begin
-          order[1] = 1'b1;
-          order_hi[1] = rec_pick_hi;
-        end else begin
-          order[0] = 1'b1;
-          order_hi[0] = rec_pick_hi;
-        end
-      end
-      rec_order_q <= order;
-      rec_order_hi_q <= order_hi;
+    end else if (axi_jobq_wr_resp_valid_i || rec_load) begin
+      rec_order_q <= order_step(rec_order_q, axi_jobq_wr_resp_valid_i, rec_load, rec_pick_hi);
     end
   end
 
-  assign rec_resp_valid[PRIO_HI] = axi_jobq_wr_resp_valid_i && rec_order_hi_q[0];
-  assign rec_resp_valid[PRIO_LO] = axi_jobq_wr_resp_valid_i && !rec_order_hi_q[0];
+  assign rec_resp_valid[PRIO_HI] = axi_jobq_wr_resp_valid_i && rec_order_q.hi[0];
+  assign rec_resp_valid[PRIO_LO] = axi_jobq_wr_resp_valid_i && !rec_order_q.hi[0];
 
   // data errors, attributed by client priority
   logic rd_err_hi;

@@ -33,6 +33,20 @@ module dlp_jobq_abort
     pos_t pos;
   } abort_t;
 
+  function automatic logic [ABORTS-1:0] first_set(input logic [ABORTS-1:0] match);
+    logic [ABORTS-1:0] first;
+    logic found;
+    first = '0;
+    found = 1'b0;
+    for (int unsigned entry = 0; entry < ABORTS; entry++) begin
+      if (!found && match[entry]) begin
+        first[entry] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    return first;
+  endfunction
+
   // pending aborts, oldest in entry 0
   abort_t [ABORTS-1:0] abort_q;
   logic abort_in_valid_q;
@@ -46,6 +60,7 @@ module dlp_jobq_abort
   logic sweep_drop;
   logic [ABORTS-1:0] abort_remove;
   logic [$clog2(ABORTS):0] abort_count;
+  abort_t [ABORTS-1:0] abort_shifted;
 
   // the arrival claim goes first, and a new abort waits a cycle so it sees the arriving tag
   assign abort_take = abort_in_valid_q && !desc_valid_i;
@@ -71,34 +86,26 @@ module dlp_jobq_abort
     abort_drop_new = abort_take && job_hit_o == '0 && !abort_store;
   end
 
-  always_comb begin
-    logic found;
-    arrive_hit = '0;
-    found = 1'b0;
-    for (int unsigned entry = 0; entry < ABORTS; entry++) begin
-      if (!found && desc_arrive_i && abort_q[entry].valid && abort_q[entry].tag == desc_tag_i) begin
-        arrive_hit[entry] = 1'b1;
-        found = 1'b1;
-      end
-    end
-    arrive_claim_o = found;
-  end
+  // oldest matching entry, for an arriving descriptor and for the fetch sweep
+  logic [ABORTS-1:0] arrive_match;
+  logic [ABORTS-1:0] sweep_match;
 
   always_comb begin
-    logic found;
-    sweep_hit = '0;
-    found = 1'b0;
     for (int unsigned entry = 0; entry < ABORTS; entry++) begin
-      if (!found && !desc_valid_i && !abort_in_valid_q && abort_q[entry].valid
-          && abort_q[entry].pos == proc_pos_i) begin
-        sweep_hit[entry] = 1'b1;
-        found = 1'b1;
-      end
+      arrive_match[entry] = desc_arrive_i && abort_q[entry].valid
+          && abort_q[entry].tag == desc_tag_i;
+      sweep_match[entry] = !desc_valid_i && !abort_in_valid_q && abort_q[entry].valid
+          && abort_q[entry].pos == proc_pos_i;
     end
-    sweep_drop = found;
   end
+
+  assign arrive_hit = first_set(arrive_match);
+  assign sweep_hit = first_set(sweep_match);
+  assign arrive_claim_o = arrive_match != '0;
+  assign sweep_drop = sweep_match != '0;
 
   assign abort_remove = arrive_hit | sweep_hit;
+  assign abort_shifted = {abort_t'('0), abort_q[ABORTS-1:1]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,7 +129,7 @@ module dlp_jobq_abort
             shift = shift | abort_remove[lower];
           end
           if (shift) begin
-            abort_q[entry] <= (entry + 1 < ABORTS) ? abort_q[(entry+1)%ABORTS] : '0;
+            abort_q[entry] <= abort_shifted[entry];
           end
         end
       end else if (abort_store) begin

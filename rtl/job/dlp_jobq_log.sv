@@ -17,41 +17,33 @@ module dlp_jobq_log
   // one mailbox per source, drained one entry per cycle
   logic [SOURCES-1:0] box_full_q;
   dlp_err_entry_t [SOURCES-1:0] box_q;
-  logic [SOURCE_W-1:0] last_q;
   logic [SOURCE_W-1:0] pick;
+  logic [SOURCES-1:0] pick_onehot;
   logic pick_valid;
 
-  always_comb begin
-    pick = '0;
-    pick_valid = 1'b0;
-    for (int unsigned source = 0; source < SOURCES; source++) begin
-      if (!pick_valid && box_full_q[source] && SOURCE_W'(source) > last_q) begin
-        pick = SOURCE_W'(source);
-        pick_valid = 1'b1;
-      end
-    end
-    for (int unsigned source = 0; source < SOURCES; source++) begin
-      if (!pick_valid && box_full_q[source]) begin
-        pick = SOURCE_W'(source);
-        pick_valid = 1'b1;
-      end
-    end
-  end
+  dlp_axi_arb #(
+      .CLIENTS(SOURCES)
+  ) u_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (box_full_q),
+      .hi_i         ('0),
+      .take_i       (1'b1),
+      .grant_valid_o(pick_valid),
+      .grant_idx_o  (pick),
+      .grant_o      (pick_onehot)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       box_full_q <= '0;
-      last_q <= '0;
       jobq_regs_err_valid_o <= 1'b0;
     end else begin
       jobq_regs_err_valid_o <= pick_valid;
-      if (pick_valid) begin
-        last_q <= pick;
-      end
       for (int unsigned source = 0; source < SOURCES; source++) begin
         if (event_valid_i[source]) begin
           box_full_q[source] <= 1'b1;
-        end else if (pick_valid && pick == SOURCE_W'(source)) begin
+        end else if (pick_onehot[source]) begin
           box_full_q[source] <= 1'b0;
         end
       end

@@ -74,6 +74,9 @@ module dlp_jobq_ring
   localparam int unsigned POS_W = 16;
   localparam int unsigned CB_CNT_W = CB_W + 1;
   localparam int unsigned SLOT_BYTES_W = 6;
+  localparam int unsigned HARQ_ALIGN = 64;
+  localparam int unsigned CB_CRC_BITS = 24;
+  localparam int unsigned CB_REC_BYTES = 4;
 
   typedef logic [POS_W-1:0] pos_t;
 
@@ -242,8 +245,9 @@ module dlp_jobq_ring
   assign task_offer = disp_state_q == DS_DISPATCH && !task_valid_q && !task_stop;
   assign setup_go = setup_done && setup_desc_ok && setup_budget_ok && !job_q[disp_seq_q].claimed;
   assign cb_e = (cb_index_q < desc_q.e0_count) ? desc_q.e0 : desc_q.e1;
-  assign ncb_stride = (AXI_ADDR_W'(ncb_q) + AXI_ADDR_W'(63)) & ~AXI_ADDR_W'(63);
-  assign cb_payload = (desc_q.c == CB_W'(1)) ? desc_q.kp : desc_q.kp - KP_W'(24);
+  assign ncb_stride = (AXI_ADDR_W'(ncb_q) + AXI_ADDR_W'(HARQ_ALIGN - 1))
+      & ~AXI_ADDR_W'(HARQ_ALIGN - 1);
+  assign cb_payload = (desc_q.c == CB_W'(1)) ? desc_q.kp : desc_q.kp - KP_W'(CB_CRC_BITS);
   assign out_stride = AXI_ADDR_W'(cb_payload >> 3);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -303,7 +307,7 @@ module dlp_jobq_ring
       harq_in_addr_q <= harq_in_addr_q + ncb_stride;
       harq_out_addr_q <= harq_out_addr_q + ncb_stride;
       out_addr_q <= out_addr_q + out_stride;
-      status_addr_q <= status_addr_q + AXI_ADDR_W'(4);
+      status_addr_q <= status_addr_q + AXI_ADDR_W'(CB_REC_BYTES);
     end
   end
 

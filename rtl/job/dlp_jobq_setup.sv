@@ -25,6 +25,12 @@ module dlp_jobq_setup
   localparam int unsigned K0_NUM_W = 21;
   localparam int unsigned STEP_W = $clog2(MUL_STEPS + 1);
   localparam int unsigned TB_CRC16_MAX = 3824;
+  localparam int unsigned TB_CRC16_BITS = 16;
+  localparam int unsigned TB_CRC24_BITS = 24;
+  localparam int unsigned CB_CRC_BITS = 24;
+  localparam int unsigned BEAT_BYTES_W = 6;
+  localparam int unsigned TAIL_KP_SHIFT = 9;
+  localparam int unsigned TAIL_FIXED = 2;
 
   typedef logic signed [COST_W-1:0] cost_t;
 
@@ -63,6 +69,10 @@ module dlp_jobq_setup
           || folded == 4'd9);
       default: return 1'b0;
     endcase
+  endfunction
+
+  function automatic logic [31:0] ceil_beats(input logic [31:0] bytes);
+    return (bytes + 32'((1 << BEAT_BYTES_W) - 1)) >> BEAT_BYTES_W;
   endfunction
 
   // rate-matching numerator of 38.212 Table 5.4.2.1-2
@@ -107,7 +117,7 @@ module dlp_jobq_setup
   assign e1_used = desc_i.e0_count < desc_i.c;
   assign e_max = (e0_used && (!e1_used || desc_i.e0 >= desc_i.e1)) ? desc_i.e0 : desc_i.e1;
   assign tb_plus_crc = (A_W + 1)'(desc_i.tbs)
-      + ((desc_i.tbs <= A_W'(TB_CRC16_MAX)) ? (A_W + 1)'(16) : (A_W + 1)'(24));
+      + ((desc_i.tbs <= A_W'(TB_CRC16_MAX)) ? (A_W + 1)'(TB_CRC16_BITS) : (A_W + 1)'(TB_CRC24_BITS));
 
   // every check except the segmentation product
   logic code_ok;
@@ -127,11 +137,11 @@ module dlp_jobq_setup
   )) && (!e1_used || e_fits_qm(
       desc_i.e1, desc_i.qm
   ));
-  assign addr_ok = (!desc_i.harq_combine || desc_i.harq_in_addr[5:0] == '0)
-      && (!desc_i.harq_write || desc_i.harq_out_addr[5:0] == '0)
+  assign addr_ok = (!desc_i.harq_combine || desc_i.harq_in_addr[BEAT_BYTES_W-1:0] == '0)
+      && (!desc_i.harq_write || desc_i.harq_out_addr[BEAT_BYTES_W-1:0] == '0)
       && desc_i.status_addr[1:0] == '0;
   assign seg_ok = (desc_i.c == CB_W'(1)) ? (A_W + 1)'(desc_i.kp) == tb_plus_crc
-      : desc_i.kp >= KP_W'(24) && desc_i.kp[2:0] == '0;
+      : desc_i.kp >= KP_W'(CB_CRC_BITS) && desc_i.kp[2:0] == '0;
   assign fields_ok = code_ok && ncb_ok && e_ok && addr_ok && seg_ok;
 
   // cost terms
@@ -168,7 +178,7 @@ module dlp_jobq_setup
   cost_t kp_payload;
 
   assign c_minus_one = desc_i.c - 1'b1;
-  assign kp_payload  = cost_t'(desc_i.kp) - cost_t'(24);
+  assign kp_payload  = cost_t'(desc_i.kp) - cost_t'(CB_CRC_BITS);
 
   // k0 quotient search
   logic [K0_NUM_W-1:0] k0_rem_q;
@@ -222,7 +232,7 @@ module dlp_jobq_setup
         end
         ST_INIT1: begin
           desc_ok_q <= fields_ok_q
-              && (desc_i.c == CB_W'(1) || mul_kp_q == cost_t'(desc_i.tbs) + cost_t'(24));
+              && (desc_i.c == CB_W'(1) || mul_kp_q == cost_t'(desc_i.tbs) + cost_t'(TB_CRC24_BITS));
           state_q <= ST_INIT2;
         end
         ST_INIT2: begin
@@ -263,13 +273,13 @@ module dlp_jobq_setup
         e_max_q <= e_max;
       end
       ST_PREP2: begin
-        ceil_ncb_q <= NCB_W'((32'(ncb_q) + 32'd63) >> 6);
-        ceil_e_q <= E_W'((32'(e_max_q) + 32'd63) >> 6);
-        ceil_n_q <= NCB_W'((32'(full_n_q) + 32'd63) >> 6);
+        ceil_ncb_q <= NCB_W'(ceil_beats(32'(ncb_q)));
+        ceil_e_q <= E_W'(ceil_beats(32'(e_max_q)));
+        ceil_n_q <= NCB_W'(ceil_beats(32'(full_n_q)));
         tail_q <= cost_t'(bg_sys_cols(
             desc_i.bg
-        )) + (cost_t'(desc_i.kp) >>> 9) + (cost_t'(latency_q) << 1) + cost_t'(2) +
-            cost_t'(CAP_TAIL_OVH);
+        )) + (cost_t'(desc_i.kp) >>> TAIL_KP_SHIFT) + (cost_t'(latency_q) << 1) +
+            cost_t'(TAIL_FIXED) + cost_t'(CAP_TAIL_OVH);
         k0_rem_q <= k0_numerator(desc_i.bg, desc_i.rv, ncb_q);
         k0_q <= '0;
       end

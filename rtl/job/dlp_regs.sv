@@ -62,20 +62,28 @@ module dlp_regs
   localparam logic [APB_ADDR_W-1:0] REG_ERR_POP = 12'h054;
 
   // ring register blocks
-  localparam logic [APB_ADDR_W-1:6] RING_HI_BLOCK = 6'h04;
-  localparam logic [APB_ADDR_W-1:6] RING_LO_BLOCK = 6'h05;
-  localparam logic [4:0] Q_BASE = 5'h00;
-  localparam logic [4:0] Q_SIZE = 5'h04;
-  localparam logic [4:0] Q_DB = 5'h08;
-  localparam logic [4:0] Q_PROD = 5'h0C;
-  localparam logic [4:0] Q_FETCH = 5'h10;
-  localparam logic [4:0] Q_DONE = 5'h14;
-  localparam logic [4:0] Q_ABORT = 5'h18;
-  localparam logic [4:0] Q_STATUS = 5'h1C;
+  localparam int unsigned RING_BLOCK_LSB = 6;
+  localparam int unsigned RING_OFFSET_W = 5;
+  localparam logic [APB_ADDR_W-1:RING_BLOCK_LSB] RING_HI_BLOCK = 6'h04;
+  localparam logic [APB_ADDR_W-1:RING_BLOCK_LSB] RING_LO_BLOCK = 6'h05;
+  localparam logic [RING_OFFSET_W-1:0] Q_BASE = 5'h00;
+  localparam logic [RING_OFFSET_W-1:0] Q_SIZE = 5'h04;
+  localparam logic [RING_OFFSET_W-1:0] Q_DB = 5'h08;
+  localparam logic [RING_OFFSET_W-1:0] Q_PROD = 5'h0C;
+  localparam logic [RING_OFFSET_W-1:0] Q_FETCH = 5'h10;
+  localparam logic [RING_OFFSET_W-1:0] Q_DONE = 5'h14;
+  localparam logic [RING_OFFSET_W-1:0] Q_ABORT = 5'h18;
+  localparam logic [RING_OFFSET_W-1:0] Q_STATUS = 5'h1C;
 
+  // register fields
   localparam int unsigned IRQ_HI = 0;
   localparam int unsigned IRQ_LO = 1;
   localparam int unsigned IRQ_ERR = 2;
+  localparam int unsigned IRQ_W = 3;
+  localparam int unsigned Q_STATUS_RUNNING = 16;
+  localparam int unsigned ERR_STATUS_OVERFLOW = 8;
+  localparam int unsigned ERR_HEAD0_VALID = 31;
+  localparam int unsigned ERR_HEAD0_FIELDS_W = $bits(dlp_err_entry_t) - AXI_ADDR_W;
   localparam int unsigned LOG_DEPTH = 16;
   localparam int unsigned LOG_W = $clog2(LOG_DEPTH);
   localparam int unsigned RING_BASE_LSB = 6;
@@ -87,8 +95,8 @@ module dlp_regs
   // register state
   logic [1:0][OFFSET_W-1:0] oms_offset_q;
   logic [LATENCY_W-1:0] mem_latency_q;
-  logic [2:0] irq_status_q;
-  logic [2:0] irq_enable_q;
+  logic [IRQ_W-1:0] irq_status_q;
+  logic [IRQ_W-1:0] irq_enable_q;
   logic [1:0][AXI_ADDR_W-1:RING_BASE_LSB] ring_base_q;
   ring_idx_t [1:0] ring_size_q;
   ring_idx_t [1:0] ring_prod_q;
@@ -107,7 +115,7 @@ module dlp_regs
   // address decode
   logic ring_access;
   logic ring_sel;
-  logic [4:0] ring_offset;
+  logic [RING_OFFSET_W-1:0] ring_offset;
   logic reg_mapped;
   logic reg_writable;
   logic [APB_DATA_W-1:0] reg_rdata;
@@ -116,10 +124,10 @@ module dlp_regs
   logic [LOG_W:0] log_count_q;
   logic log_overflow_q;
 
-  assign ring_access = paddr_i[APB_ADDR_W-1:6] == RING_HI_BLOCK
-      || paddr_i[APB_ADDR_W-1:6] == RING_LO_BLOCK;
-  assign ring_sel = paddr_i[APB_ADDR_W-1:6] == RING_HI_BLOCK;
-  assign ring_offset = paddr_i[4:0];
+  assign ring_access = paddr_i[APB_ADDR_W-1:RING_BLOCK_LSB] == RING_HI_BLOCK
+      || paddr_i[APB_ADDR_W-1:RING_BLOCK_LSB] == RING_LO_BLOCK;
+  assign ring_sel = paddr_i[APB_ADDR_W-1:RING_BLOCK_LSB] == RING_HI_BLOCK;
+  assign ring_offset = paddr_i[RING_OFFSET_W-1:0];
 
   always_comb begin
     reg_mapped = 1'b1;
@@ -128,7 +136,7 @@ module dlp_regs
     if (paddr_i[1:0] != 2'b00) begin
       reg_mapped = 1'b0;
     end else if (ring_access) begin
-      if (paddr_i[5]) begin
+      if (paddr_i[RING_BLOCK_LSB-1:RING_OFFSET_W] != '0) begin
         reg_mapped = 1'b0;
       end else begin
         unique case (ring_offset)
@@ -146,7 +154,7 @@ module dlp_regs
           Q_DONE: reg_rdata = APB_DATA_W'(jobq_regs_done_idx_i[ring_sel]);
           Q_STATUS: begin
             reg_rdata = APB_DATA_W'(ring_pending_q[ring_sel]);
-            reg_rdata[16] = jobq_regs_running_i[ring_sel];
+            reg_rdata[Q_STATUS_RUNNING] = jobq_regs_running_i[ring_sel];
           end
           default: reg_mapped = 1'b0;
         endcase
@@ -181,11 +189,12 @@ module dlp_regs
         REG_ERR_STATUS: begin
           reg_writable = 1'b1;
           reg_rdata = APB_DATA_W'(log_count_q);
-          reg_rdata[8] = log_overflow_q;
+          reg_rdata[ERR_STATUS_OVERFLOW] = log_overflow_q;
         end
         REG_ERR_HEAD0: begin
           if (!log_empty) begin
-            reg_rdata = {1'b1, 11'd0, log_head[19:0]};
+            reg_rdata = APB_DATA_W'(log_head[ERR_HEAD0_FIELDS_W-1:0]);
+            reg_rdata[ERR_HEAD0_VALID] = 1'b1;
           end
         end
         REG_ERR_HEAD1: begin
@@ -228,7 +237,7 @@ module dlp_regs
       access_err   = 1'b1;
       log_unmapped = 1'b1;
     end else if (pwrite_i) begin
-      if (!reg_writable || pstrb_i != 4'hF) begin
+      if (!reg_writable || pstrb_i != '1) begin
         access_err = 1'b1;
       end else if (ring_access && (db_reject || ring_reject)) begin
         access_err = 1'b1;
@@ -245,7 +254,7 @@ module dlp_regs
 
   always_comb begin
     apb_log_push = access && (log_unmapped || (pwrite_i && reg_mapped && reg_writable
-        && pstrb_i == 4'hF && ring_access && (db_reject || ring_reject)));
+        && pstrb_i == '1 && ring_access && (db_reject || ring_reject)));
     apb_log_entry = '0;
     apb_log_entry.addr = AXI_ADDR_W'(paddr_i);
     if (log_unmapped) begin
@@ -276,14 +285,14 @@ module dlp_regs
 
   // register writes
   logic do_write;
-  logic [2:0] irq_clear;
+  logic [IRQ_W-1:0] irq_clear;
   logic log_pop;
   logic overflow_clear;
 
   assign do_write = access && write_ok;
-  assign irq_clear = (do_write && !ring_access && paddr_i == REG_IRQ_STATUS) ? pwdata_i[2:0] : '0;
+  assign irq_clear = (do_write && !ring_access && paddr_i == REG_IRQ_STATUS) ? pwdata_i[IRQ_W-1:0] : '0;
   assign log_pop = do_write && !ring_access && paddr_i == REG_ERR_POP;
-  assign overflow_clear = do_write && !ring_access && paddr_i == REG_ERR_STATUS && pwdata_i[8];
+  assign overflow_clear = do_write && !ring_access && paddr_i == REG_ERR_STATUS && pwdata_i[ERR_STATUS_OVERFLOW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,7 +304,7 @@ module dlp_regs
         REG_OMS_OFFSET_BG1: oms_offset_q[0] <= pwdata_i[OFFSET_W-1:0];
         REG_OMS_OFFSET_BG2: oms_offset_q[1] <= pwdata_i[OFFSET_W-1:0];
         REG_MEM_LATENCY: mem_latency_q <= pwdata_i[LATENCY_W-1:0];
-        REG_IRQ_ENABLE: irq_enable_q <= pwdata_i[2:0];
+        REG_IRQ_ENABLE: irq_enable_q <= pwdata_i[IRQ_W-1:0];
         default: ;
       endcase
     end
@@ -423,7 +432,7 @@ module dlp_regs
   end
 
   // interrupts
-  logic [2:0] irq_set;
+  logic [IRQ_W-1:0] irq_set;
 
   assign irq_set[IRQ_HI]  = jobq_regs_done_adv_i[PRIO_HI];
   assign irq_set[IRQ_LO]  = jobq_regs_done_adv_i[PRIO_LO];
