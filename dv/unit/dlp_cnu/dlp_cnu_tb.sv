@@ -9,6 +9,8 @@ module dlp_cnu_tb;
   localparam int unsigned RECS_MAX = 1024;
   localparam int unsigned WATCHDOG_CYCLES = 50000;
   localparam int unsigned REPORT_MAX = 10;
+  localparam int unsigned HEADER_FIELDS = 9;
+  localparam int unsigned LINE_FIELDS = 19;
 
   typedef logic [LANES-1:0][APP_W-1:0] app_word_t;
   typedef dlp_pkg::dlp_c2v_rec_t [LANES-1:0] rec_word_t;
@@ -114,6 +116,12 @@ module dlp_cnu_tb;
     return word;
   endfunction
 
+  task automatic give_up(input string message);
+    $display("ERROR %s", message);
+    $display("FAIL");
+    $fatal(1);
+  endtask
+
   task automatic report_app(input int cycle, input string what, input app_word_t got,
                             input app_word_t expected);
     errors++;
@@ -153,7 +161,7 @@ module dlp_cnu_tb;
     int v2c_count;
     int app_new_count;
     int rec_count;
-    int header[9];
+    int header[HEADER_FIELDS];
     int header_fields;
     int cycle;
 
@@ -162,15 +170,11 @@ module dlp_cnu_tb;
     checks_rec = 0;
     checks_app = 0;
     if (!$value$plusargs("vectors=%s", dir)) begin
-      $display("ERROR no +vectors=<dir> given");
-      $display("FAIL");
-      $fatal(1);
+      give_up("no +vectors=<dir> given");
     end
     file = $fopen({dir, "/cycles.txt"}, "r");
     if (file == 0) begin
-      $display("ERROR cannot open %s/cycles.txt", dir);
-      $display("FAIL");
-      $fatal(1);
+      give_up($sformatf("cannot open %s/cycles.txt", dir));
     end
     header_fields = 0;
     foreach (header[field]) header_fields += $fscanf(file, "%d", header[field]);
@@ -179,11 +183,9 @@ module dlp_cnu_tb;
     v2c_count = header[2];
     app_new_count = header[3];
     rec_count = header[4];
-    if (header_fields != 9 || header[5] != LANES || app_count > WORDS_MAX || v2c_count > WORDS_MAX
+    if (header_fields != HEADER_FIELDS || header[5] != LANES || app_count > WORDS_MAX || v2c_count > WORDS_MAX
         || app_new_count > WORDS_MAX || rec_count > RECS_MAX || total > WATCHDOG_CYCLES) begin
-      $display("ERROR vector header does not fit this bench");
-      $display("FAIL");
-      $fatal(1);
+      give_up("vector header does not fit this bench");
     end
     $readmemh({dir, "/app.hex"}, app_mem, 0, app_count - 1);
     $readmemh({dir, "/v2c.hex"}, v2c_mem, 0, v2c_count - 1);
@@ -212,7 +214,7 @@ module dlp_cnu_tb;
       foreach (rd_fields[field]) scanned += $fscanf(file, "%d", rd_fields[field]);
       foreach (wr_fields[field]) scanned += $fscanf(file, "%d", wr_fields[field]);
       scanned += $fscanf(file, "%d %d %d %d", acc_expected, acc_index, out_expected, out_index);
-      if (scanned != 19) begin
+      if (scanned != LINE_FIELDS) begin
         $display("ERROR cycle %0d: short vector line", cycle);
         errors++;
         break;
@@ -286,9 +288,7 @@ module dlp_cnu_tb;
   // watchdog
   initial begin
     repeat (WATCHDOG_CYCLES + 10) @(posedge clk);
-    $display("ERROR watchdog");
-    $display("FAIL");
-    $fatal(1);
+    give_up("watchdog");
   end
 
 endmodule
