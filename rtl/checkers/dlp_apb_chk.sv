@@ -32,7 +32,7 @@ module dlp_apb_chk
   a_enable_with_select :
   assert property (@(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i);
 
-  // response timing, at most one wait state
+  // response timing
   a_ready_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> psel_i && penable_i);
   a_error_with_ready :

@@ -44,7 +44,7 @@ module dlp_axi_chk
   assert property (@(posedge clk_i) !rst_ni |-> !m_axi_arvalid_o && !m_axi_awvalid_o
       && !m_axi_wvalid_o && !m_axi_rready_o && !m_axi_bready_o);
 
-  // valid and payload held until ready
+  // payload held until ready
   a_ar_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o
@@ -89,7 +89,7 @@ module dlp_axi_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_awvalid_o |-> m_axi_awid_o < AXI_ID_W'(WR_CLIENTS));
 
-  // wlast against the accepted burst lengths
+  // wlast against burst length
   logic aw_fire;
   logic [LEN_FIFO_DEPTH-1:0][AXI_LEN_W-1:0] len_fifo_q;
   logic [LEN_FIFO_W:0] len_push_q;

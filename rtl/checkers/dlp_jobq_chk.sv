@@ -20,7 +20,7 @@ module dlp_jobq_chk
     input dlp_cb_task_t                  task_o
 );
 
-  // slots complete once each, in ring order
+  // slots complete in order
   logic [RING_IDX_W-1:0] expect_idx_q;
   logic record_open_q;
 
@@ -51,7 +51,7 @@ module dlp_jobq_chk
   a_one_record_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_grant_i |-> !record_open_q);
 
-  // the completion index moves only on the record's write response
+  // completion on the write response
   a_done_on_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ring_done_adv_o |-> rec_resp_valid_i && record_open_q && done_rec_issued_i);
@@ -60,7 +60,7 @@ module dlp_jobq_chk
   a_done_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_done_idx_o == expect_idx_q);
 
-  // tasks of one job in code-block order
+  // code-block order
   logic [CB_W-1:0] expect_cb_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -21,7 +21,7 @@ module dlp_axi_arb #(
   assign hi_req   = req_i & hi_i;
   assign pick_req = (hi_req != '0) ? hi_req : req_i;
 
-  // round robin, first request above the last grant, else the lowest
+  // round robin from the last grant
   always_comb begin
     grant_idx_o = '0;
     found = 1'b0;

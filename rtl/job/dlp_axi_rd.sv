@@ -52,7 +52,7 @@ module dlp_axi_rd
   slot_cnt_t slot_used_q;
   slot_cnt_t slot_lo_used_q;
 
-  // per-client slot queues in issue order
+  // per-client slot queues
   slot_t [RD_CLIENTS-1:0][READ_SLOTS-1:0] queue_q;
   slot_cnt_t [RD_CLIENTS-1:0] queue_alloc_ptr_q;
   slot_cnt_t [RD_CLIENTS-1:0] queue_fill_ptr_q;
@@ -353,7 +353,7 @@ module dlp_axi_rd
       .rd_data_o(ram_rd_data)
   );
 
-  // burst address for the error log
+  // error burst address
   logic err_valid_s2;
   logic [CLIENT_W-1:0] err_client_s2;
 

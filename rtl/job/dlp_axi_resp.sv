@@ -130,7 +130,7 @@ module dlp_axi_resp
   assign axi_jobq_wr_err_seq_o = b_seq_s1;
   assign axi_jobq_wr_err_addr_o = b_addr_s1;
 
-  // data writes per ring and job
+  // data writes per job
   logic [1:0][1:0][PENDING_W-1:0] pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

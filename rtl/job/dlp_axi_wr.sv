@@ -48,7 +48,7 @@ module dlp_axi_wr
     client_hi[WR_ENC_HI] = 1'b1;
   end
 
-  // W order queue, one entry per issued AW
+  // W order queue
   logic [ORDER_DEPTH-1:0][CLIENT_W-1:0] order_client_q;
   logic [ORDER_DEPTH-1:0][BEAT_LEN_W-1:0] order_len_q;
   logic [ORDER_W:0] order_push_ptr_q;

@@ -68,7 +68,7 @@ module dlp_jobq
   localparam int unsigned RING_EVENTS = 5;
   localparam int unsigned EVENTS = 2 * RING_EVENTS + 2;
 
-  // two outstanding transfers in issue order, oldest in entry 0
+  // outstanding transfers, oldest first
   typedef struct packed {
     logic [1:0] valid;
     logic [1:0] hi;
@@ -173,7 +173,7 @@ module dlp_jobq
     );
   end
 
-  // descriptor fetch, high ring first, one command held until accepted
+  // descriptor fetch, high ring first
   logic fetch_cmd_valid_q;
   logic fetch_cmd_hi_q;
   logic [AXI_ADDR_W-1:0] fetch_cmd_addr_q;
@@ -222,7 +222,7 @@ module dlp_jobq
   assign desc_valid[PRIO_HI] = axi_jobq_rd_beat_valid_i && fetch_beat_hi;
   assign desc_valid[PRIO_LO] = axi_jobq_rd_beat_valid_i && !fetch_beat_hi;
 
-  // job records, high ring first, one record buffered at a time
+  // job records, high ring first
   logic rec_cmd_valid_q;
   logic rec_beat_valid_q;
   logic rec_hi_q;
@@ -271,7 +271,7 @@ module dlp_jobq
   assign jobq_axi_wr_beat_valid_o = rec_beat_valid_q;
   assign jobq_axi_wr_beat_o = '{data: rec_q, strb: '1, last: 1'b1};
 
-  // record responses return in command order
+  // record responses in order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_order_q <= '0;
@@ -283,7 +283,7 @@ module dlp_jobq
   assign rec_resp_valid[PRIO_HI] = axi_jobq_wr_resp_valid_i && rec_order_q.hi[0];
   assign rec_resp_valid[PRIO_LO] = axi_jobq_wr_resp_valid_i && !rec_order_q.hi[0];
 
-  // data errors, attributed by client priority
+  // data errors by client priority
   logic rd_err_hi;
   logic rd_err_data;
   logic wr_err_hi;

@@ -47,7 +47,7 @@ module dlp_jobq_abort
     return first;
   endfunction
 
-  // pending aborts, oldest in entry 0
+  // pending aborts, oldest first
   abort_t [ABORTS-1:0] abort_q;
   logic abort_in_valid_q;
   logic [TAG_W-1:0] abort_in_tag_q;
@@ -86,7 +86,7 @@ module dlp_jobq_abort
     abort_drop_new = abort_take && job_hit_o == '0 && !abort_store;
   end
 
-  // oldest matching entry, for an arriving descriptor and for the fetch sweep
+  // oldest matching entries
   logic [ABORTS-1:0] arrive_match;
   logic [ABORTS-1:0] sweep_match;
 

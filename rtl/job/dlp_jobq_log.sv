@@ -14,7 +14,7 @@ module dlp_jobq_log
     output dlp_err_entry_t jobq_regs_err_o
 );
 
-  // one mailbox per source, drained one entry per cycle
+  // mailboxes, one per source
   logic [SOURCES-1:0] box_full_q;
   dlp_err_entry_t [SOURCES-1:0] box_q;
   logic [SOURCE_W-1:0] pick;

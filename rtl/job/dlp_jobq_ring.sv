@@ -348,7 +348,7 @@ module dlp_jobq_ring
   assign task_valid_o = task_valid_q;
   assign task_o = task_q;
 
-  // budget clock, paused for the normal ring while the high ring runs
+  // budget clock
   logic [BUDGET_W-1:0] clock_q;
   logic clock_run;
   logic complete;

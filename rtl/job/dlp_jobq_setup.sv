@@ -168,7 +168,7 @@ module dlp_jobq_setup
   assign t_swap = cost_t'(bg_sys_cols(desc_i.bg)) + cost_t'(CAP_SWAP_OVH);
   assign cpi = desc_i.bg ? cost_t'(dlp_sched_pkg::CPI_BG2) : cost_t'(dlp_sched_pkg::CPI_BG1);
 
-  // products by shift and add over the code-block count
+  // shift-and-add products
   logic [STEP_W-1:0] step_q;
   cost_t mul_cpi_q;
   cost_t mul_swap_q;
@@ -189,7 +189,7 @@ module dlp_jobq_setup
   assign k0_bit = 3'(K0_STEPS - 1) - 3'(step_q);
   assign k0_den = K0_NUM_W'(full_n_q) << k0_bit;
 
-  // cap search, one candidate per cycle
+  // cap search
   logic [ITER_W-1:0] cand_q;
   cost_t rem_q;
   cost_t rem_hi_q;
