@@ -343,6 +343,15 @@ module dlp_sched_tb #(
     end
   end
 
+  // where the write phase takes its record from
+  int record_source[3];
+
+  always @(negedge clk) begin
+    if (rst_n && u_core.u_sched.wr_valid_s5 && u_core.u_sched.wr_tag_s5.first) begin
+      record_source[u_core.u_sched.sched_llrmem_rec_sel_s5_o]++;
+    end
+  end
+
   // read stalls by cause
   int stall_hazard;
   int stall_v2c;
@@ -587,6 +596,7 @@ module dlp_sched_tb #(
     next_tag = 1;
     start_latency_worst = 0;
     stall_hazard = 0;
+    record_source = '{0, 0, 0};
     stall_v2c = 0;
     stall_slots = 0;
     done_delay_max = 0;
@@ -648,6 +658,15 @@ module dlp_sched_tb #(
     end
     $display("read stalls: %0d on a pending write, %0d on a full V2C buffer, %0d on layer slots",
              stall_hazard, stall_v2c, stall_slots);
+    $display("write-phase records: %0d from the accumulator, %0d held, %0d from the queue",
+             record_source[0], record_source[1], record_source[2]);
+    if (!efficiency_only) begin
+      checks++;
+      if (record_source[0] == 0 || record_source[1] == 0 || record_source[2] == 0) begin
+        errors++;
+        $display("FAIL records: a record source of the write phase was never used");
+      end
+    end
     if (REDUCED) begin
       $display("reduced build: %0d lanes, %0d V2C entries, %0d layer slots", LANES, V2C_DEPTH,
                SLOTS);
