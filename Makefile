@@ -32,8 +32,15 @@ test:
 	$(PYTHON) scripts/run_checks.py test --units "$(UNIT_TESTS)" --tb-tests "$(TB_TESTS)" \
 		--test "$(TEST)" --seed "$(SEED)"
 
+# vectors of one scenario, or of every top-level test when TEST is not given
+VECTOR_TESTS := $(or $(TEST),$(TB_TESTS))
+
 vectors:
-	$(PYTHON) -m dlp_model.vectors
+	@if [ -z "$(VECTOR_TESTS)" ]; then echo "vectors: no scenario registered"; exit 1; fi
+	for test in $(VECTOR_TESTS); do \
+		$(PYTHON) -m dlp_model.vectors --test $$test --seed $(SEED) \
+			--out $(BUILD)/vectors/$${test}_s$(SEED) || exit 1; \
+	done
 
 efficiency: $(EFFICIENCY_TARGETS)
 	@if [ -z "$(EFFICIENCY_TARGETS)" ]; then echo "efficiency: no measurement registered"; exit 1; fi
