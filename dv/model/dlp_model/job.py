@@ -244,14 +244,15 @@ class Faults:
         self.write = list(write)
 
     @staticmethod
-    def _overlap(ranges, start, end):
+    def _overlap(ranges, addr, length):
+        start, end = addr // 64 * 64, ceil64(addr + length) * 64
         return any(lo < end and start < hi for lo, hi in ranges)
 
     def read_fails(self, addr, length):
-        return self._overlap(self.read, addr // 64 * 64, -(-(addr + length) // 64) * 64)
+        return self._overlap(self.read, addr, length)
 
     def write_fails(self, addr, length):
-        return self._overlap(self.write, addr // 64 * 64, -(-(addr + length) // 64) * 64)
+        return self._overlap(self.write, addr, length)
 
     def write_lost(self, addr, length):
         """Byte mask (True = lost or undefined) of a write of length bytes at addr."""
