@@ -138,7 +138,13 @@ def random_cases(rng):
         k = sys_cols(bg) * z
         n = frontend.full_n(bg, z)
         kp = k - int(rng.integers(0, min(k - 2 * z, 200) + 1))
-        ncb = 0 if rng.random() < 0.4 else int(rng.integers(k - 2 * z, n + 1))
+        draw = rng.random()
+        if draw < 0.4:
+            ncb = 0
+        elif draw < 0.55:
+            ncb = k - 2 * z
+        else:
+            ncb = int(rng.integers(k - 2 * z, n + 1))
         qm = int(rng.choice((1, 2, 4, 6, 8)))
         span = frontend.resolve_ncb(bg, z, ncb) - (k - kp)
         e = qm * int(rng.integers(1, max(2, min(3 * span, 24000) // qm)))
