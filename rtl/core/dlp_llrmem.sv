@@ -208,11 +208,25 @@ module dlp_llrmem #(
 
   // The entries of a beat land in lanes fill.. of the word. In every cycle either the beat
   // offset or the fill is zero, so the down and up shifts never both span a full range.
+  // Both shifts step by whole lanes, one stage per amount bit, to keep the path short.
+  logic [Z_W:0] beat_end;
+
   always_comb begin
-    beat_down   = beat_conv >> (APP_W * beat_offset_q);
-    beat_placed = WORD_W'(beat_down) << (APP_W * beat_state.fill);
-    beat_mask   = ((LANES'(1) << beat_take) - LANES'(1)) << beat_state.fill;
+    beat_down = beat_conv;
+    for (int level = 0; level < BEAT_OFFSET_W; level++) begin
+      if (beat_offset_q[level]) begin
+        beat_down = beat_down >> (APP_W << level);
+      end
+    end
+    beat_placed = WORD_W'(beat_down);
+    for (int level = 0; level < Z_W; level++) begin
+      if (beat_state.fill[level]) begin
+        beat_placed = beat_placed << (APP_W << level);
+      end
+    end
+    beat_end = {1'b0, beat_state.fill} + (Z_W + 1)'(beat_take);
     for (int lane = 0; lane < LANES; lane++) begin
+      beat_mask[lane] = lane >= int'(beat_state.fill) && lane < int'(beat_end);
       if (beat_mask[lane]) begin
         beat_word[lane] = beat_placed[lane*APP_W+:APP_W];
       end else if (beat_state.fill == '0) begin
