@@ -14,7 +14,7 @@ from pathlib import Path
 
 from dlp_model import codec
 from dlp_model.job import job_cost
-from dlp_model.tables import cycles_per_iteration
+from dlp_model.tables import cycles_per_iteration, legal_z
 from dlp_model.vectors import job_descriptor
 
 # transport blocks of several code blocks that split evenly (38.212 5.2.2)
@@ -33,6 +33,14 @@ def fresh_job(rng, index, ring):
     bg = rng.choice([1, 2])
     tbs = draw_tbs(rng, bg)
     seg = codec.segment_params(tbs, bg)
+    extra = {}
+
+    # a lifting size above the smallest one leaves more fillers
+    if rng.random() < 0.3:
+        larger = [z for z in range(seg.z + 1, 385) if legal_z(z)]
+        if larger:
+            seg = codec.segment_params(tbs, bg, rng.choice(larger[:12]))
+            extra["z"] = seg.z
     qm = rng.choice(QM)
     k = seg.z * (22 if bg == 1 else 10)
     n = (66 if bg == 1 else 50) * seg.z
@@ -40,6 +48,7 @@ def fresh_job(rng, index, ring):
     job = {"ring": ring, "tag": rng.randint(1, 255), "bg": bg, "tbs": tbs, "e": e, "qm": qm,
            "rv": rng.randint(0, 3), "max_it": rng.randint(1, 12), "snr_db": round(rng.uniform(-1.0, 4.0), 1),
            "harq_combine": 0, "harq_write": int(rng.random() < 0.5)}
+    job.update(extra)
     if rng.random() < 0.3:
         job["ncb"] = rng.randint(k - 2 * seg.z, n)
     if rng.random() < 0.2:
@@ -60,8 +69,9 @@ def set_budget(rng, job, latency):
     d = job_descriptor(job)
     cpi = cycles_per_iteration(job["bg"])
     high = job["ring"] == "hi"
+    # a rejected job's budget stays clear of its own completion time, which depends on memory timing
     if rng.random() < 0.05:
-        job["budget"] = rng.randint(0, job_cost(d, 0, high, latency, cpi) - 1)
+        job["budget"] = rng.randint(2 * latency + 200, job_cost(d, 0, high, latency, cpi) - 1)
     else:
         cap = rng.randint(0, job["max_it"])
         job["budget"] = job_cost(d, cap, high, latency, cpi) + rng.randint(0, 300)
@@ -94,8 +104,25 @@ def expand(case, seed):
         jobs.append(job)
     jobs.sort(key=lambda j: j["doorbell_at"])
     case["jobs"] = jobs
+    case["oms_offset"] = [rng.randint(0, 4), rng.randint(0, 4)]
+
+    # an abort may hit any job with its tag, so its ring keeps no HARQ chain through it
+    aborts = []
+    if rng.random() < spec.get("abort", 0.0):
+        victim = rng.choice(jobs)
+        chained = any(j.get("tb_id") and j.get("tb_id") == victim.get("tb_id") for j in jobs if j is not victim)
+        if not chained:
+            aborts.append({"ring": victim["ring"], "tag": victim["tag"],
+                           "at": victim["doorbell_at"] + rng.randint(0, 6000)})
+    case["aborts"] = aborts
     if spec.get("memory", False):
-        case["tb"] = {"lat_min": rng.randint(1, latency // 2), "lat_max": rng.randint(latency // 2, latency - 8),
+        single = [j for j in jobs if job_descriptor(j).c == 1 and not j.get("tb_id")]
+        if single and rng.random() < 0.3:
+            victim = rng.choice(single)
+            start = int(victim["llr"], 16) + 64 * rng.randint(0, max(0, victim["e"] // 64 - 1))
+            case["slverr"] = [{"channel": "read", "start": f"0x{start:08X}", "end": f"0x{start + 64:08X}"}]
+        case["tb"] = {"write_at_b": rng.randint(0, 1),
+                      "lat_min": rng.randint(1, latency // 2), "lat_max": rng.randint(latency // 2, latency - 8),
                       "ar_ready": rng.randint(50, 100), "aw_ready": rng.randint(50, 100),
                       "w_ready": rng.randint(50, 100), "r_gap": rng.randint(0, 30),
                       "r_interleave": rng.randint(0, 1)}
