@@ -150,8 +150,7 @@ module dlp_rrec_ctx
                                + ((NCB_W + 7)'(task_q.z) << 1))
                             : (((NCB_W + 7)'(task_q.z) << 6) + ((NCB_W + 7)'(task_q.z) << 1));
 
-  // divider step
-  // two quotient bits per cycle
+  // divider, two quotient bits per cycle
   always_comb begin
     div_rem_shift[0] = {div_rem_q, div_dividend_q[E_W-1]};
     div_take[0] = (div_rem_shift[0] >= {1'b0, div_divisor_q});
@@ -365,6 +364,7 @@ module dlp_rrec_ctx
     offer_task_o.read_error = read_error_q;
     offer_task_o.harq_suppressed = read_error_q && task_q.harq_write;
   end
+
   // a write-back starts only once the previous one has sent its data
   assign offer_valid_o = (phase_q == PH_OFFER) && (!writeback_o || harq_wr_free_i);
   assign fin_start_o = offer_valid_o && offer_accept_i;
