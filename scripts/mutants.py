@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults into a table and run them against the unit and top-level tests."""
+"""Draw one-line RTL faults into a table and run them against the unit and top-level tests.
+
+Mutants are applied to a copy of the committed tree, never to the working tree.
+"""
 
 import argparse
 import concurrent.futures
-import os
 import pathlib
 import re
 import shutil
@@ -264,23 +266,22 @@ def cmd_prune(_args):
 
 
 def prepare(row):
-    """Copy rtl/ with the mutant applied; returns the copy or a reason why it cannot be made."""
-    target = ROOT / row["file"]
+    """Unpack the committed tree with the mutant applied; returns it or why it cannot be made."""
+    work = WORK / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    archive = subprocess.run(["git", "archive", "--format=tar", "HEAD", "rtl", "dv", "scripts",
+                              "syn", "Makefile"], cwd=ROOT, capture_output=True, check=True)
+    subprocess.run(["tar", "-x", "-C", str(work)], input=archive.stdout, check=True)
+    target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     number = locate(row, lines)
     if number is None:
         return None, "line gone"
-    work = WORK / row["id"]
-    shutil.rmtree(work, ignore_errors=True)
-    work.mkdir(parents=True)
-    shutil.copytree(ROOT / "rtl", work / "rtl")
-    for name in ("dv", "scripts", "syn", "Makefile"):
-        if (ROOT / name).exists():
-            os.symlink(ROOT / name, work / name)
     original = lines[number - 1]
     indent = original[:len(original) - len(original.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
-    (work / row["file"]).write_text("".join(lines))
+    target.write_text("".join(lines))
     return work, ""
 
 
