@@ -241,7 +241,7 @@ A status bit in ``IRQ_STATUS`` is set when its ring's completion index advances,
 Error log
 ~~~~~~~~~
 
-The error log is a FIFO of 16 entries. A push into a full log is lost, sets the overflow bit and still sets the error status bit. A pop and a push in the same cycle both take effect. ``ERR_HEAD0`` holds the oldest entry and reads as zero when the log is empty.
+The error log is a FIFO of 16 entries. A push into a full log is lost, sets the overflow bit and still sets the error status bit. Error events of one source that follow each other faster than the log takes them are merged into the latest, and the lost one sets the overflow bit and the error status bit in the same way. A pop and a push in the same cycle both take effect. ``ERR_HEAD0`` holds the oldest entry and reads as zero when the log is empty.
 
 .. list-table::
    :header-rows: 1

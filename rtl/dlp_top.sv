@@ -83,6 +83,7 @@ module dlp_top #(
   logic           [           1:0]                 jobq_regs_running;
   logic                                            jobq_regs_err_valid;
   dlp_err_entry_t                                  jobq_regs_err;
+  logic                                            jobq_regs_err_lost;
 
   dlp_regs u_regs (
       .clk_i(clk_i),
@@ -114,7 +115,8 @@ module dlp_top #(
       .jobq_regs_done_adv_i(jobq_regs_done_adv),
       .jobq_regs_running_i(jobq_regs_running),
       .jobq_regs_err_valid_i(jobq_regs_err_valid),
-      .jobq_regs_err_i(jobq_regs_err)
+      .jobq_regs_err_i(jobq_regs_err),
+      .jobq_regs_err_lost_i(jobq_regs_err_lost)
   );
 
   logic         [            1:0]      jobq_rrec_task_valid;
@@ -168,6 +170,7 @@ module dlp_top #(
       .jobq_regs_running_o(jobq_regs_running),
       .jobq_regs_err_valid_o(jobq_regs_err_valid),
       .jobq_regs_err_o(jobq_regs_err),
+      .jobq_regs_err_lost_o(jobq_regs_err_lost),
       .jobq_rrec_task_valid_o(jobq_rrec_task_valid),
       .jobq_rrec_task_ready_i(rrec_jobq_task_ready),
       .jobq_rrec_task_o(jobq_rrec_task),

@@ -23,6 +23,7 @@ module dlp_jobq
     output logic           [           1:0]                 jobq_regs_running_o,
     output logic                                            jobq_regs_err_valid_o,
     output dlp_err_entry_t                                  jobq_regs_err_o,
+    output logic                                            jobq_regs_err_lost_o,
 
     // code-block tasks, indexed by priority
     output logic         [1:0] jobq_rrec_task_valid_o,
@@ -331,7 +332,8 @@ module dlp_jobq
       .event_valid_i        (event_valid),
       .event_i              (event_entry),
       .jobq_regs_err_valid_o(jobq_regs_err_valid_o),
-      .jobq_regs_err_o      (jobq_regs_err_o)
+      .jobq_regs_err_o      (jobq_regs_err_o),
+      .jobq_regs_err_lost_o (jobq_regs_err_lost_o)
   );
 
 endmodule

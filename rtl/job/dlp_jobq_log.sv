@@ -11,7 +11,8 @@ module dlp_jobq_log
     input dlp_err_entry_t [SOURCES-1:0] event_i,
 
     output logic           jobq_regs_err_valid_o,
-    output dlp_err_entry_t jobq_regs_err_o
+    output dlp_err_entry_t jobq_regs_err_o,
+    output logic           jobq_regs_err_lost_o
 );
 
   // mailboxes, one per source
@@ -38,8 +39,10 @@ module dlp_jobq_log
     if (!rst_ni) begin
       box_full_q <= '0;
       jobq_regs_err_valid_o <= 1'b0;
+      jobq_regs_err_lost_o <= 1'b0;
     end else begin
       jobq_regs_err_valid_o <= pick_valid;
+      jobq_regs_err_lost_o  <= |(event_valid_i & box_full_q & ~pick_onehot);
       for (int unsigned source = 0; source < SOURCES; source++) begin
         if (event_valid_i[source]) begin
           box_full_q[source] <= 1'b1;

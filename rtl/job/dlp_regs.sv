@@ -39,7 +39,8 @@ module dlp_regs
 
     // error events
     input logic           jobq_regs_err_valid_i,
-    input dlp_err_entry_t jobq_regs_err_i
+    input dlp_err_entry_t jobq_regs_err_i,
+    input logic           jobq_regs_err_lost_i
 );
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h444C_5043;
@@ -423,7 +424,7 @@ module dlp_regs
         log_count_q <= log_count_q + (LOG_W + 1)'(push_ok[0]) + (LOG_W + 1)'(push_ok[1])
             - (LOG_W + 1)'(log_pop_ok);
       end
-      if (push_lost) begin
+      if (push_lost || jobq_regs_err_lost_i) begin
         log_overflow_q <= 1'b1;
       end else if (overflow_clear) begin
         log_overflow_q <= 1'b0;
@@ -436,7 +437,7 @@ module dlp_regs
 
   assign irq_set[IRQ_HI]  = jobq_regs_done_adv_i[PRIO_HI];
   assign irq_set[IRQ_LO]  = jobq_regs_done_adv_i[PRIO_LO];
-  assign irq_set[IRQ_ERR] = push_req != 2'b00;
+  assign irq_set[IRQ_ERR] = push_req != 2'b00 || jobq_regs_err_lost_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
