@@ -629,9 +629,9 @@ Budget
 Static cap
 ~~~~~~~~~~
 
-At dispatch each decode job gets one iteration cap for all of its code blocks. It depends only on descriptor fields, the ``MEM_LATENCY`` register (written L below) and the cycles per iteration CPI of the base graph (``CPI_BG1`` or ``CPI_BG2``), so results never depend on memory timing. With ceil64(x) = (x + 63) / 64 rounded down, n_col = 68 or 52, k_sys = 22 or 10, E_max the larger of the E values in use, and the constants of the table below:
+At dispatch each decode job gets one iteration cap for all of its code blocks. It depends only on descriptor fields, the ``MEM_LATENCY`` register (written L below) and the cycles per iteration CPI of the base graph (``CPI_BG1`` or ``CPI_BG2``), so results never depend on memory timing. With ceil64(x) = (x + 63) / 64 rounded down, n_col = 68 or 52, k_sys = 22 or 10, E_max the larger of the E values in use, W = ceil(E_max / (Ncb - F)) the number of passes over the circular buffer, and the constants of the table below:
 
-* T_fe1 = (``harq_combine`` ? L + ceil64(Ncb) : 0) + L + ceil64(E_max) + 1 + ceil64((n_col - 2) Z) + n_col + FE_OVH
+* T_fe1 = (``harq_combine`` ? L + ceil64(Ncb) : 0) + L + ceil64(E_max) + 1 + 2 W + 2 Qm + ceil64((n_col - 2) Z) + n_col + FE_OVH
 * T_fe2 = T_fe1 + (``harq_combine`` and ``harq_write`` ? L + ceil64(Ncb) : 0)
 * T_swap = k_sys + SWAP_OVH
 * T_tail = k_sys + floor(K' / 512) + 2 + 2 L + TAIL_OVH
@@ -655,7 +655,7 @@ At dispatch each decode job gets one iteration cap for all of its code blocks. I
    * - INT_OVH
      - 256
 
-The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When cost(0) > ``budget`` the job completes at once with ``budget_hit`` set, a cap of 0 in its record and no data traffic. A job rejected by the descriptor check also reports a cap of 0. The cap is found by a sequential search over n and reported in the job record and in every code-block record. As an example, the decode job with base graph 2, Z = 96, A = 904 (K' = 920), E = 2400, Qm = 4, full Ncb, HARQ combining and a budget of 3,200 on the high ring gets T_0 = 1,614 and cost(n) = 1,656 + n CPI, so its cap is 6 when CPI <= 257.
+The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When cost(0) > ``budget`` the job completes at once with ``budget_hit`` set, a cap of 0 in its record and no data traffic. A job rejected by the descriptor check also reports a cap of 0. W is found by a bit-serial quotient search and the cap by a sequential search over n. The cap is reported in the job record and in every code-block record. As an example, the decode job with base graph 2, Z = 96, A = 904 (K' = 920), E = 2400, Qm = 4, full Ncb, HARQ combining and a budget of 3,200 on the high ring gets W = 1, T_0 = 1,624 and cost(n) = 1,666 + n CPI, so its cap is 6 when CPI <= 255.
 
 Budget clock
 ~~~~~~~~~~~~
