@@ -148,7 +148,7 @@ When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid
 Tests
 -----
 
-The status is that of the current tree under ``make test`` at seed 1, and the directed tests were also run at seeds 2 and 3 with the random initial state of seed 1. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. At seed 2 (and at random-state seeds 5, 6 and 8) every test fails at the first clock edge, because the core and sequencer checkers (``a_write_step``, ``a_record_step``, ``a_layer_slots``) evaluate flops that the reset has not yet reached.
+The status is that of the current tree under ``make test`` at seed 1, and the directed tests were also run at seeds 2 to 5 with the random initial state of seed 1. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. With the random initial state of seeds 2, 5, 6 and 8 to 14 every test fails at the first clock edge, because the checkers ``a_quiet_in_reset`` of ``dlp_apb_chk`` and ``dlp_axi_chk`` sample outputs whose flops the reset reaches only at that edge (an asynchronous reset that is already low at time zero produces no event). The testbench monitors skip that first edge for the same reason.
 
 .. list-table::
    :header-rows: 1
@@ -177,7 +177,7 @@ The status is that of the current tree under ``make test`` at seed 1, and the di
    * - ``rep_e_gt_ncb``
      - E up to 2.8 times Ncb - F, with and without a random HARQ base, Qm 1 and 6, and a limited Ncb
      - corner case E > Ncb, accumulation order
-     - fails, known issue (dlp_rrec checker ``a_seg_length`` with k0 inside the filler span)
+     - passes, seed 1
    * - ``ncb_limited_rv3``
      - rv 3 under a reduced Ncb for BG1 (Z = 384, Ncb 12,000 and a two-block job) and BG2, and an rv 0 then rv 3 pair combined in one limited buffer
      - corner case rv 3 wrap, review 1
@@ -185,7 +185,7 @@ The status is that of the current tree under ``make test`` at seed 1, and the di
    * - ``filler_span``
      - k0 of rv 1, 2 and 3 inside the filler span (BG2, Z = 96, K' = 320, Ncb 768, and BG1, Z = 15, Ncb 300) and spans that cross the filler positions from rv 0 and rv 3
      - corner case fillers in the span, review 1
-     - fails, known issue (dlp_rrec checker ``a_seg_length`` with k0 inside the filler span)
+     - passes, seed 1
    * - ``c1_crc16``
      - Single code blocks with CRC16: A = 3,824 on both base graphs (K' = 3,840) and the smallest transport block A = 8
      - review 5
