@@ -52,6 +52,9 @@ module tb_top;
   logic         irq_hi;
   logic         irq_lo;
   logic         irq_err;
+  logic [  2:0] irq_enable = '0;
+  logic [  2:0] irq_enable_q = '0;
+  logic [  2:0] irq_enable_q2 = '0;
 
   always #1 clk_i = ~clk_i;
 
@@ -213,28 +216,17 @@ module tb_top;
   dlp_tb_watchdog u_watchdog (.clk_i(clk_i));
 
   // run options
-  string                 test_name;
-  string                 vec_dir;
-  int unsigned           seed;
-  longint unsigned       reset_at;
-  int unsigned           reset_hold;
-  bit                    reset_pending;
-  longint unsigned       run_start;
-  string                 commands           [$];
-  string                 prologue           [$];
-  string                 epilogue           [$];
-  bit                    trace_apb;
-  logic            [2:0] irq_enable = '0;
-  logic            [2:0] irq_enable_q = '0;
-  logic            [2:0] irq_enable_q2 = '0;
-
-  function automatic logic [31:0] plus_hex(input string name, input logic [31:0] fallback);
-    logic [31:0] value;
-    if ($value$plusargs({name, "=%h"}, value)) begin
-      return value;
-    end
-    return fallback;
-  endfunction
+  string           test_name;
+  string           vec_dir;
+  int unsigned     seed;
+  longint unsigned reset_at;
+  int unsigned     reset_hold;
+  bit              reset_pending;
+  longint unsigned run_start;
+  string           commands      [$];
+  string           prologue      [$];
+  string           epilogue      [$];
+  bit              trace_apb;
 
   function automatic int unsigned plus_int(input string name, input int unsigned fallback);
     int unsigned value;
