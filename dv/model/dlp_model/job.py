@@ -128,17 +128,32 @@ def descriptor_ok(d):
     return d.status_addr % 4 == 0
 
 
+def e_max_of(d):
+    e_used = ([d.e0] if d.e0_count > 0 else []) + ([d.e1] if d.e0_count < d.c else [])
+    return max(e_used)
+
+
+def repetition_passes(d):
+    """W = ceil(E_max / (Ncb - F)), the passes over the circular buffer.
+
+    When K' <= 2Z the span Ncb - F can be zero or negative; it is then taken as 1.
+    """
+    span = max(d.ncb_full - (frontend.sys_cols(d.bg) * d.z - d.kp), 1)
+    return -(-e_max_of(d) // span)
+
+
 def job_cost(d, n, high, mem_latency, cpi):
     """Cycle cost of a decode job at cap n (interface specification, static cap)."""
     lat = mem_latency
     n_col = frontend.cols(d.bg)
     k_sys = frontend.sys_cols(d.bg)
     ncb = d.ncb_full
-    e_used = ([d.e0] if d.e0_count > 0 else []) + ([d.e1] if d.e0_count < d.c else [])
-    e_max = max(e_used)
+    e_max = e_max_of(d)
 
     harq_read = lat + ceil64(ncb) if d.harq_combine else 0
-    t_fe1 = harq_read + lat + ceil64(e_max) + 1 + ceil64((n_col - 2) * d.z) + n_col + FE_OVH
+    passes = repetition_passes(d)
+    t_fe1 = (harq_read + lat + ceil64(e_max) + 1 + 2 * passes + 2 * d.qm + ceil64((n_col - 2) * d.z)
+             + n_col + FE_OVH)
     t_fe2 = t_fe1 + (lat + ceil64(ncb) if d.harq_combine and d.harq_write else 0)
     t_swap = k_sys + SWAP_OVH
     t_tail = k_sys + d.kp // 512 + 2 + 2 * lat + TAIL_OVH

@@ -82,12 +82,60 @@ def example_descriptor(**changes):
 
 
 def test_example_cap_threshold():
-    # the interface example gets cap 6 exactly while CPI <= 257
+    # the interface example gets cap 6 exactly while CPI <= 255
     d = example_descriptor()
-    assert job.static_cap(d, True, 200, 257) == 6
-    assert job.static_cap(d, True, 200, 258) == 5
-    cost0 = job.job_cost(d, 0, True, 200, 257)
-    assert all(job.job_cost(d, n, True, 200, 257) == cost0 + 257 * n for n in range(8))
+    assert job.static_cap(d, True, 200, 255) == 6
+    assert job.static_cap(d, True, 200, 256) == 5
+    cost0 = job.job_cost(d, 0, True, 200, 255)
+    assert all(job.job_cost(d, n, True, 200, 255) == cost0 + 255 * n for n in range(8))
+
+
+def test_example_worked_figures():
+    d = example_descriptor()
+    t_swap = 10 + job.SWAP_OVH
+    assert job.repetition_passes(d) == 1
+    assert job.job_cost(d, 0, True, 200, 213) - t_swap == 1624
+    assert all(job.job_cost(d, n, True, 200, 213) == 1666 + 213 * n for n in range(8))
+    assert job.static_cap(d, True, 200, 213) == 6
+
+
+def repetition_descriptor(**changes):
+    # BG2, Z = 8: K = 80, K' = 56, F = 24, N = 400
+    fields = dict(bg=2, z=8, qm=2, c=1, tbs=40, kp=56, ncb=0, e0_count=1, e0=3000, e1=3000, max_it=8)
+    fields.update(changes)
+    return example_descriptor(**fields)
+
+
+@pytest.mark.parametrize("ncb, e, passes", [(0, 376, 1), (0, 378, 2), (0, 2632, 7), (0, 3000, 8), (64, 400, 10),
+                                            (64, 402, 11), (64, 16000, 400), (100, 76, 1), (100, 78, 2)])
+def test_repetition_passes(ncb, e, passes):
+    assert job.repetition_passes(repetition_descriptor(ncb=ncb, e0=e, e1=e)) == passes
+
+
+def test_repetition_cost_terms():
+    # every extra pass costs two cycles on top of the LLR beats
+    low = repetition_descriptor(e0=2632, e1=2632)
+    high = repetition_descriptor(e0=3000, e1=3000)
+    beats = job.ceil64(3000) - job.ceil64(2632)
+    assert job.job_cost(high, 0, True, 200, 213) - job.job_cost(low, 0, True, 200, 213) == beats + 2
+    qm8 = repetition_descriptor(qm=8, e0=3000, e1=3000)
+    assert job.job_cost(qm8, 0, True, 200, 213) - job.job_cost(high, 0, True, 200, 213) == 2 * (8 - 2)
+
+
+def test_repetition_passes_span_floor():
+    # K' <= 2Z leaves Ncb - F at zero or below, and the span is then taken as 1
+    d = example_descriptor(bg=2, z=384, c=1, tbs=8, kp=24, ncb=3072, qm=2, e0=100, e1=100)
+    assert d.ncb_full - (10 * 384 - 24) <= 0
+    assert job.repetition_passes(d) == 100
+
+
+def test_repetition_cap_binds():
+    d = repetition_descriptor(e0=16000, e1=16000, ncb=64, max_it=20, budget=0)
+    cost3 = job.job_cost(d, 3, True, 200, 213)
+    assert job.static_cap(repetition_descriptor(e0=16000, e1=16000, ncb=64, max_it=20, budget=cost3), True, 200,
+                          213) == 3
+    assert job.static_cap(repetition_descriptor(e0=16000, e1=16000, ncb=64, max_it=20, budget=cost3 - 1), True,
+                          200, 213) == 2
 
 
 def test_cap_edges():
