@@ -23,7 +23,9 @@ module dlp_jobq_setup
   localparam int unsigned MUL_STEPS = CB_W;
   localparam int unsigned K0_STEPS = 7;
   localparam int unsigned K0_NUM_W = 21;
-  localparam int unsigned STEP_W = $clog2(MUL_STEPS + 1);
+  localparam int unsigned PASS_BITS_PER_STEP = 2;
+  localparam int unsigned PASS_STEPS = E_W / PASS_BITS_PER_STEP;
+  localparam int unsigned STEP_W = $clog2(((PASS_STEPS > MUL_STEPS) ? PASS_STEPS : MUL_STEPS) + 1);
   localparam int unsigned TB_CRC16_MAX = 3824;
   localparam int unsigned TB_CRC16_BITS = 16;
   localparam int unsigned TB_CRC24_BITS = 24;
@@ -38,6 +40,7 @@ module dlp_jobq_setup
     ST_IDLE,
     ST_PREP1,
     ST_PREP2,
+    ST_PASS,
     ST_PREP3,
     ST_PREP4,
     ST_PREP5,
@@ -189,6 +192,31 @@ module dlp_jobq_setup
   assign k0_bit = 3'(K0_STEPS - 1) - 3'(step_q);
   assign k0_den = K0_NUM_W'(full_n_q) << k0_bit;
 
+  // repetition pass count, two quotient bits per step
+  logic signed [NCB_W:0] span;
+  logic [NCB_W-1:0] span_q;
+  logic [E_W-1:0] pass_num_q;
+  logic [E_W-1:0] pass_quot_q;
+  logic [NCB_W-1:0] pass_rem_q;
+  logic [NCB_W:0] pass_try_hi;
+  logic [NCB_W:0] pass_try_lo;
+  logic pass_bit_hi;
+  logic pass_bit_lo;
+  logic [NCB_W-1:0] pass_rem_hi;
+  logic [NCB_W-1:0] pass_rem_lo;
+  cost_t passes_qm;
+
+  assign span = $signed((NCB_W + 1)'(ncb_q)) - $signed((NCB_W + 1)'(fillers_q));
+  assign pass_try_hi = {pass_rem_q, pass_num_q[E_W-1]};
+  assign pass_bit_hi = pass_try_hi >= (NCB_W + 1)'(span_q);
+  assign pass_rem_hi = pass_bit_hi ? NCB_W'(pass_try_hi - (NCB_W + 1)'(span_q))
+      : pass_try_hi[NCB_W-1:0];
+  assign pass_try_lo = {pass_rem_hi, pass_num_q[E_W-2]};
+  assign pass_bit_lo = pass_try_lo >= (NCB_W + 1)'(span_q);
+  assign pass_rem_lo = pass_bit_lo ? NCB_W'(pass_try_lo - (NCB_W + 1)'(span_q))
+      : pass_try_lo[NCB_W-1:0];
+  assign passes_qm = cost_t'(pass_quot_q) + cost_t'(desc_i.qm) + cost_t'(pass_rem_q != '0);
+
   // cap search
   logic [ITER_W-1:0] cand_q;
   cost_t rem_q;
@@ -217,7 +245,16 @@ module dlp_jobq_setup
           end
         end
         ST_PREP1: state_q <= ST_PREP2;
-        ST_PREP2: state_q <= ST_PREP3;
+        ST_PREP2: begin
+          state_q <= ST_PASS;
+          step_q  <= '0;
+        end
+        ST_PASS: begin
+          step_q <= step_q + 1'b1;
+          if (step_q == STEP_W'(PASS_STEPS - 1)) begin
+            state_q <= ST_PREP3;
+          end
+        end
         ST_PREP3: state_q <= ST_PREP4;
         ST_PREP4: state_q <= ST_PREP5;
         ST_PREP5: begin
@@ -282,11 +319,23 @@ module dlp_jobq_setup
             cost_t'(TAIL_FIXED) + cost_t'(CAP_TAIL_OVH);
         k0_rem_q <= k0_numerator(desc_i.bg, desc_i.rv, ncb_q);
         k0_q <= '0;
+        // with k' <= 2z the span can be zero or negative; it is taken as 1 to keep the search defined
+        span_q <= (span > 0) ? NCB_W'(span) : NCB_W'(1);
+        pass_num_q <= e_max_q;
+        pass_quot_q <= '0;
+        pass_rem_q <= '0;
+      end
+      ST_PASS: begin
+        pass_num_q  <= pass_num_q << PASS_BITS_PER_STEP;
+        pass_quot_q <= {pass_quot_q[E_W-PASS_BITS_PER_STEP-1:0], pass_bit_hi, pass_bit_lo};
+        pass_rem_q  <= pass_rem_lo;
       end
       ST_PREP3: begin
         lat_ncb_q <= cost_t'(latency_q) + cost_t'(ceil_ncb_q);
         fe_a_q <= cost_t'(latency_q) + cost_t'(ceil_e_q) + cost_t'(ceil_n_q);
-        fe_b_q <= cost_t'(bg_cols(desc_i.bg)) + cost_t'(1) + cost_t'(CAP_FE_OVH);
+        fe_b_q <= cost_t'(bg_cols(
+            desc_i.bg
+        )) + cost_t'(1) + cost_t'(CAP_FE_OVH) + (passes_qm <<< 1);
         t0_part_q <= cost_t'(latency_q) + cost_t'(CAP_DESC_OVH) + cost_t'(CAP_INT_OVH) + tail_q;
       end
       ST_PREP4: begin
