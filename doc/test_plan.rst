@@ -218,6 +218,14 @@ The status is that of the current tree under ``make test`` at seed 1, and the di
      - SLVERR on one LLR beat of an in-place HARQ combine. The HARQ buffer must keep the previous job's contents, the record sets ``read_error``, ``harq_suppressed`` and ``axi_error``, and the next retransmission combines with the unchanged buffer
      - review 15
      - passes, seed 1
+   * - ``axi_error_write``
+     - SLVERR on an output write, on a HARQ write-back and on a high-ring job record. The two jobs set ``axi_error``, the record write error still advances the completion index, and the error log holds three write-channel entries
+     - error handling of writes
+     - passes, seed 1
+   * - ``desc_fetch_error``
+     - SLVERR on the descriptor fetch of the second of three normal-ring jobs. Its slot completes with tag 0 and ``axi_error``, and the jobs around it complete normally
+     - error handling of descriptor fetches
+     - passes, seed 1
    * - ``preempt_storm``
      - Three BG1, Z = 384 normal-ring jobs of twelve iterations with twelve high-ring example jobs rung at irregular times, so preemption meets many layer positions including the capped last iteration
      - preempted equals unpreempted, corner case preemption in the capped iteration, review 2, review 8

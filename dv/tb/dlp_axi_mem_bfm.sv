@@ -407,9 +407,7 @@ module dlp_axi_mem_bfm
         if (write_at_b && !b_q[b_cur].err) begin
           commit_burst(b_q[b_cur]);
         end
-        if (!b_q[b_cur].err) begin
-          log_slots(b_q[b_cur]);
-        end
+        log_slots(b_q[b_cur]);
         b_q.delete(b_cur);
         b_cur = -1;
       end

@@ -213,7 +213,8 @@ module dlp_tb_scoreboard
         if (!record[31]) begin
           tb_fail($sformatf("record at %h: done bit clear", slot));
         end
-        if (tag != expected[next_index].tag) begin
+        // a failed descriptor fetch completes its slot with tag zero
+        if (tag != expected[next_index].tag && !(tag == 0 && record[17])) begin
           tb_fail($sformatf(
                   "record at %h: tag %0d, expected %0d", slot, tag, expected[next_index].tag));
         end

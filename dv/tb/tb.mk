@@ -24,6 +24,8 @@ TOP_TESTS := \
 	harq_sat4 \
 	same_harq_raw \
 	axi_error_harq \
+	axi_error_write \
+	desc_fetch_error \
 	preempt_storm \
 	preempt_sweep \
 	example_hi_loaded \
