@@ -103,6 +103,33 @@ module dlp_sched_chk
   a_start_done_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (sched_llrmem_start_o & sched_llrmem_done_o) == '0);
 
+  // a high-ring block starts within one layer and 40 cycles, at the product buffer sizes
+  localparam int unsigned START_BOUND = DEG_MAX + 40;
+  localparam logic FULL_SIZE = SLOTS >= 8 && V2C_DEPTH >= 64;
+
+  logic hi_waiting_q;
+  logic [6:0] hi_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hi_waiting_q <= 1'b0;
+      hi_wait_q <= '0;
+    end else if (sched_llrmem_start_o[PRIO_HI]) begin
+      hi_waiting_q <= 1'b1;
+      hi_wait_q <= '0;
+    end else if (hi_waiting_q) begin
+      if ((issue_go && issue_ctx) || sched_llrmem_done_o[PRIO_HI]) begin
+        hi_waiting_q <= 1'b0;
+      end else if (hi_wait_q != '1) begin
+        hi_wait_q <= hi_wait_q + 7'd1;
+      end
+    end
+  end
+
+  a_high_ring_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   FULL_SIZE && hi_waiting_q |-> hi_wait_q <= 7'(START_BOUND));
+
   a_controls_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {

@@ -22,7 +22,7 @@ MEASURE_Z = (2, 15, 36, 96, 208, 384)
 
 
 class Case:
-    def __init__(self, name, bg, z, cap, max_it, offset, fillers, ncb, snr, rng):
+    def __init__(self, name, bg, z, cap, max_it, offset, fillers, ncb, snr, rng, llrs=None):
         self.name = name
         self.bg = bg
         self.z = z
@@ -38,7 +38,9 @@ class Case:
         info = rng.integers(0, 2, kb * z).astype(np.uint8)
         info[self.kp:] = 0
         word = codec.ldpc_encode(info, bg, z)
-        if snr is None:
+        if llrs is not None:
+            soft = llrs
+        elif snr is None:
             soft = rng.integers(-127, 128, n)
         else:
             soft = codec.channel_llrs(word[2 * z:], snr, 2, rng)
@@ -119,6 +121,18 @@ def main():
             runs.append(f"single {prio} {case.name}")
         case = add(Case("clean_bg2_z64", 2, 64, 5, 5, 2, 16, None, 8.0, rng))
         runs.append(f"single 1 {case.name}")
+
+        # A strong all-zero word with one degree-1 parity column of the first layer flipped.
+        # That check fails in every iteration without any sign change, so the decode runs to
+        # its cap, and a lost parity flag of an early layer would stop it.
+        z = 16
+        row = sched_tables.SCHED_BG2_LAYER[0]
+        column = frontend.sys_cols(2) + row
+        llrs = np.full(frontend.full_n(2, z), 127)
+        if row >= 4:
+            llrs[(column - 2) * z:(column - 1) * z:3] = -127
+        case = add(Case("stuck_check_bg2", 2, z, 4, 4, 2, 0, None, None, rng, llrs))
+        runs.append(f"single 0 {case.name}")
 
         # preemption: a normal-ring decode with a binding cap, a high-ring decode loaded at a
         # chosen layer of it, the last layer of the capped iteration included

@@ -5,6 +5,7 @@ SCHED_BUILD := build/core/unit/dlp_sched
 SCHED_SEED ?= $(or $(SEED),1)
 SCHED_SOURCES := $(shell cat rtl/core/dlp_core.f) dv/unit/dlp_sched/dlp_sched_tb.sv
 SCHED_VFLAGS := --binary --timing --assert -j 3 -Wno-fatal --x-assign unique --x-initial unique \
+	--output-split-cfuncs 1000 \
 	--top-module dlp_sched_tb -f rtl/core/dlp_core.f dv/unit/dlp_sched/dlp_sched_tb.sv
 SCHED_RUN := +verilator+rand+reset+2 +verilator+seed+$(SCHED_SEED)
 
