@@ -277,11 +277,11 @@ The status is that of the current tree under ``make test`` at seed 1, and the di
    * - ``random_jobs``
      - Six to ten jobs drawn from the seed: both rings, both base graphs, one to three code blocks, lifting sizes above the smallest, every Qm and rv, limited Ncb, HARQ retransmissions chained in one ring, budgets from below the cap-0 cost up to the full cap, offsets 0 to 4, doorbells spread over 20,000 cycles and sometimes an abort
      - random regression, no job past its budget
-     - passes, seeds 1 to 24
+     - passes, seeds 1 to 36
    * - ``random_memory``
      - The same kind of job mix with the memory latency, backpressure, R gaps, interleaving and write visibility also drawn from the seed, and sometimes an SLVERR on one LLR beat of a single-block job
      - random regression, review 7, review 8, review 15
-     - passes, seeds 1 to 24
+     - passes, seeds 1 to 36
    * - ``regs_errors``
      - Reset values of the registers, a read-only write, a write with a partial strobe, unlisted offsets, the error log with its entry format, pop, overflow and clear, the interrupt status and enable with the output pins, doorbell overflow and a doorbell on an empty ring, then a job in each ring and the completion interrupts
      - registers, error log, interrupts

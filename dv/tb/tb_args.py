@@ -25,6 +25,12 @@ def number(value):
     return int(value, 0) if isinstance(value, str) else int(value)
 
 
+# a budget relative to the static cost is resolved by the model, so take a generous bound here
+def job_budget(job):
+    budget = job.get("budget", 0)
+    return 20_000 if isinstance(budget, dict) else number(budget)
+
+
 def plusargs(scenario, folder):
     latency = number(scenario.get("mem_latency", 200))
     tb = scenario.get("tb", {})
@@ -37,7 +43,7 @@ def plusargs(scenario, folder):
 
     # watchdog from the budgets, so that a hang fails in bounded time
     jobs = scenario.get("jobs", [])
-    budgets = sum(number(job.get("budget", 0)) for job in jobs)
+    budgets = sum(job_budget(job) for job in jobs)
     last_doorbell = max((number(job.get("doorbell_at", 0)) for job in jobs), default=0)
     values["TIMEOUT"] = min(2 * budgets + last_doorbell + 50_000, 2_000_000)
     for key, value in tb.items():
