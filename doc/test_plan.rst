@@ -148,7 +148,7 @@ When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid
 Tests
 -----
 
-The status is that of the current tree under ``make test`` at seed 1, and the directed tests were also run at seeds 2 to 5 with the random initial state of seed 1. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. With the random initial state of seeds 2, 5, 6 and 8 to 14 every test fails at the first clock edge, because the checkers ``a_quiet_in_reset`` of ``dlp_apb_chk`` and ``dlp_axi_chk`` sample outputs whose flops the reset reaches only at that edge (an asynchronous reset that is already low at time zero produces no event). The testbench monitors skip that first edge for the same reason.
+The status is that of the current tree under ``make test`` at seed 1, and the directed tests were also run at seeds 2 to 5 with the random initial state of seed 1. All tests pass at seed 1. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. With the random initial state of seeds 2, 5, 6 and 8 to 14 every test fails at the first clock edge, because the checkers ``a_quiet_in_reset`` of ``dlp_apb_chk`` and ``dlp_axi_chk`` sample outputs whose flops the reset reaches only at that edge (an asynchronous reset that is already low at time zero produces no event). The testbench monitors skip that first edge for the same reason.
 
 .. list-table::
    :header-rows: 1
@@ -301,15 +301,15 @@ The scoreboard reports, for every high-ring job, the cycles from its doorbell (o
      - Target
    * - ``example_hi``
      - Example job alone, latency 100 to 192 cycles
-     - 2,153 and 2,214
+     - 2,141 and 2,371
      - 3,200
    * - ``example_hi_loaded``
      - Example job with HARQ combining while BG1, Z = 384 jobs of twenty iterations decode, latency 192 cycles
-     - 2,386
+     - 2,436
      - 3,200
    * - ``preempt_storm``
      - Worst of twelve example jobs preempting BG1, Z = 384 decodes
-     - 2,148
+     - 2,152
      - 3,200
 
 Not covered
