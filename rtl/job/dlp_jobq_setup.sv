@@ -132,7 +132,7 @@ module dlp_jobq_setup
   assign code_ok = desc_i.opcode == OP_DECODE && z_legal(
       z
   ) && desc_i.max_it != '0 && desc_i.c != '0 && desc_i.tbs != '0 && desc_i.tbs[2:0] == '0 &&
-      desc_i.kp <= full_k;
+      desc_i.kp <= full_k && desc_i.kp > two_z;
   assign ncb_ok = desc_i.ncb == '0
       || (desc_i.ncb >= NCB_W'(full_k - two_z) && desc_i.ncb <= full_n);
   assign e_ok = desc_i.e0_count <= desc_i.c && (!e0_used || e_fits_qm(

@@ -111,7 +111,7 @@ def descriptor_ok(d):
     elif d.c * (d.kp - 24) != d.tbs + 24 or (d.kp - 24) % 8:
         return False
     k = frontend.sys_cols(d.bg) * d.z
-    if d.kp > k:
+    if d.kp > k or d.kp <= 2 * d.z:
         return False
     if d.ncb != 0 and not k - 2 * d.z <= d.ncb <= frontend.full_n(d.bg, d.z):
         return False
