@@ -122,9 +122,8 @@ def main():
         case = add(Case("clean_bg2_z64", 2, 64, 5, 5, 2, 16, None, 8.0, rng))
         runs.append(f"single 1 {case.name}")
 
-        # A strong all-zero word with one degree-1 parity column of the first layer flipped.
-        # That check fails in every iteration without any sign change, so the decode runs to
-        # its cap, and a lost parity flag of an early layer would stop it.
+        # a strong all-zero word with a degree-1 parity column of the first layer flipped, which
+        # keeps the first layer failing in every iteration until the cap
         z = 16
         row = sched_tables.SCHED_BG2_LAYER[0]
         column = frontend.sys_cols(2) + row
