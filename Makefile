@@ -5,6 +5,7 @@ BUILD := build
 TEST ?=
 SEED ?= 1
 UNIT ?=
+IDS ?=
 
 export PYTHONPATH := $(CURDIR)/dv/model
 
@@ -47,7 +48,7 @@ efficiency: $(EFFICIENCY_TARGETS)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --record --unit "$(UNIT)" --unit-tests "$(UNIT_TESTS)" \
-		--tb-tests "$(TB_TESTS)" --test "$(TEST)"
+		--tb-tests "$(TB_TESTS)" --test "$(TEST)" --ids "$(IDS)"
 
 mutants-ci:
 	@if [ -z "$(strip $(MUTANT_CI_UNITS))" ]; then \

@@ -330,7 +330,7 @@ def run_units(units, args):
         return 0, 1
     selected = []
     for row in rows:
-        if row["unit"] not in units:
+        if row["unit"] not in units and row["id"] not in args.ids.split(","):
             continue
         if row["test"].startswith("waived"):
             print(f"{row['id']} {row['unit']} waived: {row['test']}")
@@ -358,10 +358,10 @@ def run_units(units, args):
 
 
 def cmd_run(args):
-    if not args.unit:
-        sys.exit("name the unit: make mutants UNIT=dlp_shift")
+    if not args.unit and not args.ids:
+        sys.exit("name the unit or the mutants: make mutants UNIT=dlp_shift or IDS=m01,m02")
     killed, failed = run_units({args.unit}, args)
-    print(f"mutants {args.unit}: {killed} killed, {failed} not killed")
+    print(f"mutants {args.unit or args.ids}: {killed} killed, {failed} not killed")
     sys.exit(1 if failed or not killed else 0)
 
 
@@ -392,6 +392,7 @@ def main():
         command.add_argument("--record", action="store_true")
         command.add_argument("--jobs", type=int, default=2)
         command.add_argument("--test", default="")
+        command.add_argument("--ids", default="")
         command.add_argument("--table", type=pathlib.Path, default=TABLE)
     sub.add_parser("prune")
     args = parser.parse_args()
