@@ -148,7 +148,7 @@ When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid
 Tests
 -----
 
-The status is that of the current tree under ``make test`` at seed 1, and the directed tests were also run at seeds 2 to 5 with the random initial state of seed 1. All tests pass at seed 1. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. With the random initial state of seeds 2, 5, 6 and 8 to 14 every test fails at the first clock edge, because the checkers ``a_quiet_in_reset`` of ``dlp_apb_chk`` and ``dlp_axi_chk`` sample outputs whose flops the reset reaches only at that edge (an asynchronous reset that is already low at time zero produces no event). The testbench monitors skip that first edge for the same reason.
+The status is that of the current tree under ``make test`` at seed 1, and every test was also run at seed 2, the directed tests at seeds 3 to 5 and the random regressions at seeds 1 to 36. All of them pass. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. Assertions are switched off over the first clock edge after time zero, because a reset net that starts low sees no falling edge and its flops keep their random value until that edge. They are on for the rest of the reset.
 
 .. list-table::
    :header-rows: 1

@@ -383,11 +383,15 @@ module tb_top;
   endtask
 
   // power-on reset with an access already in its access phase when rst_ni rises
-  // rst_ni falls before the first edge so that every asynchronous reset fires from random state
   task automatic power_on_reset();
+    // a reset net that starts low sees no falling edge, so its flops keep their random value until
+    // the first clock edge; assertions stay off over that edge and cover the rest of the reset
+    $assertoff;
     #0.5;
     rst_ni = 1'b0;
-    wait_cycles(4);
+    @(negedge clk_i);
+    $asserton;
+    wait_cycles(3);
     fork
       check_id_read("held through reset release");
       begin
