@@ -1,7 +1,8 @@
 module dlp_rrec_chk
   import dlp_pkg::*;
 #(
-    localparam int unsigned LEN_W = $clog2(FE_LANES) + 1
+    localparam int unsigned QM_MAX = 8,
+    localparam int unsigned LEN_W  = $clog2(FE_LANES) + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,20 +22,24 @@ module dlp_rrec_chk
     input logic                rrec_core_beat_ready_i,
     input dlp_fin_beat_t       rrec_core_beat_o,
 
-    input logic [      1:0]            ctx_loading,
-    input logic [      1:0]            ctx_fetch_run,
-    input logic [      1:0]            ctx_offer_valid,
-    input logic [      1:0][NCB_W-1:0] ctx_ncb,
-    input logic [      1:0][NCB_W-1:0] ctx_filler_start,
-    input logic [      1:0][NCB_W-1:0] ctx_fillers,
-    input logic [      1:0]            acc_ctx_done,
-    input logic [      1:0]            fin_ctx_done,
-    input logic                        seg_acc_valid,
-    input logic                        seg_acc_prio,
-    input logic [NCB_W-1:0]            seg_acc_pos,
-    input logic [LEN_W-1:0]            seg_acc_len,
-    input logic                        fin_acc_rd_valid,
-    input logic                        fin_acc_rd_prio
+    input logic [      1:0]                        ctx_loading,
+    input logic [      1:0]                        ctx_fetch_run,
+    input logic [      1:0]                        ctx_offer_valid,
+    input logic [      1:0][ NCB_W-1:0]            ctx_ncb,
+    input logic [      1:0][ NCB_W-1:0]            ctx_filler_start,
+    input logic [      1:0][ NCB_W-1:0]            ctx_fillers,
+    input logic [      1:0][ NCB_W-1:0]            ctx_free_length,
+    input logic [      1:0][       3:0]            ctx_qm,
+    input logic [      1:0]                        ctx_rows_load,
+    input logic [      1:0][QM_MAX-1:0][NCB_W-1:0] ctx_row_pos,
+    input logic [      1:0]                        acc_ctx_done,
+    input logic [      1:0]                        fin_ctx_done,
+    input logic                                    seg_acc_valid,
+    input logic                                    seg_acc_prio,
+    input logic [NCB_W-1:0]                        seg_acc_pos,
+    input logic [LEN_W-1:0]                        seg_acc_len,
+    input logic                                    fin_acc_rd_valid,
+    input logic                                    fin_acc_rd_prio
 );
 
   logic [NCB_W:0] seg_end;
@@ -64,6 +69,14 @@ module dlp_rrec_chk
     a_acc_done_in_load :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         acc_ctx_done[prio] |-> ctx_fetch_run[prio]);
+
+    // row starts lie below the wrap point
+    for (genvar row = 0; row < QM_MAX; row++) begin : g_row
+      a_row_start :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          ctx_rows_load[prio] && (row < int'(ctx_qm[prio]))
+          |-> ctx_row_pos[prio][row] < ctx_free_length[prio]);
+    end
 
     a_fin_done_after_offer :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

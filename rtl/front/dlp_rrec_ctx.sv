@@ -280,10 +280,11 @@ module dlp_rrec_ctx
         SU_PREP: begin
           filler_start_q <= prep_filler_start;
           free_length_q  <= prep_free_length;
-          if (task_q.k0 <= prep_filler_start) begin
+          if (task_q.k0 < prep_filler_start) begin
             k0_free_q <= task_q.k0;
           end else if (task_q.k0 < prep_filler_start + prep_fillers) begin
-            // a filler span that ends the buffer puts this start on the wrap point
+            // k0 on or inside a filler span that ends the buffer maps to the wrap point, so
+            // start at zero to keep every row position below the free length
             k0_free_q <= (prep_filler_start == prep_free_length) ? '0 : prep_filler_start;
           end else begin
             k0_free_q <= task_q.k0 - prep_fillers;
