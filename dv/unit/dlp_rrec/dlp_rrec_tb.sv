@@ -1,7 +1,7 @@
 module dlp_rrec_tb;
   import dlp_pkg::*;
 
-  localparam int unsigned MAX_CASES = 64;
+  localparam int unsigned MAX_CASES = 256;
   localparam longint unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam longint unsigned STALL_CYCLES = 200_000;
   localparam int unsigned LATENCY_MAX = 200;
@@ -182,6 +182,10 @@ module dlp_rrec_tb;
       $finish;
     end
     case_count = read_hex(fd);
+    if (case_count > MAX_CASES) begin
+      $display("FAIL: %0d cases, the bench holds %0d", case_count, MAX_CASES);
+      $finish;
+    end
     for (int index = 0; index < int'(case_count); index++) begin
       case_t c;
       string tag;

@@ -15,6 +15,7 @@ LLR_BASE = 0x1000_0000
 HARQ_IN_BASE = 0x4000_0000
 HARQ_OUT_BASE = 0x5000_0000
 REGION = 0x10000
+MAX_CASES = 256
 
 # error kinds
 ERR_NONE = 0
@@ -98,7 +99,7 @@ def build_cases(rng):
         cases.append(Case(f"tiny_ncb40_rv{rv}", lo, 2, 2, 16, 40, rv, 2, 300, strong=True))
 
     # four retransmissions into one HARQ buffer, saturating
-    chain_in = HARQ_IN_BASE + 0x80_0000
+    chain_in = HARQ_IN_BASE + 0x800_0000
     for step, rv in enumerate((0, 2, 3, 1)):
         cases.append(Case(f"harq_chain_{step}_rv{rv}", lo, 2, 96, 920, 4800, rv, 4, 4800,
                           combine=True, strong=True, harq_in=chain_in, harq_out=chain_in,
@@ -120,7 +121,56 @@ def build_cases(rng):
     for index in range(4):
         cases.append(Case(f"lo_long_{index}", lo, 1, 384, 8448 - 8 * index, 0, index, 8,
                           16000, combine=True))
+    cases += filler_edge_cases()
     cases += random_cases(rng)
+    return cases
+
+
+def repeat_length(qm, free):
+    """E of at least 30 passes over the non-filler positions, a multiple of Qm."""
+    return qm * -(-max(600, 30 * free) // qm)
+
+
+def filler_edge_cases():
+    cases = []
+
+    # a high-ring block with k0 on the first filler position and the span ending the buffer
+    cases.append(Case("span_end_k0_first_bg2_z3_e6000", 1, 2, 3, 24, 24, 3, 6, 6000,
+                      combine=True))
+    cases.append(Case("span_end_k0_first_bg2_z3_e600", 0, 2, 3, 24, 24, 3, 6, 600))
+
+    # k0 is a multiple of Z and the span ends on one, so k0 never lands on the last filler
+    shapes = ((2, 3, 6), (2, 2, 2), (2, 5, 4), (1, 2, 8), (1, 3, 1), (2, 7, 2), (1, 4, 6))
+    for bg, z, qm in shapes:
+        k = sys_cols(bg) * z
+        n = frontend.full_n(bg, z)
+        for rv in range(1, 4):
+            shape = f"bg{bg}_z{z}_qm{qm}_rv{rv}"
+            layouts = []
+
+            # span ending at Ncb = K - 2Z
+            ncb = k - 2 * z
+            k0 = frontend.k0(bg, z, ncb, rv)
+            layouts.append(("span_end_k0_first", ncb, k0 + 2 * z))
+            layouts.append(("span_end_k0_inside", ncb, k0 + z + 1))
+
+            # span followed by further positions
+            ncb = k - 2 * z + 1
+            k0 = frontend.k0(bg, z, ncb, rv)
+            if k0 < k - 2 * z:
+                layouts.append(("span_mid_k0_first", ncb, k0 + 2 * z))
+                layouts.append(("span_mid_k0_inside", ncb, k0 + z + 1))
+            after = [v for v in range(k - 2 * z + 1, n + 1) if frontend.k0(bg, z, v, rv) == k - 2 * z]
+            if after:
+                layouts.append(("span_mid_k0_after", after[0], k - z))
+
+            for label, ncb, kp in layouts:
+                if kp <= 2 * z or kp >= k:
+                    continue
+                index = len(cases)
+                e = repeat_length(qm, ncb - (k - kp))
+                cases.append(Case(f"{label}_{shape}", index % 2, bg, z, kp, ncb, rv, qm, e,
+                                  combine=(index % 3 == 0), strong=(index % 4 == 1)))
     return cases
 
 
@@ -228,6 +278,8 @@ def main():
 
     rng = np.random.default_rng(args.seed)
     cases = perf_cases() + build_cases(rng)
+    if len(cases) > MAX_CASES:
+        sys.exit(f"{len(cases)} cases, the bench holds {MAX_CASES}")
     buffers = {}
     with open(args.out, "w") as out:
         out.write(f"{len(cases):x}\n")
