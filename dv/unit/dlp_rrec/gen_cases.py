@@ -160,7 +160,8 @@ def filler_edge_cases():
             if k0 < k - 2 * z:
                 layouts.append(("span_mid_k0_first", ncb, k0 + 2 * z))
                 layouts.append(("span_mid_k0_inside", ncb, k0 + z + 1))
-            after = [v for v in range(k - 2 * z + 1, n + 1) if frontend.k0(bg, z, v, rv) == k - 2 * z]
+            after = [v for v in range(k - 2 * z + 1, n + 1)
+                     if frontend.k0(bg, z, v, rv) == k - 2 * z]
             if after:
                 layouts.append(("span_mid_k0_after", after[0], k - z))
 
