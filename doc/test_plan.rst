@@ -286,6 +286,10 @@ The status is that of the current tree under ``make test`` at seed 1, and every 
      - Reset values of the registers, a read-only write, a write with a partial strobe, unlisted offsets, the error log with its entry format, pop, overflow and clear, the interrupt status and enable with the output pins, doorbell overflow and a doorbell on an empty ring, then a job in each ring and the completion interrupts
      - registers, error log, interrupts
      - passes, seed 1
+   * - ``budget_repetition``
+     - Five BG2 jobs with heavy repetition on short circular buffers (up to 334 passes over the buffer, k0 on the first filler position, HARQ combining), each budget a few cycles above the cost at its cap so that the cap binds
+     - static cap with the repetition term, no job past its budget
+     - passes, seed 1
 
 Measured latency
 ----------------

@@ -40,7 +40,8 @@ TOP_TESTS := \
 	abort_stale \
 	random_jobs \
 	random_memory \
-	regs_errors
+	regs_errors \
+	budget_repetition
 
 TB_TESTS += $(TOP_TESTS)
 
