@@ -57,20 +57,31 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Decode efficiency, BG1 | at most 1.15 cycles per circulant | 345 cycles per iteration, 1.092 per circulant, every Z measured | `make efficiency` |
-| Decode efficiency, BG2 | at most 1.15 cycles per circulant | 213 cycles per iteration, 1.081 per circulant, every Z measured | `make efficiency` |
-| End-to-end latency of the example job under a saturated normal ring | within its 3,200-cycle budget | 2,396 cycles, doorbell to completion, seed 1 | `make test TEST=example_hi_loaded` |
+| Decode efficiency, BG1 | at most 1.15 cycles per circulant | 345 cycles per iteration, 1.092 per circulant, at Z = 2, 15, 36, 96, 208 and 384 | `make efficiency` |
+| Decode efficiency, BG2 | at most 1.15 cycles per circulant | 213 cycles per iteration, 1.081 per circulant, at the same Z | `make efficiency` |
+| High-ring start latency, last LLR written into bank H to first check-node update | one layer plus 40 cycles (59) | 15 cycles at worst over the preemption runs | `make test TEST=unit-dlp_sched` |
+| High-ring start latency under a saturated normal ring | 59 cycles | never exceeded: the checker assertion `a_high_ring_start` holds in every top-level run | `make test TEST=example_hi_loaded` |
+| End-to-end latency of the example job under a saturated normal ring (BG1, Z = 384, 20 iterations), memory latency up to 200 cycles | within its 3,200-cycle budget | 2,436 cycles, doorbell to completion, seed 1 | `make test TEST=example_hi_loaded` |
+| Jobs completing past their budget in the random regression | none | none in `random_jobs` and `random_memory` at seeds 1 to 36 | `make test TEST=random_jobs SEED=<n>` |
 | Accuracy, BG2 Z = 96, QPSK, 8 iterations, offset 2 | within 0.3 dB of layered sum-product at FER 1e-2 | 0.17 dB (500 frames per point) | `python3 scripts/accuracy.py --frames 500 --codes bg2_z96` |
 | Accuracy, BG1 Z = 384, QPSK, 8 iterations, offset 2 | within 0.3 dB | 0.15 dB (400 frames per point) | `python3 scripts/accuracy.py --frames 400 --codes bg1_z384` |
+| Rate recovery throughput, 200-cycle memory | 64 LLRs per cycle | 63.8 LLRs per cycle (BG1 Z = 384 Qm 8, BG2 Z = 384 Qm 2) | `make test TEST=unit-dlp_rrec` |
 
-Each accuracy crossing rests on four or five frame errors near FER 1e-2, so it is uncertain by about 0.1 dB. Synthesis and layout (`make synth`, `make pnr`) have not been run for this release.
+Each accuracy crossing rests on four or five frame errors near FER 1e-2, so it is uncertain by about 0.1 dB. The offset default of 2 was chosen from the same study. Synthesis and layout (`make synth`, `make pnr`) have not been run, so the 320 MHz target is not measured.
 
 ## Known issues
 
-Tests in `dv/known_failing.txt` are run by `make test` and reported as known failures without failing it.
+Tests listed in `dv/known_failing.txt` are run by `make test` and reported as known failures without failing it. The list is empty in this release.
 
 | Issue | Reason |
 |---|---|
-| The encoder is not built | An encode descriptor completes with `desc_error`. |
-| `make synth` and `make pnr` do not exist yet | Timing at 320 MHz in ASAP7 has not been measured for the full instance. |
-| Coverage and formal proofs are not run | They join once every unit, the encoder included, runs at the top level. |
+| The encoder (dlp_enc) is not built | An encode descriptor completes with `desc_error`. The high-ring preemption rule for the encoder is specified but not implemented. |
+| `make synth` and `make pnr` do not exist | Timing at 320 MHz in ASAP7 is not measured. Only logic-depth estimates of single units were made, and they are not part of the tree. |
+| Coverage, formal proofs and the mutants of units without a unit bench are not in CI | Coverage and formal join once every unit, the encoder included, runs at the top level. The mutants of units tested only at the top level need a full testbench build each and are run with `make mutants UNIT=<unit>`. |
+| Mutants without a catching test | m01 (late-completion log entry), m20 (abort claim), m27 (termination flag clear) and m32 (read-error report) have no catching test in `dv/mutants/mutants.tsv`. m27 matches the design in BG1, and no distinguishing BG2 block was found among 3,000 random blocks. |
+| Late completion (error code 9) is not checked by a test | `budget_slow_memory` runs with slow memory but does not read the error log, and the model does not predict late completions. |
+| Error-log contents are only partly checked | Abort entries are not compared, AXI error entries only by count and channel in `axi_error_write`, and the report of error events lost before the log has no directed test. |
+| The corner turn of `dlp_rrec` is built from flops | Two halves of 4,096 bits with wide multiplexers, where a skewed banked RAM would be smaller. |
+| A normal-ring finalize offer can be withdrawn | When a high-ring code block is ready, a waiting normal-ring offer at the core's task port is replaced. This is the one handshake whose offer may change while it waits, and the core accepts it by design. |
+| `dlp_out` has about 660 lines of logic | Past the split guideline of about 600 lines. |
+| The schedule table lookups are written twice | `dlp_sched.sv` and `dlp_sched_fetch.sv` each hold their own lookup functions. |
