@@ -1,6 +1,7 @@
 rtl/pkg/dlp_pkg.sv
 rtl/pkg/dlp_bg_pkg.sv
 rtl/pkg/dlp_sched_pkg.sv
+rtl/pkg/dlp_sched_lookup_pkg.sv
 rtl/common/dlp_ram_1r1w.sv
 rtl/common/dlp_rst_sync.sv
 rtl/core/dlp_shift.sv

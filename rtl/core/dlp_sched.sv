@@ -2,6 +2,7 @@ module dlp_sched
   import dlp_pkg::*;
   import dlp_bg_pkg::*;
   import dlp_sched_pkg::*;
+  import dlp_sched_lookup_pkg::*;
 #(
     parameter int unsigned SLOTS = 8,
     parameter int unsigned V2C_DEPTH = 64
@@ -87,7 +88,6 @@ module dlp_sched
   localparam int unsigned SLOT_CNT_W = $clog2(SLOTS + 1);
   localparam int unsigned IDX_W = $clog2(V2C_DEPTH);
   localparam int unsigned HELD_W = $clog2(V2C_DEPTH + 1);
-  localparam int unsigned ENTRY_W = SCHED_ENTRY_W;
 
   localparam logic [1:0] REC_SEL_ACC = 2'd0;
   localparam logic [1:0] REC_SEL_HELD = 2'd1;
@@ -179,33 +179,9 @@ module dlp_sched
     logic                last;
   } wr_tag_t;
 
-  function automatic logic [ENTRY_W-1:0] lstart(input logic bg, input logic [LAYER_W-1:0] layer);
-    if (bg) begin
-      return int'(layer) < BG2_ROWS ? SCHED_BG2_LSTART[$clog2(BG2_ROWS+1)'(layer)] : '0;
-    end
-    return int'(layer) < BG1_ROWS ? SCHED_BG1_LSTART[$clog2(BG1_ROWS+1)'(layer)] : '0;
-  endfunction
 
-  function automatic logic [ENTRY_W-1:0] wr_entry(input logic bg, input logic [ENTRY_W-1:0] slot);
-    if (bg) begin
-      return int'(slot) < BG2_NNZ ? SCHED_BG2_WR[$clog2(BG2_NNZ)'(slot)] : '0;
-    end
-    return int'(slot) < BG1_NNZ ? SCHED_BG1_WR[$clog2(BG1_NNZ)'(slot)] : '0;
-  endfunction
 
-  function automatic logic [COL_W-1:0] entry_col(input logic bg, input logic [ENTRY_W-1:0] entry);
-    if (bg) begin
-      return int'(entry) < BG2_NNZ ? BG2_COL[$clog2(BG2_NNZ)'(entry)] : '0;
-    end
-    return int'(entry) < BG1_NNZ ? BG1_COL[$clog2(BG1_NNZ)'(entry)] : '0;
-  endfunction
 
-  function automatic logic [DEG_W-1:0] entry_pos(input logic bg, input logic [ENTRY_W-1:0] entry);
-    if (bg) begin
-      return int'(entry) < BG2_NNZ ? SCHED_BG2_POS[$clog2(BG2_NNZ)'(entry)] : '0;
-    end
-    return int'(entry) < BG1_NNZ ? SCHED_BG1_POS[$clog2(BG1_NNZ)'(entry)] : '0;
-  endfunction
 
   ctx_t                   ctx_q     [2];
 
@@ -590,7 +566,7 @@ module dlp_sched
   logic [ENTRY_W-1:0] wr_entry_s3;
 
   assign wr_entry_s3 = wr_entry(
-      wr_tag_s3.bg, lstart(wr_tag_s3.bg, wr_tag_s3.layer) + ENTRY_W'(wr_tag_s3.k)
+      wr_tag_s3.bg, lstart(wr_tag_s3.bg, (LAYER_W + 1)'(wr_tag_s3.layer)) + ENTRY_W'(wr_tag_s3.k)
   );
 
   always_ff @(posedge clk_i) begin

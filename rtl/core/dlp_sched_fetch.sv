@@ -2,6 +2,7 @@ module dlp_sched_fetch
   import dlp_pkg::*;
   import dlp_bg_pkg::*;
   import dlp_sched_pkg::*;
+  import dlp_sched_lookup_pkg::*;
 #(
     parameter int unsigned DEPTH = 8
 ) (
@@ -27,7 +28,6 @@ module dlp_sched_fetch
     output logic               head_iter_last_o
 );
 
-  localparam int unsigned ENTRY_W = SCHED_ENTRY_W;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned PTR_W = $clog2(DEPTH);
 
@@ -51,50 +51,12 @@ module dlp_sched_fetch
     logic               iter_last;
   } fetch_tag_t;
 
-  // table lookups, out-of-range indices read entry 0
-  function automatic logic [ENTRY_W-1:0] lstart(input logic bg, input logic [LAYER_W:0] layer);
-    if (bg) begin
-      return int'(layer) <= BG2_ROWS ? SCHED_BG2_LSTART[$clog2(BG2_ROWS+1)'(layer)] : '0;
-    end
-    return int'(layer) <= BG1_ROWS ? SCHED_BG1_LSTART[$clog2(BG1_ROWS+1)'(layer)] : '0;
-  endfunction
 
-  function automatic logic [ENTRY_W-1:0] rd_entry(input logic bg, input logic [ENTRY_W-1:0] slot);
-    if (bg) begin
-      return int'(slot) < BG2_NNZ ? SCHED_BG2_RD[$clog2(BG2_NNZ)'(slot)] : '0;
-    end
-    return int'(slot) < BG1_NNZ ? SCHED_BG1_RD[$clog2(BG1_NNZ)'(slot)] : '0;
-  endfunction
 
-  function automatic logic [COL_W-1:0] entry_col(input logic bg, input logic [ENTRY_W-1:0] entry);
-    if (bg) begin
-      return int'(entry) < BG2_NNZ ? BG2_COL[$clog2(BG2_NNZ)'(entry)] : '0;
-    end
-    return int'(entry) < BG1_NNZ ? BG1_COL[$clog2(BG1_NNZ)'(entry)] : '0;
-  endfunction
 
-  function automatic logic [Z_W-1:0] entry_shift(input logic bg, input logic [ENTRY_W-1:0] entry,
-                                                 input logic [ILS_W-1:0] ils);
-    if (bg) begin
-      return int'(entry) < BG2_NNZ ? BG2_SHIFT[$clog2(BG2_NNZ)'(entry)][ils] : '0;
-    end
-    return int'(entry) < BG1_NNZ ? BG1_SHIFT[$clog2(BG1_NNZ)'(entry)][ils] : '0;
-  endfunction
-
-  // v mod z by conditional subtraction of z << step, for steps top down to bottom
+  // split point of the v mod z ladder
   localparam int unsigned LADDER_SPLIT = 4;
 
-  function automatic logic [Z_W-1:0] reduce(input logic [Z_W-1:0] value, input logic [Z_W-1:0] z,
-                                            input int top, input int bottom);
-    logic [2*Z_W-1:0] rem;
-    rem = (2 * Z_W)'(value);
-    for (int step = Z_W - 1; step >= 0; step--) begin
-      if (step <= top && step >= bottom && rem >= ((2 * Z_W)'(z) << step)) begin
-        rem = rem - ((2 * Z_W)'(z) << step);
-      end
-    end
-    return rem[Z_W-1:0];
-  endfunction
 
   // code-block parameters
   logic              bg_q;
@@ -233,12 +195,12 @@ module dlp_sched_fetch
     if (valid_s2) begin
       tag_s3        <= tag_s2;
       col_s3        <= col_s2;
-      shift_part_s3 <= reduce(shift_raw_s2, z_q, Z_W - 1, LADDER_SPLIT);
+      shift_part_s3 <= mod_z_steps(shift_raw_s2, z_q, Z_W - 1, LADDER_SPLIT);
     end
     if (valid_s3) begin
       tag_s4   <= tag_s3;
       col_s4   <= col_s3;
-      shift_s4 <= reduce(shift_part_s3, z_q, LADDER_SPLIT - 1, 0);
+      shift_s4 <= mod_z_steps(shift_part_s3, z_q, LADDER_SPLIT - 1, 0);
     end
   end
 

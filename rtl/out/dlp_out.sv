@@ -97,18 +97,6 @@ module dlp_out #(
 
   localparam last_shift_t LAST_SHIFT = last_shift_table();
 
-  // the mod_z ladder of dlp_pkg, split over three stages
-  function automatic logic [Z_W-1:0] reduce_steps(
-      input logic [Z_W-1:0] value, input logic [Z_W-1:0] z, input int high, input int low);
-    logic [Z_W+7:0] rest;
-    rest = {8'd0, value};
-    for (int step = high; step >= low; step--) begin
-      if (rest >= ({8'd0, z} << step)) begin
-        rest = rest - ({8'd0, z} << step);
-      end
-    end
-    return rest[Z_W-1:0];
-  endfunction
 
   function automatic logic [BEAT_BITS-1:0] rotate_up(input logic [BEAT_BITS-1:0] value,
                                                      input logic [FILL_W-1:0] amount);
@@ -310,15 +298,15 @@ module dlp_out #(
   always_ff @(posedge clk_i) begin
     if (valid_s1) begin
       rd_col_s2 <= col_s1;
-      rest_s2 <= reduce_steps(shift_s1, cb_z, 8, 6);
+      rest_s2 <= dlp_pkg::mod_z_steps(shift_s1, cb_z, 8, 6);
       ctl_s2 <= ctl_s1;
     end
     if (rd_valid_s2) begin
-      rest_s3 <= reduce_steps(rest_s2, cb_z, 5, 3);
+      rest_s3 <= dlp_pkg::mod_z_steps(rest_s2, cb_z, 5, 3);
       ctl_s3  <= ctl_s2;
     end
     if (valid_s3) begin
-      amount_s4 <= reduce_steps(rest_s3, cb_z, 2, 0);
+      amount_s4 <= dlp_pkg::mod_z_steps(rest_s3, cb_z, 2, 0);
       ctl_s4 <= ctl_s3;
     end
     if (valid_s4) begin

@@ -225,9 +225,9 @@ package dlp_pkg;
   // compressed check-to-variable record of one lane and layer
   typedef struct packed {
     logic [DEG_MAX-1:0] signs;
-    logic [DEG_W-1:0] idx;
-    logic [MAG_W-1:0] min2;
-    logic [MAG_W-1:0] min1;
+    logic [DEG_W-1:0]   idx;
+    logic [MAG_W-1:0]   min2;
+    logic [MAG_W-1:0]   min1;
   } dlp_c2v_rec_t;
 
   // decode result, core -> out
@@ -289,23 +289,28 @@ package dlp_pkg;
     return bg ? LAYER_W'(42) : LAYER_W'(46);
   endfunction
 
-  // v mod z for v < 512 by a ladder of conditional subtractions
-  function automatic logic [Z_W-1:0] mod_z(input logic [Z_W-1:0] v, input logic [Z_W-1:0] z);
+  // v mod z for v < 512 by a ladder of conditional subtractions, steps high down to low
+  function automatic logic [Z_W-1:0] mod_z_steps(input logic [Z_W-1:0] v, input logic [Z_W-1:0] z,
+                                                 input int high, input int low);
     logic [Z_W+7:0] rem;
     rem = {8'd0, v};
     for (int step = 8; step >= 0; step--) begin
-      if (rem >= ({8'd0, z} << step)) begin
+      if (step <= high && step >= low && rem >= ({8'd0, z} << step)) begin
         rem = rem - ({8'd0, z} << step);
       end
     end
     return rem[Z_W-1:0];
   endfunction
 
+  function automatic logic [Z_W-1:0] mod_z(input logic [Z_W-1:0] v, input logic [Z_W-1:0] z);
+    return mod_z_steps(v, z, 8, 0);
+  endfunction
+
   // lifting-set index of a legal z, 7 when z is not legal
   function automatic logic [ILS_W-1:0] z_to_ils(input logic [Z_W-1:0] z);
     logic [Z_W-1:0] odd;
     logic found;
-    odd = z;
+    odd   = z;
     found = 1'b0;
     for (int step = 0; step < Z_W; step++) begin
       if (!found && odd != '0 && !odd[0]) begin
