@@ -84,4 +84,3 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 | The corner turn of `dlp_rrec` is built from flops | Two halves of 4,096 bits with wide multiplexers, where a skewed banked RAM would be smaller. |
 | A normal-ring finalize offer can be withdrawn | When a high-ring code block is ready, a waiting normal-ring offer at the core's task port is replaced. This is the one handshake whose offer may change while it waits, and the core accepts it by design. |
 | `dlp_out` has about 660 lines of logic | Past the split guideline of about 600 lines. |
-| The schedule table lookups are written twice | `dlp_sched.sv` and `dlp_sched_fetch.sv` each hold their own lookup functions. |
