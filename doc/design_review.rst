@@ -94,7 +94,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 14
      - The budget clock stopped at the record's write response, but the record itself carries the cycles and the overrun flag.
      - moderate
-     - The record's cycles are sampled at the record's AW issue. A completion that turns out late at the write response is logged as a late completion before the completion index advances.
+     - The record's cycles are sampled when the record write is granted inside the instance, at most four cycles before its AW. A completion that turns out late at the write response is logged as a late completion before the completion index advances.
      - top-level ``budget_slow_memory``
      - passes, but the test does not read the late-completion log entry
    * - 15

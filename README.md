@@ -83,4 +83,5 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 | Error-log contents are only partly checked | Abort entries are not compared, AXI error entries only by count and channel in `axi_error_write`, and the report of error events lost before the log has no directed test. |
 | The corner turn of `dlp_rrec` is built from flops | Two halves of 4,096 bits with wide multiplexers, where a skewed banked RAM would be smaller. |
 | A normal-ring finalize offer can be withdrawn | When a high-ring code block is ready, a waiting normal-ring offer at the core's task port is replaced. This is the one handshake whose offer may change while it waits, and the core accepts it by design. |
-| `dlp_out` has about 660 lines of logic | Past the split guideline of about 600 lines. |
+| The load port of `dlp_llrmem` is built from wide multiplexers | Yosys elaboration of the top takes about 7 CPU-minutes, almost all in 385 multiplexer cells 3,840 bits wide in the load-port packing. Synthesis will see the same structure. |
+| `dlp_out` has about 650 lines of logic | Past the split guideline of about 600 lines. |
