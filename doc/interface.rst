@@ -1,7 +1,7 @@
 Dieburg-LDPC interface specification
 ====================================
 
-Dieburg-LDPC is one instance of a 3GPP NR LDPC codec. Software places jobs in two descriptor rings in system memory and rings a doorbell over APB4. The instance fetches each descriptor over its 512-bit AXI4 manager port, reads the job's input from memory, writes the results back and overwrites the descriptor with a job record. Decode jobs carry rate recovery, HARQ combining, layered decoding and CRC checks. Encode jobs are specified at the end of this document but are not part of this release.
+Dieburg-LDPC is one instance of a 3GPP NR LDPC codec. Software places jobs in two descriptor rings in system memory and rings a doorbell over APB4. The instance fetches each descriptor over its 512-bit AXI4 manager port, reads the job's input from memory, writes the results back and overwrites the descriptor with a job record. Decode jobs carry rate recovery, HARQ combining, layered decoding and CRC checks. Encode jobs carry CRC attachment, segmentation, LDPC encoding, rate matching and bit interleaving.
 
 This document is the reference for everything that can be observed at the ports. The quantities of 3GPP TS 38.212 keep their names (Z, K', K, F, N, Ncb, E, Qm, rv, k0, C, A, B).
 
@@ -87,11 +87,11 @@ The manager uses one AXI ID per client, listed below. Beats of one ID are expect
      - 3, 4
      - output and code-block records, normal and high ring
    * - 5, 6
-     - encoder read, normal and high ring (not used in this release)
+     - encoder read, normal and high ring
      - 5, 6
-     - encoder write, normal and high ring (not used in this release)
+     - encoder write, normal and high ring
 
-At most 32 read bursts are outstanding, and normal-ring clients hold at most 28 of them. One burst is always kept for descriptor fetches. The AR and AW arbiters serve high-ring clients first and rotate among the rest.
+At most 32 read bursts are outstanding, and normal-ring clients hold at most 28 of them. One burst is always kept for descriptor fetches. The encoder read client of each ring holds at most four bursts, and the other clients of the normal ring leave it four of the 28, so an encode always keeps its four bursts while a decode of the same ring reads beside it. The AR and AW arbiters serve high-ring clients first and rotate among the rest.
 
 Reset
 ~~~~~
@@ -128,8 +128,8 @@ All registers are 32 bits wide, at word-aligned offsets in a 4 KB APB window. ``
    * - 0x008
      - ``CONFIG``
      - RO
-     - 0x0020_0180
-     - Lanes in bits 15:0 (384), read bursts in bits 23:16 (32), bit 24 set when the encoder is present (0)
+     - 0x0120_0180
+     - Lanes in bits 15:0 (384), read bursts in bits 23:16 (32), bit 24 set when the encoder is present (1)
    * - 0x020
      - ``OMS_OFFSET_BG1``
      - RW
@@ -292,14 +292,18 @@ A ring is an array of ``Q_*_SIZE`` descriptor slots of 64 bytes at ``Q_*_BASE``.
 
 A doorbell that would make the number of pending entries exceed the ring size, or any non-zero doorbell on a ring of size zero, is ignored, answered with PSLVERR and logged. A doorbell of zero does nothing. ``Q_*_BASE`` and ``Q_*_SIZE`` can be written only while the ring has no pending entries. A write to ``Q_*_SIZE`` also sets the ring's three indices to zero. A write while entries are pending is ignored, answered with PSLVERR and logged. A size above 1024 is ignored and answered with PSLVERR without a log entry.
 
-The high ring is served strictly first. Whenever a high-ring descriptor is pending and its engine can take it, it is fetched before any normal-ring descriptor. At most two jobs of one ring are in flight, the running one and the next one in its front end. Jobs of the two rings run at the same time, and a high-ring decode preempts a normal one at the next layer boundary (see Decoding). Within one ring, a job's work starts only when its predecessor's work has ended, with one exception: the front end may load the first code block of a decode job while the predecessor's last code block is still decoding.
+The instance has two engines, the decoder and the encoder, and each ring feeds both. The high ring is served strictly first. Whenever a high-ring descriptor is pending and its engine can take it, it is fetched before any normal-ring descriptor. Descriptors of one ring are fetched and dispatched in slot order, so a job whose engine cannot take it yet also holds back the later jobs of its ring.
+
+Each engine takes the jobs of one ring in ring order. A decode starts only when the ring's previous decode has ended its work in the decoder, except that the front end may load the first code block of a decode while the previous decode's last code block is still decoding. An encode starts only when the ring's previous encode has left the encoder, that is, when its last output write has its response. An encode and a decode of one ring may therefore run at the same time, and so may jobs of the two rings. Of one ring, at most two decodes and one encode are in flight. A high-ring decode preempts a normal one at the next layer boundary (see Decoding), and a high-ring encode preempts a normal one within a few cycles (see Encoding).
+
+A descriptor with ``fence`` set is not started until every earlier job of its ring has completed, that is, until the ring's completion index has reached its slot. Software sets it on a job that reads data that an earlier job of its ring writes. Without it, the reads of a job are ordered after earlier writes only by the HARQ rule of the decoder (see HARQ write-back). Completion is always in ring order, whatever the engine.
 
 Descriptors
 -----------
 
 A descriptor is 64 bytes, sixteen little-endian 32-bit words with word 0 at the lowest address. Software computes every quantity that needs a division (C, K', Ncb, the E values and their split) following 3GPP TS 38.212 clauses 5.2.2 and 5.4.2.1, and the instance computes k0 and the iteration cap itself.
 
-.. list-table:: Decode descriptor
+.. list-table:: Descriptor
    :header-rows: 1
 
    * - Word
@@ -334,6 +338,10 @@ A descriptor is 64 bytes, sixteen little-endian 32-bit words with word 0 at the 
      - 24
      - ``harq_write``
      - Write the combined buffer back to HARQ-out
+   * - 0
+     - 25
+     - ``fence``
+     - Start the job only after every earlier job of its ring has completed
    * - 0
      - 31
      - ``done``
@@ -381,7 +389,7 @@ A descriptor is 64 bytes, sixteen little-endian 32-bit words with word 0 at the 
    * - 8
      - 31:0
      - ``src_addr``
-     - LLR input address (decode), transport block address (encode)
+     - LLR input address (decode), transport block address (encode), any byte alignment
    * - 9
      - 31:0
      - ``harq_in_addr``
@@ -393,29 +401,31 @@ A descriptor is 64 bytes, sixteen little-endian 32-bit words with word 0 at the 
    * - 11
      - 31:0
      - ``out_addr``
-     - Decoded transport block address (decode), output bit stream address (encode)
+     - Decoded transport block address (decode), output bit stream address (encode), any byte alignment
    * - 12
      - 31:0
      - ``status_addr``
      - Code-block record array, 4-byte aligned
 
-Words 7, 13, 14 and 15 and every bit not listed are reserved. Software should write them as zero, and the instance ignores them.
+Words 7, 13, 14 and 15 and every bit not listed are reserved. Software should write them as zero, and the instance ignores them. An encode ignores ``max_it``, ``harq_combine``, ``harq_write``, ``harq_in_addr``, ``harq_out_addr`` and ``status_addr``.
 
 Descriptor check
 ~~~~~~~~~~~~~~~~
 
 Each descriptor is checked when it is fetched, before any data traffic. A descriptor that fails any check completes at once with ``desc_error`` set and no data traffic, and the check is logged with code 8. The checks are:
 
-* ``opcode`` is 0x01. An encode descriptor fails, because the encoder is not part of this release.
-* ``z`` is one of the 51 lifting sizes, ``qm`` is 1, 2, 4, 6 or 8, ``max_it`` is 1 to 31, and ``c`` is 1 or more.
+* ``opcode`` is 0x01 or 0x02.
+* ``z`` is one of the 51 lifting sizes, ``qm`` is 1, 2, 4, 6 or 8, and ``c`` is 1 or more. For a decode, ``max_it`` is 1 to 31.
 * ``tbs`` is a non-zero multiple of 8.
 * For C = 1, K' = A + L with L = 16 when A <= 3824 and L = 24 otherwise. For C > 1, C (K' - 24) = A + 24 and K' - 24 is a multiple of 8.
 * 2Z < K' <= K, where K = 22 Z for base graph 1 and 10 Z for base graph 2, so the filler count F = K - K' is not negative and the circular buffer holds at least one position that is not a filler.
 * ``ncb`` is 0 or lies in [K - 2Z, N], where N = 66 Z for base graph 1 and 50 Z for base graph 2. Every filler position is therefore inside the circular buffer.
 * ``e0_count`` <= C. ``e0`` is a non-zero multiple of ``qm`` when ``e0_count`` > 0, and ``e1`` is a non-zero multiple of ``qm`` when ``e0_count`` < C.
-* ``harq_in_addr`` and ``harq_out_addr`` are 64-byte aligned when used, and ``status_addr`` is 4-byte aligned.
+* For a decode, ``harq_in_addr`` and ``harq_out_addr`` are 64-byte aligned when used, and ``status_addr`` is 4-byte aligned.
 
-A descriptor that passes these checks but whose budget does not cover the job at a cap of zero (see Budget) completes at once with ``budget_hit`` set and no data traffic. It is not logged.
+An encode is checked against the same list without the items marked for a decode.
+
+A descriptor that passes these checks but whose budget does not cover the job (a decode at a cap of zero, see Budget, or an encode at its static cost, see Encode budget) completes at once with ``budget_hit`` set and no data traffic. It is not logged.
 
 Records
 -------
@@ -465,6 +475,10 @@ The job record is written over the job's descriptor slot as one 64-byte beat. Wo
      - ``budget_overrun``
      - The budget clock had passed the budget when the record was issued
    * - 0
+     - 22
+     - ``tb_crc_na``
+     - The job is an encode, so there is no transport-block CRC result
+   * - 0
      - 31
      - ``done``
      - Always 1
@@ -475,9 +489,9 @@ The job record is written over the job's descriptor slot as one 64-byte beat. Wo
    * - 2
      - 4:0
      - ``cap``
-     - The job's iteration cap
+     - The job's iteration cap, 0 for an encode
 
-``tb_crc_pass`` is set only when every code block was decoded and the CRC over all B bits passes. It is clear for an aborted job, a job with an error and a job with a descriptor error.
+``tb_crc_pass`` is set only when every code block was decoded and the CRC over all B bits passes. It is clear for an aborted job, a job with an error, a job with a descriptor error and every encode. ``tb_crc_na`` is set in the record of every job whose descriptor has opcode 0x02, including one rejected by the check, and clear otherwise.
 
 Code-block record
 ~~~~~~~~~~~~~~~~~
@@ -631,8 +645,9 @@ Static cap
 
 At dispatch each decode job gets one iteration cap for all of its code blocks. It depends only on descriptor fields, the ``MEM_LATENCY`` register (written L below) and the cycles per iteration CPI of the base graph (``CPI_BG1`` or ``CPI_BG2``), so results never depend on memory timing. With ceil64(x) = (x + 63) / 64 rounded down, n_col = 68 or 52, k_sys = 22 or 10, E_max the larger of the E values in use, W = ceil(E_max / (Ncb - F)) the number of passes over the circular buffer, and the constants of the table below:
 
-* T_fe1 = (``harq_combine`` ? L + ceil64(Ncb) : 0) + L + ceil64(E_max) + 1 + 2 W + 2 Qm + ceil64((n_col - 2) Z) + n_col + FE_OVH
-* T_fe2 = T_fe1 + (``harq_combine`` and ``harq_write`` ? L + ceil64(Ncb) : 0)
+* R = (``harq_combine`` ? ceil64(Ncb) : 0) + ceil64(E_max), the read beats of one front end
+* T_fe1 = (``harq_combine`` ? L + ceil64(Ncb) : 0) + L + ceil64(E_max) + 1 + 2 W + 2 Qm + ceil64((n_col - 2) Z) + n_col + FE_OVH + floor(R / 4)
+* T_fe2 = T_fe1 + (``harq_combine`` and ``harq_write`` ? L + ceil64(Ncb) + floor(ceil64(Ncb) / 4) : 0)
 * T_swap = k_sys + SWAP_OVH
 * T_tail = k_sys + floor(K' / 512) + 2 + 2 L + TAIL_OVH
 * T_0 = L + DESC_OVH + INT_OVH + T_fe1 + T_tail
@@ -655,7 +670,7 @@ At dispatch each decode job gets one iteration cap for all of its code blocks. I
    * - INT_OVH
      - 256
 
-The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When cost(0) > ``budget`` the job completes at once with ``budget_hit`` set, a cap of 0 in its record and no data traffic. A job rejected by the descriptor check also reports a cap of 0. W is found by a bit-serial quotient search and the cap by a sequential search over n. The cap is reported in the job record and in every code-block record. As an example, the decode job with base graph 2, Z = 96, A = 904 (K' = 920), E = 2400, Qm = 4, full Ncb, HARQ combining and a budget of 3,200 on the high ring gets W = 1, T_0 = 1,624 and cost(n) = 1,666 + n CPI, so its cap is 6 when CPI <= 255.
+The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When cost(0) > ``budget`` the job completes at once with ``budget_hit`` set, a cap of 0 in its record and no data traffic. A job rejected by the descriptor check also reports a cap of 0. The terms floor(R / 4) and floor(ceil64(Ncb) / 4) cover the beats that an encode of the same ring, reading and writing beside the decode, takes on the AXI port. W is found by a bit-serial quotient search and the cap by a sequential search over n. The cap is reported in the job record and in every code-block record. As an example, the decode job with base graph 2, Z = 96, A = 904 (K' = 920), E = 2400, Qm = 4, full Ncb, HARQ combining and a budget of 3,200 on the high ring gets W = 1, R = 113, T_0 = 1,652 and cost(n) = 1,694 + n CPI, so its cap is 6 when CPI <= 251.
 
 Budget clock
 ~~~~~~~~~~~~
@@ -693,8 +708,12 @@ Requests that meet
      - The order is free and the result undefined. Software must not do this.
    * - HARQ-in equal to HARQ-out in one job
      - Supported. Every read of a code block precedes its write-back.
-   * - Overlapping output or record areas of two jobs of one ring
+   * - Overlapping output or record areas of two decodes, or of two encodes, of one ring
      - The later job's bytes are written after the earlier job's, so the later job's data remains.
+   * - Overlapping output areas of a decode and an encode of one ring
+     - The order is free and the contents undefined, unless the later job has ``fence`` set, in which case its bytes remain.
+   * - A job reading an area that an earlier job of its ring writes
+     - With ``fence`` set on the reading job, it reads the written data. Without it, the result is undefined, except for the HARQ rule of the decoder.
    * - Overlapping output areas of jobs of different rings, or an output area overlapping a job's input
      - The order is free and the contents undefined.
    * - Doorbell in the same cycle as a descriptor fetch decision
@@ -713,4 +732,63 @@ Requests that meet
 Encoding
 --------
 
-The encoder is not part of this release, and an encode descriptor completes with ``desc_error``. When it is added, it will follow these rules, which the descriptor layout above already carries. The encoder reads the transport block at ``src_addr``, attaches CRC24A or CRC16, segments it into C code blocks with CRC24B when C > 1 and F fillers (TS 38.212 clause 5.2.2), encodes each with the base graph lifted by Z (clause 5.3.2), selects E bits from k0 with filler skipping and wrap (clause 5.4.2.1), interleaves them (clause 5.4.2.2), and writes the concatenated bits as one continuous stream at ``out_addr``, most significant bit first. A high-ring encode preempts a normal-ring encode at the next circulant or output-beat boundary, using a codeword buffer reserved for the high ring, so the wait for the encoder is a fixed few cycles that the budget formula covers.
+An encode job turns one transport block into the rate-matched and interleaved bit stream of TS 38.212 clauses 5.1 to 5.4.2.2 for one transmission. The code parameters come from the descriptor as for a decode (C, K', Ncb, the E values and rv), and the instance derives K, F, N, k0 and the filler span by the rules of Code-block parameters.
+
+Transport block and segmentation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The transport block is A bits at ``src_addr``, bit a in byte ``src_addr`` + a / 8 at bit 7 - (a mod 8), so the first bit is the most significant bit of the first byte. The address can have any byte alignment. The instance appends the transport-block CRC (CRC16 when A <= 3824, CRC24A otherwise, generator polynomials of TS 38.212 clause 5.1, zero initial state, no inversion), which gives the B = A + L bits b_0 to b_(B-1).
+
+When C = 1, the code block c_0 to c_(K'-1) is b. When C > 1, code block r holds the K' - 24 bits b_(r (K'-24)) to b_((r+1)(K'-24) - 1) followed by their CRC24B. The bits c_K' to c_(K-1) are fillers, which are encoded as zero.
+
+LDPC encoding
+~~~~~~~~~~~~~
+
+The codeword x_0 to x_(n_col Z - 1) (n_col = 68 for base graph 1 and 52 for base graph 2) is the unique word whose first K bits are c and which satisfies every parity check of the base graph lifted by Z (the shifts of Layered decoding). Column j holds x_(j Z) to x_(j Z + Z - 1). The circular buffer is d_k = x_(k+2Z) for k = 0 to Ncb - 1, which is the d of TS 38.212 clause 5.3.2, with the fillers at positions K' - 2Z to K - 2Z - 1.
+
+Rate matching and interleaving
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For code block r with E = E_r, where E_r is ``e0`` for r < ``e0_count`` and ``e1`` otherwise, e_k is the bit at the circular-buffer position reached after k non-filler steps from k0: positions k0, k0 + 1, ... are visited modulo Ncb, filler positions are skipped, and e_k is the k-th bit not skipped. When E > Ncb - F, positions are visited more than once. The interleaved sequence is f_(i + j Qm) = e_(i E/Qm + j) for row i = 0 to Qm - 1 and column j = 0 to E/Qm - 1, as in TS 38.212 clause 5.4.2.2.
+
+Output bit stream
+~~~~~~~~~~~~~~~~~
+
+The sequences f of code blocks 0 to C - 1 form one stream of G = E_0 + ... + E_(C-1) bits, with code block r starting at stream bit E_0 + ... + E_(r-1). Stream bit g is placed in byte ``out_addr`` + g / 8 at bit 7 - (g mod 8). ``out_addr`` can have any byte alignment. The bits of the last byte after bit G - 1 are written as zero, and no byte outside the ceil(G / 8) bytes of the stream is written. A byte shared by two code blocks is written once.
+
+Encode budget
+~~~~~~~~~~~~~
+
+An encode runs no iterations, so its time is static. With L the ``MEM_LATENCY`` register, K = 22 Z or 10 Z, n_col = 68 or 52, NNZ the number of non-zero entries of the base graph (316 for base graph 1 and 197 for base graph 2), E_max the larger of the E values in use and the constants of the table below:
+
+* I = 2 ceil64(K), the intake of one code block
+* P = NNZ + ENC_PAR_OVH, its parity
+* Y = n_col - 2, its copy into the circular buffer
+* O = ceil64(E_max) + 2 Qm, its output
+* S = I + P + Y + O + ENC_CB_OVH, one code block through every stage
+* T_cb = S for the high ring, and max(I + P, Y + O) + ENC_CB_OVH for the normal ring
+* cost = 4 L + DESC_OVH + INT_OVH + TAIL_OVH + ENC_PRE_OVH + S + (C - 1) T_cb
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Cycles
+   * - ENC_PAR_OVH
+     - 64
+   * - ENC_CB_OVH
+     - 64
+   * - ENC_PRE_OVH
+     - 16
+
+DESC_OVH, INT_OVH and TAIL_OVH are the constants of Static cap. An encode with cost > ``budget`` completes at once with ``budget_hit`` set and no data traffic, and is not logged. Otherwise the budget clock and ``budget_overrun`` follow Budget clock, and while every memory round trip takes at most L cycles the encode completes within its budget, also while a decode of the same ring and jobs of the other ring run beside it.
+
+Preemption
+~~~~~~~~~~
+
+The encoder works in stages (intake, parity, copy into the circular buffer, output) that overlap across code blocks. A high-ring encode takes each stage from a normal-ring encode at the stage's next circulant, column or output-beat boundary, and the normal-ring encode resumes from its saved state afterwards. The high ring has a codeword buffer and a circular buffer of its own, so it never waits for a normal-ring code block to finish. The normal-ring output is the same as without preemption.
+
+Abort and errors
+~~~~~~~~~~~~~~~~
+
+Abort and AXI errors follow Abort and Errors. An encode that has not started completes with ``aborted`` set and no traffic besides its descriptor fetch and record. A running encode starts no further code block, finishes the code blocks it has started, waits for the responses of its writes and completes with ``aborted`` set. Its output contents are then undefined. An error response on an encode's read or write sets ``axi_error`` and is logged with code 1 or 2 and the encoder's AXI ID. The encode then starts no further code block, finishes the code blocks it has started and completes with ``axi_error`` set and ``aborted`` clear, and its output contents are undefined. An encode writes no code-block records.

@@ -91,6 +91,16 @@ package dlp_pkg;
   localparam int unsigned CAP_TAIL_OVH = 48;
   localparam int unsigned CAP_INT_OVH = 256;
 
+  // encode static cost constants, in cycles
+  localparam int unsigned ENC_PAR_OVH = 64;
+  localparam int unsigned ENC_CB_OVH = 64;
+  localparam int unsigned ENC_PRE_OVH = 16;
+  localparam int unsigned BG1_NNZ = 316;
+  localparam int unsigned BG2_NNZ = 197;
+
+  // encoder read bursts per ring
+  localparam int unsigned ENC_READ_SLOTS = 4;
+
   // register defaults
   localparam logic [LATENCY_W-1:0] MEM_LATENCY_RESET = 16'd200;
   localparam logic [OFFSET_W-1:0] OMS_OFFSET_RESET = 4'd2;
@@ -137,7 +147,8 @@ package dlp_pkg;
     logic [6:0] rsvd1a;
     logic [Z_W-1:0] z;
     logic done;
-    logic [5:0] rsvd0;
+    logic [4:0] rsvd0;
+    logic fence;
     logic harq_write;
     logic harq_combine;
     logic [3:0] qm;
@@ -154,7 +165,8 @@ package dlp_pkg;
     logic [ITER_W-1:0] cap;
     logic [31:0] cycles;
     logic done;
-    logic [8:0] rsvd0;
+    logic [7:0] rsvd0;
+    logic tb_crc_na;
     logic budget_overrun;
     logic budget_hit;
     logic desc_error;
@@ -251,6 +263,64 @@ package dlp_pkg;
     logic write_error;
     dlp_cb_rec_t rec;
   } dlp_cb_done_t;
+
+  // encode job, jobq -> enc, one per ring at a time
+  typedef struct packed {
+    logic prio;
+    logic [RING_IDX_W-1:0] slot;
+    logic [TAG_W-1:0] tag;
+    logic bg;
+    logic [Z_W-1:0] z;
+    logic [ILS_W-1:0] ils;
+    logic [1:0] rv;
+    logic [3:0] qm;
+    logic [A_W-1:0] tbs;
+    logic [CB_W-1:0] c;
+    logic [KP_W-1:0] kp;
+    logic [KP_W-1:0] fillers;
+    logic [NCB_W-1:0] ncb;
+    logic [NCB_W-1:0] k0;
+    logic [E_W-1:0] e0;
+    logic [CB_W-1:0] e0_count;
+    logic [E_W-1:0] e1;
+    logic [AXI_ADDR_W-1:0] src_addr;
+    logic [AXI_ADDR_W-1:0] dst_addr;
+  } dlp_enc_job_t;
+
+  // encode job end, enc -> jobq, after the last write response
+  typedef struct packed {
+    logic prio;
+    logic [RING_IDX_W-1:0] slot;
+    logic read_error;
+    logic write_error;
+  } dlp_enc_done_t;
+
+  // codeword buffers of the encoder
+  localparam int unsigned ENC_BUFS = 3;
+  localparam int unsigned ENC_BUF_W = 2;
+  localparam logic [ENC_BUF_W-1:0] ENC_BUF_HI = 2'd2;
+  localparam int unsigned ENC_BIT_W = 32;
+
+  // encoded code block, code stage -> rate stage inside dlp_enc
+  typedef struct packed {
+    logic prio;
+    logic [RING_IDX_W-1:0] slot;
+    logic no_cb;
+    logic job_end;
+    logic read_error;
+    logic [ENC_BUF_W-1:0] buffer;
+    logic [CB_W-1:0] cb_index;
+    logic bg;
+    logic [Z_W-1:0] z;
+    logic [3:0] qm;
+    logic [KP_W-1:0] kp;
+    logic [KP_W-1:0] fillers;
+    logic [NCB_W-1:0] ncb;
+    logic [NCB_W-1:0] k0;
+    logic [E_W-1:0] e;
+    logic [AXI_ADDR_W-1:0] dst_addr;
+    logic [ENC_BIT_W-1:0] out_bit;
+  } dlp_enc_cb_t;
 
   // AXI client side
   typedef struct packed {
