@@ -152,9 +152,13 @@ def job_cost(d, n, high, mem_latency, cpi):
 
     harq_read = lat + ceil64(ncb) if d.harq_combine else 0
     passes = repetition_passes(d)
+
+    # an encode of the same ring takes up to one beat in four beside the front end
+    read_beats = (ceil64(ncb) if d.harq_combine else 0) + ceil64(e_max)
     t_fe1 = (harq_read + lat + ceil64(e_max) + 1 + 2 * passes + 2 * d.qm + ceil64((n_col - 2) * d.z)
-             + n_col + FE_OVH)
-    t_fe2 = t_fe1 + (lat + ceil64(ncb) if d.harq_combine and d.harq_write else 0)
+             + n_col + FE_OVH + read_beats // 4)
+    harq_write = lat + ceil64(ncb) + ceil64(ncb) // 4
+    t_fe2 = t_fe1 + (harq_write if d.harq_combine and d.harq_write else 0)
     t_swap = k_sys + SWAP_OVH
     t_tail = k_sys + d.kp // 512 + 2 + 2 * lat + TAIL_OVH
     t_0 = lat + DESC_OVH + INT_OVH + t_fe1 + t_tail

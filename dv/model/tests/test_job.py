@@ -82,21 +82,36 @@ def example_descriptor(**changes):
 
 
 def test_example_cap_threshold():
-    # the interface example gets cap 6 exactly while CPI <= 255
+    # the interface example gets cap 6 exactly while CPI <= 251
     d = example_descriptor()
-    assert job.static_cap(d, True, 200, 255) == 6
-    assert job.static_cap(d, True, 200, 256) == 5
-    cost0 = job.job_cost(d, 0, True, 200, 255)
-    assert all(job.job_cost(d, n, True, 200, 255) == cost0 + 255 * n for n in range(8))
+    assert job.static_cap(d, True, 200, 251) == 6
+    assert job.static_cap(d, True, 200, 252) == 5
+    cost0 = job.job_cost(d, 0, True, 200, 251)
+    assert all(job.job_cost(d, n, True, 200, 251) == cost0 + 251 * n for n in range(8))
 
 
 def test_example_worked_figures():
     d = example_descriptor()
     t_swap = 10 + job.SWAP_OVH
     assert job.repetition_passes(d) == 1
-    assert job.job_cost(d, 0, True, 200, 213) - t_swap == 1624
-    assert all(job.job_cost(d, n, True, 200, 213) == 1666 + 213 * n for n in range(8))
+    assert job.ceil64(d.ncb_full) + job.ceil64(job.e_max_of(d)) == 113
+    assert job.job_cost(d, 0, True, 200, 213) - t_swap == 1652
+    assert all(job.job_cost(d, n, True, 200, 213) == 1694 + 213 * n for n in range(8))
     assert job.static_cap(d, True, 200, 213) == 6
+
+
+def test_encoder_share_terms():
+    # floor(R / 4) in T_fe1, floor(ceil64(Ncb) / 4) more in T_fe2 with combine and write
+    d = example_descriptor(harq_combine=0, harq_write=0)
+    share = 113 // 4 - 38 // 4
+    assert job.job_cost(example_descriptor(), 0, True, 200, 213) - job.job_cost(d, 0, True, 200, 213) == \
+        200 + 75 + share
+    multi = dict(bg=1, z=36, c=3, tbs=2136, kp=736, e0_count=3, e0=2400, e1=2400, budget=1 << 20)
+    plain = example_descriptor(harq_combine=1, harq_write=0, **multi)
+    written = example_descriptor(harq_combine=1, harq_write=1, **multi)
+    ncb_beats = job.ceil64(66 * 36)
+    assert job.job_cost(written, 2, True, 200, 300) - job.job_cost(plain, 2, True, 200, 300) == \
+        2 * (200 + ncb_beats + ncb_beats // 4)
 
 
 def repetition_descriptor(**changes):
@@ -117,7 +132,8 @@ def test_repetition_cost_terms():
     low = repetition_descriptor(e0=2632, e1=2632)
     high = repetition_descriptor(e0=3000, e1=3000)
     beats = job.ceil64(3000) - job.ceil64(2632)
-    assert job.job_cost(high, 0, True, 200, 213) - job.job_cost(low, 0, True, 200, 213) == beats + 2
+    share = (job.ceil64(400) + job.ceil64(3000)) // 4 - (job.ceil64(400) + job.ceil64(2632)) // 4
+    assert job.job_cost(high, 0, True, 200, 213) - job.job_cost(low, 0, True, 200, 213) == beats + 2 + share
     qm8 = repetition_descriptor(qm=8, e0=3000, e1=3000)
     assert job.job_cost(qm8, 0, True, 200, 213) - job.job_cost(high, 0, True, 200, 213) == 2 * (8 - 2)
 
