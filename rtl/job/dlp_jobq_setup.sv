@@ -158,6 +158,8 @@ module dlp_jobq_setup
   logic [E_W-1:0] ceil_e_q;
   logic [NCB_W-1:0] ceil_n_q;
   cost_t lat_ncb_q;
+  cost_t wb_q;
+  logic [E_W:0] read_beats_q;
   cost_t tail_q;
   cost_t fe_a_q;
   cost_t fe_b_q;
@@ -332,6 +334,8 @@ module dlp_jobq_setup
       end
       ST_PREP3: begin
         lat_ncb_q <= cost_t'(latency_q) + cost_t'(ceil_ncb_q);
+        wb_q <= cost_t'(latency_q) + cost_t'(ceil_ncb_q) + cost_t'(ceil_ncb_q >> 2);
+        read_beats_q <= (E_W + 1)'(ceil_e_q) + (desc_i.harq_combine ? (E_W + 1)'(ceil_ncb_q) : '0);
         fe_a_q <= cost_t'(latency_q) + cost_t'(ceil_e_q) + cost_t'(ceil_n_q);
         fe_b_q <= cost_t'(bg_cols(
             desc_i.bg
@@ -339,10 +343,11 @@ module dlp_jobq_setup
         t0_part_q <= cost_t'(latency_q) + cost_t'(CAP_DESC_OVH) + cost_t'(CAP_INT_OVH) + tail_q;
       end
       ST_PREP4: begin
-        t_fe1_q <= fe_a_q + fe_b_q + (desc_i.harq_combine ? lat_ncb_q : '0);
+        t_fe1_q <= fe_a_q + fe_b_q + (desc_i.harq_combine ? lat_ncb_q : '0)
+            + cost_t'(read_beats_q[E_W:2]);
       end
       ST_PREP5: begin
-        t_fe2_q <= t_fe1_q + ((desc_i.harq_combine && desc_i.harq_write) ? lat_ncb_q : '0);
+        t_fe2_q <= t_fe1_q + ((desc_i.harq_combine && desc_i.harq_write) ? wb_q : '0);
         t0_q <= t0_part_q + t_fe1_q;
         mul_cpi_q <= '0;
         mul_swap_q <= '0;
