@@ -3,7 +3,7 @@ from dataclasses import dataclass, field, fields
 
 import numpy as np
 
-from . import crc, frontend
+from . import crc, encoder, frontend
 from .decoder import decode_cb
 from .tables import legal_z
 
@@ -16,10 +16,15 @@ SWAP_OVH = 32
 TAIL_OVH = 48
 INT_OVH = 256
 
+ENC_PAR_OVH = 64
+ENC_CB_OVH = 64
+ENC_PRE_OVH = 16
+ENC_NNZ = {1: 316, 2: 197}
+
 # (word, low bit, width) of every descriptor field, with bg stored as 0 for BG1
 DESC_LAYOUT = {
     "opcode": (0, 0, 8), "tag": (0, 8, 8), "bg_bit": (0, 16, 1), "rv": (0, 17, 2), "qm": (0, 19, 4),
-    "harq_combine": (0, 23, 1), "harq_write": (0, 24, 1), "done": (0, 31, 1),
+    "harq_combine": (0, 23, 1), "harq_write": (0, 24, 1), "fence": (0, 25, 1), "done": (0, 31, 1),
     "z": (1, 0, 9), "max_it": (1, 16, 5), "c": (1, 24, 8),
     "tbs": (2, 0, 21), "kp": (3, 0, 14), "ncb": (3, 16, 15),
     "e0": (4, 0, 24), "e0_count": (4, 24, 8), "e1": (5, 0, 24), "budget": (6, 0, 32),
@@ -37,6 +42,7 @@ class Descriptor:
     qm: int = 2
     harq_combine: int = 0
     harq_write: int = 0
+    fence: int = 0
     done: int = 0
     z: int = 2
     max_it: int = 8
@@ -89,6 +95,10 @@ class Descriptor:
     def llr_start(self, r):
         return self.src_addr + sum(self.e_of(i) for i in range(r))
 
+    @property
+    def g(self):
+        return sum(self.e_of(r) for r in range(self.c))
+
 
 def ceil64(x):
     return (x + 63) // 64
@@ -99,9 +109,12 @@ def ncb64(ncb):
 
 
 def descriptor_ok(d):
-    if d.opcode != OP_DECODE:
+    if d.opcode not in (OP_DECODE, OP_ENCODE):
         return False
-    if not legal_z(d.z) or d.qm not in (1, 2, 4, 6, 8) or not 1 <= d.max_it <= 31 or d.c < 1:
+    decode = d.opcode == OP_DECODE
+    if not legal_z(d.z) or d.qm not in (1, 2, 4, 6, 8) or d.c < 1:
+        return False
+    if decode and not 1 <= d.max_it <= 31:
         return False
     if d.tbs == 0 or d.tbs % 8:
         return False
@@ -121,6 +134,8 @@ def descriptor_ok(d):
         return False
     if d.e0_count < d.c and (d.e1 == 0 or d.e1 % d.qm):
         return False
+    if not decode:
+        return True
     if d.harq_combine and d.harq_in_addr % 64:
         return False
     if d.harq_write and d.harq_out_addr % 64:
@@ -167,6 +182,25 @@ def job_cost(d, n, high, mem_latency, cpi):
     return t_0 + x + (d.c - 1) * y
 
 
+def encode_cost(d, high, mem_latency):
+    """Static cycle cost of an encode job (interface specification, encode budget)."""
+    n_col = frontend.cols(d.bg)
+    intake = 2 * ceil64(frontend.sys_cols(d.bg) * d.z)
+    parity = ENC_NNZ[d.bg] + ENC_PAR_OVH
+    copy = n_col - 2
+    output = ceil64(e_max_of(d)) + 2 * d.qm
+    single = intake + parity + copy + output + ENC_CB_OVH
+    per_cb = single if high else max(intake + parity, copy + output) + ENC_CB_OVH
+    return 4 * mem_latency + DESC_OVH + INT_OVH + TAIL_OVH + ENC_PRE_OVH + single + (d.c - 1) * per_cb
+
+
+def budget_cost(d, n, high, mem_latency, cpi):
+    """The static cost a budget is checked against: the decode cost at cap n, or the encode cost."""
+    if d.opcode == OP_ENCODE:
+        return encode_cost(d, high, mem_latency)
+    return job_cost(d, n, high, mem_latency, cpi)
+
+
 def static_cap(d, high, mem_latency, cpi):
     """The job's iteration cap, or None when the budget does not cover cap 0."""
     if job_cost(d, 0, high, mem_latency, cpi) > d.budget:
@@ -210,13 +244,15 @@ class JobRecord:
     desc_error: int = 0
     budget_hit: int = 0
     budget_overrun: int = 0
+    tb_crc_na: int = 0
     done: int = 1
     cycles: int = 0
     cap: int = 0
 
     def pack(self):
         word0 = (self.opcode | self.tag << 8 | self.tb_crc_pass << 16 | self.axi_error << 17 | self.aborted << 18
-                 | self.desc_error << 19 | self.budget_hit << 20 | self.budget_overrun << 21 | self.done << 31)
+                 | self.desc_error << 19 | self.budget_hit << 20 | self.budget_overrun << 21 | self.tb_crc_na << 22
+                 | self.done << 31)
         return struct.pack("<16I", word0, self.cycles, self.cap, *([0] * 13))
 
     @classmethod
@@ -224,12 +260,13 @@ class JobRecord:
         words = struct.unpack("<16I", bytes(data))
         w = words[0]
         return cls(w & 0xFF, w >> 8 & 0xFF, w >> 16 & 1, w >> 17 & 1, w >> 18 & 1, w >> 19 & 1, w >> 20 & 1,
-                   w >> 21 & 1, w >> 31 & 1, words[1], words[2] & 0x1F)
+                   w >> 21 & 1, w >> 22 & 1, w >> 31 & 1, words[1], words[2] & 0x1F)
 
 
 JOB_RECORD_BITS = {"opcode": (0, 0xFF), "tag": (0, 0xFF00), "tb_crc_pass": (0, 1 << 16), "axi_error": (0, 1 << 17),
                    "aborted": (0, 1 << 18), "desc_error": (0, 1 << 19), "budget_hit": (0, 1 << 20),
-                   "budget_overrun": (0, 1 << 21), "cycles": (1, 0xFFFFFFFF), "cap": (2, 0x1F)}
+                   "budget_overrun": (0, 1 << 21), "tb_crc_na": (0, 1 << 22), "cycles": (1, 0xFFFFFFFF),
+                   "cap": (2, 0x1F)}
 CB_RECORD_OUTCOME = ("crc_pass", "early_term", "budget_hit", "iterations")
 CB_RECORD_BITS = {"crc_pass": 1, "early_term": 1 << 2, "budget_hit": 1 << 3, "iterations": 0x1F << 8}
 
@@ -298,13 +335,17 @@ class JobResult:
     cap: object
     cbs: list
     writes: list
+    encoded: list = field(default_factory=list)
 
     def summary(self):
-        return {"cap": self.cap, "record": {f.name: getattr(self.record, f.name) for f in fields(self.record)},
-                "cbs": [{"iterations": cb.record.iterations, "early_term": cb.record.early_term,
-                         "crc_pass": cb.record.crc_pass, "budget_hit": cb.record.budget_hit,
-                         "read_error": cb.record.read_error, "e": cb.e, "k0": cb.k0}
-                        for cb in self.cbs]}
+        summary = {"cap": self.cap, "record": {f.name: getattr(self.record, f.name) for f in fields(self.record)},
+                   "cbs": [{"iterations": cb.record.iterations, "early_term": cb.record.early_term,
+                            "crc_pass": cb.record.crc_pass, "budget_hit": cb.record.budget_hit,
+                            "read_error": cb.record.read_error, "e": cb.e, "k0": cb.k0}
+                           for cb in self.cbs]}
+        if self.encoded:
+            summary["encoded"] = [{"e": block.e, "k0": block.k0, "start": block.start} for block in self.encoded]
+        return summary
 
 
 def reject_cycles_max(mem_latency):
@@ -328,10 +369,10 @@ def run_job(d, slot_addr, high, mem, offsets, mem_latency, cpi, faults=None):
     """
     faults = faults or Faults()
     writes = []
-    record = JobRecord(opcode=d.opcode, tag=d.tag)
+    record = JobRecord(opcode=d.opcode, tag=d.tag, tb_crc_na=int(d.opcode == OP_ENCODE))
     unknown = set()
 
-    def finish(cap, cbs):
+    def finish(cap, cbs, encoded=()):
         # a rejected job's record time is a memory round trip or so, which a small budget may not cover
         if cap is None and high and d.budget == 0:
             record.budget_overrun = 1
@@ -342,7 +383,7 @@ def run_job(d, slot_addr, high, mem, offsets, mem_latency, cpi, faults=None):
         else:
             writes.append(Write(slot_addr, record.pack(), "job_record", job_record_mask(unknown)))
             mem.write(slot_addr, record.pack())
-        return JobResult(record, cap, cbs, writes)
+        return JobResult(record, cap, cbs, writes, list(encoded))
 
     if faults.read_fails(slot_addr, 64):
         record = JobRecord(opcode=0, tag=0, axi_error=1)
@@ -351,6 +392,11 @@ def run_job(d, slot_addr, high, mem, offsets, mem_latency, cpi, faults=None):
     if not descriptor_ok(d):
         record.desc_error = 1
         return finish(None, [])
+    if d.opcode == OP_ENCODE:
+        if encode_cost(d, high, mem_latency) > d.budget:
+            record.budget_hit = 1
+            return finish(None, [])
+        return finish(0, [], run_encode(d, mem, faults, record, unknown, writes))
     cap = static_cap(d, high, mem_latency, cpi)
     if cap is None:
         record.budget_hit = 1
@@ -444,11 +490,55 @@ def run_job(d, slot_addr, high, mem, offsets, mem_latency, cpi, faults=None):
     return finish(cap, cbs)
 
 
+def run_encode(d, mem, faults, record, unknown, writes):
+    """Output stream of an encode job, and the untouched bytes of its first and last beat.
+
+    Any error response leaves the whole stream undefined, and a write that only shares
+    a 512-byte block with a failing beat leaves axi_error open, as for a decode.
+    """
+    tb_bytes = d.tbs // 8
+    payload = encoder.read_transport_block(mem, d.src_addr, d.tbs)
+    stream, encoded = encoder.encode_blocks(d, payload)
+    out = encoder.stream_bytes(stream)
+
+    if faults.read_fails(d.src_addr, tb_bytes) or faults.write_fails(d.out_addr, len(out)):
+        record.axi_error = 1
+    elif faults.write_lost(d.out_addr, len(out)).any():
+        unknown.add("axi_error")
+    known = not record.axi_error and "axi_error" not in unknown
+
+    # bytes of the first and last beat outside the stream must keep their contents
+    end = d.out_addr + len(out)
+    for start, stop in ((d.out_addr // 64 * 64, d.out_addr), (end, ceil64(end) * 64)):
+        if stop > start:
+            writes.append(Write(start, mem.read(start, stop - start), "guard", writable=False))
+
+    writes.append(Write(d.out_addr, out, "output", None if known else bytes(len(out))))
+    mem.write(d.out_addr, out)
+    return encoded
+
+
+def input_ranges(d):
+    """Byte ranges a job reads besides its descriptor, as (start, end)."""
+    if d.opcode == OP_ENCODE:
+        return [(d.src_addr, d.src_addr + d.tbs // 8)]
+    ranges = [(d.src_addr, d.src_addr + d.g)]
+    if d.harq_combine:
+        ranges.append((d.harq_in_addr, d.harq_in_addr + d.c * ncb64(d.ncb_full)))
+    return ranges
+
+
+def output_range(d):
+    """Bytes of the decoded transport block or of the encoded stream, as (start, end)."""
+    bits = d.g if d.opcode == OP_ENCODE else d.c * (d.kp - d.l_cb)
+    return d.out_addr, d.out_addr + -(-bits // 8)
+
+
 def abort_queued_job(d, slot_addr, high, mem, mem_latency, cpi):
     """Record of a job aborted before it started: no data traffic, only the record."""
-    record = JobRecord(opcode=d.opcode, tag=d.tag, aborted=1)
+    record = JobRecord(opcode=d.opcode, tag=d.tag, aborted=1, tb_crc_na=int(d.opcode == OP_ENCODE))
     unknown = {"cap"}
-    if not descriptor_ok(d) or static_cap(d, high, mem_latency, cpi) is None:
+    if not descriptor_ok(d) or budget_cost(d, 0, high, mem_latency, cpi) > d.budget:
         unknown.update(("desc_error", "budget_hit"))
     mem.write(slot_addr, record.pack())
     return JobResult(record, None, [], [Write(slot_addr, record.pack(), "job_record", job_record_mask(unknown))])

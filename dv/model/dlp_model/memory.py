@@ -50,6 +50,12 @@ class ByteRanges:
         if length > 0:
             self.ranges.append((start, start + length))
 
+    def overlaps(self, start, end):
+        return any(lo < end and start < hi for lo, hi in self.ranges)
+
+    def covers(self, addr):
+        return any(lo <= addr < hi for lo, hi in self.ranges)
+
     def merged(self):
         out = []
         for start, end in sorted(self.ranges):

@@ -5,9 +5,9 @@ from pathlib import Path
 
 import numpy as np
 
-from . import codec, frontend
-from .job import (OP_DECODE, OP_ENCODE, Descriptor, Faults, abort_queued_job, descriptor_ok, job_cost, job_record_mask,
-                  ncb64, run_job)
+from . import codec, encoder, frontend
+from .job import (OP_DECODE, OP_ENCODE, Descriptor, Faults, abort_queued_job, budget_cost, descriptor_ok, input_ranges,
+                  job_record_mask, ncb64, output_range, run_job)
 from .memory import ByteRanges, SparseMemory, beat_hex
 from .tables import cycles_per_iteration
 
@@ -49,7 +49,17 @@ class Stimulus:
 
 
 def job_descriptor(job):
-    """Descriptor fields of a scenario job, derived the way L1 software would."""
+    """Descriptor fields of a scenario job, derived the way L1 software would.
+
+    An encode ("op": "enc") takes the decode fields, with "src" for the transport block
+    ("llr" is read when "src" is absent) and "out" for the bit stream. Its transport block
+    is the payload of its tb_id, placed at src unless src overlaps the output area of an
+    earlier job, whose written bytes it then reads. "fence": 1 sets the fence bit.
+
+    A decode with "llr_from": {"job": <index>, "magnitude": <m>} takes its LLRs from the
+    output stream of the encode at that scenario index, +m for bit 0 and -m for bit 1
+    (m from 1 to 127, default 64), and the model places them in the initial memory.
+    """
     bg, tbs, qm = job["bg"], job["tbs"], job.get("qm", 2)
     if "c" in job and "kp" in job:
         c, kp, z = job["c"], job["kp"], job["z"]
@@ -67,17 +77,28 @@ def job_descriptor(job):
     opcode = {"dec": OP_DECODE, "enc": OP_ENCODE}[job.get("op", "dec")]
     return Descriptor(
         opcode=opcode, tag=job.get("tag", 0), bg=bg, rv=job.get("rv", 0), qm=qm,
-        harq_combine=job.get("harq_combine", 0), harq_write=job.get("harq_write", 0),
+        harq_combine=job.get("harq_combine", 0), harq_write=job.get("harq_write", 0), fence=job.get("fence", 0),
         z=z, max_it=job.get("max_it", 8), c=c, tbs=tbs, kp=kp, ncb=ncb, e0=e0, e0_count=e0_count, e1=e1,
-        budget=job["budget"] if isinstance(job.get("budget"), int) else 0, src_addr=number(job.get("llr", 0)), harq_in_addr=number(job.get("harq_in", 0)),
+        budget=job["budget"] if isinstance(job.get("budget"), int) else 0, src_addr=number(job.get("src", job.get("llr", 0))), harq_in_addr=number(job.get("harq_in", 0)),
         harq_out_addr=number(job.get("harq_out", 0)), out_addr=number(job.get("out", 0)),
         status_addr=number(job.get("status", 0)))
 
 
-def place_stimulus(d, job, index, stimulus, mem):
-    """LLRs and HARQ initial contents of one job, written into the initial image."""
+def place_stimulus(d, job, index, stimulus, mem, chained=False):
+    """LLRs and HARQ initial contents of a decode, or the transport block of an encode, in the initial image.
+
+    An encode whose source overlaps the output of an earlier job reads that output, so
+    no transport block is placed for it. A decode with llr_from gets its LLRs later.
+    """
+    payload = stimulus.payload(job.get("tb_id", f"job{index}"), d.tbs)
+    if d.opcode == OP_ENCODE:
+        if not chained:
+            mem.write(d.src_addr, codec.pack_bits(payload))
+        return
+    if "llr_from" in job:
+        return place_harq(d, job, index, stimulus, mem)
     seg = codec.Segmentation(d.tbs, d.bg, d.c * (d.kp - d.l_cb), d.c, d.l_cb, d.kp, d.z)
-    tb = codec.attach_tb_crc(stimulus.payload(job.get("tb_id", f"job{index}"), d.tbs))
+    tb = codec.attach_tb_crc(payload)
     if tb.size != seg.b:
         raise ValueError(f"job {index}: TB with CRC has {tb.size} bits, code blocks carry {seg.b}")
     blocks = codec.code_blocks(tb, seg)
@@ -87,7 +108,10 @@ def place_stimulus(d, job, index, stimulus, mem):
         word = codec.ldpc_encode(blocks[r], d.bg, d.z)
         llrs = codec.channel_llrs(codec.rate_match(word, seg, d.ncb, d.rv, d.qm, e), job.get("snr_db"), d.qm, noise)
         mem.write(d.llr_start(r), (llrs & 0xFF).astype(np.uint8).tobytes())
+    place_harq(d, job, index, stimulus, mem)
 
+
+def place_harq(d, job, index, stimulus, mem):
     init = job.get("harq_init", "keep")
     if d.harq_combine and init != "keep":
         ncb = d.ncb_full
@@ -102,6 +126,92 @@ def place_stimulus(d, job, index, stimulus, mem):
             mem.write(d.harq_in_addr + r * ncb64(ncb), (data & 0xFF).astype(np.uint8).tobytes())
 
 
+class Ordering:
+    """Order between jobs that share memory, and the bytes the model cannot predict.
+
+    The model runs the jobs in scenario order. Where the specification leaves the order
+    of an encode and another job free (jobs of different rings, or of one ring without
+    fence on the later job), the bytes concerned are not compared. Two decodes keep the
+    rule that the later one in scenario order holds.
+    """
+
+    def __init__(self):
+        self.planned = []
+        self.written = []
+        self.touched = ByteRanges()
+        self.doubt = SparseMemory()
+        self.outputs = {}
+        self.source_unknown = False
+
+    def plan(self, d):
+        """Notes the output area of a checked descriptor and tells whether an encode reads an earlier one."""
+        start, end = input_ranges(d)[0]
+        chained = d.opcode == OP_ENCODE and any(lo < end and start < hi for lo, hi in self.planned)
+        self.planned.append(output_range(d))
+        return chained
+
+    def before(self, index, job, ring, d, initial, image):
+        self.source_unknown = False
+        if not descriptor_ok(d):
+            return
+        if "llr_from" in job:
+            self.place_llrs(index, job, d, initial, image)
+        if d.opcode == OP_ENCODE:
+            start, end = input_ranges(d)[0]
+            unordered = any(lo < end and start < hi and not (other == ring and d.fence)
+                            for _, other, _, lo, hi in self.written)
+            self.source_unknown = unordered or any(self.doubt.read(start, end - start))
+
+    def place_llrs(self, index, job, d, initial, image):
+        # the decode's LLR area must be untouched by earlier jobs, so placing it now equals placing it at start
+        source = job["llr_from"]
+        ref, magnitude = number(source["job"]), number(source.get("magnitude", 64))
+        if ref not in self.outputs:
+            raise ValueError(f"job {index}: llr_from names job {ref}, which is not an earlier encode with output")
+        if not 1 <= magnitude <= 127:
+            raise ValueError(f"job {index}: llr_from magnitude {magnitude} is not in 1 to 127")
+        data, known = self.outputs[ref]
+        if not np.all(known == 0xFF):
+            raise ValueError(f"job {index}: the output of job {ref} is not fully predicted")
+        llrs = encoder.stream_llrs(data, d.g, magnitude)
+        if self.touched.overlaps(d.src_addr, d.src_addr + len(llrs)):
+            raise ValueError(f"job {index}: the LLR area overlaps bytes an earlier job reads, writes or compares")
+        initial.write(d.src_addr, llrs)
+        image.write(d.src_addr, llrs)
+
+    def adjust(self, ring, d, write, write_mask, mask, writable):
+        if write.kind == "guard":
+            earlier = np.array([writable.covers(write.addr + i) for i in range(len(write.data))], dtype=bool)
+            old = np.frombuffer(mask.read(write.addr, len(write.data)), dtype=np.uint8)
+            return np.where(earlier, old, write_mask).astype(np.uint8)
+        encode = d.opcode == OP_ENCODE
+        if encode and write.kind == "output" and self.source_unknown:
+            write_mask = np.zeros_like(write_mask)
+        if write.writable:
+            write_mask = write_mask.copy()
+            for _, other, other_encode, lo, hi in self.written:
+                ordered = other == ring and (other_encode == encode or d.fence)
+                if (encode or other_encode) and not ordered:
+                    first, last = max(lo, write.addr), min(hi, write.addr + len(write.data))
+                    if first < last:
+                        write_mask[first - write.addr:last - write.addr] = 0
+        return write_mask
+
+    def note(self, index, ring, d, write, write_mask):
+        encode = d.opcode == OP_ENCODE
+        self.touched.add(write.addr, len(write.data))
+        if write.writable:
+            self.written.append((index, ring, encode, write.addr, write.addr + len(write.data)))
+            self.doubt.write(write.addr, (~write_mask & 0xFF).astype(np.uint8).tobytes())
+        if encode and write.kind == "output":
+            self.outputs[index] = (write.data, write_mask)
+
+    def note_inputs(self, d):
+        if descriptor_ok(d):
+            for start, end in input_ranges(d):
+                self.touched.add(start, end - start)
+
+
 def build(scenario, seed):
     mem_latency = number(scenario.get("mem_latency", 200))
     offsets = tuple(scenario.get("oms_offset", [2, 2]))
@@ -112,6 +222,7 @@ def build(scenario, seed):
     initial = SparseMemory()
 
     # descriptors in ring order, one slot each from slot 0
+    order = Ordering()
     entries = []
     ring_count = {name: 0 for name in rings}
     for index, job in enumerate(scenario["jobs"]):
@@ -124,13 +235,14 @@ def build(scenario, seed):
         budget = job.get("budget", 0)
         if isinstance(budget, dict):
             # budget relative to the static cost, so edge tests follow the schedule
-            d.budget = job_cost(d, budget["cost"], ring == "hi", mem_latency, cpi[d.bg]) + budget.get("plus", 0)
+            cost = budget_cost(d, budget.get("cost", 0), ring == "hi", mem_latency, cpi[d.bg])
+            d.budget = cost + budget.get("plus", 0)
         else:
             d.budget = number(budget)
         slot_addr = rings[ring]["base"] + 64 * slot
         initial.write(slot_addr, d.pack())
         if descriptor_ok(d):
-            place_stimulus(d, job, index, stimulus, initial)
+            place_stimulus(d, job, index, stimulus, initial, order.plan(d))
         entries.append((index, job, ring, slot_addr, d))
 
     # doorbells and aborts in time order, doorbells first within a cycle
@@ -179,6 +291,7 @@ def build(scenario, seed):
     rejected = []
     overrun = set() if not scenario.get("slow_memory", False) else {"budget_overrun"}
     for index, job, ring, slot_addr, d in entries:
+        order.before(index, job, ring, d, initial, image)
         if index in queued_hits:
             result = abort_queued_job(d, slot_addr, ring == "hi", image, mem_latency, cpi.get(d.bg, 0))
             uncertain = True
@@ -199,11 +312,16 @@ def build(scenario, seed):
                 write_mask = write_mask & np.frombuffer(job_record_mask(unknown), dtype=np.uint8)
             elif uncertain:
                 write_mask = np.zeros_like(write_mask)
+            write_mask = order.adjust(ring, d, write, write_mask, mask, writable)
+            order.note(index, ring, d, write, write_mask)
             mask.write(write.addr, write_mask.tobytes())
+        order.note_inputs(d)
         cap = result.cap if result.cap is not None else 0
         job_lines.append(f"{ring} {slot_addr:08X} {d.tag} {d.budget} {d.c} {cap} {0 if uncertain else 1}")
         summary = {"index": index, "ring": ring, "slot": f"0x{slot_addr:08X}", "abort_candidate": uncertain,
                    "descriptor": {k: v for k, v in vars(d).items()}}
+        if "llr_from" in job:
+            summary["llr_from"] = job["llr_from"]
         summary.update(result.summary())
         summaries.append(summary)
 

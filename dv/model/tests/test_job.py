@@ -57,7 +57,7 @@ def test_record_layouts_match_package():
     layout, total = struct_fields("dlp_job_rec_t")
     assert total == 512
     rec = JobRecord(opcode=1, tag=0xA5, tb_crc_pass=1, axi_error=0, aborted=1, desc_error=0, budget_hit=1,
-                    budget_overrun=0, done=1, cycles=0x12345678, cap=13)
+                    budget_overrun=0, tb_crc_na=1, done=1, cycles=0x12345678, cap=13)
     value = int.from_bytes(rec.pack(), "little")
     for field, expected in vars(rec).items():
         low, width = layout[field]
@@ -166,13 +166,27 @@ def test_cap_edges():
     assert job.job_cost(multi, 2, True, 200, 300) > job.job_cost(multi, 2, False, 200, 300)
 
 
-@pytest.mark.parametrize("change", [dict(opcode=2), dict(z=17), dict(qm=3), dict(max_it=0), dict(c=0),
+@pytest.mark.parametrize("change", [dict(opcode=0), dict(opcode=3), dict(z=17), dict(qm=3), dict(max_it=0), dict(c=0),
                                     dict(tbs=900), dict(kp=928), dict(z=88), dict(ncb=100), dict(ncb=4801),
                                     dict(e0_count=2), dict(e0=2402), dict(e0_count=0, e1=0),
                                     dict(harq_in_addr=0x90000020), dict(status_addr=0xB1000002)])
 def test_descriptor_check_rejects(change):
     assert job.descriptor_ok(example_descriptor())
     assert not job.descriptor_ok(example_descriptor(**change))
+
+
+@pytest.mark.parametrize("change", [dict(max_it=0), dict(harq_in_addr=0x90000020), dict(harq_out_addr=0x90000001),
+                                    dict(status_addr=0xB1000002), dict(fence=1)])
+def test_encode_check_ignores_decode_fields(change):
+    assert not job.descriptor_ok(example_descriptor(**change)) or change == dict(fence=1)
+    assert job.descriptor_ok(example_descriptor(opcode=job.OP_ENCODE, **change))
+
+
+@pytest.mark.parametrize("change", [dict(z=17), dict(qm=3), dict(c=0), dict(tbs=900), dict(kp=928), dict(z=88),
+                                    dict(ncb=100), dict(ncb=4801), dict(e0_count=2), dict(e0=2402),
+                                    dict(e0_count=0, e1=0)])
+def test_encode_check_rejects(change):
+    assert not job.descriptor_ok(example_descriptor(opcode=job.OP_ENCODE, **change))
 
 
 def small_scenario():
@@ -188,7 +202,7 @@ def small_scenario():
              "harq_in": "0x90000000", "harq_out": "0x90000000", "out": "0xB0000100", "status": "0xB1000100",
              "snr_db": 2.0, "tb_id": "t", "doorbell_at": 50},
             {"ring": "hi", "tag": 3, "op": "enc", "bg": 1, "tbs": 8424, "rv": 0, "qm": 2, "e": 12000,
-             "budget": 5000, "doorbell_at": 20},
+             "budget": 5000, "src": "0xA0100003", "out": "0xC0000005", "doorbell_at": 20},
         ],
         "aborts": [],
     }
@@ -214,21 +228,26 @@ def test_vector_set_is_consistent():
     assert (first.tag, first.tbs, first.kp, first.z, first.c) == (1, 904, 920, 96, 1)
     assert Descriptor.unpack(mem[0x80000000]).opcode == 2
 
-    # records: the encode job is rejected, the retransmission combines and passes
+    # records: the encode job runs, the retransmission combines and passes
     jobs = meta["jobs"]
-    assert jobs[2]["record"]["desc_error"] == 1
+    assert jobs[2]["record"]["desc_error"] == 0 and jobs[2]["record"]["tb_crc_na"] == 1
+    assert jobs[2]["cap"] == 0 and jobs[2]["cbs"] == [] and jobs[2]["encoded"][0]["e"] == 12000
     assert jobs[1]["record"]["tb_crc_pass"] == 1
     record, mask = expect[0x80010040]
     assert JobRecord.unpack(record).tag == 2
     assert struct.unpack("<I", mask[4:8])[0] == 0
     assert files["jobs.txt"][0].split()[:3] == ["lo", "80010000", "1"]
 
-    # every expected byte lies in a writable range
+    # every expected byte lies in a writable range, or keeps its initial value beside the encoded stream
     ranges = [tuple(int(x, 16) for x in line.split()) for line in files["writable.txt"]]
-    for addr, (_, mask) in expect.items():
+    guarded = 0
+    for addr, (data, mask) in expect.items():
         for i, m in enumerate(mask):
-            if m:
-                assert any(lo <= addr + i < hi for lo, hi in ranges)
+            if m and not any(lo <= addr + i < hi for lo, hi in ranges):
+                assert addr in (0xC0000000, 0xC0000000 + 64 * ((5 + 12000 // 8) // 64))
+                assert data[i] == mem.get(addr, bytes(64))[i]
+                guarded += 1
+    assert guarded == 64 - (5 + 12000 // 8) % 64 + 5
     assert "AT 50" in files["apb.txt"] and files["apb.txt"][-1] == "END"
     json.dumps(meta, default=int)
 
