@@ -220,6 +220,33 @@ def test_encode_stream_follows_the_text(case):
     assert result.record.tb_crc_na == 1 and result.record.tb_crc_pass == 0 and result.cap == 0
 
 
+SMALL_BG2_Z = [z for z in range(2, 65) if any(z % a == 0 and (z // a) & (z // a - 1) == 0 for a in LIFTING_BASE)]
+
+
+@pytest.mark.parametrize("z", SMALL_BG2_Z)
+def test_bg2_small_k_parity_checks_and_selection(z):
+    # py3gpp cannot encode these sizes, so the codeword is checked against H and the selection against the text
+    rng = np.random.default_rng(z)
+    k = 10 * z
+    kp = max(2 * z + 1, int(0.7 * k))
+    info = np.zeros(k, dtype=np.uint8)
+    info[:kp] = rng.integers(0, 2, kp)
+    x = codec.ldpc_encode(info, 2, z)
+    assert np.array_equal(x[:k], info) and parity_checks_hold(x, 2, z)
+    flipped = x.copy()
+    flipped[rng.integers(0, x.size)] ^= 1
+    assert not parity_checks_hold(flipped, 2, z)
+
+    qm = (1, 2, 4, 6, 8)[z % 5]
+    rv = z % 4
+    ncb = 50 * z if z % 2 else k - 2 * z + (z % 7) * z // 2
+    e = qm * (3 * kp // qm)
+    seg = codec.Segmentation(0, 2, kp, 1, 0, kp, z)
+    ours = codec.rate_match(x, seg, ncb, rv, qm, e)
+    e_bits = text_bit_selection(x[2 * z:], ncb, text_k0(2, z, ncb, rv), e, lambda q: kp - 2 * z <= q < k - 2 * z)
+    assert list(ours) == text_interleave(e_bits, qm)
+
+
 @pytest.mark.parametrize("bg, z, c", [(2, 4, 255), (1, 2, 241)])
 def test_tb_crc_straddles_code_blocks(bg, z, c):
     # K' - 24 = 16, so the 24 CRC24A bits take the last 8 bits of block C - 2 and all 16 of block C - 1
