@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import multiprocessing
 import sys
 from pathlib import Path
 
@@ -69,23 +70,55 @@ def frames_at(code, snr, count, rng, scale):
     return seg, np.array(infos), np.array(floats), np.array(fixed)
 
 
-def crossing(snrs, fers, target, frames):
-    """SNR where the FER curve crosses the target, by log-linear interpolation.
+def crossing(snrs, errors, frames, target):
+    """SNR where the FER curve crosses the target by log-linear interpolation, and the errors of its two points.
 
     A point without errors counts as half an error, which keeps the logarithm finite.
     """
-    floor = 0.5 / frames
     for i in range(len(snrs) - 1):
-        a, b = max(fers[i], floor), max(fers[i + 1], floor)
+        a = max(errors[i], 0.5) / frames[i]
+        b = max(errors[i + 1], 0.5) / frames[i + 1]
         if a >= target > b:
             t = (np.log(a) - np.log(target)) / (np.log(a) - np.log(b))
-            return snrs[i] + t * (snrs[i + 1] - snrs[i])
-    return None
+            return snrs[i] + t * (snrs[i + 1] - snrs[i]), [int(errors[i]), int(errors[i + 1])]
+    return None, []
+
+
+def run_point(task):
+    """Frame errors of every decoder at one point, in batches until each has min_errors or max_frames ran."""
+    code, point, snr, args = task
+    rng = np.random.default_rng([args.seed, point, code["bg"]])
+    errors = {"float": 0, "py3gpp": 0}
+    errors.update({offset: 0 for offset in args.offsets})
+    done = 0
+    target = max(args.frames, 1)
+    while done < target:
+        count = min(args.batch, target - done)
+        seg, info, floats, fixed = frames_at(code, snr, count, rng, args.scale)
+        hard = spa_decode(floats, code["bg"], code["z"], ITERATIONS)
+        errors["float"] += np.any(hard[:, :seg.kp] != info, axis=1).sum()
+        for offset in args.offsets:
+            bits = decode_batch(fixed, code["bg"], code["z"], ITERATIONS, ITERATIONS, offset)[0]
+            bits = bits.reshape(count, -1)[:, :seg.kp]
+            errors[offset] += np.any(bits != info, axis=1).sum()
+
+        # py3gpp 0.6.0 takes the N transmitted positions and scales min-sum by 0.75
+        for frame in range(max(0, min(count, args.py3gpp_frames - done))):
+            llrs = floats[frame, 2 * code["z"]:][:, None].copy()
+            bits, _ = nrLDPCDecode(llrs, code["bg"], ITERATIONS, Algorithm="Normalized min-sum")
+            errors["py3gpp"] += np.any(bits[:seg.kp, 0] != info[frame])
+        done += count
+
+        # with --min-errors the point runs on until every decoder has that many frame errors
+        fewest = min(errors[key] for key in ["float", *args.offsets])
+        if args.min_errors and done >= target and fewest < args.min_errors:
+            target = min(args.max_frames, done + args.batch)
+    return seg, done, errors
 
 
 def main():
     parser = argparse.ArgumentParser(description="FER of the fixed-point model against floating-point sum-product")
-    parser.add_argument("--frames", type=int, default=200)
+    parser.add_argument("--frames", type=int, default=200, help="frames per point, at least")
     parser.add_argument("--batch", type=int, default=50)
     parser.add_argument("--offsets", type=int, nargs="+", default=[1, 2, 3])
     parser.add_argument("--codes", nargs="+", default=list(CODES))
@@ -93,63 +126,60 @@ def main():
     parser.add_argument("--scale", type=float, default=codec.LLR_SCALE, help="LLR quantization steps per nat")
     parser.add_argument("--py3gpp-frames", type=int, default=0,
                         help="frames per point also decoded by py3gpp's normalized min-sum (slow)")
+    parser.add_argument("--min-errors", type=int, default=0,
+                        help="run each point until every decoder has this many frame errors")
+    parser.add_argument("--max-frames", type=int, default=20000, help="frames per point at most with --min-errors")
+    parser.add_argument("--jobs", type=int, default=1, help="points run in parallel processes")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
 
     worst = {}
+    failed = False
     for name in args.codes:
         code = dict(CODES[name])
         if args.snr:
             code["snr"] = args.snr
-        errors = {"float": np.zeros(len(code["snr"]), dtype=int)}
-        for offset in args.offsets:
-            errors[offset] = np.zeros(len(code["snr"]), dtype=int)
-        errors["py3gpp"] = np.zeros(len(code["snr"]), dtype=int)
-        for point, snr in enumerate(code["snr"]):
-            rng = np.random.default_rng([args.seed, point, code["bg"]])
-            done = 0
-            while done < args.frames:
-                count = min(args.batch, args.frames - done)
-                seg, info, floats, fixed = frames_at(code, snr, count, rng, args.scale)
-                hard = spa_decode(floats, code["bg"], code["z"], ITERATIONS)
-                errors["float"][point] += np.any(hard[:, :seg.kp] != info, axis=1).sum()
-                for offset in args.offsets:
-                    bits = decode_batch(fixed, code["bg"], code["z"], ITERATIONS, ITERATIONS, offset)[0]
-                    bits = bits.reshape(count, -1)[:, :seg.kp]
-                    errors[offset][point] += np.any(bits != info, axis=1).sum()
-
-                # py3gpp 0.6.0 takes the N transmitted positions and scales min-sum by 0.75
-                for frame in range(max(0, min(count, args.py3gpp_frames - done))):
-                    llrs = floats[frame, 2 * code["z"]:][:, None].copy()
-                    bits, _ = nrLDPCDecode(llrs, code["bg"], ITERATIONS, Algorithm="Normalized min-sum")
-                    errors["py3gpp"][point] += np.any(bits[:seg.kp, 0] != info[frame])
-                done += count
+        tasks = [(code, point, snr, args) for point, snr in enumerate(code["snr"])]
+        if args.jobs > 1:
+            with multiprocessing.Pool(args.jobs) as pool:
+                results = pool.map(run_point, tasks)
+        else:
+            results = [run_point(task) for task in tasks]
+        seg = results[0][0]
+        frames = np.array([done for _, done, _ in results])
+        keys = ["float", *args.offsets, "py3gpp"]
+        errors = {key: np.array([result[key] for _, _, result in results]) for key in keys}
 
         print(f"\n{name}: QPSK, AWGN, K' = {seg.kp}, E = {code['e']}, {ITERATIONS} iterations, "
-              f"{args.frames} frames per point, {args.scale:g} LLR steps per nat")
-        header = "Es/N0 dB  float SPA  " + "  ".join(f"OMS off {o}" for o in args.offsets)
+              f"{args.scale:g} LLR steps per nat")
+        header = "Es/N0 dB  frames  float SPA (errors)  " + "  ".join(f"OMS off {o} (errors)" for o in args.offsets)
         if args.py3gpp_frames:
-            header += f"  py3gpp NMS ({min(args.py3gpp_frames, args.frames)} frames)"
+            header += f"  py3gpp NMS ({args.py3gpp_frames} frames)"
         print(header)
         for point, snr in enumerate(code["snr"]):
-            row = f"{snr:8.2f}  {errors['float'][point] / args.frames:9.4f}  "
-            row += "  ".join(f"{errors[o][point] / args.frames:9.4f}" for o in args.offsets)
+            row = f"{snr:8.2f}  {frames[point]:6d}  {errors['float'][point] / frames[point]:9.5f} ({errors['float'][point]:5d})  "
+            row += "  ".join(f"{errors[o][point] / frames[point]:9.5f} ({errors[o][point]:5d})" for o in args.offsets)
             if args.py3gpp_frames:
-                row += f"  {errors['py3gpp'][point] / min(args.py3gpp_frames, args.frames):9.4f}"
+                row += f"  {errors['py3gpp'][point] / min(args.py3gpp_frames, frames[point]):9.4f}"
             print(row)
 
-        reference = crossing(code["snr"], errors["float"] / args.frames, TARGET_FER, args.frames)
+        reference, ref_errors = crossing(code["snr"], errors["float"], frames, TARGET_FER)
         print(f"SNR at FER {TARGET_FER:g}: float SPA "
-              + (f"{reference:.2f} dB" if reference is not None else "not bracketed"))
+              + (f"{reference:.2f} dB, bracketed by {ref_errors} frame errors" if reference is not None
+                 else "not bracketed"))
         for offset in args.offsets:
-            point = crossing(code["snr"], errors[offset] / args.frames, TARGET_FER, args.frames)
+            point, point_errors = crossing(code["snr"], errors[offset], frames, TARGET_FER)
             if point is None or reference is None:
                 print(f"  offset {offset}: not bracketed")
                 continue
             gap = point - reference
             worst.setdefault(offset, []).append(gap)
             verdict = "meets" if gap <= TARGET_GAP_DB else "misses"
-            print(f"  offset {offset}: {point:.2f} dB, gap {gap:+.2f} dB, {verdict} the {TARGET_GAP_DB} dB target")
+            print(f"  offset {offset}: {point:.2f} dB, bracketed by {point_errors} frame errors, gap {gap:+.2f} dB, "
+                  f"{verdict} the {TARGET_GAP_DB} dB target")
+            if args.min_errors and min(point_errors + ref_errors) < args.min_errors:
+                print(f"  offset {offset}: a bracketing point has fewer than {args.min_errors} frame errors")
+                failed = True
 
     print()
     for offset in args.offsets:
@@ -158,7 +188,8 @@ def main():
             print(f"offset {offset}: worst gap {max(gaps):+.2f} dB")
         else:
             print(f"offset {offset}: not bracketed for every code")
-    return 0
+            failed = True
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
