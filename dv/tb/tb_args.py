@@ -18,6 +18,10 @@ KNOBS = {
     "reset_at": "RESET_AT",
     "reset_hold": "RESET_HOLD",
     "timeout": "TIMEOUT",
+    "engine_overlap": "ENGINE_OVERLAP",
+    "fe_rate": "FE_RATE",
+    "rate_gap": "RATE_GAP",
+    "rate_min_beats": "RATE_MIN_BEATS",
 }
 
 
@@ -34,7 +38,7 @@ def job_budget(job):
 def plusargs(scenario, folder):
     latency = number(scenario.get("mem_latency", 200))
     tb = scenario.get("tb", {})
-    unknown = sorted(set(tb) - set(KNOBS))
+    unknown = sorted(set(tb) - set(KNOBS) - {"no_access"})
     if unknown:
         raise SystemExit(f"unknown testbench knobs: {', '.join(unknown)}")
 
@@ -46,8 +50,12 @@ def plusargs(scenario, folder):
     budgets = sum(job_budget(job) for job in jobs)
     last_doorbell = max((number(job.get("doorbell_at", 0)) for job in jobs), default=0)
     values["TIMEOUT"] = min(2 * budgets + last_doorbell + 50_000, 2_000_000)
+    # front-end read phases end at a pause longer than a memory round trip
+    if "fe_rate" in tb:
+        values["RATE_GAP"] = latency
     for key, value in tb.items():
-        values[KNOBS[key]] = number(value)
+        if key in KNOBS:
+            values[KNOBS[key]] = number(value)
     if scenario.get("slow_memory", False):
         values["ALLOW_OVERRUN"] = 1
     args = [f"+{name}={value}" for name, value in values.items()]
@@ -60,6 +68,10 @@ def plusargs(scenario, folder):
         name = "SLVERR_RD" if channel == "read" else "SLVERR_WR"
         args.append(f"+{name}{counts[channel]}={number(entry['start']):08x}:{number(entry['end']):08x}")
         counts[channel] += 1
+    for index, entry in enumerate(tb.get("no_access", [])):
+        args.append(f"+NOACCESS{index}={number(entry['start']):08x}:{number(entry['end']):08x}")
+    if (folder / "loopback.txt").exists():
+        args.append(f"+LOOPBACK={folder / 'loopback.txt'}")
     for key, name, plusarg in (("apb_prologue", "apb_pre.txt", "APB_PRE"),
                                ("apb_epilogue", "apb_post.txt", "APB_POST")):
         if key in scenario:

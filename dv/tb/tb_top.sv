@@ -211,6 +211,37 @@ module tb_top;
       .irq_err_i(irq_err)
   );
 
+  dlp_tb_engine_mon u_engine_mon (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arvalid_i(arvalid),
+      .arready_i(arready),
+      .rid_i    (rid),
+      .rlast_i  (rlast),
+      .rvalid_i (rvalid),
+      .rready_i (rready),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awvalid_i(awvalid),
+      .awready_i(awready),
+      .bid_i    (bid),
+      .bvalid_i (bvalid),
+      .bready_i (bready)
+  );
+
+  dlp_tb_loopback u_loopback (
+      .clk_i    (clk_i),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arvalid_i(arvalid),
+      .arready_i(arready)
+  );
+
   dlp_tb_scoreboard u_sb ();
 
   dlp_tb_watchdog u_watchdog (.clk_i(clk_i));
@@ -594,6 +625,9 @@ module tb_top;
             wait_cycles(POLL_INTERVAL);
           end
         end
+        "NOTE": begin
+          tb_info(lines[i].substr(5, lines[i].len() - 2));
+        end
         "END": begin
           return;
         end
@@ -666,6 +700,8 @@ module tb_top;
     drain();
     u_sb.check_memory();
     u_sb.check_records();
+    u_engine_mon.report();
+    u_loopback.report();
     tb_info($sformatf(
             "AXI: %0d read bursts, %0d write bursts, %0d read and %0d write errors injected",
             u_mem.rd_bursts,

@@ -1,0 +1,345 @@
+module dlp_tb_engine_mon
+  import dlp_tb_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic [ 3:0] arid_i,
+    input logic [31:0] araddr_i,
+    input logic [ 7:0] arlen_i,
+    input logic        arvalid_i,
+    input logic        arready_i,
+    input logic [ 3:0] rid_i,
+    input logic        rlast_i,
+    input logic        rvalid_i,
+    input logic        rready_i,
+    input logic [ 3:0] awid_i,
+    input logic [31:0] awaddr_i,
+    input logic [ 7:0] awlen_i,
+    input logic        awvalid_i,
+    input logic        awready_i,
+    input logic [ 3:0] bid_i,
+    input logic        bvalid_i,
+    input logic        bready_i
+);
+
+  localparam int unsigned IDS = 16;
+  localparam int unsigned RINGS = 2;
+  localparam int unsigned MAX_RANGES = 8;
+  localparam int unsigned PHASE_PRINT = 12;
+
+  // ring 0 is the normal ring, ring 1 the high ring
+  localparam logic [3:0] LLR_ID[RINGS] = '{4'd1, 4'd2};
+  localparam logic [3:0] HARQ_ID[RINGS] = '{4'd3, 4'd4};
+  localparam logic [3:0] ENC_ID[RINGS] = '{4'd5, 4'd6};
+
+  typedef struct {
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned beats;
+    longint unsigned enc_busy;
+  } phase_t;
+
+  typedef struct {
+    longint unsigned enc_busy;
+    longint unsigned dec_busy;
+    longint unsigned both;
+    longint unsigned windows;
+    longint unsigned first_both;
+    longint unsigned longest;
+    longint unsigned run;
+  } overlap_t;
+
+  // knobs from plusargs
+  bit              [RINGS-1:0] overlap_required = '0;
+  bit              [RINGS-1:0] rate_required = '0;
+  longint unsigned             rate_gap = 200;
+  longint unsigned             rate_min_beats = 64;
+  logic            [     31:0] noaccess_lo           [    $];
+  logic            [     31:0] noaccess_hi           [    $];
+
+  int unsigned                 rd_open               [  IDS];
+  int unsigned                 wr_open               [  IDS];
+  overlap_t                    overlap               [RINGS];
+  phase_t                      phases                [RINGS] [$];
+  bit                          phase_open            [RINGS];
+  phase_t                      current               [RINGS];
+
+  function automatic bit dec_busy(input int ring);
+    return rd_open[LLR_ID[ring]] + rd_open[HARQ_ID[ring]] + wr_open[LLR_ID[ring]]
+        + wr_open[HARQ_ID[ring]] != 0;
+  endfunction
+
+  function automatic bit enc_busy(input int ring);
+    return rd_open[ENC_ID[ring]] + wr_open[ENC_ID[ring]] != 0;
+  endfunction
+
+  function automatic void check_noaccess(input string channel, input logic [3:0] id,
+                                         input logic [31:0] addr, input logic [7:0] len);
+    logic [31:0] last;
+    last = addr + (32'(len) + 1) * BEAT_BYTES;
+    foreach (noaccess_lo[i]) begin
+      if (addr < noaccess_hi[i] && last > noaccess_lo[i]) begin
+        tb_fail($sformatf(
+                "%s id %0d addr %h len %0d: touches the quiet range %h to %h",
+                channel,
+                id,
+                addr,
+                len,
+                noaccess_lo[i],
+                noaccess_hi[i]
+                ));
+      end
+    end
+  endfunction
+
+  function automatic void close_phase(input int ring);
+    if (phase_open[ring]) begin
+      phases[ring].push_back(current[ring]);
+      phase_open[ring] = 1'b0;
+    end
+  endfunction
+
+  function automatic void clear();
+    for (int i = 0; i < IDS; i++) begin
+      rd_open[i] = 0;
+      wr_open[i] = 0;
+    end
+    for (int ring = 0; ring < RINGS; ring++) begin
+      close_phase(ring);
+      overlap[ring].run = 0;
+    end
+  endfunction
+
+  function automatic void read_options();
+    int unsigned        value;
+    string              range;
+    logic        [31:0] low;
+    logic        [31:0] high;
+    if ($value$plusargs("ENGINE_OVERLAP=%d", value)) begin
+      overlap_required = value[RINGS-1:0];
+    end
+    if ($value$plusargs("FE_RATE=%d", value)) begin
+      rate_required = value[RINGS-1:0];
+    end
+    if ($value$plusargs("RATE_GAP=%d", value)) begin
+      rate_gap = 64'(value);
+    end
+    if ($value$plusargs("RATE_MIN_BEATS=%d", value)) begin
+      rate_min_beats = 64'(value);
+    end
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      if ($value$plusargs($sformatf("NOACCESS%0d=%%s", i), range)) begin
+        if ($sscanf(range, "%h:%h", low, high) == 2) begin
+          noaccess_lo.push_back(low);
+          noaccess_hi.push_back(high);
+        end else begin
+          tb_fail($sformatf("bad +NOACCESS%0d range %s", i, range));
+        end
+      end
+    end
+  endfunction
+
+  initial begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      overlap[ring] = '{default: 0};
+      phase_open[ring] = 1'b0;
+    end
+    clear();
+    read_options();
+  end
+
+  // outstanding bursts per id, the abandoned ones dropped in reset
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear();
+    end else begin
+      for (int ring = 0; ring < RINGS; ring++) begin
+        bit enc;
+        bit dec;
+        enc = enc_busy(ring);
+        dec = dec_busy(ring);
+        overlap[ring].enc_busy += 64'(enc);
+        overlap[ring].dec_busy += 64'(dec);
+        if (enc && dec) begin
+          if (overlap[ring].both == 0) begin
+            overlap[ring].first_both = tb_cycle;
+          end
+          if (overlap[ring].run == 0) begin
+            overlap[ring].windows++;
+          end
+          overlap[ring].both++;
+          overlap[ring].run++;
+          if (overlap[ring].run > overlap[ring].longest) begin
+            overlap[ring].longest = overlap[ring].run;
+          end
+        end else begin
+          overlap[ring].run = 0;
+        end
+
+        // read phases of the decode front end, split where the beats pause for long
+        if (phase_open[ring] && tb_cycle - current[ring].last > rate_gap) begin
+          close_phase(ring);
+        end
+        if (phase_open[ring]) begin
+          current[ring].enc_busy += 64'(enc);
+        end
+        if (rvalid_i && rready_i && rid_i == LLR_ID[ring]) begin
+          if (!phase_open[ring]) begin
+            current[ring] = '{first: tb_cycle, last: tb_cycle, beats: 0, enc_busy: 64'(enc)};
+            phase_open[ring] = 1'b1;
+          end
+          current[ring].beats++;
+          current[ring].last = tb_cycle;
+        end
+      end
+
+      if (arvalid_i && arready_i) begin
+        rd_open[arid_i]++;
+        check_noaccess("AR", arid_i, araddr_i, arlen_i);
+      end
+      if (rvalid_i && rready_i && rlast_i && rd_open[rid_i] > 0) begin
+        rd_open[rid_i]--;
+      end
+      if (awvalid_i && awready_i) begin
+        wr_open[awid_i]++;
+        check_noaccess("AW", awid_i, awaddr_i, awlen_i);
+      end
+      if (bvalid_i && bready_i && wr_open[bid_i] > 0) begin
+        wr_open[bid_i]--;
+      end
+    end
+  end
+
+  function automatic string ring_name(input int ring);
+    return ring == 1 ? "high" : "normal";
+  endfunction
+
+  function automatic void report_overlap();
+    for (int ring = 0; ring < RINGS; ring++) begin
+      if (overlap[ring].both != 0) begin
+        tb_info($sformatf(
+                "%s ring engines: encoder (id %0d) busy %0d cycles, decoder busy %0d cycles, both at once %0d cycles in %0d windows, first at cycle %0d, longest %0d cycles",
+                ring_name(
+                    ring
+                ),
+                ENC_ID[ring],
+                overlap[ring].enc_busy,
+                overlap[ring].dec_busy,
+                overlap[ring].both,
+                overlap[ring].windows,
+                overlap[ring].first_both,
+                overlap[ring].longest
+                ));
+      end else if (overlap[ring].enc_busy != 0 || overlap_required[ring]) begin
+        tb_info($sformatf(
+                "%s ring engines: encoder (id %0d) busy %0d cycles, decoder busy %0d cycles, never both at once",
+                ring_name(
+                    ring
+                ),
+                ENC_ID[ring],
+                overlap[ring].enc_busy,
+                overlap[ring].dec_busy
+                ));
+      end
+      if (overlap_required[ring] && overlap[ring].both == 0) begin
+        tb_fail($sformatf(
+                "%s ring: the encoder and the decoder never had AXI traffic outstanding at once",
+                ring_name(
+                    ring
+                )
+                ));
+      end
+    end
+  endfunction
+
+  // LLR beats per cycle from the first to the last beat of each read phase
+  function automatic void report_rate();
+    for (int ring = 0; ring < RINGS; ring++) begin
+      longint unsigned beats;
+      longint unsigned cycles;
+      longint unsigned beside_beats;
+      longint unsigned beside_cycles;
+      int unsigned     counted;
+      close_phase(ring);
+      beats = 0;
+      cycles = 0;
+      beside_beats = 0;
+      beside_cycles = 0;
+      counted = 0;
+      for (int i = 0; i < phases[ring].size(); i++) begin
+        phase_t          phase;
+        longint unsigned span;
+        phase = phases[ring][i];
+        span  = phase.last - phase.first + 1;
+        if (phase.beats < rate_min_beats) begin
+          continue;
+        end
+        if (counted < PHASE_PRINT) begin
+          tb_info($sformatf(
+                  "%s ring LLR reads, cycles %0d to %0d: %0d beats in %0d cycles, %0.3f beats per cycle, encoder busy in %0d of them",
+                  ring_name(
+                      ring
+                  ),
+                  phase.first,
+                  phase.last,
+                  phase.beats,
+                  span,
+                  real'(phase.beats) / real'(span),
+                  phase.enc_busy
+                  ));
+        end
+        counted++;
+        beats += phase.beats;
+        cycles += span;
+        if (phase.enc_busy != 0) begin
+          beside_beats += phase.beats;
+          beside_cycles += span;
+        end
+      end
+      if (counted == 0) begin
+        if (rate_required[ring]) begin
+          tb_fail($sformatf(
+                  "%s ring: no LLR read phase of at least %0d beats to measure",
+                  ring_name(
+                      ring
+                  ),
+                  rate_min_beats
+                  ));
+        end
+        continue;
+      end
+      tb_info($sformatf(
+              "%s ring decode front-end rate: %0d LLR beats in %0d reading cycles over %0d phases, %0.3f beats per cycle (%0.1f LLRs per cycle)",
+              ring_name(
+                  ring
+              ),
+              beats,
+              cycles,
+              counted,
+              real'(beats) / real'(cycles),
+              64.0 * real'(beats) / real'(cycles)
+              ));
+      if (beside_cycles != 0) begin
+        tb_info($sformatf(
+                "%s ring decode front-end rate with an encode of the ring beside it: %0.3f beats per cycle over %0d beats",
+                ring_name(
+                    ring
+                ),
+                real'(beside_beats) / real'(beside_cycles),
+                beside_beats
+                ));
+      end else if (rate_required[ring]) begin
+        tb_fail($sformatf(
+                "%s ring: no LLR read phase had an encode of the ring beside it", ring_name(ring)));
+      end
+    end
+  endfunction
+
+  function automatic void report();
+    report_overlap();
+    if (rate_required != '0) begin
+      report_rate();
+    end
+  endfunction
+
+endmodule
