@@ -4,7 +4,10 @@
 usage: expand_case.py <case.json> <seed> <out dir>
 
 A case with a "random" object gets its jobs, and optionally its memory-model knobs, drawn
-from the seed, so one case file gives a different regression job mix per seed.
+from the seed, so one case file gives a different regression job mix per seed. A case with
+a "sweep" object gets one job per lifting size and base graph, or the seed's share of them.
+A decode with "llr_from" also gets a line in loopback.txt, from which the testbench writes
+its LLRs out of the encoder's output.
 """
 
 import json
@@ -12,10 +15,10 @@ import random
 import sys
 from pathlib import Path
 
-from dlp_model import codec
+from dlp_model import codec, crc
 from dlp_model.job import job_cost
-from dlp_model.tables import cycles_per_iteration, legal_z
-from dlp_model.vectors import job_descriptor
+from dlp_model.tables import all_z, cycles_per_iteration, legal_z
+from dlp_model.vectors import job_descriptor, number
 
 # transport blocks of several code blocks that split evenly (38.212 5.2.2)
 MULTI_CB = {1: [9000, 25176, 16848], 2: [8976, 4584]}
@@ -129,13 +132,96 @@ def expand(case, seed):
     return case
 
 
+def sweep_tbs(bg, z, fraction):
+    """Largest single-block transport block with K' at most fraction K, or None."""
+    k = z * (22 if bg == 1 else 10)
+    limit = min(int(k * fraction), 8448 if bg == 1 else 3840)
+    for tbs in range(limit // 8 * 8, 0, -8):
+        kp = tbs + crc.tb_crc_length(tbs)
+        if 2 * z < kp <= limit:
+            return tbs
+    return None
+
+
+def expand_sweep(case, seed):
+    """One job per lifting size and base graph, the seed choosing every share-th size."""
+    spec = case.pop("sweep")
+    share = int(spec.get("share", 1))
+    template = spec["template"]
+    jobs, notes = [], []
+    for bg in (1, 2):
+        ring = spec["rings"][str(bg)]
+        run, rejected = [], []
+        for k, z in enumerate(all_z()):
+            if k % share != (seed - 1) % share:
+                continue
+            index = len(jobs)
+            qm = QM[k % len(QM)]
+            job = dict(template)
+            job.update({"ring": ring, "tag": (bg * 64 + k) & 0xFF, "bg": bg, "z": z, "qm": qm, "rv": k % 4,
+                        "src": f"0x{0xC0000000 + index * 0x4000 + index % 7:08X}",
+                        "out": f"0x{0xD0000000 + index * 0x4000 + 3 * index % 11:08X}"})
+            tbs = sweep_tbs(bg, z, (1.0, 0.85, 0.7)[k % 3])
+            if tbs is None:
+                # no transport block fits, so the descriptor check must reject the smallest one
+                job.update({"tbs": 8, "c": 1, "kp": 8 + crc.tb_crc_length(8), "e": 4 * qm})
+                rejected.append(z)
+            else:
+                kp = tbs + crc.tb_crc_length(tbs)
+                job.update({"tbs": tbs, "e": qm * -(-(kp * 13 // 10) // qm)})
+                run.append(z)
+            jobs.append(job)
+        notes.append(f"NOTE base graph {bg}, {len(run)} lifting sizes encoded: {' '.join(map(str, run))}")
+        if rejected:
+            notes.append(f"NOTE base graph {bg}, rejected because no transport block fits: Z = "
+                         f"{' '.join(map(str, rejected))}")
+    case["jobs"] = jobs
+    case["apb_prologue"] = case.get("apb_prologue", []) + notes
+    return case
+
+
+def ring_slots(case):
+    """Slot address of every job, in the ring order of the scenario."""
+    count, slots = {}, []
+    for job in case["jobs"]:
+        ring = job["ring"]
+        slots.append(number(case["rings"][ring]["base"]) + 64 * count.get(ring, 0))
+        count[ring] = count.get(ring, 0) + 1
+    return slots
+
+
+def loopback_lines(case):
+    """Encode slot, output address, LLR count, LLR address and magnitude of every decode fed by an encode."""
+    slots = ring_slots(case)
+    lines = []
+    for job in case["jobs"]:
+        source = job.get("llr_from")
+        if source is None:
+            continue
+        encode = case["jobs"][source["job"]]
+        d = job_descriptor(job)
+        bits = sum(d.e_of(r) for r in range(d.c))
+        lines.append(f"{slots[source['job']]:08X} {number(encode['out']):08X} {bits} "
+                     f"{number(job['llr']):08X} {source['magnitude']}")
+    return lines
+
+
 def main():
     source, seed, out = Path(sys.argv[1]), int(sys.argv[2]), Path(sys.argv[3])
     case = json.loads(source.read_text())
     if "random" in case:
         case = expand(case, seed)
+    if "sweep" in case:
+        case = expand_sweep(case, seed)
     out.mkdir(parents=True, exist_ok=True)
     (out / source.name).write_text(json.dumps(case, indent=1) + "\n")
+
+    # the testbench turns an encode's output into the LLRs of the decode that follows it
+    loopback = loopback_lines(case)
+    if loopback:
+        (out / "loopback.txt").write_text("\n".join(loopback) + "\n")
+    else:
+        (out / "loopback.txt").unlink(missing_ok=True)
 
     # APB commands played before the model's program and after it
     for key, name in (("apb_prologue", "apb_pre.txt"), ("apb_epilogue", "apb_post.txt")):
