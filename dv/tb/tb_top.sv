@@ -242,6 +242,19 @@ module tb_top;
       .arready_i(arready)
   );
 
+  dlp_tb_write_once u_write_once (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awvalid_i(awvalid),
+      .awready_i(awready),
+      .wstrb_i  (wstrb),
+      .wvalid_i (wvalid),
+      .wready_i (wready)
+  );
+
   dlp_tb_scoreboard u_sb ();
 
   dlp_tb_watchdog u_watchdog (.clk_i(clk_i));
@@ -702,6 +715,7 @@ module tb_top;
     u_sb.check_records();
     u_engine_mon.report();
     u_loopback.report();
+    u_write_once.report();
     tb_info($sformatf(
             "AXI: %0d read bursts, %0d write bursts, %0d read and %0d write errors injected",
             u_mem.rd_bursts,
