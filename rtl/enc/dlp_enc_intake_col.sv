@@ -20,8 +20,11 @@ module dlp_enc_intake_col
     output logic             done_o
 );
 
-  // column j starts at bit j Z of the code block, which is bit phase_q of the window's low chunk
-  logic [            1:0][CHUNK_W-1:0] window_q;
+  // column j starts at bit j Z of the code block, which is bit phase_q of the window's low
+  // chunk; a third entry keeps the ready registered at one chunk per cycle
+  localparam int unsigned WINDOW = 3;
+
+  logic [     WINDOW-1:0][CHUNK_W-1:0] window_q;
   logic [            1:0]              count_q;
   logic [CHUNK_POS_W-1:0]              phase_q;
   logic [ COL_WORD_W-1:0]              word_q;
@@ -49,12 +52,12 @@ module dlp_enc_intake_col
   assign last_word = word_q == words_q - 1'b1;
   assign phase_end = {2'b00, phase_q} + {1'b0, last_bits_q};
   assign need_high = last_word ? (phase_end > (CHUNK_POS_W + 2)'(CHUNK_W)) : (phase_q != '0);
-  assign have = (count_q != '0) && (!need_high || count_q == 2'd2);
+  assign have = (count_q != '0) && (!need_high || count_q >= 2'd2);
   assign fire = running_q && have;
 
   // the window moves one chunk per word, and by the carry of phase + last bits after a column
   assign pop = fire && (!last_word || phase_end[CHUNK_POS_W]);
-  assign in_ready_o = (count_q != 2'd2) || pop;
+  assign in_ready_o = count_q != 2'(WINDOW);
   assign load = in_valid_i && in_ready_o;
   assign count_after_pop = count_q - {1'b0, pop};
 
@@ -105,13 +108,10 @@ module dlp_enc_intake_col
   always_ff @(posedge clk_i) begin
     if (pop) begin
       window_q[0] <= window_q[1];
+      window_q[1] <= window_q[2];
     end
     if (load) begin
-      if (count_after_pop == '0) begin
-        window_q[0] <= in_data_i;
-      end else begin
-        window_q[1] <= in_data_i;
-      end
+      window_q[count_after_pop] <= in_data_i;
     end
     if (fire && !last_word) begin
       parts_q[word_q] <= word;

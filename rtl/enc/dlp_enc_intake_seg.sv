@@ -19,8 +19,11 @@ module dlp_enc_intake_seg
     output logic [CHUNK_W-1:0] out_data_o
 );
 
-  // two chunks of b and the byte where the code block's next chunk starts
-  logic [             1:0][CHUNK_W-1:0] window_q;
+  // chunks of b and the byte where the code block's next chunk starts; the third entry lets
+  // the window take a chunk in every cycle with a ready that depends on its count only
+  localparam int unsigned WINDOW = 3;
+
+  logic [      WINDOW-1:0][CHUNK_W-1:0] window_q;
   logic [             1:0]              count_q;
   logic [       PAD_W-1:0]              delta_q;
   logic [   CB_BYTE_W-1:0]              rem_q;
@@ -42,12 +45,12 @@ module dlp_enc_intake_seg
                                                         : CHUNK_BYTE_W'(rem_q);
   assign end_byte = {2'b00, delta_q} + {1'b0, take_bytes};
   assign need_high = end_byte > (CHUNK_BYTE_W + 1)'(CHUNK_BYTES);
-  assign have = (count_q != '0) && (!need_high || count_q == 2'd2);
+  assign have = (count_q != '0) && (!need_high || count_q >= 2'd2);
   assign data_valid = (rem_q != '0) && have;
   assign data_fire = data_valid && data_ready;
   assign data_last = rem_q <= CB_BYTE_W'(CHUNK_BYTES);
   assign pop = data_fire && end_byte >= (CHUNK_BYTE_W + 1)'(CHUNK_BYTES);
-  assign in_ready_o = (count_q != 2'd2) || pop;
+  assign in_ready_o = count_q != 2'(WINDOW);
   assign load = in_valid_i && in_ready_o;
 
   assign shifted = CHUNK_W'({window_q[1], window_q[0]} >> {delta_q, 3'b000});
@@ -88,13 +91,10 @@ module dlp_enc_intake_seg
   always_ff @(posedge clk_i) begin
     if (pop) begin
       window_q[0] <= window_q[1];
+      window_q[1] <= window_q[2];
     end
     if (load) begin
-      if (count_after_pop == '0) begin
-        window_q[0] <= in_data_i;
-      end else begin
-        window_q[1] <= in_data_i;
-      end
+      window_q[count_after_pop] <= in_data_i;
     end
   end
 

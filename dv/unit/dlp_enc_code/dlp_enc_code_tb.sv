@@ -12,6 +12,7 @@ module dlp_enc_code_tb;
   localparam int unsigned ABORT_NONE = 0;
   localparam int unsigned ABORT_AT_START = 1;
   localparam int unsigned ABORT_LATER = 2;
+  localparam int unsigned ABORT_AT_BLOCK = 3;
   localparam int unsigned NO_JOB = 32'hFFFF_FFFF;
 
   typedef struct {
@@ -313,6 +314,8 @@ module dlp_enc_code_tb;
   int unsigned intake_done_count[2];
   int unsigned parity_done_count[2];
   int unsigned budget_misses;
+  int unsigned preemptions;
+  bit lo_held_q;
 
   typedef struct {
     int unsigned ring;
@@ -439,6 +442,12 @@ module dlp_enc_code_tb;
       fail($sformatf("%s: the read error was not reported", jobs[j].name));
     end
     note = "";
+    if (ring == PRIO_LO && preemptions != 0) begin
+      note = $sformatf(", held %0d times for the high ring", preemptions);
+    end
+    if (ring == PRIO_LO && jobs[j].name.substr(0, 9) == "preempt_lo" && preemptions == 0) begin
+      fail($sformatf("%s: never preempted", jobs[j].name));
+    end
     if (abort_seen[ring]) begin
       note = {note, ", aborted"};
     end
@@ -483,6 +492,16 @@ module dlp_enc_code_tb;
       abort <= '0;
       cb_ready <= '0;
     end else begin
+      // the normal ring's parity held at a circulant boundary for the high ring
+      if (dut.u_parity.can_issue[PRIO_LO] && dut.u_parity.issue[PRIO_HI]) begin
+        if (!lo_held_q) begin
+          preemptions++;
+        end
+        lo_held_q = 1'b1;
+      end else if (dut.u_parity.issue[PRIO_LO]) begin
+        lo_held_q = 1'b0;
+      end
+
       for (int ring = 0; ring < 2; ring++) begin
         // job port
         if (job_valid[ring] && job_ready[ring]) begin
@@ -498,6 +517,9 @@ module dlp_enc_code_tb;
           error_reported[ring] = 1'b0;
           error_block_seen[ring] = 1'b0;
           job_cmds[ring] = 0;
+          if (ring == PRIO_LO) begin
+            preemptions = 0;
+          end
           intake_done_count[ring] = 0;
           parity_done_count[ring] = 0;
           intake_start[ring].delete();
@@ -553,6 +575,13 @@ module dlp_enc_code_tb;
         end
 
         // abort, held until the job's last record is taken
+        if (cur_job[ring] != NO_JOB && jobs[cur_job[ring]].abort == ABORT_AT_BLOCK
+            && !abort_seen[ring] && starts[ring] >= jobs[cur_job[ring]].abort_delay) begin
+          abort[ring] <= 1'b1;
+          abort_seen[ring] = 1'b1;
+          abort_cycle[ring] = cycle;
+          starts_at_abort[ring] = starts[ring];
+        end
         if (cur_job[ring] != NO_JOB && jobs[cur_job[ring]].abort == ABORT_LATER
             && !abort_seen[ring]
             && cycle >= accept_cycle[ring] + longint'(jobs[cur_job[ring]].abort_delay)) begin

@@ -19,12 +19,12 @@ from dlp_model import codec, crc, frontend, tables  # noqa: E402
 
 LO, HI = 0, 1
 NO_ERROR = 0xFFFFFFFF
-ABORT_NONE, ABORT_AT_START, ABORT_LATER = 0, 1, 2
+ABORT_NONE, ABORT_AT_START, ABORT_LATER, ABORT_AT_BLOCK = 0, 1, 2, 3
 
 
 class Job:
     def __init__(self, rng, ring, bg, z, tbs, c, kp, delay=0, abort=ABORT_NONE, abort_delay=0,
-                 err_beat=None, name=""):
+                 err_beat=None, name="", offset=None):
         self.ring = ring
         self.bg = bg
         self.z = z
@@ -50,6 +50,8 @@ class Job:
         self.e0 = self.qm * int(rng.integers(1, 4000 // self.qm + 2))
         self.e1 = self.qm * int(rng.integers(1, 4000 // self.qm + 2))
         self.src = int(rng.integers(0x1000_0000, 0x1FFF_0000))
+        if offset is not None:
+            self.src = (self.src & ~63) | offset
         self.dst = int(rng.integers(0, 1 << 32))
         self.slot = int(rng.integers(0, 1024))
         self.payload = rng.integers(0, 2, tbs).astype(np.uint8)
@@ -148,19 +150,29 @@ def phases(rng):
         hi.append(job)
     out.append((0, lo + hi))
 
-    # aborts: before the first code block, in the middle, and during the last code block
+    # aborts: before the first code block, at a time, once a given code block has started,
+    # and during the last code block, which then ends the job itself
     out.append((0, [
         many_blocks(rng, LO, 1, 96, 8, 1920, "abort_middle", abort=ABORT_LATER, abort_delay=1500),
         one_block(rng, HI, 1, 64, "abort_at_start", abort=ABORT_AT_START),
-        many_blocks(rng, HI, 2, 64, 7, 632, "abort_late_hi", abort=ABORT_LATER, abort_delay=900),
-        many_blocks(rng, LO, 1, 32, 10, 704, "abort_last", abort=ABORT_LATER, abort_delay=2500),
+        many_blocks(rng, HI, 2, 64, 7, 632, "abort_after_block3_hi", abort=ABORT_AT_BLOCK,
+                    abort_delay=3),
+        many_blocks(rng, LO, 1, 32, 10, 704, "abort_in_last", abort=ABORT_AT_BLOCK, abort_delay=10),
+        many_blocks(rng, HI, 1, 48, 5, 1032, "abort_at_time_hi", abort=ABORT_LATER, abort_delay=700),
     ]))
+
+    # transport blocks starting on every kind of byte position in a beat
+    placed = ((LO, 1, 384, 63), (HI, 2, 384, 57), (LO, 1, 15, 56), (HI, 1, 40, 1),
+              (LO, 2, 120, 0), (HI, 1, 9, 62), (LO, 1, 64, 7), (HI, 2, 36, 49))
+    out.append((0, [one_block(rng, ring, bg, z, f"offset{offset}_bg{bg}_z{z}", offset=offset)
+                    for ring, bg, z, offset in placed]))
 
     # read errors in the first beat, in the middle and in the last beat of the span
     err_mid = many_blocks(rng, LO, 1, 160, 5, 3336, "read_error_middle", err_beat=15)
     err_first = many_blocks(rng, HI, 2, 192, 3, 1872, "read_error_first", err_beat=0)
     err_last = one_block(rng, HI, 1, 96, "read_error_last")
-    err_last.err_addr = (err_last.src & ~63) + 64 * (((err_last.src & 63) + err_last.tbs // 8 - 1) // 64)
+    last_beat = ((err_last.src & 63) + err_last.tbs // 8 - 1) // 64
+    err_last.err_addr = (err_last.src & ~63) + 64 * last_beat
     out.append((0, [err_mid, err_first, err_last]))
 
     # measured runs at 200-cycle memory, one job at a time
