@@ -39,7 +39,9 @@ module dlp_enc_code_chk
     input logic                                        par_rd_valid,
     input logic         [ENC_BUF_W-1:0]                par_rd_buffer,
     input logic                                        par_wr_valid,
-    input logic         [ENC_BUF_W-1:0]                par_wr_buffer
+    input logic         [ENC_BUF_W-1:0]                par_wr_buffer,
+    input logic         [          1:0]                par_can_issue,
+    input logic         [          1:0]                par_issue
 );
 
   localparam int unsigned OUT_DEPTH = 4;
@@ -78,6 +80,23 @@ module dlp_enc_code_chk
       end
       if (rate_code_free_valid_i) begin
         buf_state_q[rate_code_free_buffer_i] <= BUF_FREE;
+      end
+    end
+  end
+
+  // code blocks of the current job handed over per ring
+  logic [1:0][CB_W-1:0] cb_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cb_next_q <= '0;
+    end else begin
+      for (int ring = 0; ring < 2; ring++) begin
+        if (job_valid_i[ring] && job_ready_o[ring]) begin
+          cb_next_q[ring] <= '0;
+        end else if (out_pop[ring] && !code_rate_cb_o[ring].no_cb) begin
+          cb_next_q[ring] <= cb_next_q[ring] + 1'b1;
+        end
       end
     end
   end
@@ -156,6 +175,19 @@ module dlp_enc_code_chk
         code_rate_cb_valid_o[ring] && !code_rate_cb_o[ring].no_cb
         |-> buf_state_q[code_rate_cb_o[ring].buffer] == BUF_OFFERED);
 
+    a_cb_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        code_rate_cb_valid_o[ring] && !code_rate_cb_o[ring].no_cb
+        |-> code_rate_cb_o[ring].cb_index == cb_next_q[ring]);
+
+    a_job_end_frees_ring :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_pop[ring] && code_rate_cb_o[ring].job_end |=> !job_active_q[ring]);
+
+    a_early_end_drained :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stop_valid[ring] |-> bursts_q[ring] == '0 && !enc_axi_rd_cmd_valid_o[ring]);
+
     a_early_end_last :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         code_rate_cb_valid_o[ring] && code_rate_cb_o[ring].no_cb |-> code_rate_cb_o[ring].job_end);
@@ -198,15 +230,31 @@ module dlp_enc_code_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rate_code_free_valid_i |-> buf_state_q[rate_code_free_buffer_i] == BUF_RATE);
 
+  // the high ring takes the parity stage at the next circulant
+  a_parity_high_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      par_can_issue[PRIO_HI] |-> par_issue[PRIO_HI] && !par_issue[PRIO_LO]);
+
+  a_parity_one_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(par_issue[PRIO_HI] && par_issue[PRIO_LO]));
+
+  a_parity_no_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |par_can_issue |-> |par_issue);
+
   a_one_writer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_wr_valid[PRIO_LO] && fill_wr_valid[PRIO_HI]
       |-> fill_wr_buffer[PRIO_LO] != fill_wr_buffer[PRIO_HI]);
 
   logic unused_inputs;
-  assign unused_inputs = ^{job_valid_i, job_i, axi_enc_rd_beat_i[0].data, axi_enc_rd_beat_i[1].data,
+  assign unused_inputs = ^{job_i, axi_enc_rd_beat_i[0].data, axi_enc_rd_beat_i[1].data,
                            axi_enc_rd_beat_i[0].err, axi_enc_rd_beat_i[1].err};
 
 endmodule
 
-bind dlp_enc_code dlp_enc_code_chk u_enc_code_chk (.*);
+bind dlp_enc_code dlp_enc_code_chk u_enc_code_chk (
+    .par_can_issue(u_parity.can_issue),
+    .par_issue    (u_parity.issue),
+    .*
+);
