@@ -417,7 +417,7 @@ Each descriptor is checked when it is fetched, before any data traffic. A descri
 * ``opcode`` is 0x01 or 0x02.
 * ``z`` is one of the 51 lifting sizes, ``qm`` is 1, 2, 4, 6 or 8, and ``c`` is 1 or more. For a decode, ``max_it`` is 1 to 31.
 * ``tbs`` is a non-zero multiple of 8.
-* For C = 1, K' = A + L with L = 16 when A <= 3824 and L = 24 otherwise. For C > 1, C (K' - 24) = A + 24 and K' - 24 is a multiple of 8.
+* For C = 1, K' = A + L with L = 16 when A <= 3824 and L = 24 otherwise. For C > 1, A > 3824, C (K' - 24) = A + 24 and K' - 24 is a multiple of 8, so the transport block carries CRC24A.
 * 2Z < K' <= K, where K = 22 Z for base graph 1 and 10 Z for base graph 2, so the filler count F = K - K' is not negative and the circular buffer holds at least one position that is not a filler.
 * ``ncb`` is 0 or lies in [K - 2Z, N], where N = 66 Z for base graph 1 and 50 Z for base graph 2. Every filler position is therefore inside the circular buffer.
 * ``e0_count`` <= C. ``e0`` is a non-zero multiple of ``qm`` when ``e0_count`` > 0, and ``e1`` is a non-zero multiple of ``qm`` when ``e0_count`` < C.

@@ -121,7 +121,7 @@ def descriptor_ok(d):
     if d.c == 1:
         if d.kp != d.tbs + crc.tb_crc_length(d.tbs):
             return False
-    elif d.c * (d.kp - 24) != d.tbs + 24 or (d.kp - 24) % 8:
+    elif d.tbs <= 3824 or d.c * (d.kp - 24) != d.tbs + 24 or (d.kp - 24) % 8:
         return False
     k = frontend.sys_cols(d.bg) * d.z
     if d.kp > k or d.kp <= 2 * d.z:

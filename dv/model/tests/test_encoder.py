@@ -264,12 +264,10 @@ def test_tb_crc_straddles_code_blocks(bg, z, c):
     assert tb.size == c * (kp - 24)
 
 
-def test_crc16_with_several_code_blocks_is_refused():
-    # the check admits it, but B = A + 16 does not fill C (K' - 24) = A + 24 bits
+def test_crc16_with_several_code_blocks_is_rejected():
+    # B = A + 16 cannot fill C (K' - 24) = A + 24 bits, so the check refuses C > 1 for A <= 3824
     desc = encode_descriptor(bg=1, tbs=1000, z=26, c=2, kp=536, qm=2, e=1200)
-    assert job.descriptor_ok(desc)
-    with pytest.raises(ValueError, match="do not carry B bits"):
-        run(desc, SparseMemory())
+    assert not job.descriptor_ok(desc)
 
 
 def fault_case():
