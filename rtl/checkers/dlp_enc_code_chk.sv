@@ -235,6 +235,10 @@ module dlp_enc_code_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       par_can_issue[PRIO_HI] |-> par_issue[PRIO_HI] && !par_issue[PRIO_LO]);
 
+  a_parity_high_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      par_load[PRIO_HI] |-> ##2 par_issue[PRIO_HI]);
+
   a_parity_one_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(par_issue[PRIO_HI] && par_issue[PRIO_LO]));
