@@ -53,13 +53,12 @@ module dlp_enc_intake
   logic [A_W+1:0] stream_bits;
   logic [KP_W-1:0] block_data_bits;
   logic [KP_W-1:0] sys_bits;
+  logic [KP_W-1:0] z_bits;
 
   assign tb_bytes = TB_BYTE_W'(job_i.tbs >> 3);
   assign stream_bits = (job_i.c > CB_W'(1)) ? (A_W + 2)'(job_i.tbs) + (A_W + 2)'(CB_CRC_W)
                                              : (A_W + 2)'(job_i.kp);
   assign block_data_bits = (job_i.c > CB_W'(1)) ? job_i.kp - KP_W'(CB_CRC_W) : job_i.kp;
-  logic [KP_W-1:0] z_bits;
-
   assign z_bits = KP_W'(job_i.z);
   assign sys_bits = job_i.bg ? (z_bits << 3) + (z_bits << 1)
                              : (z_bits << 4) + (z_bits << 2) + (z_bits << 1);

@@ -21,7 +21,7 @@ module dlp_enc_intake_col
 );
 
   // column j starts at bit j Z of the code block, which is bit phase_q of the window's low
-  // chunk; a third entry keeps the ready registered at one chunk per cycle
+  // chunk. The third entry keeps the ready registered at one chunk per cycle.
   localparam int unsigned WINDOW = 3;
 
   logic [     WINDOW-1:0][CHUNK_W-1:0] window_q;

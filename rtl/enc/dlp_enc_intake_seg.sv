@@ -19,8 +19,8 @@ module dlp_enc_intake_seg
     output logic [CHUNK_W-1:0] out_data_o
 );
 
-  // chunks of b and the byte where the code block's next chunk starts; the third entry lets
-  // the window take a chunk in every cycle with a ready that depends on its count only
+  // chunks of b and the byte where the code block's next chunk starts. The third entry lets
+  // the window take a chunk in every cycle with a ready that depends on its count only.
   localparam int unsigned WINDOW = 3;
 
   logic [      WINDOW-1:0][CHUNK_W-1:0] window_q;

@@ -11,7 +11,7 @@ package dlp_enc_parity_pkg;
   } dlp_enc_par_kind_e;
 
   // one circulant: rotate a column into the accumulator, and on the last op of a group write
-  // the accumulator to column dest; a barrier op waits until the earlier ops have written
+  // the accumulator to column dest. A barrier op waits until the earlier ops have written.
   typedef struct packed {
     logic [COL_W-1:0]      col;
     logic [BG_ENTRY_W-1:0] entry;
