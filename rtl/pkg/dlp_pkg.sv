@@ -95,8 +95,6 @@ package dlp_pkg;
   localparam int unsigned ENC_PAR_OVH = 64;
   localparam int unsigned ENC_CB_OVH = 64;
   localparam int unsigned ENC_PRE_OVH = 16;
-  localparam int unsigned BG1_NNZ = 316;
-  localparam int unsigned BG2_NNZ = 197;
 
   // encoder read bursts per ring
   localparam int unsigned ENC_READ_SLOTS = 4;
