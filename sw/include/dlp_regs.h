@@ -129,6 +129,7 @@
 #define DLP_DESC_W0_QM(v)           (((uint32_t)(v) & 0xFu) << 19)
 #define DLP_DESC_W0_HARQ_COMBINE    (1u << 23)
 #define DLP_DESC_W0_HARQ_WRITE      (1u << 24)
+#define DLP_DESC_W0_FENCE           (1u << 25)
 #define DLP_DESC_W0_DONE            (1u << 31)
 
 #define DLP_DESC_W1_Z(v)            ((uint32_t)(v) & 0x1FFu)
@@ -145,7 +146,8 @@
 
 #define DLP_DESC_W5_E1(v)           ((uint32_t)(v) & 0xFFFFFFu)
 
-/* words are little endian, word 0 at the slot address */
+/* words are little endian, word 0 at the slot address; an encode reads its
+   transport block at src_addr and writes its bit stream at out_addr */
 struct dlp_desc {
   uint32_t word0;
   uint32_t word1;
@@ -174,6 +176,7 @@ struct dlp_desc {
 #define DLP_REC_DESC_ERROR          (1u << 19)
 #define DLP_REC_BUDGET_HIT          (1u << 20)
 #define DLP_REC_BUDGET_OVERRUN      (1u << 21)
+#define DLP_REC_TB_CRC_NA           (1u << 22)
 #define DLP_REC_DONE                (1u << 31)
 #define DLP_REC_CAP(v)              ((v) & 0x1Fu)
 
@@ -201,5 +204,12 @@ struct dlp_job_rec {
 #define DLP_CAP_SWAP_OVH            32u
 #define DLP_CAP_TAIL_OVH            48u
 #define DLP_CAP_INT_OVH             256u
+
+/* encode static cost constants, in cycles */
+#define DLP_ENC_PAR_OVH             64u
+#define DLP_ENC_CB_OVH              64u
+#define DLP_ENC_PRE_OVH             16u
+#define DLP_ENC_NNZ_BG1             316u
+#define DLP_ENC_NNZ_BG2             197u
 
 #endif
