@@ -40,6 +40,8 @@ module dlp_axi_resp
   always_comb begin
     client_counted = '1;
     client_counted[WR_REC] = 1'b0;
+    client_counted[WR_ENC_LO] = 1'b0;
+    client_counted[WR_ENC_HI] = 1'b0;
     client_hi = '0;
     client_hi[WR_HARQ_HI] = 1'b1;
     client_hi[WR_OUT_HI] = 1'b1;
