@@ -1,0 +1,570 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point coverage of the RTL over every unit bench and top-level test."""
+
+import argparse
+import concurrent.futures
+import fcntl
+import fnmatch
+import os
+import pathlib
+import re
+import shutil
+import stat
+import subprocess
+import sys
+import tarfile
+import tempfile
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "scripts"))
+import run_checks  # noqa: E402
+
+BUILD = ROOT / os.environ.get("BUILD", "build")
+WORK = BUILD / "coverage"
+TREE = WORK / "tree"
+DATA = WORK / "data"
+LOGS = WORK / "logs"
+BIN = WORK / "bin"
+EXCLUSIONS = "dv/coverage/exclusions.txt"
+COVER_SOURCE = "dv/tb/dlp_tb_cover.sv"
+TOP_LIST = "rtl/dlp_top.f"
+SNAPSHOT_PATHS = ("rtl", "dv", "scripts", "syn", "Makefile")
+TARGET = 90.0
+
+BRANCH_ARMS = {"if", "elsif", "else", "case"}
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+STUB = """#!/bin/sh
+# coverage build: every run writes its own data file and names it in the run's list
+run="${DLP_COV_RUN:-run}"
+data="${DLP_COV_DATA:?}/${run}.$(basename "$0").$$.dat"
+echo "$data" >> "${DLP_COV_DATA}/${run}.expected"
+exec "$0.cov" "$@" "+verilator+coverage+file+$data"
+"""
+STUB_MARK = "# coverage build:"
+
+
+# tree snapshot
+
+def snapshot_files(rev):
+    """Files of the snapshot as a relative path to bytes map."""
+    files = {}
+    if rev:
+        archive = subprocess.run(["git", "archive", "--format=tar", rev, *SNAPSHOT_PATHS],
+                                 cwd=ROOT, capture_output=True)
+        if archive.returncode != 0:
+            sys.exit(f"coverage: git archive {rev} failed: {archive.stderr.decode().strip()}")
+        with tempfile.TemporaryFile() as handle:
+            handle.write(archive.stdout)
+            handle.seek(0)
+            with tarfile.open(fileobj=handle) as tar:
+                for member in tar.getmembers():
+                    if member.isfile():
+                        files[member.name] = (tar.extractfile(member).read(), member.mode)
+        return files
+    listing = subprocess.run(["git", "ls-files", "-co", "--exclude-standard", "-z", "--",
+                              *SNAPSHOT_PATHS], cwd=ROOT, capture_output=True, check=True)
+    for name in listing.stdout.decode().split("\0"):
+        path = ROOT / name
+        if name and path.is_file():
+            files[name] = (path.read_bytes(), path.stat().st_mode)
+    return files
+
+
+def sync_tree(rev):
+    """Bring the private tree to the snapshot, touching only files whose content changed."""
+    files = snapshot_files(rev)
+    TREE.mkdir(parents=True, exist_ok=True)
+    changed = 0
+    for name, (content, mode) in files.items():
+        target = TREE / name
+        if target.is_file() and target.read_bytes() == content:
+            continue
+        target.parent.mkdir(parents=True, exist_ok=True)
+        target.write_bytes(content)
+        target.chmod(mode & 0o777)
+        changed += 1
+    for top in SNAPSHOT_PATHS:
+        base = TREE / top
+        if not base.is_dir():
+            continue
+        for path in base.rglob("*"):
+            if path.is_file() and str(path.relative_to(TREE)) not in files:
+                path.unlink()
+    return len(files), changed
+
+
+# verilator wrapper, placed first on PATH inside the runs
+
+def option_value(args, names, fallback=None):
+    for i, arg in enumerate(args):
+        if arg in names and i + 1 < len(args):
+            return args[i + 1]
+    return fallback
+
+
+def build_slot():
+    """Hold one of COVERAGE_BUILDS lock files, so only that many C++ builds run at once."""
+    slots = max(1, int(os.environ.get("COVERAGE_BUILDS", "1")))
+    while True:
+        for slot in range(slots):
+            handle = open(WORK / f"build{slot}.lock", "w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                return handle
+            except BlockingIOError:
+                handle.close()
+        time.sleep(1)
+
+
+def cmd_verilator(argv):
+    real = os.environ["DLP_COV_VERILATOR"]
+    if "--lint-only" in argv or not {"--binary", "--exe"} & set(argv):
+        os.execv(real, [real, *argv])
+    args = list(argv)
+    # the unit lists carry their own -j, which the build slot replaces with TB_JOBS
+    jobs = os.environ.get("TB_JOBS")
+    if jobs:
+        for i, arg in enumerate(args[:-1]):
+            if arg == "-j":
+                args[i + 1] = jobs
+    mdir = pathlib.Path(option_value(args, ("-Mdir", "--Mdir"), "obj_dir"))
+    top = option_value(args, ("--top-module", "--top"), "")
+    binary = mdir / option_value(args, ("-o",), f"V{top}")
+    if binary.is_file() and binary.read_bytes()[:200].decode(errors="replace").find(STUB_MARK) > 0:
+        binary.unlink()
+    with build_slot():
+        status = subprocess.run([real, *args, *COVERAGE_FLAGS]).returncode
+    if status != 0:
+        sys.exit(status)
+    if not binary.is_file():
+        sys.exit(f"coverage: verilator finished but {binary} is missing")
+    binary.replace(binary.with_name(binary.name + ".cov"))
+    binary.write_text(STUB)
+    binary.chmod(binary.stat().st_mode | stat.S_IXUSR | stat.S_IXGRP | stat.S_IXOTH)
+    sys.exit(0)
+
+
+def install_wrapper():
+    real = shutil.which("verilator")
+    if real is None:
+        sys.exit("coverage: verilator is not on PATH")
+    if shutil.which("verilator_coverage") is None:
+        sys.exit("coverage: verilator_coverage is not on PATH")
+    BIN.mkdir(parents=True, exist_ok=True)
+    wrapper = BIN / "verilator"
+    wrapper.write_text(f'#!/bin/sh\nexec {sys.executable} {pathlib.Path(__file__).resolve()} '
+                       f'verilator "$@"\n')
+    wrapper.chmod(0o755)
+    os.environ["DLP_COV_VERILATOR"] = str(pathlib.Path(real).resolve())
+    os.environ["PATH"] = f"{BIN}:{os.environ['PATH']}"
+    os.environ["DLP_COV_DATA"] = str(DATA)
+
+
+# runs
+
+def test_lists():
+    """UNIT_TESTS and TB_TESTS as the snapshot's makefiles register them."""
+    lists = BIN / "lists.mk"
+    lists.write_text("coverage-lists:\n\t@echo $(UNIT_TESTS)\n\t@echo $(TB_TESTS)\n")
+    result = subprocess.run(["make", "-C", str(TREE), "--no-print-directory", "-f", "Makefile",
+                             "-f", str(lists), "coverage-lists"], capture_output=True, text=True)
+    lines = result.stdout.splitlines()
+    if result.returncode != 0 or len(lines) != 2:
+        sys.exit(f"coverage: cannot read the test lists of the snapshot\n{result.stderr}")
+    return lines[0].split(), lines[1].split()
+
+
+def run_all(args):
+    """Every unit bench and top-level test of make test, built with coverage; returns the failures."""
+    tally = run_checks.Tally("coverage")
+    known = run_checks.known_failing()
+    make = ["make", "-C", str(TREE), "--no-print-directory"]
+    seed = args.seed or "1"
+    jobs = max(1, args.jobs or run_checks.default_jobs())
+    units, tb_tests = test_lists()
+    missing = []
+    print(f"    {jobs} parallel runs, {os.environ.get('COVERAGE_BUILDS', '1')} C++ build(s) at a time "
+          f"with {os.environ.get('TB_JOBS', 'their own')} jobs", flush=True)
+
+    def launch(label, target):
+        log = LOGS / f"{label}.log"
+        cmd = ["env", f"DLP_COV_RUN={label}", *make, target, f"SEED={seed}"]
+        if os.environ.get("TB_JOBS"):
+            cmd.append(f"TB_JOBS={os.environ['TB_JOBS']}")
+        return label, run_checks.bench_ok(cmd, log, args.timeout), log
+
+    def tb_build():
+        log = LOGS / "tb-build.log"
+        cmd = ["env", "DLP_COV_RUN=tb-build", *make, "tb-build"]
+        if os.environ.get("TB_JOBS"):
+            cmd.append(f"TB_JOBS={os.environ['TB_JOBS']}")
+        return run_checks.run(cmd, log, timeout=args.timeout), log
+
+    def settle(label, ok, log):
+        if ok:
+            expected_data(label, missing)
+        run_checks.check(tally, known, label, ok, log)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        pending = {pool.submit(launch, unit, unit) for unit in units}
+        build = pool.submit(tb_build) if tb_tests else None
+        if build is not None:
+            pending.add(build)
+        while pending:
+            done, pending = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                if future is not build:
+                    settle(*future.result())
+                    continue
+                built, build_log = future.result()
+                for test in tb_tests:
+                    if built:
+                        pending.add(pool.submit(launch, f"tb-{test}", f"tb-test-{test}"))
+                    else:
+                        run_checks.check(tally, known, f"tb-{test}", False, build_log)
+    for label, reason in missing:
+        print(f"    {label}: {reason}")
+    print(f"coverage runs: {tally.passed} passed, {tally.failed} failed"
+          + (f", {tally.known} known failures" if tally.known else ""), flush=True)
+    return tally.failed + len(missing)
+
+
+def expected_data(label, missing):
+    """Data files a run announced; a run that announced none or lost one is recorded in missing."""
+    listing = DATA / f"{label}.expected"
+    if not listing.exists():
+        missing.append((label, "no coverage data file was announced, so no covered binary ran"))
+        return []
+    found = []
+    for line in listing.read_text().split():
+        path = pathlib.Path(line)
+        if path.is_file() and path.stat().st_size > 0:
+            found.append(path)
+        else:
+            missing.append((label, f"coverage data {path.name} is missing"))
+    return found
+
+
+# coverage data
+
+def parse_key(key):
+    fields = {}
+    for part in key.split("\x01")[1:]:
+        name, _, value = part.partition("\x02")
+        fields[name] = value
+    return fields
+
+
+def read_data(path):
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for line in path.read_text(errors="replace").splitlines():
+        if not line.startswith("C "):
+            continue
+        match = pattern.match(line)
+        if match is None:
+            sys.exit(f"coverage: {path}: cannot parse '{line[:80]}'")
+        points.append((parse_key(match.group(1)), int(match.group(2))))
+    return points
+
+
+def expand_lines(spec, line):
+    """Source lines of a point from its S field, or its own line."""
+    result = set()
+    for part in (spec or "").split(","):
+        if "-" in part:
+            low, high = part.split("-", 1)
+            result.update(range(int(low), int(high) + 1))
+        elif part:
+            result.add(int(part))
+    return result or {line}
+
+
+def sources():
+    """The measured tree, whose line numbers the data carry."""
+    return TREE if (TREE / TOP_LIST).exists() else ROOT
+
+
+def list_files(flist, seen=None):
+    """Files of a Verilator file list, following nested -f."""
+    seen = seen if seen is not None else []
+    path = sources() / flist
+    if not path.exists():
+        sys.exit(f"coverage: file list {flist} is missing")
+    words = path.read_text().split()
+    i = 0
+    while i < len(words):
+        word = words[i]
+        if word in ("-f", "-F") and i + 1 < len(words):
+            list_files(words[i + 1], seen)
+            i += 2
+            continue
+        if word.endswith((".sv", ".v", ".svh")) and word not in seen:
+            seen.append(word)
+        i += 1
+    return seen
+
+
+class Exclusion:
+    def __init__(self, number, pattern, selector, reason):
+        self.number = number
+        self.pattern = pattern
+        self.selector = selector
+        self.reason = reason
+        self.used = False
+
+    def file_matches(self, name):
+        return fnmatch.fnmatch(name, self.pattern)
+
+    def lines(self, source):
+        """Excluded line numbers of one file, or None for the whole file."""
+        if self.selector == "*":
+            return None
+        match = re.fullmatch(r"(\d+)(?:-(\d+))?", self.selector)
+        if match:
+            low = int(match.group(1))
+            return set(range(low, int(match.group(2) or low) + 1))
+        match = re.fullmatch(r"/(.+?)/(?:\.\./(.+)/)?", self.selector)
+        if not match:
+            sys.exit(f"coverage: exclusion {self.number}: cannot read selector '{self.selector}'")
+        first, last = re.compile(match.group(1)), match.group(2) and re.compile(match.group(2))
+        chosen = set()
+        number = 0
+        while number < len(source):
+            if first.search(source[number]):
+                if last is None:
+                    chosen.add(number + 1)
+                else:
+                    stop = number
+                    while stop < len(source) and not last.search(source[stop]):
+                        stop += 1
+                    chosen.update(range(number + 1, min(stop, len(source) - 1) + 2))
+                    number = stop
+            number += 1
+        return chosen
+
+
+def read_exclusions():
+    path = sources() / EXCLUSIONS
+    if not path.exists():
+        sys.exit(f"coverage: {EXCLUSIONS} is missing")
+    result = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split("|")]
+        if len(fields) != 3 or not all(fields):
+            sys.exit(f"coverage: {EXCLUSIONS} line {number}: expected 'file | lines | reason'")
+        result.append(Exclusion(number, *fields))
+    return result
+
+
+class FileResult:
+    def __init__(self, name):
+        self.name = name
+        self.lines = {}
+        self.branches = {}
+        self.excluded_lines = set()
+        self.whole = None
+
+    def counts(self):
+        lines = {k: v for k, v in self.lines.items() if k not in self.excluded_lines}
+        branches = {k: v for k, v in self.branches.items() if k[0] not in self.excluded_lines}
+        return (sum(1 for v in lines.values() if v), len(lines),
+                sum(1 for v in branches.values() if v), len(branches))
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def analyse(points, rtl_files, exclusions):
+    files = {name: FileResult(name) for name in rtl_files}
+    cover = {}
+    for fields, count in points:
+        name = fields.get("f", "")
+        kind = fields.get("t", "")
+        if kind == "covergroup" or (kind == "user" and name == COVER_SOURCE):
+            if name == COVER_SOURCE:
+                label = fields.get("h", "").split(".", 1)[-1] if kind == "user" else fields["h"]
+                cover[label] = cover.get(label, 0) + count
+            continue
+        if name not in files or kind not in ("line", "branch"):
+            continue
+        result = files[name]
+        line = int(fields.get("l", "0"))
+        arm = fields.get("o", "")
+        if kind == "branch" or arm in BRANCH_ARMS:
+            key = (line, fields.get("n", ""), arm)
+            result.branches[key] = result.branches.get(key, 0) + count
+        for covered in expand_lines(fields.get("S"), line):
+            result.lines[covered] = result.lines.get(covered, 0) + count
+    for result in files.values():
+        source_path = sources() / result.name
+        source = source_path.read_text(errors="replace").splitlines() if source_path.exists() else []
+        for exclusion in exclusions:
+            if not exclusion.file_matches(result.name):
+                continue
+            chosen = exclusion.lines(source)
+            if chosen is None:
+                result.whole = exclusion
+                exclusion.used = True
+                continue
+            hit = chosen & (set(result.lines) | {k[0] for k in result.branches})
+            if hit:
+                exclusion.used = True
+                result.excluded_lines |= chosen
+    return files, cover
+
+
+def line_ranges(numbers):
+    ranges = []
+    for number in sorted(numbers):
+        if ranges and number == ranges[-1][1] + 1:
+            ranges[-1][1] = number
+        else:
+            ranges.append([number, number])
+    return ranges
+
+
+def write_holes(files, path):
+    with open(path, "w") as handle:
+        for result in files.values():
+            if result.whole is not None:
+                continue
+            source = (sources() / result.name).read_text(errors="replace").splitlines()
+            lines = [k for k, v in result.lines.items() if not v and k not in result.excluded_lines]
+            branches = sorted(k for k, v in result.branches.items()
+                              if not v and k[0] not in result.excluded_lines)
+            if not lines and not branches:
+                continue
+            handle.write(f"{result.name}\n")
+            for low, high in line_ranges(lines):
+                span = f"{low}" if low == high else f"{low}-{high}"
+                handle.write(f"  line {span:<11} {source[low - 1].strip()[:90]}\n")
+            for line, _column, arm in branches:
+                handle.write(f"  branch {line:<5} {arm:<9} {source[line - 1].strip()[:80]}\n")
+
+
+def report(args, failures):
+    data = sorted(DATA.glob("*.dat"))
+    if not data:
+        print("coverage: no coverage data in the data folder")
+        return 1
+    merged = WORK / "merged.dat"
+    status = subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)],
+                            capture_output=True, text=True)
+    if status.returncode != 0 or not merged.exists():
+        print(f"coverage: verilator_coverage could not merge the data\n{status.stderr}")
+        return 1
+    subprocess.run(["verilator_coverage", "--write-info", str(WORK / "coverage.info"), str(merged)],
+                   capture_output=True)
+    points = read_data(merged)
+    rtl_files = [name for name in list_files(TOP_LIST)]
+    exclusions = read_exclusions()
+    files, cover = analyse(points, rtl_files, exclusions)
+
+    out = []
+    out.append(f"coverage of {len(data)} data files, RTL of {TOP_LIST}")
+    out.append(f"{'file':<36} {'lines':>16} {'branches':>16}")
+    totals = [0, 0, 0, 0]
+    ranked = []
+    for result in files.values():
+        if result.whole is not None:
+            continue
+        counts = result.counts()
+        if counts[1] == 0 and counts[3] == 0:
+            out.append(f"{result.name:<36} {'no points':>16}")
+            continue
+        totals = [a + b for a, b in zip(totals, counts)]
+        ranked.append((percent(counts[0], counts[1]) + percent(counts[2], counts[3]), result.name))
+        out.append(f"{result.name:<36} {counts[0]:>6}/{counts[1]:<5} {percent(counts[0], counts[1]):5.1f}%"
+                   f" {counts[2]:>6}/{counts[3]:<5} {percent(counts[2], counts[3]):5.1f}%")
+    line_pct = percent(totals[0], totals[1])
+    branch_pct = percent(totals[2], totals[3])
+    out.append(f"{'total':<36} {totals[0]:>6}/{totals[1]:<5} {line_pct:5.1f}%"
+               f" {totals[2]:>6}/{totals[3]:<5} {branch_pct:5.1f}%")
+    out.append("worst files: " + ", ".join(name for _, name in sorted(ranked)[:5]))
+    for result in files.values():
+        if result.whole is not None:
+            out.append(f"excluded {result.name}: {result.whole.reason}")
+    stale = [e for e in exclusions if not e.used]
+    for exclusion in stale:
+        out.append(f"stale exclusion, line {exclusion.number} of {EXCLUSIONS} matches no "
+                   f"point: {exclusion.pattern} | {exclusion.selector}")
+
+    missed = sorted(label for label, count in cover.items() if count == 0)
+    out.append(f"cover points of the test plan: {len(cover) - len(missed)} of {len(cover)} hit")
+    groups = {}
+    for label, count in sorted(cover.items()):
+        group = label.rsplit(".", 1)[0]
+        hit, total = groups.get(group, (0, 0))
+        groups[group] = (hit + (count > 0), total + 1)
+    for group, (hit, total) in groups.items():
+        out.append(f"  {group:<40} {hit:>3}/{total}")
+    for label in missed:
+        out.append(f"  missed {label}")
+
+    write_holes(files, WORK / "holes.txt")
+    reasons = []
+    if failures:
+        reasons.append(f"{failures} run(s) failed or lost their data")
+    if line_pct < TARGET:
+        reasons.append(f"line coverage {line_pct:.1f}% is below {TARGET:.0f}%")
+    if branch_pct < TARGET:
+        reasons.append(f"branch coverage {branch_pct:.1f}% is below {TARGET:.0f}%")
+    if not cover:
+        reasons.append(f"no cover point of {COVER_SOURCE} is in the data")
+    if missed:
+        reasons.append(f"{len(missed)} cover point(s) missed")
+    if stale:
+        reasons.append(f"{len(stale)} stale exclusion(s)")
+    out.append(f"uncovered lines and branches: {(WORK / 'holes.txt').relative_to(ROOT)}")
+    out.append("coverage: " + ("; ".join(reasons) if reasons else "passed"))
+    text = "\n".join(out) + "\n"
+    (WORK / "report.txt").write_text(text)
+    print(text, end="")
+    return 1 if reasons else 0
+
+
+def cmd_run(args):
+    WORK.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+    total, changed = sync_tree(args.rev)
+    print(f"    snapshot of {args.rev or 'the working tree'}: {total} files, {changed} changed",
+          flush=True)
+    install_wrapper()
+    shutil.rmtree(DATA, ignore_errors=True)
+    shutil.rmtree(LOGS, ignore_errors=True)
+    DATA.mkdir(parents=True)
+    LOGS.mkdir(parents=True)
+    failures = run_all(args)
+    status = report(args, failures)
+    print(f"    wall time {time.time() - start:.0f} s")
+    sys.exit(status)
+
+
+def cmd_report(args):
+    failures = 0
+    sys.exit(report(args, failures))
+
+
+def main():
+    if len(sys.argv) > 1 and sys.argv[1] == "verilator":
+        cmd_verilator(sys.argv[2:])
+    parser = argparse.ArgumentParser()
+    parser.add_argument("command", choices=("run", "report"))
+    parser.add_argument("--seed", default="")
+    parser.add_argument("--rev", default="", help="git revision to measure, the working tree when empty")
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("CHECK_JOBS", "0")),
+                        help="parallel runs, the number of usable cores when 0")
+    args = parser.parse_args()
+    {"run": cmd_run, "report": cmd_report}[args.command](args)
+
+
+if __name__ == "__main__":
+    main()
