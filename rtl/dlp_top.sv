@@ -225,9 +225,9 @@ module dlp_top #(
   logic          [1:0] axi_harq_wr_resp_valid;
   logic          [1:0] axi_harq_wr_resp_err;
 
-  logic                rrec_core_task_valid;
-  logic                core_rrec_task_ready;
-  dlp_cb_task_t        rrec_core_task;
+  logic          [1:0] rrec_core_task_valid;
+  logic          [1:0] core_rrec_task_ready;
+  dlp_cb_task_t  [1:0] rrec_core_task;
   logic                rrec_core_beat_valid;
   logic                core_rrec_beat_ready;
   dlp_fin_beat_t       rrec_core_beat;

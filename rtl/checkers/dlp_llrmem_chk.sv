@@ -4,12 +4,12 @@ module dlp_llrmem_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic          rrec_core_task_valid_i,
-    input logic          rrec_core_task_ready_o,
-    input dlp_cb_task_t  rrec_core_task_i,
-    input logic          rrec_core_beat_valid_i,
-    input logic          rrec_core_beat_ready_o,
-    input dlp_fin_beat_t rrec_core_beat_i,
+    input logic          [1:0] rrec_core_task_valid_i,
+    input logic          [1:0] rrec_core_task_ready_o,
+    input dlp_cb_task_t  [1:0] rrec_core_task_i,
+    input logic                rrec_core_beat_valid_i,
+    input logic                rrec_core_beat_ready_o,
+    input dlp_fin_beat_t       rrec_core_beat_i,
 
     input logic          [1:0] core_out_done_valid_o,
     input logic          [1:0] core_out_done_ready_i,
@@ -40,36 +40,48 @@ module dlp_llrmem_chk
 
 
   // the load port sees the upstream rules kept
-  logic                task_wait_q;
+  logic          [1:0] task_wait_q;
   logic                beat_wait_q;
   logic          [1:0] done_wait_q;
-  dlp_cb_task_t        task_q;
+  dlp_cb_task_t  [1:0] task_q;
   dlp_fin_beat_t       beat_q;
   dlp_dec_done_t [1:0] done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      task_wait_q <= 1'b0;
+      task_wait_q <= '0;
       beat_wait_q <= 1'b0;
       done_wait_q <= '0;
     end else begin
-      task_wait_q <= rrec_core_task_valid_i && !rrec_core_task_ready_o;
+      task_wait_q <= rrec_core_task_valid_i & ~rrec_core_task_ready_o;
       beat_wait_q <= rrec_core_beat_valid_i && !rrec_core_beat_ready_o;
       done_wait_q <= core_out_done_valid_o & ~core_out_done_ready_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rrec_core_task_valid_i) task_q <= rrec_core_task_i;
+    task_q <= rrec_core_task_i;
     beat_q <= rrec_core_beat_i;
     done_q <= core_out_done_o;
   end
 
-  // A waiting normal-ring task may give way to a high-ring one, because its bank can stay
-  // busy for a whole decode. It is offered again later.
-  a_task_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) task_wait_q |-> rrec_core_task_valid_i &&
-                   (rrec_core_task_i == task_q || (!task_q.prio && rrec_core_task_i.prio)));
+  for (genvar prio = 0; prio < 2; prio++) begin : gen_task
+    a_task_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) task_wait_q[prio] |->
+                     rrec_core_task_valid_i[prio] && rrec_core_task_i[prio] == task_q[prio]);
+
+    a_task_ring :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rrec_core_task_valid_i[prio] |->
+                     rrec_core_task_i[prio].prio == prio[0]);
+
+    a_task_legal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rrec_core_task_valid_i[prio] |->
+                     z_legal(
+        rrec_core_task_i[prio].z
+    ) && rrec_core_task_i[prio].ils == z_to_ils(
+        rrec_core_task_i[prio].z
+    ));
+  end
 
   a_beat_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_wait_q |-> rrec_core_beat_valid_i && rrec_core_beat_i == beat_q);
@@ -77,13 +89,6 @@ module dlp_llrmem_chk
   a_beat_while_loading :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rrec_core_beat_valid_i |->
                    load_busy[rrec_core_beat_i.prio]);
-
-  a_task_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rrec_core_task_valid_i |-> z_legal(
-      rrec_core_task_i.z
-  ) && rrec_core_task_i.ils == z_to_ils(
-      rrec_core_task_i.z
-  ));
 
   // results hold until taken
   for (genvar prio = 0; prio < 2; prio++) begin : gen_done

@@ -15,9 +15,9 @@ module dlp_rrec_chk
     input logic          [1:0] axi_rrec_llr_beat_valid_i,
     input logic          [1:0] axi_rrec_llr_beat_ready_o,
     input logic          [1:0] axi_harq_rd_beat_valid_i,
-    input logic                rrec_core_task_valid_o,
-    input logic                rrec_core_task_ready_i,
-    input dlp_cb_task_t        rrec_core_task_o,
+    input logic          [1:0] rrec_core_task_valid_o,
+    input logic          [1:0] rrec_core_task_ready_i,
+    input dlp_cb_task_t  [1:0] rrec_core_task_o,
     input logic                rrec_core_beat_valid_o,
     input logic                rrec_core_beat_ready_i,
     input dlp_fin_beat_t       rrec_core_beat_o,
@@ -110,13 +110,19 @@ module dlp_rrec_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(seg_acc_valid && fin_acc_rd_valid && (seg_acc_prio == fin_acc_rd_prio)));
 
-  // a waiting finalize task changes only when the high ring overtakes it
-  a_core_task_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rrec_core_task_valid_o && !rrec_core_task_ready_i
-      |=> rrec_core_task_valid_o && ($stable(
-      rrec_core_task_o
-  ) || rrec_core_task_o.prio));
+  // finalize offers hold until taken, each on its own ring
+  for (genvar prio = 0; prio < 2; prio++) begin : g_offer
+    a_core_task_hold :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rrec_core_task_valid_o[prio] && !rrec_core_task_ready_i[prio]
+        |=> rrec_core_task_valid_o[prio] && $stable(
+        rrec_core_task_o[prio]
+    ));
+
+    a_core_task_ring :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rrec_core_task_valid_o[prio] |-> rrec_core_task_o[prio].prio == prio[0]);
+  end
 
   a_core_beat_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

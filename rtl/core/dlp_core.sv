@@ -6,13 +6,13 @@ module dlp_core #(
     input logic clk_i,
     input logic rst_ni,
 
-    // load port
-    input  logic                   rrec_core_task_valid_i,
-    output logic                   rrec_core_task_ready_o,
-    input  dlp_pkg::dlp_cb_task_t  rrec_core_task_i,
-    input  logic                   rrec_core_beat_valid_i,
-    output logic                   rrec_core_beat_ready_o,
-    input  dlp_pkg::dlp_fin_beat_t rrec_core_beat_i,
+    // load port, one task offer per priority
+    input  logic                   [1:0] rrec_core_task_valid_i,
+    output logic                   [1:0] rrec_core_task_ready_o,
+    input  dlp_pkg::dlp_cb_task_t  [1:0] rrec_core_task_i,
+    input  logic                         rrec_core_beat_valid_i,
+    output logic                         rrec_core_beat_ready_o,
+    input  dlp_pkg::dlp_fin_beat_t       rrec_core_beat_i,
 
     // decode results, index = prio
     output logic                   [1:0] core_out_done_valid_o,

@@ -6,13 +6,13 @@ module dlp_llrmem #(
     input logic clk_i,
     input logic rst_ni,
 
-    // load port
-    input  logic                   rrec_core_task_valid_i,
-    output logic                   rrec_core_task_ready_o,
-    input  dlp_pkg::dlp_cb_task_t  rrec_core_task_i,
-    input  logic                   rrec_core_beat_valid_i,
-    output logic                   rrec_core_beat_ready_o,
-    input  dlp_pkg::dlp_fin_beat_t rrec_core_beat_i,
+    // load port, one task offer per priority
+    input  logic                   [1:0] rrec_core_task_valid_i,
+    output logic                   [1:0] rrec_core_task_ready_o,
+    input  dlp_pkg::dlp_cb_task_t  [1:0] rrec_core_task_i,
+    input  logic                         rrec_core_beat_valid_i,
+    output logic                         rrec_core_beat_ready_o,
+    input  dlp_pkg::dlp_fin_beat_t       rrec_core_beat_i,
 
     // banks handed to the sequencer, index = prio
     output logic                  [1:0]                      llrmem_sched_runnable_o,
@@ -156,13 +156,20 @@ module dlp_llrmem #(
     end
   end
 
-  logic [BANK_W-1:0] task_bank;
-  logic              task_take;
+  // each ring takes its own offer once its load bank is free
+  logic [1:0][BANK_W-1:0] task_bank;
+  logic [1:0]             task_take;
 
-  assign task_bank = rrec_core_task_i.prio ? BANK_H : lo_load_bank_q;
-  assign rrec_core_task_ready_o = live_q && !load_busy[rrec_core_task_i.prio] &&
-      bank_free[task_bank];
-  assign task_take = rrec_core_task_valid_i && rrec_core_task_ready_o;
+  assign task_bank[PRIO_LO] = lo_load_bank_q;
+  assign task_bank[PRIO_HI] = BANK_H;
+
+  always_comb begin
+    for (int prio = 0; prio < 2; prio++) begin
+      rrec_core_task_ready_o[prio] = live_q && !load_busy[prio] && bank_free[task_bank[prio]];
+    end
+  end
+
+  assign task_take = rrec_core_task_valid_i & rrec_core_task_ready_o;
 
   // beat packing
   logic                             beat_prio;
@@ -267,11 +274,11 @@ module dlp_llrmem #(
       end
     end else begin
       for (int prio = 0; prio < 2; prio++) begin
-        if (task_take && rrec_core_task_i.prio == 1'(prio)) begin
+        if (task_take[prio]) begin
           load_q[prio].busy <= 1'b1;
-          load_q[prio].bank <= task_bank;
-          load_q[prio].z <= rrec_core_task_i.z;
-          load_q[prio].cols <= bg_cols(rrec_core_task_i.bg);
+          load_q[prio].bank <= task_bank[prio];
+          load_q[prio].z <= rrec_core_task_i[prio].z;
+          load_q[prio].cols <= bg_cols(rrec_core_task_i[prio].bg);
           load_q[prio].col <= '0;
           load_q[prio].fill <= '0;
         end else if (load_zero[prio]) begin
@@ -298,6 +305,7 @@ module dlp_llrmem #(
   end
 
   // bank states
+  logic [BANKS-1:0] load_start;
   logic [BANKS-1:0] load_done;
   logic [BANKS-1:0] decode_start;
   logic [BANKS-1:0] decode_done;
@@ -309,6 +317,8 @@ module dlp_llrmem #(
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
+      load_start[bank] = (task_take[PRIO_LO] && task_bank[PRIO_LO] == BANK_W'(bank)) ||
+          (task_take[PRIO_HI] && task_bank[PRIO_HI] == BANK_W'(bank));
       load_done[bank] = beat_accept && rrec_core_beat_i.last && beat_state.bank == BANK_W'(bank);
       decode_start[bank] = (sched_llrmem_start_i[PRIO_LO] && lo_decode_bank_q == BANK_W'(bank)) ||
           (sched_llrmem_start_i[PRIO_HI] && BANK_H == BANK_W'(bank));
@@ -328,7 +338,7 @@ module dlp_llrmem #(
       end
     end else begin
       for (int bank = 0; bank < BANKS; bank++) begin
-        if (task_take && task_bank == BANK_W'(bank)) begin
+        if (load_start[bank]) begin
           bank_state_q[bank] <= BANK_LOADING;
         end else if (load_done[bank]) begin
           bank_state_q[bank] <= BANK_LOADED;
@@ -347,8 +357,9 @@ module dlp_llrmem #(
 
   always_ff @(posedge clk_i) begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (task_take && task_bank == BANK_W'(bank)) begin
-        bank_task_q[bank] <= rrec_core_task_i;
+      if (load_start[bank]) begin
+        bank_task_q[bank] <= (BANK_H == BANK_W'(bank)) ? rrec_core_task_i[PRIO_HI] :
+            rrec_core_task_i[PRIO_LO];
       end
       if (decode_done[bank]) begin
         bank_res_q[bank] <= (sched_llrmem_done_i[PRIO_HI] && BANK_H == BANK_W'(bank)) ?
@@ -364,7 +375,7 @@ module dlp_llrmem #(
       lo_decode_bank_q <= BANK_A;
       lo_report_bank_q <= BANK_A;
     end else begin
-      if (task_take && !rrec_core_task_i.prio) begin
+      if (task_take[PRIO_LO]) begin
         lo_load_bank_q <= lo_load_bank_q ^ BANK_B;
       end
       if (sched_llrmem_start_i[PRIO_LO]) begin

@@ -35,13 +35,13 @@ module dlp_front
     input  logic         [1:0] axi_harq_wr_resp_valid_i,
     input  logic         [1:0] axi_harq_wr_resp_err_i,
 
-    // finalize stream to the core
-    output logic          rrec_core_task_valid_o,
-    input  logic          rrec_core_task_ready_i,
-    output dlp_cb_task_t  rrec_core_task_o,
-    output logic          rrec_core_beat_valid_o,
-    input  logic          rrec_core_beat_ready_i,
-    output dlp_fin_beat_t rrec_core_beat_o
+    // finalize offers per priority, and the shared finalize stream to the core
+    output logic          [1:0] rrec_core_task_valid_o,
+    input  logic          [1:0] rrec_core_task_ready_i,
+    output dlp_cb_task_t  [1:0] rrec_core_task_o,
+    output logic                rrec_core_beat_valid_o,
+    input  logic                rrec_core_beat_ready_i,
+    output dlp_fin_beat_t       rrec_core_beat_o
 );
 
   localparam int unsigned ROWS_W = $clog2((COLS_MAX - 2) * LANES / FE_LANES);

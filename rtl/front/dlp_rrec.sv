@@ -45,13 +45,13 @@ module dlp_rrec
     input  logic [         1:0]                 harq_rrec_wr_idle_i,
     input  logic [         1:0]                 harq_rrec_wr_free_i,
 
-    // finalize stream to the core
-    output logic          rrec_core_task_valid_o,
-    input  logic          rrec_core_task_ready_i,
-    output dlp_cb_task_t  rrec_core_task_o,
-    output logic          rrec_core_beat_valid_o,
-    input  logic          rrec_core_beat_ready_i,
-    output dlp_fin_beat_t rrec_core_beat_o
+    // finalize offers per priority, and the shared finalize stream to the core
+    output logic          [1:0] rrec_core_task_valid_o,
+    input  logic          [1:0] rrec_core_task_ready_i,
+    output dlp_cb_task_t  [1:0] rrec_core_task_o,
+    output logic                rrec_core_beat_valid_o,
+    input  logic                rrec_core_beat_ready_i,
+    output dlp_fin_beat_t       rrec_core_beat_o
 );
 
   // per-priority contexts
@@ -120,7 +120,6 @@ module dlp_rrec
 
   logic [1:0] base_valid;
   logic [1:0][FE_LANES-1:0][LLR_W-1:0] base_data;
-  logic core_offer_prio;
 
   localparam logic [LLR_W-1:0] LLR_MIN_RAW = {1'b1, {(LLR_W - 1) {1'b0}}};
 
@@ -299,16 +298,10 @@ module dlp_rrec
       .fin_rd_row_valid_o(acc_fin_rd_row_valid)
   );
 
-  // A high-ring offer replaces a waiting normal-ring one, because the normal-ring bank can stay
-  // busy for a whole decode.
-  assign core_offer_prio = ctx_offer_valid[PRIO_HI];
-  assign rrec_core_task_valid_o = |ctx_offer_valid;
-  assign rrec_core_task_o = ctx_offer_task[core_offer_prio];
-
-  always_comb begin
-    ctx_offer_accept = '0;
-    ctx_offer_accept[core_offer_prio] = rrec_core_task_valid_o && rrec_core_task_ready_i;
-  end
+  // one finalize offer per ring, each held until its bank takes it
+  assign rrec_core_task_valid_o = ctx_offer_valid;
+  assign rrec_core_task_o = ctx_offer_task;
+  assign ctx_offer_accept = ctx_offer_valid & rrec_core_task_ready_i;
 
   dlp_rrec_fin #(
       .ROWS_W(ROWS_W)

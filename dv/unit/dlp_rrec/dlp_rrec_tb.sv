@@ -92,9 +92,9 @@ module dlp_rrec_tb;
   dlp_wr_beat_t [1:0] harq_axi_wr_beat;
   logic [1:0] axi_harq_wr_resp_valid;
   logic [1:0] axi_harq_wr_resp_err;
-  logic rrec_core_task_valid;
-  logic rrec_core_task_ready;
-  dlp_cb_task_t rrec_core_task;
+  logic [1:0] rrec_core_task_valid;
+  logic [1:0] rrec_core_task_ready;
+  dlp_cb_task_t [1:0] rrec_core_task;
   logic rrec_core_beat_valid;
   logic rrec_core_beat_ready;
   dlp_fin_beat_t rrec_core_beat;
@@ -577,43 +577,45 @@ module dlp_rrec_tb;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rrec_core_task_ready <= 1'b0;
+      rrec_core_task_ready <= '0;
       rrec_core_beat_ready <= 1'b0;
     end else begin
-      if (rrec_core_task_valid && rrec_core_task_ready) begin
-        int unsigned  prio;
-        int unsigned  index;
-        dlp_cb_task_t expect_task;
-        prio = rrec_core_task.prio;
-        if (pushed_queue[prio].size() == 0) begin
-          fail("finalize task without a pushed task");
-        end else begin
-          index = pushed_queue[prio].pop_front();
-          if (trace)
-            $display("trace %0d: finalize slot %0d ring %0d", cycle, rrec_core_task.slot, prio);
-          expect_task = make_task(cases[index]);
-          expect_task.read_error = (cases[index].err != 0);
-          expect_task.harq_suppressed = (cases[index].err != 0) && (cases[index].write != 0);
-          if (rrec_core_task != expect_task) begin
-            fail($sformatf(
-                 "%s: finalize task differs, got %h expected %h",
-                 cases[index].name,
-                 rrec_core_task,
-                 expect_task
-                 ));
-          end
-          if (core_active[prio]) begin
-            fail("finalize task before the previous stream of the ring ended");
-          end
-          core_case[prio]   = index;
-          core_active[prio] = 1'b1;
-          core_beat[prio]   = 0;
-          if (expect_task.harq_write && !expect_task.harq_suppressed) begin
-            wb_queue[prio].push_back(index);
+      for (int unsigned prio = 0; prio < 2; prio++) begin
+        if (rrec_core_task_valid[prio] && rrec_core_task_ready[prio]) begin
+          int unsigned  index;
+          dlp_cb_task_t expect_task;
+          if (pushed_queue[prio].size() == 0) begin
+            fail("finalize task without a pushed task");
+          end else begin
+            index = pushed_queue[prio].pop_front();
+            if (trace)
+              $display(
+                  "trace %0d: finalize slot %0d ring %0d", cycle, rrec_core_task[prio].slot, prio
+              );
+            expect_task = make_task(cases[index]);
+            expect_task.read_error = (cases[index].err != 0);
+            expect_task.harq_suppressed = (cases[index].err != 0) && (cases[index].write != 0);
+            if (rrec_core_task[prio] != expect_task) begin
+              fail($sformatf(
+                   "%s: finalize task differs, got %h expected %h",
+                   cases[index].name,
+                   rrec_core_task[prio],
+                   expect_task
+                   ));
+            end
+            if (core_active[prio]) begin
+              fail("finalize task before the previous stream of the ring ended");
+            end
+            core_case[prio]   = index;
+            core_active[prio] = 1'b1;
+            core_beat[prio]   = 0;
+            if (expect_task.harq_write && !expect_task.harq_suppressed) begin
+              wb_queue[prio].push_back(index);
+            end
           end
         end
+        rrec_core_task_ready[prio] <= chance(30);
       end
-      rrec_core_task_ready <= chance(30);
 
       if (rrec_core_beat_valid && rrec_core_beat_ready) begin
         int unsigned prio;
@@ -828,7 +830,7 @@ module dlp_rrec_tb;
     harq_axi_wr_beat_ready = '0;
     axi_harq_wr_resp_valid = '0;
     axi_harq_wr_resp_err = '0;
-    rrec_core_task_ready = 1'b0;
+    rrec_core_task_ready = '0;
     rrec_core_beat_ready = 1'b0;
     if (!$value$plusargs("cases=%s", path)) begin
       $display("FAIL: no +cases= file");

@@ -25,9 +25,9 @@ module dlp_sched_tb #(
   end
 
   // device under test
-  logic                       task_valid;
-  logic                       task_ready;
-  dlp_cb_task_t               task_data;
+  logic          [       1:0] task_valid;
+  logic          [       1:0] task_ready;
+  dlp_cb_task_t  [       1:0] task_data;
   logic                       beat_valid;
   logic                       beat_ready;
   dlp_fin_beat_t              beat_data;
@@ -128,26 +128,25 @@ module dlp_sched_tb #(
   // load port driver, shared beat by beat by the two rings
   semaphore     beat_lock = new(1);
 
-  // One task port for both rings. As in the front end, a high-ring task takes the port from a
-  // normal-ring one that is still waiting for its bank.
+  // one task offer per ring, each held until its bank takes it
   logic         task_pending       [2];
   dlp_cb_task_t task_offer         [2];
 
-  always begin
-    int offer;
-    @(negedge clk);
-    offer = task_pending[PRIO_HI] ? int'(PRIO_HI) : (task_pending[PRIO_LO] ? int'(PRIO_LO) : -1);
-    if (!rst_n || offer < 0) begin
-      task_valid = 1'b0;
-    end else begin
-      task_valid = 1'b1;
-      task_data  = task_offer[offer];
-      #1;
-      if (task_ready) begin
-        @(posedge clk);
+  for (genvar prio = 0; prio < 2; prio++) begin : g_offer
+    always begin
+      @(negedge clk);
+      if (!rst_n || !task_pending[prio]) begin
+        task_valid[prio] = 1'b0;
+      end else begin
+        task_valid[prio] = 1'b1;
+        task_data[prio]  = task_offer[prio];
         #1;
-        task_pending[offer] = 1'b0;
-        task_valid = 1'b0;
+        if (task_ready[prio]) begin
+          @(posedge clk);
+          #1;
+          task_pending[prio] = 1'b0;
+          task_valid[prio]   = 1'b0;
+        end
       end
     end
   end
@@ -365,14 +364,16 @@ module dlp_sched_tb #(
     end
   end
 
-  // both normal-ring banks holding results at once, and normal-ring tasks that gave way
-  int   both_done_cycles;
-  int   task_replaced;
-  logic lo_task_waiting;
+  // both normal-ring banks holding results at once, and high-ring tasks taken past a
+  // waiting normal-ring one
+  int both_done_cycles;
+  int task_overtaken;
 
   always @(posedge clk) begin
-    if (rst_n && lo_task_waiting && task_valid && task_data.prio) task_replaced++;
-    lo_task_waiting <= task_valid && !task_ready && !task_data.prio;
+    if (rst_n && task_valid[PRIO_LO] && !task_ready[PRIO_LO] && task_valid[PRIO_HI] &&
+        task_ready[PRIO_HI]) begin
+      task_overtaken++;
+    end
   end
 
   always @(negedge clk) begin
@@ -516,7 +517,7 @@ module dlp_sched_tb #(
     hi_before = finished[PRIO_HI];
     done_delay_max = delay;
     both_done_cycles = 0;
-    task_replaced = 0;
+    task_overtaken = 0;
     fork
       foreach (lo_names[index]) load_block(get_block(folder, lo_names[index]), PRIO_LO);
       foreach (hi_names[index]) begin
@@ -531,7 +532,7 @@ module dlp_sched_tb #(
         "stream: %0d normal-ring and %0d high-ring blocks, results taken after up to %0d cycles",
         lo_names.size(), hi_names.size(), delay);
     $display("  %0d cycles with results waiting in both normal-ring banks", both_done_cycles);
-    $display("  %0d waiting normal-ring tasks replaced by high-ring ones", task_replaced);
+    $display("  %0d high-ring tasks taken while a normal-ring task waited", task_overtaken);
   endtask
 
   // reset during a decode with a high-ring block half loaded, then a task in the first
@@ -552,7 +553,7 @@ module dlp_sched_tb #(
       @(negedge clk);
       #1;
       checks++;
-      if (task_ready || beat_ready || done_valid != '0 || rd_data_valid) begin
+      if (task_ready != '0 || beat_ready || done_valid != '0 || rd_data_valid) begin
         errors++;
         $display("FAIL reset: a port is open while in reset");
       end
@@ -580,7 +581,7 @@ module dlp_sched_tb #(
     errors = 0;
     checks = 0;
     finished = '{0, 0};
-    task_valid = 1'b0;
+    task_valid = '0;
     beat_valid = 1'b0;
     task_data = '0;
     beat_data = '0;
