@@ -35,10 +35,8 @@ module dlp_enc_copy
   localparam int unsigned SPAN_W = Z_W + 1;
   localparam int unsigned FREE_DELAY = 4;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     PH_IDLE,
-    PH_INIT,
-    PH_PREP,
     PH_COLS,
     PH_WAIT,
     PH_EXT
@@ -68,14 +66,10 @@ module dlp_enc_copy
   logic [1:0][ENC_BUF_W-1:0] buffer_q;
   logic [1:0] bg_q;
   logic [1:0][Z_W-1:0] z_q;
-  logic [1:0][KP_W-1:0] kp_q;
-  logic [1:0][KP_W-1:0] fillers_q;
-  logic [1:0][NCB_W-1:0] ncb_q;
   logic [1:0][COL_W-1:0] col_q;
   logic [1:0] in_tail_q;
   logic [1:0][CB_POS_W-1:0] sys_left_q;
   logic [1:0][CB_POS_W-1:0] tail_left_q;
-  logic [1:0][CB_POS_W-1:0] length_q;
   logic [1:0][CB_POS_W-1:0] pos_q;
   logic [1:0][CB_POS_W-1:0] ext_end_q;
   logic [1:0][CHUNK_W-1:0] chunk_q;
@@ -138,11 +132,15 @@ module dlp_enc_copy
 
   for (genvar ring = 0; ring < 2; ring++) begin : g_ctx
     logic granted;
+    logic [CB_POS_W-1:0] length;
+    logic [CB_POS_W-1:0] sys_bits;
     logic [CHUNK_W-1:0] chunk;
 
+    // filler-free length and its systematic part, from the handed-over code block
     assign granted = grant[ring];
-    assign chunk = (length_q[ring] >= CB_POS_W'(CB_ROW_BITS)) ? CHUNK_W'(CB_ROW_BITS)
-                                                              : CHUNK_W'(length_q[ring]);
+    assign length = CB_POS_W'(start_cb_i[ring].ncb) - CB_POS_W'(start_cb_i[ring].fillers);
+    assign sys_bits = CB_POS_W'(start_cb_i[ring].kp) - CB_POS_W'({start_cb_i[ring].z, 1'b0});
+    assign chunk = (length >= CB_POS_W'(CB_ROW_BITS)) ? CHUNK_W'(CB_ROW_BITS) : CHUNK_W'(length);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -151,14 +149,10 @@ module dlp_enc_copy
         buffer_q[ring] <= '0;
         bg_q[ring] <= 1'b0;
         z_q[ring] <= '0;
-        kp_q[ring] <= '0;
-        fillers_q[ring] <= '0;
-        ncb_q[ring] <= '0;
         col_q[ring] <= '0;
         in_tail_q[ring] <= 1'b0;
         sys_left_q[ring] <= '0;
         tail_left_q[ring] <= '0;
-        length_q[ring] <= '0;
         pos_q[ring] <= '0;
         ext_end_q[ring] <= '0;
         chunk_q[ring] <= '0;
@@ -168,31 +162,21 @@ module dlp_enc_copy
         unique case (phase_q[ring])
           PH_IDLE: begin
             if (start_take[ring]) begin
-              phase_q[ring] <= PH_INIT;
+              phase_q[ring] <= PH_COLS;
               slot_q[ring] <= start_slot_i[ring];
               buffer_q[ring] <= start_cb_i[ring].buffer;
               bg_q[ring] <= start_cb_i[ring].bg;
               z_q[ring] <= start_cb_i[ring].z;
-              kp_q[ring] <= start_cb_i[ring].kp;
-              fillers_q[ring] <= start_cb_i[ring].fillers;
-              ncb_q[ring] <= start_cb_i[ring].ncb;
+              col_q[ring] <= COL_W'(2);
+              in_tail_q[ring] <= 1'b0;
+              sys_left_q[ring] <= sys_bits;
+              tail_left_q[ring] <= length - sys_bits;
+              ext_end_q[ring] <= length + CB_POS_W'(CB_ROW_BITS);
+              chunk_q[ring] <= chunk;
+              pos_q[ring] <= '0;
+              first_q[ring] <= 1'b1;
+              head_final_q[ring] <= 1'b0;
             end
-          end
-          PH_INIT: begin
-            phase_q[ring] <= PH_PREP;
-            length_q[ring] <= CB_POS_W'(ncb_q[ring]) - CB_POS_W'(fillers_q[ring]);
-            sys_left_q[ring] <= CB_POS_W'(kp_q[ring]) - CB_POS_W'({z_q[ring], 1'b0});
-            col_q[ring] <= COL_W'(2);
-            in_tail_q[ring] <= 1'b0;
-            pos_q[ring] <= '0;
-            first_q[ring] <= 1'b1;
-            head_final_q[ring] <= 1'b0;
-          end
-          PH_PREP: begin
-            phase_q[ring] <= PH_COLS;
-            tail_left_q[ring] <= length_q[ring] - sys_left_q[ring];
-            ext_end_q[ring] <= length_q[ring] + CB_POS_W'(CB_ROW_BITS);
-            chunk_q[ring] <= chunk;
           end
           PH_COLS: begin
             if (granted) begin
@@ -371,32 +355,6 @@ module dlp_enc_copy
     end
   end
 
-  logic b_valid_q;
-  logic b_done_q;
-  logic [CB_SLOT_W-1:0] b_slot_q;
-  logic [CB_ROW_IDX_W-1:0] b_row_q;
-  logic [COPY_ROWS_W-1:0] b_count_q;
-  logic [COPY_ROWS-1:0][CB_ROW_BITS-1:0] b_rows_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-      b_done_q  <= 1'b0;
-    end else begin
-      b_valid_q <= a_valid_q;
-      b_done_q  <= a_valid_q && a_flush_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (a_valid_q) begin
-      b_slot_q  <= a_slot_q;
-      b_row_q   <= a_row_q;
-      b_count_q <= b_count;
-      b_rows_q  <= b_rows;
-    end
-  end
-
   // consecutive rows to consecutive banks
   logic c_done_q;
   logic [CB_SLOT_W-1:0] c_slot_q;
@@ -409,24 +367,24 @@ module dlp_enc_copy
       c_en_q   <= '0;
       c_done_q <= 1'b0;
     end else begin
-      c_done_q <= b_done_q;
+      c_done_q <= a_valid_q && a_flush_q;
       for (int bank = 0; bank < CB_BANKS; bank++) begin
         logic [CB_BANK_W-1:0] index;
-        index = CB_BANK_W'(bank) - b_row_q[CB_BANK_W-1:0];
-        c_en_q[bank] <= b_valid_q && ({1'b0, index} < {1'b0, b_count_q});
+        index = CB_BANK_W'(bank) - a_row_q[CB_BANK_W-1:0];
+        c_en_q[bank] <= a_valid_q && ({1'b0, index} < {1'b0, b_count});
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (b_valid_q) begin
-      c_slot_q <= b_slot_q;
+    if (a_valid_q) begin
+      c_slot_q <= a_slot_q;
       for (int bank = 0; bank < CB_BANKS; bank++) begin
         logic [CB_BANK_W-1:0] index;
-        index = CB_BANK_W'(bank) - b_row_q[CB_BANK_W-1:0];
-        c_addr_q[bank] <= CB_BANK_ADDR_W'(b_row_q >> CB_BANK_W)
-            + CB_BANK_ADDR_W'(CB_BANK_W'(bank) < b_row_q[CB_BANK_W-1:0]);
-        c_data_q[bank] <= (index < CB_BANK_W'(COPY_ROWS)) ? b_rows_q[index] : '0;
+        index = CB_BANK_W'(bank) - a_row_q[CB_BANK_W-1:0];
+        c_addr_q[bank] <= CB_BANK_ADDR_W'(a_row_q >> CB_BANK_W)
+            + CB_BANK_ADDR_W'(CB_BANK_W'(bank) < a_row_q[CB_BANK_W-1:0]);
+        c_data_q[bank] <= (index < CB_BANK_W'(COPY_ROWS)) ? b_rows[index] : '0;
       end
     end
   end

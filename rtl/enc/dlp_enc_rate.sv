@@ -76,27 +76,21 @@ module dlp_enc_rate
   logic [1:0] write_error;
   logic [1:0] done_fire;
 
-  dlp_enc_cb_t [1:0] start_cb_q;
-  logic [1:0] start_q;
-
   for (genvar ring = 0; ring < 2; ring++) begin : g_intake
-    dlp_enc_cb_t entry;
     logic slot_free;
 
-    assign entry = code_rate_cb_i[ring];
     assign slot_free = slot_state_q[fill_slot[ring]] == SLOT_FREE;
-    assign code_rate_cb_ready_o[ring] = !end_pending_q[ring] && !start_q[ring]
-        && (entry.no_cb || (slot_free && !copy_busy[ring] && !setup_busy[ring]));
+    assign code_rate_cb_ready_o[ring] = !end_pending_q[ring]
+        && (code_rate_cb_i[ring].no_cb || (slot_free && !copy_busy[ring] && !setup_busy[ring]));
     assign cb_take[ring] = code_rate_cb_valid_i[ring] && code_rate_cb_ready_o[ring];
-    assign start[ring] = cb_take[ring] && !entry.no_cb;
+    assign start[ring] = cb_take[ring] && !code_rate_cb_i[ring].no_cb;
     assign job_start[ring] = cb_take[ring] && !job_open_q[ring];
 
     if (ring == PRIO_LO) begin : g_lo_ring
       assign ring_idle[ring] = (slot_state_q[0] == SLOT_FREE) && (slot_state_q[1] == SLOT_FREE)
-          && !copy_busy[ring] && !start_q[ring];
+          && !copy_busy[ring];
     end else begin : g_hi_ring
-      assign ring_idle[ring] = (slot_state_q[CB_SLOT_HI] == SLOT_FREE) && !copy_busy[ring]
-          && !start_q[ring];
+      assign ring_idle[ring] = (slot_state_q[CB_SLOT_HI] == SLOT_FREE) && !copy_busy[ring];
     end
 
     assign flush[ring] = end_pending_q[ring] && !flush_sent_q[ring] && ring_idle[ring];
@@ -118,9 +112,7 @@ module dlp_enc_rate
         flush_sent_q[ring] <= 1'b0;
         read_error_q[ring] <= 1'b0;
         job_slot_q[ring] <= '0;
-        start_q[ring] <= 1'b0;
       end else begin
-        start_q[ring] <= start[ring];
         if (done_fire[ring]) begin
           job_open_q[ring] <= 1'b0;
           end_pending_q[ring] <= 1'b0;
@@ -129,26 +121,20 @@ module dlp_enc_rate
         end else begin
           if (cb_take[ring]) begin
             job_open_q[ring] <= 1'b1;
-            if (entry.job_end) begin
+            if (code_rate_cb_i[ring].job_end) begin
               end_pending_q[ring] <= 1'b1;
             end
-            if (entry.read_error) begin
+            if (code_rate_cb_i[ring].read_error) begin
               read_error_q[ring] <= 1'b1;
             end
           end
           if (job_start[ring]) begin
-            job_slot_q[ring] <= entry.slot;
+            job_slot_q[ring] <= code_rate_cb_i[ring].slot;
           end
           if (flush[ring]) begin
             flush_sent_q[ring] <= 1'b1;
           end
         end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (start[ring]) begin
-        start_cb_q[ring] <= entry;
       end
     end
   end
@@ -210,26 +196,17 @@ module dlp_enc_rate
   // copy into the circular buffers
   logic copy_done_valid;
   logic [CB_SLOT_W-1:0] copy_done_slot;
-  logic [1:0][CB_SLOT_W-1:0] start_slot_q;
   logic [CB_SLOT_W-1:0] cb_wr_slot;
   logic [CB_BANKS-1:0] cb_wr_en;
   logic [CB_BANKS-1:0][CB_BANK_ADDR_W-1:0] cb_wr_addr;
   logic [CB_BANKS-1:0][CB_ROW_BITS-1:0] cb_wr_data;
 
-  always_ff @(posedge clk_i) begin
-    for (int ring = 0; ring < 2; ring++) begin
-      if (start[ring]) begin
-        start_slot_q[ring] <= fill_slot[ring];
-      end
-    end
-  end
-
   dlp_enc_copy u_copy (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .start_valid_i          (start_q),
-      .start_cb_i             (start_cb_q),
-      .start_slot_i           (start_slot_q),
+      .start_valid_i          (start),
+      .start_cb_i             (code_rate_cb_i),
+      .start_slot_i           (fill_slot),
       .busy_o                 (copy_busy),
       .done_valid_o           (copy_done_valid),
       .done_slot_o            (copy_done_slot),
@@ -260,9 +237,9 @@ module dlp_enc_rate
   dlp_enc_rm u_rm (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .setup_start_i(start_q),
-      .setup_cb_i   (start_cb_q),
-      .setup_slot_i (start_slot_q),
+      .setup_start_i(start),
+      .setup_cb_i   (code_rate_cb_i),
+      .setup_slot_i (fill_slot),
       .setup_busy_o (setup_busy),
       .setup_done_o (setup_done),
       .slot_ready_i (slot_ready),

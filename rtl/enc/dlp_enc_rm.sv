@@ -264,7 +264,7 @@ module dlp_enc_rm
     );
   end
 
-  // bank select, then the unaligned span
+  // span meta, aligned with the RAM output
   logic m1_valid_q;
   logic m1_ring_q;
   logic [CB_SLOT_W-1:0] m1_slot_q;
@@ -295,57 +295,19 @@ module dlp_enc_rm
     end
   end
 
-  logic m2_valid_q;
-  logic m2_ring_q;
-  logic [CB_OFF_W-1:0] m2_off_q;
-  logic [CT_BUF_W-1:0] m2_buf_q;
-  logic [QM_ROW_W-1:0] m2_row_q;
-  logic m2_last_q;
-  logic [2*CB_ROW_BITS-1:0] m2_pair_q;
+  // the RAM output goes through bank select and the span shift into the corner turn
+  logic [2*CB_ROW_BITS-1:0] m1_pair;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      m2_valid_q <= 1'b0;
-    end else begin
-      m2_valid_q <= m1_valid_q;
-    end
+  assign m1_pair = {rd_data[m1_slot_q][m1_bank_q+1'b1], rd_data[m1_slot_q][m1_bank_q]};
+
+  always_comb begin
+    span_o.buffer = m1_buf_q;
+    span_o.row = m1_row_q;
+    span_o.last = m1_last_q;
+    span_o.data = CB_ROW_BITS'(m1_pair >> m1_off_q);
   end
 
-  always_ff @(posedge clk_i) begin
-    if (m1_valid_q) begin
-      m2_ring_q <= m1_ring_q;
-      m2_off_q  <= m1_off_q;
-      m2_buf_q  <= m1_buf_q;
-      m2_row_q  <= m1_row_q;
-      m2_last_q <= m1_last_q;
-      m2_pair_q <= {rd_data[m1_slot_q][m1_bank_q+1'b1], rd_data[m1_slot_q][m1_bank_q]};
-    end
-  end
-
-  logic m3_valid_q;
-  logic m3_ring_q;
-  dlp_enc_span_t m3_span_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      m3_valid_q <= 1'b0;
-    end else begin
-      m3_valid_q <= m2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (m2_valid_q) begin
-      m3_ring_q <= m2_ring_q;
-      m3_span_q.buffer <= m2_buf_q;
-      m3_span_q.row <= m2_row_q;
-      m3_span_q.last <= m2_last_q;
-      m3_span_q.data <= CB_ROW_BITS'(m2_pair_q >> m2_off_q);
-    end
-  end
-
-  assign span_valid_o[PRIO_LO] = m3_valid_q && (m3_ring_q == 1'(PRIO_LO));
-  assign span_valid_o[PRIO_HI] = m3_valid_q && (m3_ring_q == 1'(PRIO_HI));
-  assign span_o = m3_span_q;
+  assign span_valid_o[PRIO_LO] = m1_valid_q && (m1_ring_q == 1'(PRIO_LO));
+  assign span_valid_o[PRIO_HI] = m1_valid_q && (m1_ring_q == 1'(PRIO_HI));
 
 endmodule

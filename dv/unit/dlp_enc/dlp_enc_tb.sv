@@ -596,28 +596,25 @@ module dlp_enc_tb;
   assign probe_word_bits[0] = dut.u_rate.g_wr[0].u_wr.word_bits;
   assign probe_word_bits[1] = dut.u_rate.g_wr[1].u_wr.word_bits;
 
+  // a source beat counts for the code block that holds its first byte
   function automatic void note_read_beat(input int ring, input int unsigned addr);
     int id;
     job_t j;
     int unsigned payload;
+    int unsigned first;
     id = cur_job[ring];
     if (id < 0 || jobs[id].perf == 0) begin
       return;
     end
     j = jobs[id];
     payload = j.kp - ((j.c > 1) ? 24 : 0);
+    first = (addr > j.src) ? addr - j.src : 0;
     for (int r = 0; r < int'(j.c); r++) begin
-      int unsigned first;
-      int unsigned last;
-      first = j.src + r * payload / 8;
-      last = j.src + ((r + 1) * payload < j.tbs ? (r + 1) * payload : j.tbs) / 8;
-      if (addr + 64 > first && addr < last) begin
+      if (8 * first >= r * payload && (8 * first < (r + 1) * payload || r == int'(j.c) - 1)) begin
         if (t_rd_first[r] == 0) begin
           t_rd_first[r] = cycle;
         end
-        if (t_handoff[r] == 0) begin
-          t_rd_last[r] = cycle;
-        end
+        t_rd_last[r] = cycle;
       end
     end
   endfunction
@@ -689,10 +686,10 @@ module dlp_enc_tb;
       int unsigned reads;
       int unsigned output_cycles;
       longint unsigned parity_start;
-      // intake from the previous block's last source beat, parity from the later of the block's
-      // last source beat and the previous handoff
+      // intake over the block's source beats, parity from the later of its last source beat and
+      // the previous handoff
       e = e_of(j, r);
-      intake = t_rd_last[r] - ((r == 0) ? t_rd_first[0] - 1 : t_rd_last[r-1]);
+      intake = (t_rd_first[r] == 0) ? 0 : t_rd_last[r] - t_rd_first[r] + 1;
       parity_start = t_rd_last[r];
       if (r != 0 && t_handoff[r-1] > parity_start) begin
         parity_start = t_handoff[r-1];

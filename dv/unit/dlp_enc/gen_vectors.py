@@ -200,8 +200,8 @@ def job_list(rng, quick):
     add(Job("write_error_hi", HI, 2, 904, z=96, rv=0, qm=2, e=3000, wr_err_frac=0.9, dst_off=8))
 
     # normal-ring encodes with long outputs, and high-ring ones spread over them
-    lo_count = 2 if quick else 4
-    hi_count = 10 if quick else 40
+    lo_count = 2 if quick else 6
+    hi_count = 16 if quick else 70
     lo_first = len(jobs)
     for index in range(lo_count):
         add(Job(f"preempt_lo{index}", LO, 1, 67368, z=384, rv=index % 4, qm=8, e=48000 + 8 * index,
@@ -211,7 +211,7 @@ def job_list(rng, quick):
         add(Job(f"preempt_hi{index}", HI, 2, 8976 if c_three else 904,
                 z=int(rng.choice([320, 384] if c_three else [96, 104, 112, 120, 128, 144, 160])),
                 rv=index % 4, qm=int(rng.choice([1, 2, 4, 6, 8])), e=24 * int(rng.integers(20, 150)),
-                dst_off=offset(), delay=index * 700 + int(rng.integers(0, 400)), anchor=lo_first))
+                dst_off=offset(), delay=index * 450 + int(rng.integers(0, 300)), anchor=lo_first))
 
     for index in range(6 if quick else 24):
         add(random_job(rng, f"random{index}", int(rng.integers(0, 2))))
