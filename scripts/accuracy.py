@@ -109,9 +109,11 @@ def run_point(task):
             errors["py3gpp"] += np.any(bits[:seg.kp, 0] != info[frame])
         done += count
 
-        # with --min-errors the point runs on until every decoder has that many frame errors
-        fewest = min(errors[key] for key in ["float", *args.offsets])
-        if args.min_errors and done >= target and fewest < args.min_errors:
+        # with --min-errors the point runs on until every decoder near the target has that many
+        # frame errors; a decoder whose rate is already far below the target cannot bracket it here
+        short = [key for key in ["float", *args.offsets]
+                 if errors[key] < args.min_errors and errors[key] >= done * TARGET_FER / 4]
+        if args.min_errors and done >= target and short:
             target = min(args.max_frames, done + args.batch)
     return seg, done, errors
 
@@ -127,7 +129,7 @@ def main():
     parser.add_argument("--py3gpp-frames", type=int, default=0,
                         help="frames per point also decoded by py3gpp's normalized min-sum (slow)")
     parser.add_argument("--min-errors", type=int, default=0,
-                        help="run each point until every decoder has this many frame errors")
+                        help="run each point until every decoder not far below the target FER has this many frame errors")
     parser.add_argument("--max-frames", type=int, default=20000, help="frames per point at most with --min-errors")
     parser.add_argument("--jobs", type=int, default=1, help="points run in parallel processes")
     parser.add_argument("--seed", type=int, default=1)
