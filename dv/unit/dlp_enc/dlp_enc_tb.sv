@@ -329,8 +329,8 @@ module dlp_enc_tb;
         int unsigned id;
         id = job[ring].tag;
         if (cur_job[ring] >= 0) begin
-          fail($sformatf("ring %0d took job %0d while job %0d is running", ring, id,
-                         cur_job[ring]));
+          fail($sformatf("ring %0d took job %0d while job %0d is running", ring, id, cur_job[ring]
+               ));
         end
         cur_job[ring] <= id;
         job_take_cycle[id] <= cycle;
@@ -361,7 +361,7 @@ module dlp_enc_tb;
   always @(posedge clk) begin
     for (int ring = 0; ring < 2; ring++) begin
       if (rst_n && done_valid[ring] && done_ready[ring]) begin
-        int id;
+        int   id;
         job_t j;
         id = cur_job[ring];
         if (id < 0) begin
@@ -369,14 +369,19 @@ module dlp_enc_tb;
         end else begin
           j = jobs[id];
           if (done[ring].prio != ring[0] || done[ring].slot != RING_IDX_W'(j.slot)) begin
-            fail($sformatf("%s: done names ring %0d slot %0d", j.name, done[ring].prio,
-                           done[ring].slot));
+            fail($sformatf(
+                 "%s: done names ring %0d slot %0d", j.name, done[ring].prio, done[ring].slot));
           end
           if (j.abort_after == NONE && (done[ring].read_error != j.exp_rd_err[0]
               || done[ring].write_error != j.exp_wr_err[0])) begin
-            fail($sformatf("%s: done read_error %0d write_error %0d, expected %0d %0d", j.name,
-                           done[ring].read_error, done[ring].write_error, j.exp_rd_err,
-                           j.exp_wr_err));
+            fail($sformatf(
+                 "%s: done read_error %0d write_error %0d, expected %0d %0d",
+                 j.name,
+                 done[ring].read_error,
+                 done[ring].write_error,
+                 j.exp_rd_err,
+                 j.exp_wr_err
+                 ));
           end
           if (wr_outstanding[ring] != 0) begin
             fail($sformatf("%s: done with %0d writes unanswered", j.name, wr_outstanding[ring]));
@@ -412,14 +417,20 @@ module dlp_enc_tb;
       end else if (out_mem[a] != exp_mem[a]) begin
         bad++;
         if (bad <= 4) begin
-          fail($sformatf("%s: byte %0d (stream bit %0d) is %02x, model %02x", j.name, a - j.dst,
-                         8 * (a - j.dst), out_mem[a], exp_mem[a]));
+          fail($sformatf(
+               "%s: byte %0d (stream bit %0d) is %02x, model %02x",
+               j.name,
+               a - j.dst,
+               8 * (a - j.dst),
+               out_mem[a],
+               exp_mem[a]
+               ));
         end
       end
     end
     if (bad != 0 || unwritten != 0) begin
-      fail($sformatf("%s: %0d bytes differ and %0d are missing of %0d", j.name, bad, unwritten,
-                     j.nbytes));
+      fail($sformatf(
+           "%s: %0d bytes differ and %0d are missing of %0d", j.name, bad, unwritten, j.nbytes));
     end
   endfunction
 
@@ -431,13 +442,17 @@ module dlp_enc_tb;
     for (int ring = 0; ring < 2; ring++) begin
       if (rst_n && rd_cmd_valid[ring] && rd_cmd_ready[ring]) begin
         burst_t burst;
-        burst.addr = rd_cmd[ring].addr;
+        burst.addr  = rd_cmd[ring].addr;
         burst.beats = int'(rd_cmd[ring].len) + 1;
-        burst.done = 0;
-        burst.due = cycle + latency_of(job_of(burst.addr, SRC_BASE));
+        burst.done  = 0;
+        burst.due   = cycle + latency_of(job_of(burst.addr, SRC_BASE));
         if (burst.addr[5:0] != 0 || (burst.addr[8:6] + burst.beats) > 8) begin
-          fail($sformatf("ring %0d read burst at %08x with %0d beats is not legal", ring,
-                         burst.addr, burst.beats));
+          fail($sformatf(
+               "ring %0d read burst at %08x with %0d beats is not legal",
+               ring,
+               burst.addr,
+               burst.beats
+               ));
         end
         if (rd_outstanding[ring] >= ENC_READ_SLOTS) begin
           fail($sformatf("ring %0d holds more than %0d read bursts", ring, ENC_READ_SLOTS));
@@ -460,16 +475,18 @@ module dlp_enc_tb;
     for (int ring = 0; ring < 2; ring++) begin
       rd_cmd_ready[ring] <= rst_n && (backpressure == 0 || chance(80));
       if (rd_queue[ring].size() != 0 && rd_queue[ring][0].due <= cycle
-          && (backpressure == 0 || chance(85))) begin
+          && (backpressure == 0 || chance(
+              85
+          ))) begin
         dlp_rd_beat_t beat;
         int unsigned addr;
         int id;
         addr = rd_queue[ring][0].addr + 64 * rd_queue[ring][0].done;
-        id = int'(job_of(addr, SRC_BASE));
+        id   = int'(job_of(addr, SRC_BASE));
         for (int b = 0; b < 64; b++) begin
           beat.data[8*b+:8] = src_mem.exists(addr + b) ? src_mem[addr+b] : 8'h00;
         end
-        beat.err = id < int'(job_count) && addr + 64 > jobs[id].rd_lo && addr < jobs[id].rd_hi;
+        beat.err  = id < int'(job_count) && addr + 64 > jobs[id].rd_lo && addr < jobs[id].rd_hi;
         beat.last = rd_queue[ring][0].done + 1 == rd_queue[ring][0].beats;
         rd_beat[ring] <= beat;
         rd_beat_valid[ring] <= 1'b1;
@@ -481,20 +498,24 @@ module dlp_enc_tb;
   end
 
   // write memory behind the encoder write clients
-  burst_t wr_queue[2][$];
-  resp_t resp_queue[2][$];
+  burst_t wr_queue  [2][$];
+  resp_t  resp_queue[2][$];
 
   always @(posedge clk) begin
     for (int ring = 0; ring < 2; ring++) begin
       if (rst_n && wr_cmd_valid[ring] && wr_cmd_ready[ring]) begin
         burst_t burst;
-        burst.addr = wr_cmd[ring].addr;
+        burst.addr  = wr_cmd[ring].addr;
         burst.beats = int'(wr_cmd[ring].len) + 1;
-        burst.done = 0;
-        burst.due = cycle;
+        burst.done  = 0;
+        burst.due   = cycle;
         if (burst.addr[5:0] != 0 || (burst.addr[8:6] + burst.beats) > 8) begin
-          fail($sformatf("ring %0d write burst at %08x with %0d beats is not legal", ring,
-                         burst.addr, burst.beats));
+          fail($sformatf(
+               "ring %0d write burst at %08x with %0d beats is not legal",
+               ring,
+               burst.addr,
+               burst.beats
+               ));
         end
         if (wr_cmd[ring].seq != 1'b0) begin
           fail($sformatf("ring %0d write command with seq set", ring));
@@ -505,8 +526,9 @@ module dlp_enc_tb;
       // a command is given only with its whole burst buffered
       if (rst_n && wr_beat_ready[ring] && !wr_beat_valid[ring] && wr_queue[ring].size() != 0
           && wr_queue[ring][0].due < cycle) begin
-        fail($sformatf("ring %0d burst at %08x not buffered behind its command", ring,
-                       wr_queue[ring][0].addr));
+        fail($sformatf(
+             "ring %0d burst at %08x not buffered behind its command", ring, wr_queue[ring][0].addr
+             ));
       end
       if (rst_n && wr_beat_valid[ring] && wr_beat_ready[ring]) begin
         if (wr_queue[ring].size() == 0) begin
@@ -540,15 +562,17 @@ module dlp_enc_tb;
 
   always @(negedge clk) begin
     for (int ring = 0; ring < 2; ring++) begin
-      wr_cmd_ready[ring]  <= rst_n && (backpressure == 0 || chance(75));
-      wr_beat_ready[ring] <= rst_n && wr_queue[ring].size() != 0 && (backpressure == 0 || chance(85));
+      wr_cmd_ready[ring] <= rst_n && (backpressure == 0 || chance(75));
+      wr_beat_ready[ring] <= rst_n && wr_queue[ring].size() != 0 && (backpressure == 0 || chance(
+          85
+      ));
       if (resp_queue[ring].size() != 0 && resp_queue[ring][0].due <= cycle && !wr_resp_valid[ring])
       begin
         wr_resp_valid[ring] <= 1'b1;
-        wr_resp_err[ring] <= resp_queue[ring][0].err;
+        wr_resp_err[ring]   <= resp_queue[ring][0].err;
       end else begin
         wr_resp_valid[ring] <= 1'b0;
-        wr_resp_err[ring] <= 1'bx;
+        wr_resp_err[ring]   <= 1'bx;
       end
     end
   end
@@ -558,8 +582,8 @@ module dlp_enc_tb;
     int id;
     id = cur_job[ring];
     if (beat.last != last) begin
-      fail($sformatf("ring %0d beat at %08x has last %0d, expected %0d", ring, addr, beat.last,
-                     last));
+      fail($sformatf("ring %0d beat at %08x has last %0d, expected %0d", ring, addr, beat.last, last
+           ));
     end
     for (int b = 0; b < 64; b++) begin
       if (beat.strb[b]) begin
@@ -571,7 +595,7 @@ module dlp_enc_tb;
           fail($sformatf("%s: byte %0d written twice", jobs[id].name, a - jobs[id].dst));
         end
         out_count[a] = out_count.exists(a) ? out_count[a] + 1 : 1;
-        out_mem[a] = beat.data[8*b+:8];
+        out_mem[a]   = beat.data[8*b+:8];
       end
     end
   endfunction
@@ -593,8 +617,8 @@ module dlp_enc_tb;
 
   assign probe_word_issue[0] = dut.u_rate.g_wr[0].u_wr.word_issue;
   assign probe_word_issue[1] = dut.u_rate.g_wr[1].u_wr.word_issue;
-  assign probe_word_bits[0] = dut.u_rate.g_wr[0].u_wr.word_bits;
-  assign probe_word_bits[1] = dut.u_rate.g_wr[1].u_wr.word_bits;
+  assign probe_word_bits[0]  = dut.u_rate.g_wr[0].u_wr.word_bits;
+  assign probe_word_bits[1]  = dut.u_rate.g_wr[1].u_wr.word_bits;
 
   // a source beat counts for the code block that holds its first byte
   function automatic void note_read_beat(input int ring, input int unsigned addr);
@@ -675,7 +699,7 @@ module dlp_enc_tb;
     int unsigned n_col;
     int unsigned nnz;
     n_col = (j.bg == 0) ? 68 : 52;
-    nnz = (j.bg == 0) ? dlp_bg_pkg::BG1_NNZ : dlp_bg_pkg::BG2_NNZ;
+    nnz   = (j.bg == 0) ? dlp_bg_pkg::BG1_NNZ : dlp_bg_pkg::BG2_NNZ;
     $display("perf %s: BG%0d Z %0d C %0d Qm %0d, memory latency %0d, %0d cycles from job to done",
              j.name, j.bg + 1, j.z, j.c, j.qm, j.lat_hi, cycle - job_take_cycle[j.id]);
     for (int r = 0; r < int'(j.c); r++) begin
@@ -705,10 +729,19 @@ module dlp_enc_tb;
           real'(e) / real'(output_cycles));
       // the rate stage: one span read per output beat plus the corner-turn fill, and its
       // latencies inside the per-block overhead
-      if (reads > ceil64(e) + 2 * j.qm || output_cycles > ceil64(e) + 2 * j.qm + ENC_CB_OVH
-          || copy > n_col - 2 + ENC_CB_OVH) begin
-        fail($sformatf("%s cb %0d: %0d span reads, output %0d or copy %0d cycles past the budget",
-                       j.name, r, reads, output_cycles, copy));
+      if (reads > ceil64(
+              e
+          ) + 2 * j.qm || output_cycles > ceil64(
+              e
+          ) + 2 * j.qm + ENC_CB_OVH || copy > n_col - 2 + ENC_CB_OVH) begin
+        fail($sformatf(
+             "%s cb %0d: %0d span reads, output %0d or copy %0d cycles past the budget",
+             j.name,
+             r,
+             reads,
+             output_cycles,
+             copy
+             ));
       end
     end
     for (int r = 0; r < MAX_CBS; r++) begin
@@ -739,7 +772,7 @@ module dlp_enc_tb;
           && dut.u_rate.u_copy.ctx_ready[0]) begin
         preempt_copy++;
       end
-      last_rm_lo <= dut.u_rate.u_rm.issue && dut.u_rate.u_rm.issue_ring == 1'b0;
+      last_rm_lo   <= dut.u_rate.u_rm.issue && dut.u_rate.u_rm.issue_ring == 1'b0;
       last_copy_lo <= dut.u_rate.u_copy.issue && dut.u_rate.u_copy.issue_ring == 1'b0;
     end
   end
@@ -801,7 +834,7 @@ module dlp_enc_tb;
     for (int index = 0; index < MAX_JOBS; index++) begin
       job_done[index] = 1'b0;
       job_taken[index] = 1'b0;
-      t_rd_first[index % MAX_CBS] = 0;
+      t_rd_first[index%MAX_CBS] = 0;
     end
     for (int r = 0; r < MAX_CBS; r++) begin
       t_rd_last[r] = 0;
@@ -827,8 +860,9 @@ module dlp_enc_tb;
     $display("preemptions of normal-ring output %0d, of normal-ring copy %0d", preempt_output,
              preempt_copy);
     for (int index = 0; index < int'(job_count); index++) begin
-      if (jobs[index].name.substr(0, 9) == "preempt_hi" && (preempt_output == 0 || preempt_copy == 0))
-      begin
+      if (jobs[index].name.substr(
+              0, 9
+          ) == "preempt_hi" && (preempt_output == 0 || preempt_copy == 0)) begin
         fail("the preemption jobs preempted no normal-ring output or copy");
         break;
       end

@@ -182,6 +182,8 @@ def job_list(rng, quick):
     add(Job("mid_byte_qm1", LO, 1, 25248, z=384, rv=0, qm=1, g=30005, dst_off=7))
     add(Job("mid_byte_qm2", HI, 2, 8976, z=384, rv=2, qm=2, g=2 * 7003, dst_off=61))
     add(Job("mid_byte_qm6", LO, 1, 11976, z=320, rv=1, qm=6, g=6 * 1999, dst_off=63))
+    add(Job("tiny_e_qm1", HI, 1, 25248, z=384, rv=2, qm=1, g=5, dst_off=63))
+    add(Job("tiny_e_qm6", LO, 2, 8976, z=384, rv=3, qm=6, e=6, dst_off=31))
 
     # short circular buffers, down to two bits, with several wraps inside one output word
     add(Job("small_l2", LO, 2, 8, z=11, rv=0, qm=2, ncb=88, e=1000, dst_off=1))

@@ -66,7 +66,7 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | Accuracy, BG2 Z = 96, QPSK, 8 iterations, offset 2 | within 0.3 dB of layered sum-product at FER 1e-2 | 0.17 dB (500 frames per point) | `python3 scripts/accuracy.py --frames 500 --codes bg2_z96` |
 | Accuracy, BG1 Z = 384, QPSK, 8 iterations, offset 2 | within 0.3 dB | 0.15 dB (400 frames per point) | `python3 scripts/accuracy.py --frames 400 --codes bg1_z384` |
 | Rate recovery throughput, 200-cycle memory | 64 LLRs per cycle | 63.8 LLRs per cycle (BG1 Z = 384 Qm 8, BG2 Z = 384 Qm 2) | `make test TEST=unit-dlp_rrec` |
-| Encode per code block, example job (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 2 ceil64(K) = 264, parity NNZ + 64 = 380, copy n_col - 2 = 66, output ceil64(E) + 2 Qm = 208 cycles | intake 123 to 129, parity 315 to 321 (one circulant per cycle), copy 72, output 201 with 192 span reads (61.1 bits per cycle), and 1,778 cycles from the job to its done | `make test TEST=unit-dlp_enc` |
+| Encode per code block, example job (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 2 ceil64(K) = 264, parity NNZ + 64 = 380, copy n_col - 2 = 66, output ceil64(E) + 2 Qm = 208 cycles | intake 123 to 129, parity 315 to 321 (one circulant per cycle), copy 72, output 201 with 192 span reads (61.1 bits per cycle), and 1,777 cycles from the job to its done | `make test TEST=unit-dlp_enc` |
 | Encode per code block, small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200), 200-cycle memory | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
 
 The encode figures are taken at the encoder's ports and its code-block handoff. Intake spans the source beats of a code block at the read client, and parity runs from the later of its last source beat and the previous handoff to its own handoff. The copy takes one cycle per column, skips filler columns and adds six cycles of codeword-buffer latency and pipeline, which the per-block overhead of the encode budget covers. Each accuracy crossing rests on four or five frame errors near FER 1e-2, so it is uncertain by about 0.1 dB. The offset default of 2 was chosen from the same study. Synthesis and layout (`make synth`, `make pnr`) have not been run, so the 320 MHz target is not measured.
