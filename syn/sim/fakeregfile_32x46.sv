@@ -1,0 +1,30 @@
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic        wen_in,
+    input  logic [ 4:0] raddr_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in,
+    output logic [45:0] rdata_out
+);
+
+  logic [45:0] mem_q[32];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // the platform library gives timing only, so this is the behaviour the mapping assumes: the
+  // output holds while ren_in is low, and a read of the word written in the same cycle returns
+  // the old word
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem_q[raddr_in];
+    end
+  end
+
+endmodule
