@@ -32,17 +32,42 @@ rtl/job/dlp_axi.sv
 rtl/job/dlp_regs.sv
 rtl/job/dlp_jobq_setup.sv
 rtl/job/dlp_jobq_abort.sv
+rtl/job/dlp_jobq_disp.sv
 rtl/job/dlp_jobq_ring.sv
 rtl/job/dlp_jobq_log.sv
 rtl/job/dlp_jobq.sv
 rtl/out/dlp_crc.sv
 rtl/out/dlp_out_fifo.sv
 rtl/out/dlp_out.sv
+rtl/common/dlp_ram_1rw.sv
+rtl/enc/dlp_enc_intake_pkg.sv
+rtl/enc/dlp_enc_parity_pkg.sv
+rtl/enc/dlp_enc_intake_crc.sv
+rtl/enc/dlp_enc_intake_app.sv
+rtl/enc/dlp_enc_intake_beat.sv
+rtl/enc/dlp_enc_intake_seg.sv
+rtl/enc/dlp_enc_intake_col.sv
+rtl/enc/dlp_enc_intake_rd.sv
+rtl/enc/dlp_enc_intake.sv
+rtl/enc/dlp_enc_parity.sv
+rtl/enc/dlp_enc_cwbuf.sv
+rtl/enc/dlp_enc_code.sv
+rtl/enc/dlp_enc_rm_pkg.sv
+rtl/enc/dlp_enc_rm_cbuf.sv
+rtl/enc/dlp_enc_rm_setup.sv
+rtl/enc/dlp_enc_rm.sv
+rtl/enc/dlp_enc_copy.sv
+rtl/enc/dlp_enc_wr_fifo.sv
+rtl/enc/dlp_enc_wr.sv
+rtl/enc/dlp_enc_rate.sv
+rtl/enc/dlp_enc.sv
 rtl/dlp_top.sv
 rtl/checkers/dlp_apb_chk.sv
 rtl/checkers/dlp_axi_chk.sv
 rtl/checkers/dlp_cnu_chk.sv
 rtl/checkers/dlp_core_chk.sv
+rtl/checkers/dlp_enc_chk.sv
+rtl/checkers/dlp_enc_code_chk.sv
 rtl/checkers/dlp_harq_chk.sv
 rtl/checkers/dlp_jobq_chk.sv
 rtl/checkers/dlp_llrmem_chk.sv

@@ -119,38 +119,48 @@ module dlp_top #(
       .jobq_regs_err_lost_i(jobq_regs_err_lost)
   );
 
-  logic         [            1:0]      jobq_rrec_task_valid;
-  logic         [            1:0]      rrec_jobq_task_ready;
-  dlp_cb_task_t [            1:0]      jobq_rrec_task;
-  logic         [            1:0]      out_jobq_cb_done_valid;
-  logic         [            1:0]      jobq_out_cb_done_ready;
-  dlp_cb_done_t [            1:0]      out_jobq_cb_done;
+  logic          [            1:0]      jobq_rrec_task_valid;
+  logic          [            1:0]      rrec_jobq_task_ready;
+  dlp_cb_task_t  [            1:0]      jobq_rrec_task;
+  logic          [            1:0]      out_jobq_cb_done_valid;
+  logic          [            1:0]      jobq_out_cb_done_ready;
+  dlp_cb_done_t  [            1:0]      out_jobq_cb_done;
 
-  logic                                jobq_axi_rd_cmd_valid;
-  logic                                axi_jobq_rd_cmd_ready;
-  dlp_rd_cmd_t                         jobq_axi_rd_cmd;
-  logic                                jobq_axi_desc_hi;
-  logic                                axi_jobq_rd_beat_valid;
-  logic                                jobq_axi_rd_beat_ready;
-  dlp_rd_beat_t                        axi_jobq_rd_beat;
-  logic                                jobq_axi_wr_cmd_valid;
-  logic                                axi_jobq_wr_cmd_ready;
-  dlp_wr_cmd_t                         jobq_axi_wr_cmd;
-  logic                                jobq_axi_rec_hi;
-  logic                                jobq_axi_wr_beat_valid;
-  logic                                axi_jobq_wr_beat_ready;
-  dlp_wr_beat_t                        jobq_axi_wr_beat;
-  logic                                axi_jobq_wr_resp_valid;
-  logic                                axi_jobq_wr_resp_err;
+  // encode jobs
+  logic          [            1:0]      jobq_enc_job_valid;
+  logic          [            1:0]      enc_jobq_job_ready;
+  dlp_enc_job_t  [            1:0]      jobq_enc_job;
+  logic          [            1:0]      jobq_enc_abort;
+  logic          [            1:0]      enc_jobq_done_valid;
+  logic          [            1:0]      jobq_enc_done_ready;
+  dlp_enc_done_t [            1:0]      enc_jobq_done;
+  logic                                 jobq_axi_enc_lo_busy;
 
-  logic         [            1:0][1:0] axi_jobq_wr_idle;
-  logic                                axi_jobq_rd_err_valid;
-  logic         [RD_CLIENT_W-1:0]      axi_jobq_rd_err_client;
-  logic         [ AXI_ADDR_W-1:0]      axi_jobq_rd_err_addr;
-  logic                                axi_jobq_wr_err_valid;
-  logic         [WR_CLIENT_W-1:0]      axi_jobq_wr_err_client;
-  logic                                axi_jobq_wr_err_seq;
-  logic         [ AXI_ADDR_W-1:0]      axi_jobq_wr_err_addr;
+  logic                                 jobq_axi_rd_cmd_valid;
+  logic                                 axi_jobq_rd_cmd_ready;
+  dlp_rd_cmd_t                          jobq_axi_rd_cmd;
+  logic                                 jobq_axi_desc_hi;
+  logic                                 axi_jobq_rd_beat_valid;
+  logic                                 jobq_axi_rd_beat_ready;
+  dlp_rd_beat_t                         axi_jobq_rd_beat;
+  logic                                 jobq_axi_wr_cmd_valid;
+  logic                                 axi_jobq_wr_cmd_ready;
+  dlp_wr_cmd_t                          jobq_axi_wr_cmd;
+  logic                                 jobq_axi_rec_hi;
+  logic                                 jobq_axi_wr_beat_valid;
+  logic                                 axi_jobq_wr_beat_ready;
+  dlp_wr_beat_t                         jobq_axi_wr_beat;
+  logic                                 axi_jobq_wr_resp_valid;
+  logic                                 axi_jobq_wr_resp_err;
+
+  logic          [            1:0][1:0] axi_jobq_wr_idle;
+  logic                                 axi_jobq_rd_err_valid;
+  logic          [RD_CLIENT_W-1:0]      axi_jobq_rd_err_client;
+  logic          [ AXI_ADDR_W-1:0]      axi_jobq_rd_err_addr;
+  logic                                 axi_jobq_wr_err_valid;
+  logic          [WR_CLIENT_W-1:0]      axi_jobq_wr_err_client;
+  logic                                 axi_jobq_wr_err_seq;
+  logic          [ AXI_ADDR_W-1:0]      axi_jobq_wr_err_addr;
 
   dlp_jobq u_jobq (
       .clk_i(clk_i),
@@ -177,6 +187,14 @@ module dlp_top #(
       .out_jobq_cb_done_valid_i(out_jobq_cb_done_valid),
       .out_jobq_cb_done_ready_o(jobq_out_cb_done_ready),
       .out_jobq_cb_done_i(out_jobq_cb_done),
+      .jobq_enc_job_valid_o(jobq_enc_job_valid),
+      .enc_jobq_job_ready_i(enc_jobq_job_ready),
+      .jobq_enc_job_o(jobq_enc_job),
+      .jobq_enc_abort_o(jobq_enc_abort),
+      .enc_jobq_done_valid_i(enc_jobq_done_valid),
+      .jobq_enc_done_ready_o(jobq_enc_done_ready),
+      .enc_jobq_done_i(enc_jobq_done),
+      .jobq_axi_enc_lo_busy_o(jobq_axi_enc_lo_busy),
       .jobq_axi_rd_cmd_valid_o(jobq_axi_rd_cmd_valid),
       .axi_jobq_rd_cmd_ready_i(axi_jobq_rd_cmd_ready),
       .jobq_axi_rd_cmd_o(jobq_axi_rd_cmd),
@@ -339,7 +357,49 @@ module dlp_top #(
       .out_jobq_cb_done_o(out_jobq_cb_done)
   );
 
-  // AXI read clients, the encoder slots stay idle
+  // encoder
+  logic         [1:0] enc_axi_rd_cmd_valid;
+  logic         [1:0] axi_enc_rd_cmd_ready;
+  dlp_rd_cmd_t  [1:0] enc_axi_rd_cmd;
+  logic         [1:0] axi_enc_rd_beat_valid;
+  logic         [1:0] enc_axi_rd_beat_ready;
+  dlp_rd_beat_t [1:0] axi_enc_rd_beat;
+  logic         [1:0] enc_axi_wr_cmd_valid;
+  logic         [1:0] axi_enc_wr_cmd_ready;
+  dlp_wr_cmd_t  [1:0] enc_axi_wr_cmd;
+  logic         [1:0] enc_axi_wr_beat_valid;
+  logic         [1:0] axi_enc_wr_beat_ready;
+  dlp_wr_beat_t [1:0] enc_axi_wr_beat;
+  logic         [1:0] axi_enc_wr_resp_valid;
+  logic         [1:0] axi_enc_wr_resp_err;
+
+  dlp_enc u_enc (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .jobq_enc_job_valid_i(jobq_enc_job_valid),
+      .enc_jobq_job_ready_o(enc_jobq_job_ready),
+      .jobq_enc_job_i(jobq_enc_job),
+      .jobq_enc_abort_i(jobq_enc_abort),
+      .enc_jobq_done_valid_o(enc_jobq_done_valid),
+      .jobq_enc_done_ready_i(jobq_enc_done_ready),
+      .enc_jobq_done_o(enc_jobq_done),
+      .enc_axi_rd_cmd_valid_o(enc_axi_rd_cmd_valid),
+      .axi_enc_rd_cmd_ready_i(axi_enc_rd_cmd_ready),
+      .enc_axi_rd_cmd_o(enc_axi_rd_cmd),
+      .axi_enc_rd_beat_valid_i(axi_enc_rd_beat_valid),
+      .enc_axi_rd_beat_ready_o(enc_axi_rd_beat_ready),
+      .axi_enc_rd_beat_i(axi_enc_rd_beat),
+      .enc_axi_wr_cmd_valid_o(enc_axi_wr_cmd_valid),
+      .axi_enc_wr_cmd_ready_i(axi_enc_wr_cmd_ready),
+      .enc_axi_wr_cmd_o(enc_axi_wr_cmd),
+      .enc_axi_wr_beat_valid_o(enc_axi_wr_beat_valid),
+      .axi_enc_wr_beat_ready_i(axi_enc_wr_beat_ready),
+      .enc_axi_wr_beat_o(enc_axi_wr_beat),
+      .axi_enc_wr_resp_valid_i(axi_enc_wr_resp_valid),
+      .axi_enc_wr_resp_err_i(axi_enc_wr_resp_err)
+  );
+
+  // AXI read clients
   logic         [RD_CLIENTS-1:0] client_axi_rd_cmd_valid;
   logic         [RD_CLIENTS-1:0] axi_client_rd_cmd_ready;
   dlp_rd_cmd_t  [RD_CLIENTS-1:0] client_axi_rd_cmd;
@@ -370,8 +430,12 @@ module dlp_top #(
     client_axi_rd_cmd[RD_HARQ_HI] = harq_axi_rd_cmd[PRIO_HI];
     client_axi_rd_beat_ready[RD_HARQ_HI] = harq_axi_rd_beat_ready[PRIO_HI];
 
-    client_axi_rd_beat_ready[RD_ENC_LO] = 1'b1;
-    client_axi_rd_beat_ready[RD_ENC_HI] = 1'b1;
+    client_axi_rd_cmd_valid[RD_ENC_LO] = enc_axi_rd_cmd_valid[PRIO_LO];
+    client_axi_rd_cmd[RD_ENC_LO] = enc_axi_rd_cmd[PRIO_LO];
+    client_axi_rd_beat_ready[RD_ENC_LO] = enc_axi_rd_beat_ready[PRIO_LO];
+    client_axi_rd_cmd_valid[RD_ENC_HI] = enc_axi_rd_cmd_valid[PRIO_HI];
+    client_axi_rd_cmd[RD_ENC_HI] = enc_axi_rd_cmd[PRIO_HI];
+    client_axi_rd_beat_ready[RD_ENC_HI] = enc_axi_rd_beat_ready[PRIO_HI];
   end
 
   assign axi_jobq_rd_cmd_ready = axi_client_rd_cmd_ready[RD_DESC];
@@ -394,7 +458,15 @@ module dlp_top #(
   };
   assign axi_harq_rd_beat = {axi_client_rd_beat[RD_HARQ_HI], axi_client_rd_beat[RD_HARQ_LO]};
 
-  // AXI write clients, the encoder slots stay idle
+  assign axi_enc_rd_cmd_ready = {
+    axi_client_rd_cmd_ready[RD_ENC_HI], axi_client_rd_cmd_ready[RD_ENC_LO]
+  };
+  assign axi_enc_rd_beat_valid = {
+    axi_client_rd_beat_valid[RD_ENC_HI], axi_client_rd_beat_valid[RD_ENC_LO]
+  };
+  assign axi_enc_rd_beat = {axi_client_rd_beat[RD_ENC_HI], axi_client_rd_beat[RD_ENC_LO]};
+
+  // AXI write clients
   logic         [WR_CLIENTS-1:0] client_axi_wr_cmd_valid;
   logic         [WR_CLIENTS-1:0] axi_client_wr_cmd_ready;
   dlp_wr_cmd_t  [WR_CLIENTS-1:0] client_axi_wr_cmd;
@@ -432,6 +504,15 @@ module dlp_top #(
     client_axi_wr_cmd[WR_OUT_HI] = out_axi_wr_cmd[PRIO_HI];
     client_axi_wr_beat_valid[WR_OUT_HI] = out_axi_wr_beat_valid[PRIO_HI];
     client_axi_wr_beat[WR_OUT_HI] = out_axi_wr_beat[PRIO_HI];
+
+    client_axi_wr_cmd_valid[WR_ENC_LO] = enc_axi_wr_cmd_valid[PRIO_LO];
+    client_axi_wr_cmd[WR_ENC_LO] = enc_axi_wr_cmd[PRIO_LO];
+    client_axi_wr_beat_valid[WR_ENC_LO] = enc_axi_wr_beat_valid[PRIO_LO];
+    client_axi_wr_beat[WR_ENC_LO] = enc_axi_wr_beat[PRIO_LO];
+    client_axi_wr_cmd_valid[WR_ENC_HI] = enc_axi_wr_cmd_valid[PRIO_HI];
+    client_axi_wr_cmd[WR_ENC_HI] = enc_axi_wr_cmd[PRIO_HI];
+    client_axi_wr_beat_valid[WR_ENC_HI] = enc_axi_wr_beat_valid[PRIO_HI];
+    client_axi_wr_beat[WR_ENC_HI] = enc_axi_wr_beat[PRIO_HI];
   end
 
   assign axi_jobq_wr_cmd_ready = axi_client_wr_cmd_ready[WR_REC];
@@ -463,6 +544,19 @@ module dlp_top #(
   };
   assign axi_out_wr_resp_err = {
     axi_client_wr_resp_err[WR_OUT_HI], axi_client_wr_resp_err[WR_OUT_LO]
+  };
+
+  assign axi_enc_wr_cmd_ready = {
+    axi_client_wr_cmd_ready[WR_ENC_HI], axi_client_wr_cmd_ready[WR_ENC_LO]
+  };
+  assign axi_enc_wr_beat_ready = {
+    axi_client_wr_beat_ready[WR_ENC_HI], axi_client_wr_beat_ready[WR_ENC_LO]
+  };
+  assign axi_enc_wr_resp_valid = {
+    axi_client_wr_resp_valid[WR_ENC_HI], axi_client_wr_resp_valid[WR_ENC_LO]
+  };
+  assign axi_enc_wr_resp_err = {
+    axi_client_wr_resp_err[WR_ENC_HI], axi_client_wr_resp_err[WR_ENC_LO]
   };
 
   dlp_axi u_axi (
@@ -504,6 +598,7 @@ module dlp_top #(
       .client_axi_rd_beat_ready_i(client_axi_rd_beat_ready),
       .axi_client_rd_beat_o(axi_client_rd_beat),
       .jobq_axi_desc_hi_i(jobq_axi_desc_hi),
+      .jobq_axi_enc_lo_busy_i(jobq_axi_enc_lo_busy),
       .client_axi_wr_cmd_valid_i(client_axi_wr_cmd_valid),
       .axi_client_wr_cmd_ready_o(axi_client_wr_cmd_ready),
       .client_axi_wr_cmd_i(client_axi_wr_cmd),
@@ -522,17 +617,5 @@ module dlp_top #(
       .axi_jobq_wr_err_seq_o(axi_jobq_wr_err_seq),
       .axi_jobq_wr_err_addr_o(axi_jobq_wr_err_addr)
   );
-
-  // encoder client returns
-  logic unused_encoder;
-  assign unused_encoder = ^{
-    axi_client_rd_cmd_ready[RD_ENC_HI:RD_ENC_LO],
-    axi_client_rd_beat_valid[RD_ENC_HI:RD_ENC_LO],
-    axi_client_rd_beat[RD_ENC_HI:RD_ENC_LO],
-    axi_client_wr_cmd_ready[WR_ENC_HI:WR_ENC_LO],
-    axi_client_wr_beat_ready[WR_ENC_HI:WR_ENC_LO],
-    axi_client_wr_resp_valid[WR_ENC_HI:WR_ENC_LO],
-    axi_client_wr_resp_err[WR_ENC_HI:WR_ENC_LO]
-  };
 
 endmodule

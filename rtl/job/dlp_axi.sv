@@ -46,6 +46,7 @@ module dlp_axi
     input  logic         [RD_CLIENTS-1:0] client_axi_rd_beat_ready_i,
     output dlp_rd_beat_t [RD_CLIENTS-1:0] axi_client_rd_beat_o,
     input  logic                          jobq_axi_desc_hi_i,
+    input  logic                          jobq_axi_enc_lo_busy_i,
 
     // write clients
     input  logic         [WR_CLIENTS-1:0] client_axi_wr_cmd_valid_i,
@@ -81,6 +82,7 @@ module dlp_axi
       .axi_client_rd_cmd_ready_o (axi_client_rd_cmd_ready_o),
       .client_axi_rd_cmd_i       (client_axi_rd_cmd_i),
       .jobq_axi_desc_hi_i        (jobq_axi_desc_hi_i),
+      .jobq_axi_enc_lo_busy_i    (jobq_axi_enc_lo_busy_i),
       .axi_client_rd_beat_valid_o(axi_client_rd_beat_valid_o),
       .client_axi_rd_beat_ready_i(client_axi_rd_beat_ready_i),
       .axi_client_rd_beat_o      (axi_client_rd_beat_o),

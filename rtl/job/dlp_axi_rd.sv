@@ -10,6 +10,7 @@ module dlp_axi_rd
     output logic        [RD_CLIENTS-1:0] axi_client_rd_cmd_ready_o,
     input  dlp_rd_cmd_t [RD_CLIENTS-1:0] client_axi_rd_cmd_i,
     input  logic                         jobq_axi_desc_hi_i,
+    input  logic                         jobq_axi_enc_lo_busy_i,
 
     output logic         [RD_CLIENTS-1:0] axi_client_rd_beat_valid_o,
     input  logic         [RD_CLIENTS-1:0] client_axi_rd_beat_ready_i,
@@ -41,6 +42,8 @@ module dlp_axi_rd
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned AVAIL_W = RAM_ADDR_W + 1;
   localparam int unsigned RAM_W = AXI_DATA_W + 1;
+  localparam int unsigned ENC_CNT_W = $clog2(ENC_READ_SLOTS + 1);
+  localparam int unsigned LO_OTHER_MAX = READ_SLOTS_LO_MAX - ENC_READ_SLOTS;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [SLOT_CNT_W-1:0] slot_cnt_t;
@@ -65,8 +68,12 @@ module dlp_axi_rd
   // client priority
   logic [RD_CLIENTS-1:0] client_hi;
   logic [RD_CLIENTS-1:0] client_drain_hi;
+  logic [RD_CLIENTS-1:0] client_enc;
 
   always_comb begin
+    client_enc = '0;
+    client_enc[RD_ENC_LO] = 1'b1;
+    client_enc[RD_ENC_HI] = 1'b1;
     client_hi = '0;
     client_hi[RD_DESC] = jobq_axi_desc_hi_i;
     client_hi[RD_LLR_HI] = 1'b1;
@@ -82,6 +89,10 @@ module dlp_axi_rd
   logic slot_room_desc;
   logic slot_room_data;
   logic slot_room_lo;
+  logic slot_room_lo_other;
+  logic [1:0][ENC_CNT_W-1:0] enc_used_q;
+  logic [1:0] enc_room;
+  slot_cnt_t slot_lo_other_used;
   logic [RD_CLIENTS-1:0] ar_req;
   logic ar_grant_valid;
   logic [CLIENT_W-1:0] ar_grant_idx;
@@ -95,11 +106,20 @@ module dlp_axi_rd
   assign slot_room_data = slot_used_q < slot_cnt_t'(READ_SLOTS - 1);
   assign slot_room_lo = slot_lo_used_q < slot_cnt_t'(READ_SLOTS_LO_MAX);
 
+  // the normal-ring encoder keeps its share of the normal-ring slots while it has a job
+  assign slot_lo_other_used = slot_lo_used_q - slot_cnt_t'(enc_used_q[PRIO_LO]);
+  assign slot_room_lo_other = !jobq_axi_enc_lo_busy_i
+      || slot_lo_other_used < slot_cnt_t'(LO_OTHER_MAX);
+  assign enc_room[PRIO_LO] = enc_used_q[PRIO_LO] < ENC_CNT_W'(ENC_READ_SLOTS);
+  assign enc_room[PRIO_HI] = enc_used_q[PRIO_HI] < ENC_CNT_W'(ENC_READ_SLOTS);
+
   always_comb begin
     for (int unsigned client = 0; client < RD_CLIENTS; client++) begin
       ar_req[client] = ar_load && client_axi_rd_cmd_valid_i[client]
           && (client_hi[client] || slot_room_lo)
-          && ((client == RD_DESC) ? slot_room_desc : slot_room_data);
+          && ((client == RD_DESC) ? slot_room_desc : slot_room_data)
+          && (client_hi[client] || client_enc[client] || slot_room_lo_other)
+          && (!client_enc[client] || enc_room[client_hi[client]]);
     end
   end
 
@@ -298,6 +318,25 @@ module dlp_axi_rd
       slot_used_q <= slot_used_q + slot_cnt_t'(ar_issue) - slot_cnt_t'(drain_free);
       slot_lo_used_q <= slot_lo_used_q + slot_cnt_t'(ar_issue && !client_hi[ar_grant_idx])
           - slot_cnt_t'(drain_free && slot_lo_q[drain_slot]);
+    end
+  end
+
+  // encoder bursts, from AR to the last beat handed over
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_used_q <= '0;
+    end else begin
+      for (int unsigned prio = 0; prio < 2; prio++) begin
+        logic [CLIENT_W-1:0] enc_client;
+        logic take;
+        logic give;
+        enc_client = (prio == PRIO_HI) ? CLIENT_W'(RD_ENC_HI) : CLIENT_W'(RD_ENC_LO);
+        take = ar_issue && ar_grant_idx == enc_client;
+        give = drain_free && drain_grant_idx == enc_client;
+        if (take != give) begin
+          enc_used_q[prio] <= take ? enc_used_q[prio] + 1'b1 : enc_used_q[prio] - 1'b1;
+        end
+      end
     end
   end
 

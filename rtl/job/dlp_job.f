@@ -11,6 +11,7 @@ rtl/job/dlp_axi.sv
 rtl/job/dlp_regs.sv
 rtl/job/dlp_jobq_setup.sv
 rtl/job/dlp_jobq_abort.sv
+rtl/job/dlp_jobq_disp.sv
 rtl/job/dlp_jobq_ring.sv
 rtl/job/dlp_jobq_log.sv
 rtl/job/dlp_jobq.sv

@@ -35,6 +35,16 @@ module dlp_jobq
     output logic         [1:0] out_jobq_cb_done_ready_o,
     input  dlp_cb_done_t [1:0] out_jobq_cb_done_i,
 
+    // encode jobs, indexed by priority
+    output logic          [1:0] jobq_enc_job_valid_o,
+    input  logic          [1:0] enc_jobq_job_ready_i,
+    output dlp_enc_job_t  [1:0] jobq_enc_job_o,
+    output logic          [1:0] jobq_enc_abort_o,
+    input  logic          [1:0] enc_jobq_done_valid_i,
+    output logic          [1:0] jobq_enc_done_ready_o,
+    input  dlp_enc_done_t [1:0] enc_jobq_done_i,
+    output logic                jobq_axi_enc_lo_busy_o,
+
     // descriptor read client
     output logic         jobq_axi_rd_cmd_valid_o,
     input  logic         axi_jobq_rd_cmd_ready_i,
@@ -104,6 +114,10 @@ module dlp_jobq
   logic [1:0] clock_run;
   logic [1:0] rd_err;
   logic [1:0] wr_err;
+  logic rd_err_enc;
+  logic wr_err_enc;
+  logic [1:0] enc_busy;
+  logic enc_hi_busy_unused;
   logic [1:0][TAG_W-1:0] rd_err_tag;
   logic [1:0][TAG_W-1:0] wr_err_tag;
   logic [1:0] rec_req;
@@ -116,6 +130,9 @@ module dlp_jobq
 
   assign hi_clock_run = {1'b0, clock_run[PRIO_HI]};
   assign out_jobq_cb_done_ready_o = '1;
+  assign jobq_enc_done_ready_o = '1;
+  assign jobq_axi_enc_lo_busy_o = enc_busy[PRIO_LO];
+  assign enc_hi_busy_unused = enc_busy[PRIO_HI];
 
   for (genvar ring = 0; ring < 2; ring++) begin : g_ring
     dlp_jobq_ring #(
@@ -149,9 +166,18 @@ module dlp_jobq
         .task_o            (jobq_rrec_task_o[ring]),
         .cb_done_valid_i   (out_jobq_cb_done_valid_i[ring]),
         .cb_done_i         (out_jobq_cb_done_i[ring]),
+        .enc_job_valid_o   (jobq_enc_job_valid_o[ring]),
+        .enc_job_ready_i   (enc_jobq_job_ready_i[ring]),
+        .enc_job_o         (jobq_enc_job_o[ring]),
+        .enc_abort_o       (jobq_enc_abort_o[ring]),
+        .enc_done_valid_i  (enc_jobq_done_valid_i[ring]),
+        .enc_done_i        (enc_jobq_done_i[ring]),
+        .enc_busy_o        (enc_busy[ring]),
         .wr_idle_i         (axi_jobq_wr_idle_i[ring]),
         .rd_err_i          (rd_err[ring]),
+        .rd_err_enc_i      (rd_err_enc),
         .wr_err_i          (wr_err[ring]),
+        .wr_err_enc_i      (wr_err_enc),
         .wr_err_seq_i      (axi_jobq_wr_err_seq_i),
         .rd_err_tag_o      (rd_err_tag[ring]),
         .wr_err_tag_o      (wr_err_tag[ring]),
@@ -294,12 +320,16 @@ module dlp_jobq
   assign rd_err_hi = axi_jobq_rd_err_client_i == RD_CLIENT_W'(RD_LLR_HI)
       || axi_jobq_rd_err_client_i == RD_CLIENT_W'(RD_HARQ_HI)
       || axi_jobq_rd_err_client_i == RD_CLIENT_W'(RD_ENC_HI);
+  assign rd_err_enc = axi_jobq_rd_err_client_i == RD_CLIENT_W'(RD_ENC_LO)
+      || axi_jobq_rd_err_client_i == RD_CLIENT_W'(RD_ENC_HI);
   assign rd_err[PRIO_HI] = axi_jobq_rd_err_valid_i && rd_err_data && rd_err_hi;
   assign rd_err[PRIO_LO] = axi_jobq_rd_err_valid_i && rd_err_data && !rd_err_hi;
 
   assign wr_err_data = axi_jobq_wr_err_client_i != WR_CLIENT_W'(WR_REC);
   assign wr_err_hi = axi_jobq_wr_err_client_i == WR_CLIENT_W'(WR_HARQ_HI)
       || axi_jobq_wr_err_client_i == WR_CLIENT_W'(WR_OUT_HI)
+      || axi_jobq_wr_err_client_i == WR_CLIENT_W'(WR_ENC_HI);
+  assign wr_err_enc = axi_jobq_wr_err_client_i == WR_CLIENT_W'(WR_ENC_LO)
       || axi_jobq_wr_err_client_i == WR_CLIENT_W'(WR_ENC_HI);
   assign wr_err[PRIO_HI] = axi_jobq_wr_err_valid_i && wr_err_data && wr_err_hi;
   assign wr_err[PRIO_LO] = axi_jobq_wr_err_valid_i && wr_err_data && !wr_err_hi;

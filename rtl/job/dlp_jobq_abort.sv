@@ -1,7 +1,9 @@
 module dlp_jobq_abort
   import dlp_pkg::*;
 #(
-    parameter int unsigned POS_W = 16
+    parameter  int unsigned POS_W = 16,
+    parameter  int unsigned JOBS  = 4,
+    localparam int unsigned JOB_W = $clog2(JOBS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -13,11 +15,11 @@ module dlp_jobq_abort
     input logic                        desc_valid_i,
     input logic                        desc_arrive_i,
     input logic [TAG_W-1:0]            desc_tag_i,
-    input logic [      1:0]            job_claimable_i,
-    input logic [      1:0][TAG_W-1:0] job_tag_i,
-    input logic                        done_seq_i,
+    input logic [ JOBS-1:0]            job_claimable_i,
+    input logic [ JOBS-1:0][TAG_W-1:0] job_tag_i,
+    input logic [JOB_W-1:0]            head_i,
 
-    output logic [      1:0] job_hit_o,
+    output logic [ JOBS-1:0] job_hit_o,
     output logic             arrive_claim_o,
     output logic             drop_valid_o,
     output logic [TAG_W-1:0] drop_tag_o
@@ -72,14 +74,18 @@ module dlp_jobq_abort
     end
   end
 
+  // the oldest claimable job with the tag, from the head of the table
   always_comb begin
-    logic older_claimable;
+    logic found;
+    logic [JOB_W-1:0] idx;
     job_hit_o = '0;
-    older_claimable = job_claimable_i[done_seq_i] && job_tag_i[done_seq_i] == abort_in_tag_q;
-    if (older_claimable) begin
-      job_hit_o[done_seq_i] = abort_take;
-    end else if (job_claimable_i[!done_seq_i] && job_tag_i[!done_seq_i] == abort_in_tag_q) begin
-      job_hit_o[!done_seq_i] = abort_take;
+    found = 1'b0;
+    for (int unsigned age = 0; age < JOBS; age++) begin
+      idx = head_i + JOB_W'(age);
+      if (!found && job_claimable_i[idx] && job_tag_i[idx] == abort_in_tag_q) begin
+        job_hit_o[idx] = abort_take;
+        found = 1'b1;
+      end
     end
     abort_store = abort_take && job_hit_o == '0 && abort_in_pos_q != proc_pos_i
         && abort_count < ($clog2(ABORTS) + 1)'(ABORTS);

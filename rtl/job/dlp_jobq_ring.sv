@@ -42,10 +42,21 @@ module dlp_jobq_ring
     input logic         cb_done_valid_i,
     input dlp_cb_done_t cb_done_i,
 
+    // encode jobs
+    output logic          enc_job_valid_o,
+    input  logic          enc_job_ready_i,
+    output dlp_enc_job_t  enc_job_o,
+    output logic          enc_abort_o,
+    input  logic          enc_done_valid_i,
+    input  dlp_enc_done_t enc_done_i,
+    output logic          enc_busy_o,
+
     // AXI outcome
     input  logic [      1:0] wr_idle_i,
     input  logic             rd_err_i,
+    input  logic             rd_err_enc_i,
     input  logic             wr_err_i,
+    input  logic             wr_err_enc_i,
     input  logic             wr_err_seq_i,
     output logic [TAG_W-1:0] rd_err_tag_o,
     output logic [TAG_W-1:0] wr_err_tag_o,
@@ -72,13 +83,14 @@ module dlp_jobq_ring
 );
 
   localparam int unsigned POS_W = 16;
+  localparam int unsigned JOBS = 4;
+  localparam int unsigned JOB_W = $clog2(JOBS);
   localparam int unsigned CB_CNT_W = CB_W + 1;
   localparam int unsigned SLOT_BYTES_W = 6;
-  localparam int unsigned HARQ_ALIGN = 64;
-  localparam int unsigned CB_CRC_BITS = 24;
-  localparam int unsigned CB_REC_BYTES = 4;
+  localparam int unsigned DEC_INFLIGHT_MAX = 2;
 
   typedef logic [POS_W-1:0] pos_t;
+  typedef logic [JOB_W-1:0] job_idx_t;
 
   typedef struct packed {
     logic valid;
@@ -90,113 +102,172 @@ module dlp_jobq_ring
     logic [BUDGET_W-1:0] budget;
     logic [CB_W-1:0] c;
     logic [ITER_W-1:0] cap;
+    logic encode;
     logic claimed;
     logic desc_error;
     logic budget_hit;
     logic axi_error;
     logic tb_crc_pass;
+    logic started;
+    logic dec_seq;
     logic [CB_CNT_W-1:0] issued;
     logic [CB_CNT_W-1:0] finished;
     logic dispatched;
+    logic ended;
     logic rec_issued;
     logic overrun;
   } job_t;
 
-  typedef enum logic [1:0] {
-    DS_IDLE,
-    DS_SETUP,
-    DS_DISPATCH
-  } disp_state_e;
-
-  // ring positions, counted without wrap
+  // ring positions, counted without wrap, and a job sits in table entry position mod JOBS
   pos_t prod_pos_q;
   pos_t fetch_pos_q;
   pos_t proc_pos_q;
   pos_t done_pos_q;
+  pos_t disp_pos_q;
   logic [RING_IDX_W-1:0] fetch_idx_q;
   logic [RING_IDX_W-1:0] done_idx_q;
   logic fetch_busy_q;
-  logic alloc_seq_q;
-  logic proc_seq_q;
-  logic disp_seq_q;
-  logic done_seq_q;
   logic ring_pending;
+  job_idx_t alloc_idx;
+  job_idx_t proc_idx;
+  job_idx_t done_idx;
+  job_idx_t disp_idx;
 
-  job_t [1:0] job_q;
-  disp_state_e disp_state_q;
+  job_t [JOBS-1:0] job_q;
 
   assign ring_pending = prod_pos_q != done_pos_q;
+  assign alloc_idx = fetch_pos_q[JOB_W-1:0];
+  assign proc_idx = proc_pos_q[JOB_W-1:0];
+  assign done_idx = done_pos_q[JOB_W-1:0];
+  assign disp_idx = disp_pos_q[JOB_W-1:0];
 
-  // fetch when every job in flight has issued its last code block
-  logic jobs_dispatched;
+  // fetch once the job before has been handed to its engine
+  logic disp_idle;
   logic job_room;
   logic [RING_IDX_W-1:0] fetch_idx_next;
   logic [RING_IDX_W-1:0] done_idx_next;
+  logic desc_arrive;
 
-  assign jobs_dispatched = (!job_q[0].valid || job_q[0].dispatched)
-      && (!job_q[1].valid || job_q[1].dispatched);
-  assign job_room = !job_q[alloc_seq_q].valid;
-  assign fetch_req_o = prod_pos_q != fetch_pos_q && job_room && jobs_dispatched && !fetch_busy_q
+  assign job_room = !job_q[alloc_idx].valid;
+  assign fetch_req_o = prod_pos_q != fetch_pos_q && job_room && disp_idle && !fetch_busy_q
       && regs_ring_size_i != '0;
   assign fetch_addr_o = regs_ring_base_i + (AXI_ADDR_W'(fetch_idx_q) << SLOT_BYTES_W);
   assign fetch_idx_next = (fetch_idx_q + 1'b1 == regs_ring_size_i) ? '0 : fetch_idx_q + 1'b1;
   assign done_idx_next = (done_idx_q + 1'b1 == regs_ring_size_i) ? '0 : done_idx_q + 1'b1;
+  assign desc_arrive = desc_valid_i && !desc_err_i;
 
-  // descriptor store and setup
-  dlp_desc_t desc_q;
-  logic setup_start_q;
+  // engines in use
+  logic enc_busy_q;
+  job_idx_t enc_idx_q;
+  logic dec_seq_q;
+  logic [$clog2(JOBS+1)-1:0] dec_inflight;
+
+  always_comb begin
+    dec_inflight = '0;
+    for (int unsigned idx = 0; idx < JOBS; idx++) begin
+      dec_inflight = dec_inflight +
+          ($clog2(JOBS + 1))'(job_q[idx].valid && job_q[idx].started && !job_q[idx].encode);
+    end
+  end
+
+  // dispatch in ring order
   logic setup_done;
   logic setup_desc_ok;
   logic setup_budget_ok;
   logic [ITER_W-1:0] setup_cap;
-  logic [NCB_W-1:0] setup_ncb;
-  logic [NCB_W-1:0] setup_k0;
-  logic [KP_W-1:0] setup_fillers;
-  logic desc_arrive;
+  logic dec_start;
+  logic enc_start;
+  logic task_fire;
+  logic disp_close;
+  logic fence_clear;
 
-  assign desc_arrive = desc_valid_i && !desc_err_i;
+  assign fence_clear = done_pos_q == disp_pos_q;
 
-  always_ff @(posedge clk_i) begin
-    if (desc_arrive) begin
-      desc_q <= desc_i;
+  dlp_jobq_disp #(
+      .RING_HI(RING_HI)
+  ) u_disp (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .regs_oms_offset_i (regs_oms_offset_i),
+      .regs_mem_latency_i(regs_mem_latency_i),
+      .desc_arrive_i     (desc_arrive),
+      .desc_i            (desc_i),
+      .desc_slot_i       (job_q[proc_idx].slot),
+      .idle_o            (disp_idle),
+      .job_claimed_i     (job_q[disp_idx].claimed),
+      .job_axi_error_i   (job_q[disp_idx].axi_error),
+      .fence_clear_i     (fence_clear),
+      .dec_room_i        (dec_inflight < ($clog2(JOBS + 1))'(DEC_INFLIGHT_MAX)),
+      .enc_room_i        (!enc_busy_q),
+      .dec_seq_i         (dec_seq_q),
+      .setup_done_o      (setup_done),
+      .setup_desc_ok_o   (setup_desc_ok),
+      .setup_budget_ok_o (setup_budget_ok),
+      .setup_cap_o       (setup_cap),
+      .dec_start_o       (dec_start),
+      .enc_start_o       (enc_start),
+      .task_fire_o       (task_fire),
+      .close_o           (disp_close),
+      .task_valid_o      (task_valid_o),
+      .task_ready_i      (task_ready_i),
+      .task_o            (task_o),
+      .enc_job_valid_o   (enc_job_valid_o),
+      .enc_job_ready_i   (enc_job_ready_i),
+      .enc_job_o         (enc_job_o)
+  );
+
+  // decodes are found by their sequence bit, which alternates over the started decodes
+  function automatic logic [JOBS-1:0] dec_match(input job_t [JOBS-1:0] jobs, input logic seq);
+    logic [JOBS-1:0] match;
+    for (int unsigned idx = 0; idx < JOBS; idx++) begin
+      match[idx] = jobs[idx].valid && jobs[idx].started && !jobs[idx].encode
+          && jobs[idx].dec_seq == seq;
+    end
+    return match;
+  endfunction
+
+  // read errors of the decoder go to the job of the last task issued
+  logic [JOBS-1:0] cb_done_hit;
+  logic [JOBS-1:0] wr_err_dec_hit;
+  logic [JOBS-1:0] rd_err_hit;
+  logic [JOBS-1:0] wr_err_hit;
+  job_idx_t wr_err_idx;
+  job_idx_t last_task_idx_q;
+
+  assign cb_done_hit = dec_match(job_q, cb_done_i.seq) & {JOBS{cb_done_valid_i}};
+  assign wr_err_dec_hit = dec_match(job_q, wr_err_seq_i);
+
+  always_comb begin
+    wr_err_idx = enc_idx_q;
+    for (int unsigned idx = 0; idx < JOBS; idx++) begin
+      rd_err_hit[idx] = rd_err_i && (rd_err_enc_i ? enc_idx_q : last_task_idx_q) == job_idx_t'(idx);
+      wr_err_hit[idx] = wr_err_i
+          && (wr_err_enc_i ? enc_idx_q == job_idx_t'(idx) : wr_err_dec_hit[idx]);
+      if (!wr_err_enc_i && wr_err_dec_hit[idx]) begin
+        wr_err_idx = job_idx_t'(idx);
+      end
     end
   end
 
-  dlp_jobq_setup #(
-      .RING_HI(RING_HI)
-  ) u_setup (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (setup_start_q),
-      .desc_i       (desc_q),
-      .mem_latency_i(regs_mem_latency_i),
-      .done_o       (setup_done),
-      .desc_ok_o    (setup_desc_ok),
-      .budget_ok_o  (setup_budget_ok),
-      .cap_o        (setup_cap),
-      .ncb_o        (setup_ncb),
-      .k0_o         (setup_k0),
-      .fillers_o    (setup_fillers)
-  );
-
   // aborts
-  logic [1:0] job_claimable;
-  logic [1:0][TAG_W-1:0] job_tag;
-  logic [1:0] abort_job_hit;
+  logic [JOBS-1:0] job_claimable;
+  logic [JOBS-1:0][TAG_W-1:0] job_tag;
+  logic [JOBS-1:0] abort_job_hit;
   logic arrive_claim;
   logic abort_drop;
   logic [TAG_W-1:0] abort_drop_tag;
 
   always_comb begin
-    for (int unsigned seq = 0; seq < 2; seq++) begin
-      job_claimable[seq] = job_q[seq].valid && job_q[seq].arrived && !job_q[seq].fetch_err
-          && !job_q[seq].claimed && !job_q[seq].rec_issued;
-      job_tag[seq] = job_q[seq].tag;
+    for (int unsigned idx = 0; idx < JOBS; idx++) begin
+      job_claimable[idx] = job_q[idx].valid && job_q[idx].arrived && !job_q[idx].fetch_err
+          && !job_q[idx].claimed && !job_q[idx].rec_issued;
+      job_tag[idx] = job_q[idx].tag;
     end
   end
 
   dlp_jobq_abort #(
-      .POS_W(POS_W)
+      .POS_W(POS_W),
+      .JOBS (JOBS)
   ) u_abort (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -209,144 +280,16 @@ module dlp_jobq_ring
       .desc_tag_i        (desc_i.tag),
       .job_claimable_i   (job_claimable),
       .job_tag_i         (job_tag),
-      .done_seq_i        (done_seq_q),
+      .head_i            (done_idx),
       .job_hit_o         (abort_job_hit),
       .arrive_claim_o    (arrive_claim),
       .drop_valid_o      (abort_drop),
       .drop_tag_o        (abort_drop_tag)
   );
 
-  // dispatch
-  logic task_valid_q;
-  dlp_cb_task_t task_q;
-  logic [CB_W-1:0] cb_index_q;
-  logic [AXI_ADDR_W-1:0] llr_addr_q;
-  logic [AXI_ADDR_W-1:0] harq_in_addr_q;
-  logic [AXI_ADDR_W-1:0] harq_out_addr_q;
-  logic [AXI_ADDR_W-1:0] out_addr_q;
-  logic [AXI_ADDR_W-1:0] status_addr_q;
-  logic [OFFSET_W-1:0] offset_q;
-  logic [ITER_W-1:0] cap_q;
-  logic [NCB_W-1:0] ncb_q;
-  logic [NCB_W-1:0] k0_q;
-  logic [KP_W-1:0] fillers_q;
-  logic last_task_seq_q;
-  logic task_fire;
-  logic task_stop;
-  logic task_offer;
-  logic setup_go;
-  logic [E_W-1:0] cb_e;
-  logic [AXI_ADDR_W-1:0] ncb_stride;
-  logic [AXI_ADDR_W-1:0] out_stride;
-  logic [KP_W-1:0] cb_payload;
-
-  assign task_fire = task_valid_q && task_ready_i;
-  assign task_stop = job_q[disp_seq_q].claimed || job_q[disp_seq_q].axi_error;
-  assign task_offer = disp_state_q == DS_DISPATCH && !task_valid_q && !task_stop;
-  assign setup_go = setup_done && setup_desc_ok && setup_budget_ok && !job_q[disp_seq_q].claimed;
-  assign cb_e = (cb_index_q < desc_q.e0_count) ? desc_q.e0 : desc_q.e1;
-  assign ncb_stride = (AXI_ADDR_W'(ncb_q) + AXI_ADDR_W'(HARQ_ALIGN - 1))
-      & ~AXI_ADDR_W'(HARQ_ALIGN - 1);
-  assign cb_payload = (desc_q.c == CB_W'(1)) ? desc_q.kp : desc_q.kp - KP_W'(CB_CRC_BITS);
-  assign out_stride = AXI_ADDR_W'(cb_payload >> 3);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      disp_state_q <= DS_IDLE;
-      setup_start_q <= 1'b0;
-      task_valid_q <= 1'b0;
-      cb_index_q <= '0;
-      last_task_seq_q <= 1'b0;
-    end else begin
-      setup_start_q <= desc_arrive;
-      unique case (disp_state_q)
-        DS_IDLE: begin
-          if (desc_arrive) begin
-            disp_state_q <= DS_SETUP;
-          end
-        end
-        DS_SETUP: begin
-          if (setup_done) begin
-            disp_state_q <= setup_go ? DS_DISPATCH : DS_IDLE;
-            cb_index_q   <= '0;
-          end
-        end
-        DS_DISPATCH: begin
-          if (task_offer) begin
-            task_valid_q <= 1'b1;
-          end else if (task_fire) begin
-            task_valid_q <= 1'b0;
-            cb_index_q <= cb_index_q + 1'b1;
-            last_task_seq_q <= disp_seq_q;
-            if (task_q.last_cb) begin
-              disp_state_q <= DS_IDLE;
-            end
-          end else if (!task_valid_q && task_stop) begin
-            disp_state_q <= DS_IDLE;
-          end
-        end
-        default: disp_state_q <= DS_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (disp_state_q == DS_SETUP && setup_done) begin
-      llr_addr_q <= desc_q.src_addr;
-      harq_in_addr_q <= desc_q.harq_in_addr;
-      harq_out_addr_q <= desc_q.harq_out_addr;
-      out_addr_q <= desc_q.out_addr;
-      status_addr_q <= desc_q.status_addr;
-      offset_q <= regs_oms_offset_i[desc_q.bg];
-      cap_q <= setup_cap;
-      ncb_q <= setup_ncb;
-      k0_q <= setup_k0;
-      fillers_q <= setup_fillers;
-    end else if (task_fire) begin
-      llr_addr_q <= llr_addr_q + AXI_ADDR_W'(task_q.e);
-      harq_in_addr_q <= harq_in_addr_q + ncb_stride;
-      harq_out_addr_q <= harq_out_addr_q + ncb_stride;
-      out_addr_q <= out_addr_q + out_stride;
-      status_addr_q <= status_addr_q + AXI_ADDR_W'(CB_REC_BYTES);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (task_offer) begin
-      task_q.prio <= RING_HI;
-      task_q.seq <= disp_seq_q;
-      task_q.slot <= job_q[disp_seq_q].slot;
-      task_q.cb_index <= cb_index_q;
-      task_q.c <= desc_q.c;
-      task_q.first_cb <= cb_index_q == '0;
-      task_q.last_cb <= cb_index_q == desc_q.c - 1'b1;
-      task_q.bg <= desc_q.bg;
-      task_q.z <= desc_q.z;
-      task_q.ils <= z_to_ils(desc_q.z);
-      task_q.rv <= desc_q.rv;
-      task_q.qm <= desc_q.qm;
-      task_q.kp <= desc_q.kp;
-      task_q.fillers <= fillers_q;
-      task_q.ncb <= ncb_q;
-      task_q.k0 <= k0_q;
-      task_q.e <= cb_e;
-      task_q.llr_addr <= llr_addr_q;
-      task_q.harq_in_addr <= harq_in_addr_q;
-      task_q.harq_out_addr <= harq_out_addr_q;
-      task_q.out_addr <= out_addr_q;
-      task_q.status_addr <= status_addr_q;
-      task_q.harq_combine <= desc_q.harq_combine;
-      task_q.harq_write <= desc_q.harq_write;
-      task_q.max_it <= desc_q.max_it;
-      task_q.cap <= cap_q;
-      task_q.offset <= offset_q;
-      task_q.read_error <= 1'b0;
-      task_q.harq_suppressed <= 1'b0;
-    end
-  end
-
-  assign task_valid_o = task_valid_q;
-  assign task_o = task_q;
+  // the encoder stops starting code blocks after an abort or an error of its job
+  assign enc_abort_o = enc_busy_q && (job_q[enc_idx_q].claimed || job_q[enc_idx_q].axi_error);
+  assign enc_busy_o  = enc_busy_q;
 
   // budget clock
   logic [BUDGET_W-1:0] clock_q;
@@ -366,22 +309,25 @@ module dlp_jobq_ring
     end
   end
 
-  // completion in ring order
+  // completion in ring order, once the job has left its engine
   job_t done_job;
+  logic done_ended;
   logic done_ready;
   logic done_ready_q;
   logic budget_known;
   logic late;
   logic cb_done_unused;
 
-  assign done_job = job_q[done_seq_q];
+  assign done_job = job_q[done_idx];
   assign budget_known = done_job.arrived && !done_job.fetch_err;
-  assign done_ready = done_job.valid && done_job.arrived && done_job.dispatched
-      && done_job.finished == done_job.issued && wr_idle_i[done_seq_q] && !done_job.rec_issued;
+  assign done_ended = !done_job.started || (done_job.encode ? done_job.ended
+      : done_job.finished == done_job.issued && wr_idle_i[done_job.dec_seq]);
+  assign done_ready = done_job.valid && done_job.arrived && done_job.dispatched && done_ended
+      && !done_job.rec_issued;
   assign rec_req_o = done_ready && done_ready_q;
   assign rec_addr_o = regs_ring_base_i + (AXI_ADDR_W'(done_job.slot) << SLOT_BYTES_W);
-  assign cb_done_unused = cb_done_i.prio;
   assign complete = rec_resp_valid_i;
+  assign cb_done_unused = cb_done_i.prio;
   assign late = budget_known && clock_q > done_job.budget && !done_job.overrun;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -403,79 +349,118 @@ module dlp_jobq_ring
     rec_o.tb_crc_pass = done_job.tb_crc_pass && !done_job.claimed && !done_job.axi_error
         && !done_job.desc_error && done_job.finished == CB_CNT_W'(done_job.c);
     rec_o.budget_overrun = budget_known && clock_q > done_job.budget;
+    rec_o.tb_crc_na = done_job.encode;
     rec_o.done = 1'b1;
     rec_o.cycles = clock_q;
     rec_o.cap = done_job.cap;
   end
 
   // job table
+  logic enc_done_err;
+  logic cb_done_err;
+
+  assign enc_done_err = enc_done_i.read_error || enc_done_i.write_error;
+  assign cb_done_err  = cb_done_i.rec.read_error || cb_done_i.write_error;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_q <= '0;
     end else begin
-      for (int unsigned seq = 0; seq < 2; seq++) begin
-        if (fetch_grant_i && alloc_seq_q == seq[0]) begin
-          job_q[seq] <= '0;
-          job_q[seq].valid <= 1'b1;
-          job_q[seq].slot <= fetch_idx_q;
-        end else if (complete && done_seq_q == seq[0]) begin
-          job_q[seq].valid <= 1'b0;
+      for (int unsigned idx = 0; idx < JOBS; idx++) begin
+        if (fetch_grant_i && alloc_idx == job_idx_t'(idx)) begin
+          job_q[idx] <= '0;
+          job_q[idx].valid <= 1'b1;
+          job_q[idx].slot <= fetch_idx_q;
+        end else if (complete && done_idx == job_idx_t'(idx)) begin
+          job_q[idx].valid <= 1'b0;
         end else begin
-          if (desc_valid_i && proc_seq_q == seq[0]) begin
-            job_q[seq].arrived <= 1'b1;
+          if (desc_valid_i && proc_idx == job_idx_t'(idx)) begin
+            job_q[idx].arrived <= 1'b1;
             if (desc_err_i) begin
-              job_q[seq].fetch_err  <= 1'b1;
-              job_q[seq].dispatched <= 1'b1;
+              job_q[idx].fetch_err  <= 1'b1;
+              job_q[idx].dispatched <= 1'b1;
             end else begin
-              job_q[seq].opcode <= desc_i.opcode;
-              job_q[seq].tag <= desc_i.tag;
-              job_q[seq].budget <= desc_i.budget;
-              job_q[seq].c <= desc_i.c;
-              job_q[seq].claimed <= arrive_claim;
+              job_q[idx].opcode <= desc_i.opcode;
+              job_q[idx].encode <= desc_i.opcode == OP_ENCODE;
+              job_q[idx].tag <= desc_i.tag;
+              job_q[idx].budget <= desc_i.budget;
+              job_q[idx].c <= desc_i.c;
+              job_q[idx].claimed <= arrive_claim;
             end
           end
-          if (abort_job_hit[seq]) begin
-            job_q[seq].claimed <= 1'b1;
+          if (abort_job_hit[idx]) begin
+            job_q[idx].claimed <= 1'b1;
           end
-          if (disp_state_q == DS_SETUP && setup_done && disp_seq_q == seq[0]) begin
-            job_q[seq].cap <= setup_cap;
-            job_q[seq].desc_error <= !setup_desc_ok;
-            job_q[seq].budget_hit <= setup_desc_ok && !setup_budget_ok;
-            job_q[seq].dispatched <= !setup_go;
-          end
-          if (disp_state_q == DS_DISPATCH && disp_seq_q == seq[0]) begin
+          if (disp_idx == job_idx_t'(idx)) begin
+            if (setup_done) begin
+              job_q[idx].cap <= setup_cap;
+              job_q[idx].desc_error <= !setup_desc_ok;
+              job_q[idx].budget_hit <= setup_desc_ok && !setup_budget_ok;
+            end
+            if (dec_start) begin
+              job_q[idx].started <= 1'b1;
+              job_q[idx].dec_seq <= dec_seq_q;
+            end
+            if (enc_start) begin
+              job_q[idx].started <= 1'b1;
+            end
             if (task_fire) begin
-              job_q[seq].issued <= job_q[seq].issued + 1'b1;
-              job_q[seq].dispatched <= task_q.last_cb;
-            end else if (!task_valid_q && task_stop) begin
-              job_q[seq].dispatched <= 1'b1;
+              job_q[idx].issued <= job_q[idx].issued + 1'b1;
+            end
+            if (disp_close) begin
+              job_q[idx].dispatched <= 1'b1;
             end
           end
-          if (cb_done_valid_i && cb_done_i.seq == seq[0]) begin
-            job_q[seq].finished <= job_q[seq].finished + 1'b1;
+          if (cb_done_hit[idx]) begin
+            job_q[idx].finished <= job_q[idx].finished + 1'b1;
             if (cb_done_i.rec.budget_hit) begin
-              job_q[seq].budget_hit <= 1'b1;
+              job_q[idx].budget_hit <= 1'b1;
             end
             if (cb_done_i.last_cb) begin
-              job_q[seq].tb_crc_pass <= cb_done_i.tb_crc_pass;
+              job_q[idx].tb_crc_pass <= cb_done_i.tb_crc_pass;
             end
           end
-          if ((cb_done_valid_i && cb_done_i.seq == seq[0]
-              && (cb_done_i.rec.read_error || cb_done_i.write_error))
-              || (rd_err_i && last_task_seq_q == seq[0]) || (wr_err_i && wr_err_seq_i == seq[0])) begin
-            job_q[seq].axi_error <= 1'b1;
+          if (enc_done_valid_i && enc_idx_q == job_idx_t'(idx)) begin
+            job_q[idx].ended <= 1'b1;
           end
-          if (rec_grant_i && done_seq_q == seq[0]) begin
-            job_q[seq].rec_issued <= 1'b1;
-            job_q[seq].overrun <= rec_o.budget_overrun;
+          if ((cb_done_hit[idx] && cb_done_err) || rd_err_hit[idx] || wr_err_hit[idx]
+              || (enc_done_valid_i && enc_idx_q == job_idx_t'(idx) && enc_done_err)) begin
+            job_q[idx].axi_error <= 1'b1;
+          end
+          if (rec_grant_i && done_idx == job_idx_t'(idx)) begin
+            job_q[idx].rec_issued <= 1'b1;
+            job_q[idx].overrun <= rec_o.budget_overrun;
           end
         end
       end
     end
   end
 
-  assign rd_err_tag_o = job_q[last_task_seq_q].tag;
-  assign wr_err_tag_o = job_q[wr_err_seq_i].tag;
+  assign rd_err_tag_o = job_q[rd_err_enc_i?enc_idx_q : last_task_idx_q].tag;
+  assign wr_err_tag_o = job_q[wr_err_idx].tag;
+
+  // engine state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_busy_q <= 1'b0;
+      enc_idx_q <= '0;
+      dec_seq_q <= 1'b0;
+      last_task_idx_q <= '0;
+    end else begin
+      if (enc_start) begin
+        enc_busy_q <= 1'b1;
+        enc_idx_q  <= disp_idx;
+      end else if (enc_done_valid_i) begin
+        enc_busy_q <= 1'b0;
+      end
+      if (dec_start) begin
+        dec_seq_q <= !dec_seq_q;
+      end
+      if (task_fire) begin
+        last_task_idx_q <= disp_idx;
+      end
+    end
+  end
 
   // indices
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -484,13 +469,10 @@ module dlp_jobq_ring
       fetch_pos_q  <= '0;
       proc_pos_q   <= '0;
       done_pos_q   <= '0;
+      disp_pos_q   <= '0;
       fetch_idx_q  <= '0;
       done_idx_q   <= '0;
       fetch_busy_q <= 1'b0;
-      alloc_seq_q  <= 1'b0;
-      proc_seq_q   <= 1'b0;
-      done_seq_q   <= 1'b0;
-      disp_seq_q   <= 1'b0;
     end else begin
       if (regs_db_valid_i) begin
         prod_pos_q <= prod_pos_q + pos_t'(regs_db_count_i);
@@ -499,22 +481,19 @@ module dlp_jobq_ring
         fetch_pos_q  <= fetch_pos_q + 1'b1;
         fetch_idx_q  <= fetch_idx_next;
         fetch_busy_q <= 1'b1;
-        alloc_seq_q  <= !alloc_seq_q;
       end else if (regs_ring_clear_i) begin
         fetch_idx_q <= '0;
       end
       if (desc_arrive) begin
-        disp_seq_q <= proc_seq_q;
+        disp_pos_q <= proc_pos_q;
       end
       if (desc_valid_i) begin
         fetch_busy_q <= 1'b0;
         proc_pos_q   <= proc_pos_q + 1'b1;
-        proc_seq_q   <= !proc_seq_q;
       end
       if (complete) begin
         done_pos_q <= done_pos_q + 1'b1;
         done_idx_q <= done_idx_next;
-        done_seq_q <= !done_seq_q;
       end else if (regs_ring_clear_i) begin
         done_idx_q <= '0;
       end
@@ -524,7 +503,13 @@ module dlp_jobq_ring
   assign ring_fetch_idx_o = fetch_idx_q;
   assign ring_done_idx_o  = done_idx_q;
   assign ring_done_adv_o  = complete;
-  assign ring_running_o   = job_q[0].valid || job_q[1].valid;
+
+  always_comb begin
+    ring_running_o = 1'b0;
+    for (int unsigned idx = 0; idx < JOBS; idx++) begin
+      ring_running_o = ring_running_o || job_q[idx].valid;
+    end
+  end
 
   // error log events
   always_comb begin
@@ -534,14 +519,14 @@ module dlp_jobq_ring
     log_fetch_o.ring = RING_HI;
     log_fetch_o.channel = ERR_CHANNEL_READ;
     log_fetch_o.axi_id = AXI_ID_W'(RD_DESC);
-    log_fetch_o.addr = regs_ring_base_i + (AXI_ADDR_W'(job_q[proc_seq_q].slot) << SLOT_BYTES_W);
+    log_fetch_o.addr = regs_ring_base_i + (AXI_ADDR_W'(job_q[proc_idx].slot) << SLOT_BYTES_W);
 
-    log_desc_valid_o = disp_state_q == DS_SETUP && setup_done && !setup_desc_ok;
+    log_desc_valid_o = setup_done && !setup_desc_ok;
     log_desc_o = '0;
     log_desc_o.code = ERR_DESCRIPTOR;
     log_desc_o.ring = RING_HI;
-    log_desc_o.tag = desc_q.tag;
-    log_desc_o.addr = regs_ring_base_i + (AXI_ADDR_W'(job_q[disp_seq_q].slot) << SLOT_BYTES_W);
+    log_desc_o.tag = job_q[disp_idx].tag;
+    log_desc_o.addr = regs_ring_base_i + (AXI_ADDR_W'(job_q[disp_idx].slot) << SLOT_BYTES_W);
 
     log_abort_valid_o = abort_drop;
     log_abort_o = '0;

@@ -123,16 +123,20 @@ module dlp_jobq_setup
       + ((desc_i.tbs <= A_W'(TB_CRC16_MAX)) ? (A_W + 1)'(TB_CRC16_BITS) : (A_W + 1)'(TB_CRC24_BITS));
 
   // every check except the segmentation product
+  logic op_encode;
+  logic op_ok;
   logic code_ok;
   logic ncb_ok;
   logic e_ok;
   logic addr_ok;
   logic seg_ok;
 
-  assign code_ok = desc_i.opcode == OP_DECODE && z_legal(
+  assign op_encode = desc_i.opcode == OP_ENCODE;
+  assign op_ok = (desc_i.opcode == OP_DECODE && desc_i.max_it != '0) || op_encode;
+  assign code_ok = op_ok && z_legal(
       z
-  ) && desc_i.max_it != '0 && desc_i.c != '0 && desc_i.tbs != '0 && desc_i.tbs[2:0] == '0 &&
-      desc_i.kp <= full_k && desc_i.kp > two_z;
+  ) && desc_i.c != '0 && desc_i.tbs != '0 && desc_i.tbs[2:0] == '0 && desc_i.kp <= full_k &&
+      desc_i.kp > two_z;
   assign ncb_ok = desc_i.ncb == '0
       || (desc_i.ncb >= NCB_W'(full_k - two_z) && desc_i.ncb <= full_n);
   assign e_ok = desc_i.e0_count <= desc_i.c && (!e0_used || e_fits_qm(
@@ -140,9 +144,10 @@ module dlp_jobq_setup
   )) && (!e1_used || e_fits_qm(
       desc_i.e1, desc_i.qm
   ));
-  assign addr_ok = (!desc_i.harq_combine || desc_i.harq_in_addr[BEAT_BYTES_W-1:0] == '0)
+  assign addr_ok = op_encode
+      || ((!desc_i.harq_combine || desc_i.harq_in_addr[BEAT_BYTES_W-1:0] == '0)
       && (!desc_i.harq_write || desc_i.harq_out_addr[BEAT_BYTES_W-1:0] == '0)
-      && desc_i.status_addr[1:0] == '0;
+      && desc_i.status_addr[1:0] == '0);
   assign seg_ok = (desc_i.c == CB_W'(1)) ? (A_W + 1)'(desc_i.kp) == tb_plus_crc
       : desc_i.kp >= KP_W'(CB_CRC_BITS) && desc_i.kp[2:0] == '0;
   assign fields_ok = code_ok && ncb_ok && e_ok && addr_ok && seg_ok;
@@ -159,7 +164,7 @@ module dlp_jobq_setup
   logic [NCB_W-1:0] ceil_n_q;
   cost_t lat_ncb_q;
   cost_t wb_q;
-  logic [E_W:0] read_beats_q;
+  logic [E_W-2:0] read_quarter_q;
   cost_t tail_q;
   cost_t fe_a_q;
   cost_t fe_b_q;
@@ -170,6 +175,21 @@ module dlp_jobq_setup
   cost_t t_swap;
   cost_t cpi;
 
+  // encode static cost
+  logic [KP_W-1:0] ceil_k_q;
+  cost_t enc_ip_q;
+  cost_t enc_yo_q;
+  cost_t enc_fixed_q;
+  cost_t enc_s_q;
+  cost_t enc_lo_cb_q;
+  cost_t enc_base_q;
+  cost_t enc_tcb_q;
+  cost_t enc_rem_q;
+  cost_t enc_nnz;
+  logic enc_fits;
+
+  assign enc_nnz = desc_i.bg ? cost_t'(dlp_bg_pkg::BG2_NNZ) : cost_t'(dlp_bg_pkg::BG1_NNZ);
+
   assign t_swap = cost_t'(bg_sys_cols(desc_i.bg)) + cost_t'(CAP_SWAP_OVH);
   assign cpi = desc_i.bg ? cost_t'(dlp_sched_pkg::CPI_BG2) : cost_t'(dlp_sched_pkg::CPI_BG1);
 
@@ -179,6 +199,7 @@ module dlp_jobq_setup
   cost_t mul_swap_q;
   cost_t mul_fe2_q;
   cost_t mul_kp_q;
+  cost_t mul_enc_q;
   logic [CB_W-1:0] c_minus_one;
   cost_t kp_payload;
 
@@ -229,7 +250,8 @@ module dlp_jobq_setup
   logic budget_ok_q;
   logic [ITER_W-1:0] cap_q;
 
-  assign cand_ok = RING_HI ? (b_q <= rem_hi_q) : (b_q <= rem_q && mul_fe2_q <= rem_q);
+  assign enc_fits = mul_enc_q <= enc_rem_q;
+  assign cand_ok  = RING_HI ? (b_q <= rem_hi_q) : (b_q <= rem_q && mul_fe2_q <= rem_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,8 +299,8 @@ module dlp_jobq_setup
         ST_INIT2: begin
           cand_q <= '0;
           cap_q <= '0;
-          budget_ok_q <= 1'b0;
-          state_q <= desc_ok_q ? ST_CAP : ST_DONE;
+          budget_ok_q <= op_encode && enc_fits;
+          state_q <= (desc_ok_q && !op_encode) ? ST_CAP : ST_DONE;
         end
         ST_CAP: begin
           if (cand_ok) begin
@@ -315,6 +337,7 @@ module dlp_jobq_setup
         ceil_ncb_q <= NCB_W'(ceil_beats(32'(ncb_q)));
         ceil_e_q <= E_W'(ceil_beats(32'(e_max_q)));
         ceil_n_q <= NCB_W'(ceil_beats(32'(full_n_q)));
+        ceil_k_q <= KP_W'(ceil_beats(32'(full_k)));
         tail_q <= cost_t'(bg_sys_cols(
             desc_i.bg
         )) + (cost_t'(desc_i.kp) >>> TAIL_KP_SHIFT) + (cost_t'(latency_q) << 1) +
@@ -334,17 +357,26 @@ module dlp_jobq_setup
       end
       ST_PREP3: begin
         lat_ncb_q <= cost_t'(latency_q) + cost_t'(ceil_ncb_q);
-        wb_q <= cost_t'(latency_q) + cost_t'(ceil_ncb_q) + cost_t'(ceil_ncb_q >> 2);
-        read_beats_q <= (E_W + 1)'(ceil_e_q) + (desc_i.harq_combine ? (E_W + 1)'(ceil_ncb_q) : '0);
+        wb_q <= cost_t'(latency_q) + cost_t'(ceil_ncb_q) + cost_t'(ceil_ncb_q[NCB_W-1:2]);
+        read_quarter_q <= (E_W - 1)'(((E_W + 1)'(ceil_e_q)
+            + (desc_i.harq_combine ? (E_W + 1)'(ceil_ncb_q) : '0)) >> 2);
         fe_a_q <= cost_t'(latency_q) + cost_t'(ceil_e_q) + cost_t'(ceil_n_q);
         fe_b_q <= cost_t'(bg_cols(
             desc_i.bg
         )) + cost_t'(1) + cost_t'(CAP_FE_OVH) + (passes_qm <<< 1);
         t0_part_q <= cost_t'(latency_q) + cost_t'(CAP_DESC_OVH) + cost_t'(CAP_INT_OVH) + tail_q;
+        enc_ip_q <= (cost_t'(ceil_k_q) <<< 1) + enc_nnz + cost_t'(ENC_PAR_OVH);
+        enc_yo_q <= cost_t'(bg_cols(
+            desc_i.bg
+        )) - cost_t'(2) + cost_t'(ceil_e_q) + (cost_t'(desc_i.qm) <<< 1);
+        enc_fixed_q <= (cost_t'(latency_q) <<< 2) + cost_t'(CAP_DESC_OVH) + cost_t'(CAP_INT_OVH)
+            + cost_t'(CAP_TAIL_OVH) + cost_t'(ENC_PRE_OVH);
       end
       ST_PREP4: begin
         t_fe1_q <= fe_a_q + fe_b_q + (desc_i.harq_combine ? lat_ncb_q : '0)
-            + cost_t'(read_beats_q[E_W:2]);
+            + cost_t'(read_quarter_q);
+        enc_s_q <= enc_ip_q + enc_yo_q + cost_t'(ENC_CB_OVH);
+        enc_lo_cb_q <= ((enc_ip_q > enc_yo_q) ? enc_ip_q : enc_yo_q) + cost_t'(ENC_CB_OVH);
       end
       ST_PREP5: begin
         t_fe2_q <= t_fe1_q + ((desc_i.harq_combine && desc_i.harq_write) ? wb_q : '0);
@@ -353,12 +385,16 @@ module dlp_jobq_setup
         mul_swap_q <= '0;
         mul_fe2_q <= '0;
         mul_kp_q <= '0;
+        mul_enc_q <= '0;
+        enc_base_q <= enc_fixed_q + enc_s_q;
+        enc_tcb_q <= RING_HI ? enc_s_q : enc_lo_cb_q;
       end
       ST_MUL: begin
         if (c_minus_one[step_q[STEP_W-2:0]]) begin
           mul_cpi_q  <= mul_cpi_q + (cpi <<< step_q);
           mul_swap_q <= mul_swap_q + (t_swap <<< step_q);
           mul_fe2_q  <= mul_fe2_q + (t_fe2_q <<< step_q);
+          mul_enc_q  <= mul_enc_q + (enc_tcb_q <<< step_q);
         end
         if (desc_i.c[step_q[STEP_W-2:0]]) begin
           mul_kp_q <= mul_kp_q + (kp_payload <<< step_q);
@@ -370,7 +406,8 @@ module dlp_jobq_setup
       end
       ST_INIT1: begin
         rem_q <= cost_t'(desc_i.budget) - t0_q - t_swap;
-        b_q   <= mul_swap_q;
+        b_q <= mul_swap_q;
+        enc_rem_q <= cost_t'(desc_i.budget) - enc_base_q;
       end
       ST_INIT2: begin
         rem_hi_q <= rem_q - mul_fe2_q;
