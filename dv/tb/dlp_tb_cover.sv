@@ -1,0 +1,716 @@
+module dlp_tb_cover
+  import dlp_pkg::*;
+  import dlp_tb_pkg::*;
+();
+
+  localparam int unsigned RINGS = 2;
+  localparam int unsigned IDS = 16;
+
+  // AXI IDs of the interface specification, index 0 for the normal ring and 1 for the high ring
+  localparam logic [3:0] ID_DESC = 4'd0;
+  localparam logic [3:0] ID_REC = 4'd0;
+  localparam logic [3:0] ID_LLR[RINGS] = '{4'd1, 4'd2};
+  localparam logic [3:0] ID_HARQ_RD[RINGS] = '{4'd3, 4'd4};
+  localparam logic [3:0] ID_HARQ_WR[RINGS] = '{4'd1, 4'd2};
+  localparam logic [3:0] ID_OUT[RINGS] = '{4'd3, 4'd4};
+
+  localparam logic [11:0] OFFSET_ERR_STATUS = 12'h048;
+  localparam logic [11:0] OFFSET_ERR_HEAD0 = 12'h04C;
+  localparam logic [11:0] OFFSET_RING_SIZE = 12'h004;
+
+  typedef enum int {
+    AXI_AR_STALL,
+    AXI_AW_STALL,
+    AXI_W_STALL,
+    AXI_R_INTERLEAVE,
+    AXI_R_REORDER,
+    AXI_RD_ERR_DESC,
+    AXI_RD_ERR_LLR,
+    AXI_WR_ERR_REC,
+    AXI_WR_ERR_HARQ,
+    AXI_WR_ERR_OUT
+  } axi_event_e;
+
+  typedef enum int {
+    REG_SLVERR,
+    REG_ERR_OVERFLOW,
+    REG_IRQ_HI,
+    REG_IRQ_LO,
+    REG_IRQ_ERR,
+    REG_DB_PENDING_LO,
+    REG_DB_PENDING_HI,
+    REG_RESET_BUSY,
+    REG_RESET_IDLE
+  } reg_event_e;
+
+  typedef enum int {
+    CHECK_Z,
+    CHECK_QM,
+    CHECK_MAX_IT,
+    CHECK_KP,
+    CHECK_NCB,
+    CHECK_E
+  } check_e;
+
+  typedef struct {
+    logic [3:0]  id;
+    logic [31:0] addr;
+    int unsigned beats;
+    longint unsigned order;
+  } burst_t;
+
+  logic         clk;
+  logic         rst_n;
+  logic [  3:0] arid;
+  logic [ 31:0] araddr;
+  logic [  7:0] arlen;
+  logic         arvalid;
+  logic         arready;
+  logic [  3:0] rid;
+  logic [511:0] rdata;
+  logic [  1:0] rresp;
+  logic         rlast;
+  logic         rvalid;
+  logic         rready;
+  logic [  3:0] awid;
+  logic [ 31:0] awaddr;
+  logic [  7:0] awlen;
+  logic         awvalid;
+  logic         awready;
+  logic [511:0] wdata;
+  logic         wvalid;
+  logic         wready;
+  logic [  3:0] bid;
+  logic [  1:0] bresp;
+  logic         bvalid;
+  logic         bready;
+  logic [ 11:0] paddr;
+  logic         psel;
+  logic         penable;
+  logic         pwrite;
+  logic [ 31:0] pwdata;
+  logic         pready;
+  logic [ 31:0] prdata;
+  logic         pslverr;
+  logic [  2:0] irq;
+
+  assign clk = tb_top.clk_i;
+  assign rst_n = tb_top.rst_ni;
+  assign arid = tb_top.arid;
+  assign araddr = tb_top.araddr;
+  assign arlen = tb_top.arlen;
+  assign arvalid = tb_top.arvalid;
+  assign arready = tb_top.arready;
+  assign rid = tb_top.rid;
+  assign rdata = tb_top.rdata;
+  assign rresp = tb_top.rresp;
+  assign rlast = tb_top.rlast;
+  assign rvalid = tb_top.rvalid;
+  assign rready = tb_top.rready;
+  assign awid = tb_top.awid;
+  assign awaddr = tb_top.awaddr;
+  assign awlen = tb_top.awlen;
+  assign awvalid = tb_top.awvalid;
+  assign awready = tb_top.awready;
+  assign wdata = tb_top.wdata;
+  assign wvalid = tb_top.wvalid;
+  assign wready = tb_top.wready;
+  assign bid = tb_top.bid;
+  assign bresp = tb_top.bresp;
+  assign bvalid = tb_top.bvalid;
+  assign bready = tb_top.bready;
+  assign paddr = tb_top.paddr;
+  assign psel = tb_top.psel;
+  assign penable = tb_top.penable;
+  assign pwrite = tb_top.pwrite;
+  assign pwdata = tb_top.pwdata;
+  assign pready = tb_top.pready;
+  assign prdata = tb_top.prdata;
+  assign pslverr = tb_top.pslverr;
+  assign irq = {tb_top.irq_err, tb_top.irq_lo, tb_top.irq_hi};
+
+  // unit interfaces of the top level
+  logic         [1:0] task_valid;
+  logic         [1:0] task_ready;
+  dlp_cb_task_t [1:0] task_info;
+  logic         [1:0] cb_done_valid;
+  logic         [1:0] cb_done_ready;
+  dlp_cb_done_t [1:0] cb_done;
+
+  assign task_valid = tb_top.u_dut.jobq_rrec_task_valid;
+  assign task_ready = tb_top.u_dut.rrec_jobq_task_ready;
+  assign task_info = tb_top.u_dut.jobq_rrec_task;
+  assign cb_done_valid = tb_top.u_dut.out_jobq_cb_done_valid;
+  assign cb_done_ready = tb_top.u_dut.jobq_out_cb_done_ready;
+  assign cb_done = tb_top.u_dut.out_jobq_cb_done;
+
+  // decode contexts of the sequencer
+  logic         [1:0] ctx_start;
+  logic         [1:0] ctx_done;
+  dlp_cb_task_t [1:0] ctx_task;
+  logic               decide_valid;
+  logic               decide_ctx;
+
+  assign ctx_start = tb_top.u_dut.u_core.sched_llrmem_start;
+  assign ctx_done = tb_top.u_dut.u_core.sched_llrmem_done;
+  assign ctx_task = tb_top.u_dut.u_core.llrmem_sched_task;
+  assign decide_valid = tb_top.u_dut.u_core.term_sched_decide_valid;
+  assign decide_ctx = tb_top.u_dut.u_core.term_sched_decide_ctx;
+
+  covergroup cg_code with function sample (
+      bit bg,
+      int unsigned ils,
+      int unsigned z,
+      int unsigned qm,
+      int unsigned rv,
+      bit limited,
+      int unsigned c,
+      bit split,
+      int unsigned crc,
+      bit smallest_tb,
+      bit largest_cb,
+      int unsigned harq
+  );
+    cp_bg: coverpoint bg {bins bg1 = {0}; bins bg2 = {1};}
+    cp_ils: coverpoint ils {bins set[] = {[0 : 7]};}
+    cp_z_edge: coverpoint z {bins smallest = {2}; bins largest = {384};}
+    cp_qm: coverpoint qm {bins qm1 = {1}; bins qm2 = {2}; bins qm4 = {4}; bins qm6 = {6}; bins qm8 = {8};}
+    cp_rv: coverpoint rv {bins rv[] = {[0 : 3]};}
+    cp_ncb: coverpoint limited {bins full = {0}; bins limited = {1};}
+    cp_c: coverpoint c {bins one = {1}; bins two = {2}; bins three_up = {[3 : 255]};}
+    cp_split: coverpoint split {bins e_split = {1};}
+    cp_crc: coverpoint crc {bins c1_crc16 = {0}; bins c1_crc24a = {1}; bins crc24b = {2};}
+    cp_smallest_tb: coverpoint smallest_tb {bins a8 = {1};}
+    cp_largest_cb: coverpoint largest_cb {bins kp8448 = {1};}
+    cp_harq: coverpoint harq {bins fresh = {0}; bins write = {1}; bins combine_write = {3};}
+    x_bg_ils: cross cp_bg, cp_ils;
+    x_rv_ncb: cross cp_rv, cp_ncb;
+  endgroup
+
+  covergroup cg_rate with function sample (
+      int unsigned repeat_class,
+      bit combine,
+      int unsigned filler_class
+  );
+    cp_repeat: coverpoint repeat_class {bins single = {0}; bins over_ncb = {1}; bins over_twice = {2};}
+    cp_combine: coverpoint combine {bins fresh = {0}; bins combine = {1};}
+    cp_filler: coverpoint filler_class {bins k0_in_span = {1}; bins span_from_below = {2}; bins span_after_wrap = {3};}
+    x_repeat_combine: cross cp_repeat, cp_combine;
+  endgroup
+
+  covergroup cg_result with function sample (
+      bit early_term,
+      bit budget_hit,
+      bit read_error,
+      bit harq_suppressed,
+      bit crc_pass,
+      bit crc_na
+  );
+    cp_early_term: coverpoint early_term {bins stop = {1};}
+    cp_budget_hit: coverpoint budget_hit {bins capped = {1};}
+    cp_read_error: coverpoint {read_error, harq_suppressed} {bins suppressed = {2'b11};}
+    cp_crc: coverpoint {crc_na, crc_pass} {bins cb_pass = {2'b01}; bins no_cb_crc = {2'b10};}
+  endgroup
+
+  covergroup cg_job with function sample (
+      bit hi,
+      bit tb_crc_pass,
+      bit desc_error,
+      int unsigned cap_class,
+      bit repeat_cap,
+      bit overrun,
+      int unsigned abort_class,
+      bit fetch_error
+  );
+    cp_ring: coverpoint {hi, tb_crc_pass} {bins lo_pass = {2'b01}; bins hi_pass = {2'b11};}
+    cp_desc_error: coverpoint desc_error {bins rejected = {1};}
+    cp_cap: coverpoint cap_class {bins not_covered = {1}; bins below_max_it = {2}; bins max_it = {3};}
+    cp_repeat_cap: coverpoint repeat_cap {bins below_max_it = {1};}
+    cp_overrun: coverpoint overrun {bins overrun = {1};}
+    cp_abort: coverpoint abort_class {bins queued = {1}; bins running = {2};}
+    cp_fetch_error: coverpoint fetch_error {bins fetch_error = {1};}
+  endgroup
+
+  covergroup cg_check with function sample (int unsigned check);
+    cp_check: coverpoint check {
+      bins z = {CHECK_Z}; bins qm = {CHECK_QM}; bins max_it = {CHECK_MAX_IT}; bins kp = {CHECK_KP};
+      bins ncb = {CHECK_NCB}; bins e = {CHECK_E};
+    }
+  endgroup
+
+  covergroup cg_preempt with function sample (int unsigned when);
+    cp_when: coverpoint when {bins earlier_iteration = {0}; bins capped_iteration = {1};}
+  endgroup
+
+  covergroup cg_harq with function sample (bit saturated);
+    cp_reread: coverpoint saturated {bins rewritten = {0}; bins saturated = {1};}
+  endgroup
+
+  covergroup cg_axi with function sample (axi_event_e event_id);
+    cp_event: coverpoint event_id {
+      bins ar_stall = {AXI_AR_STALL}; bins aw_stall = {AXI_AW_STALL}; bins w_stall = {AXI_W_STALL};
+      bins r_interleave = {AXI_R_INTERLEAVE}; bins r_reorder = {AXI_R_REORDER};
+      bins rd_err_desc = {AXI_RD_ERR_DESC}; bins rd_err_llr = {AXI_RD_ERR_LLR};
+      bins wr_err_rec = {AXI_WR_ERR_REC}; bins wr_err_harq = {AXI_WR_ERR_HARQ};
+      bins wr_err_out = {AXI_WR_ERR_OUT};
+    }
+  endgroup
+
+  covergroup cg_reg with function sample (reg_event_e event_id);
+    cp_event: coverpoint event_id {
+      bins slverr = {REG_SLVERR}; bins err_overflow = {REG_ERR_OVERFLOW}; bins irq_hi = {REG_IRQ_HI};
+      bins irq_lo = {REG_IRQ_LO}; bins irq_err = {REG_IRQ_ERR}; bins db_pending_lo = {REG_DB_PENDING_LO};
+      bins db_pending_hi = {REG_DB_PENDING_HI}; bins reset_busy = {REG_RESET_BUSY};
+      bins reset_idle = {REG_RESET_IDLE};
+    }
+  endgroup
+
+  covergroup cg_errlog with function sample (int unsigned code);
+    cp_code: coverpoint code {
+      bins axi_read = {ERR_AXI_READ}; bins axi_write = {ERR_AXI_WRITE};
+      bins record_write = {ERR_RECORD_WRITE}; bins ring_overflow = {ERR_RING_OVERFLOW};
+      bins apb_unmapped = {ERR_APB_UNMAPPED}; bins abort_dropped = {ERR_ABORT_DROPPED};
+      bins descriptor = {ERR_DESCRIPTOR};
+    }
+  endgroup
+
+  cg_code    cov_code = new();
+  cg_rate    cov_rate = new();
+  cg_result  cov_result = new();
+  cg_job     cov_job = new();
+  cg_check   cov_check = new();
+  cg_preempt cov_preempt = new();
+  cg_harq    cov_harq = new();
+  cg_axi     cov_axi = new();
+  cg_reg     cov_reg = new();
+  cg_errlog  cov_errlog = new();
+
+  // transfers in flight and what they carried
+  burst_t                      rd_q         [IDS] [$];
+  burst_t                      wr_q         [$];
+  int unsigned                 rd_beat      [IDS];
+  int unsigned                 wr_beat;
+  longint unsigned             rd_order;
+  bit                          rd_waiting   [longint unsigned];
+  logic            [      3:0] r_last_id;
+  bit                          r_open;
+  dlp_desc_t                   desc_at      [logic [31:0]];
+  bit                          fetch_failed [logic [31:0]];
+  bit                          harq_written [logic [31:0]];
+  bit                          started      [logic [31:0]];
+
+  // ring registers as written over APB
+  logic            [     31:0] ring_base    [RINGS];
+  int unsigned                 ring_size    [RINGS];
+  int unsigned                 pending      [RINGS];
+  bit                          released;
+  logic            [      2:0] irq_q;
+
+  // normal-ring decode context
+  bit                          lo_active;
+  int unsigned                 lo_iterations;
+  int unsigned                 lo_cap;
+
+  initial begin
+    rd_order = 0;
+    released = 1'b0;
+    irq_q = '0;
+    lo_active = 1'b0;
+    for (int ring = 0; ring < RINGS; ring++) begin
+      ring_base[ring] = '0;
+      ring_size[ring] = 0;
+      pending[ring] = 0;
+    end
+  end
+
+  function automatic int ring_of(input logic [31:0] slot);
+    for (int ring = 0; ring < RINGS; ring++) begin
+      if (slot >= ring_base[ring] && slot < ring_base[ring] + 32'(ring_size[ring] * BEAT_BYTES)) begin
+        return ring;
+      end
+    end
+    return -1;
+  endfunction
+
+  // code-block quantities of the specification
+  function automatic int unsigned info_bits(input dlp_desc_t desc);
+    return desc.bg ? 10 * int'(desc.z) : 22 * int'(desc.z);
+  endfunction
+
+  function automatic int unsigned full_bits(input dlp_desc_t desc);
+    return desc.bg ? 50 * int'(desc.z) : 66 * int'(desc.z);
+  endfunction
+
+  function automatic int unsigned buffer_bits(input dlp_desc_t desc);
+    return desc.ncb == '0 ? full_bits(desc) : int'(desc.ncb);
+  endfunction
+
+  function automatic int unsigned start_position(input dlp_desc_t desc);
+    int unsigned factor;
+    case (desc.rv)
+      2'd1: factor = desc.bg ? 13 : 17;
+      2'd2: factor = desc.bg ? 25 : 33;
+      2'd3: factor = desc.bg ? 43 : 56;
+      default: factor = 0;
+    endcase
+    return int'((longint'(factor) * buffer_bits(desc)) / longint'(full_bits(desc))) * int'(desc.z);
+  endfunction
+
+  function automatic int unsigned block_e(input dlp_desc_t desc, input int unsigned block);
+    return block < int'(desc.e0_count) ? int'(desc.e0) : int'(desc.e1);
+  endfunction
+
+  function automatic bit repeats(input dlp_desc_t desc);
+    int unsigned plain;
+    plain = buffer_bits(desc) - (info_bits(desc) - int'(desc.kp));
+    for (int unsigned block = 0; block < int'(desc.c); block++) begin
+      if (block_e(desc, block) > plain) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // lifting sizes a 2^j with a odd, and the set index of a
+  function automatic int unsigned odd_part(input int unsigned z);
+    int unsigned base;
+    base = z;
+    while (base > 2 && base % 2 == 0) begin
+      base = base / 2;
+    end
+    return base;
+  endfunction
+
+  function automatic bit lifting_size(input int unsigned z);
+    return z >= 2 && z <= 384 && odd_part(z) inside {2, 3, 5, 7, 9, 11, 13, 15};
+  endfunction
+
+  function automatic int unsigned set_index(input int unsigned z);
+    case (odd_part(z))
+      2: return 0;
+      3: return 1;
+      5: return 2;
+      7: return 3;
+      9: return 4;
+      11: return 5;
+      13: return 6;
+      default: return 7;
+    endcase
+  endfunction
+
+  // the checks of the specification that a rejected decode fails
+  function automatic void sample_checks(input dlp_desc_t desc);
+    int unsigned k;
+    int unsigned tb_crc;
+    k = info_bits(desc);
+    if (!lifting_size(int'(desc.z))) begin
+      cov_check.sample(CHECK_Z);
+      return;
+    end
+    if (!(desc.qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8})) begin
+      cov_check.sample(CHECK_QM);
+    end
+    if (desc.max_it == '0) begin
+      cov_check.sample(CHECK_MAX_IT);
+    end
+    tb_crc = desc.tbs <= 3824 ? 16 : 24;
+    if ((desc.c == 8'd1 && int'(desc.kp) != int'(desc.tbs) + tb_crc) ||
+        (desc.c > 8'd1 && int'(desc.c) * (int'(desc.kp) - 24) != int'(desc.tbs) + 24) ||
+        int'(desc.kp) <= 2 * int'(desc.z) || int'(desc.kp) > k) begin
+      cov_check.sample(CHECK_KP);
+    end
+    if (desc.ncb != '0 && (int'(desc.ncb) < k - 2 * int'(desc.z) || int'(desc.ncb) > full_bits(desc))) begin
+      cov_check.sample(CHECK_NCB);
+    end
+    if (desc.qm != '0 && ((desc.e0_count != '0 && int'(desc.e0) % int'(desc.qm) != 0) ||
+                          (desc.e0_count < desc.c && int'(desc.e1) % int'(desc.qm) != 0))) begin
+      cov_check.sample(CHECK_E);
+    end
+  endfunction
+
+  // parameters of a decode that ran, per job and per code block
+  function automatic void sample_code(input dlp_desc_t desc);
+    int unsigned k0;
+    int unsigned ncb;
+    int unsigned fillers;
+    int unsigned plain;
+    int unsigned first;
+    int unsigned last;
+    int unsigned e;
+    int unsigned crc;
+    int unsigned repeat_class;
+    int unsigned filler_class;
+    k0 = start_position(desc);
+    ncb = buffer_bits(desc);
+    fillers = info_bits(desc) - int'(desc.kp);
+    plain = ncb - fillers;
+    first = int'(desc.kp) - 2 * int'(desc.z);
+    last = info_bits(desc) - 2 * int'(desc.z);
+    crc = desc.c != 8'd1 ? 2 : desc.tbs <= 3824 ? 0 : 1;
+    cov_code.sample(desc.bg, set_index(int'(desc.z)), int'(desc.z), int'(desc.qm), int'(desc.rv),
+                    desc.ncb != '0, int'(desc.c), desc.e0_count != '0 && desc.e0_count < desc.c,
+                    crc, desc.tbs == 21'd8, desc.c == 8'd1 && desc.kp == 14'd8448,
+                    int'({desc.harq_combine, desc.harq_write}));
+    for (int unsigned block = 0; block < int'(desc.c); block++) begin
+      e = block_e(desc, block);
+      repeat_class = e > 2 * plain ? 2 : e > plain ? 1 : 0;
+      filler_class = 0;
+      if (fillers != 0) begin
+        if (k0 >= first && k0 < last) begin
+          filler_class = 1;
+        end else if (k0 < first && e > first - k0) begin
+          filler_class = 2;
+        end else if (k0 >= last && e > ncb - k0 + first) begin
+          filler_class = 3;
+        end
+      end
+      cov_rate.sample(repeat_class, desc.harq_combine, filler_class);
+    end
+  endfunction
+
+  function automatic void sample_record(input logic [31:0] slot, input dlp_job_rec_t rec);
+    dlp_desc_t   desc;
+    bit          known;
+    bit          ran;
+    int          ring;
+    int unsigned cap_class;
+    int unsigned abort_class;
+    known = desc_at.exists(slot);
+    desc = known ? desc_at[slot] : '0;
+    ran = started.exists(slot);
+    ring = ring_of(slot);
+    if (ring >= 0 && pending[ring] != 0) begin
+      pending[ring]--;
+    end
+    cap_class = 0;
+    if (known && desc.opcode == OP_DECODE && !rec.desc_error && !rec.aborted && !rec.axi_error) begin
+      cap_class = rec.cap == '0 ? (rec.budget_hit ? 1 : 0) : rec.cap < desc.max_it ? 2 : 3;
+    end
+    abort_class = rec.aborted ? (ran ? 2 : 1) : 0;
+    cov_job.sample(ring == 1, rec.tb_crc_pass, rec.desc_error, cap_class,
+                   cap_class == 2 && repeats(desc), rec.budget_overrun, abort_class,
+                   rec.axi_error && fetch_failed.exists(slot));
+    started.delete(slot);
+    if (!known || desc.opcode != OP_DECODE) begin
+      return;
+    end
+    if (rec.desc_error) begin
+      sample_checks(desc);
+    end else if (ran) begin
+      sample_code(desc);
+    end
+  endfunction
+
+  // reads: descriptors, HARQ buffers read back, order and errors
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < IDS; id++) begin
+        rd_q[id].delete();
+        rd_beat[id] = 0;
+      end
+      rd_waiting.delete();
+      r_open = 1'b0;
+    end else begin
+      if (arvalid && !arready) begin
+        cov_axi.sample(AXI_AR_STALL);
+      end
+      if (arvalid && arready) begin
+        rd_q[arid].push_back('{id: arid, addr: araddr, beats: int'(arlen) + 1, order: rd_order});
+        rd_waiting[rd_order] = 1'b1;
+        rd_order++;
+      end
+      if (rvalid && rready && rd_q[rid].size() != 0) begin
+        burst_t      burst;
+        logic [31:0] addr;
+        bit          saturated;
+        burst = rd_q[rid][0];
+        addr  = burst.addr + 32'(rd_beat[rid] * BEAT_BYTES);
+        if (r_open && rid != r_last_id) begin
+          cov_axi.sample(AXI_R_INTERLEAVE);
+        end
+        // an older burst of another ID still waiting for its first beat
+        if (rd_beat[rid] == 0) begin
+          foreach (rd_waiting[order]) begin
+            if (order < burst.order) begin
+              cov_axi.sample(AXI_R_REORDER);
+            end
+            break;
+          end
+          rd_waiting.delete(burst.order);
+        end
+        if (rresp != AXI_RESP_OKAY) begin
+          if (rid == ID_DESC) begin
+            cov_axi.sample(AXI_RD_ERR_DESC);
+            desc_at.delete(addr);
+            fetch_failed[addr] = 1'b1;
+          end else if (rid == ID_LLR[0] || rid == ID_LLR[1]) begin
+            cov_axi.sample(AXI_RD_ERR_LLR);
+          end
+        end else if (rid == ID_DESC) begin
+          desc_at[addr] = dlp_desc_t'(rdata);
+          fetch_failed.delete(addr);
+        end else if ((rid == ID_HARQ_RD[0] || rid == ID_HARQ_RD[1]) && harq_written.exists(addr)) begin
+          saturated = 1'b0;
+          for (int b = 0; b < BEAT_BYTES; b++) begin
+            saturated |= rdata[8*b+:8] == 8'h81 || rdata[8*b+:8] == 8'h80;
+          end
+          cov_harq.sample(saturated);
+        end
+        r_last_id = rid;
+        r_open = !rlast;
+        rd_beat[rid]++;
+        if (rlast) begin
+          void'(rd_q[rid].pop_front());
+          rd_beat[rid] = 0;
+        end
+      end
+    end
+  end
+
+  // writes: job records, HARQ write-back and error responses
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_q.delete();
+      wr_beat = 0;
+    end else begin
+      if (awvalid && !awready) begin
+        cov_axi.sample(AXI_AW_STALL);
+      end
+      if (wvalid && !wready) begin
+        cov_axi.sample(AXI_W_STALL);
+      end
+      if (awvalid && awready) begin
+        wr_q.push_back('{id: awid, addr: awaddr, beats: int'(awlen) + 1, order: 0});
+      end
+      if (wvalid && wready && wr_q.size() != 0) begin
+        logic [31:0] addr;
+        addr = wr_q[0].addr + 32'(wr_beat * BEAT_BYTES);
+        if (wr_q[0].id == ID_REC) begin
+          sample_record(addr, dlp_job_rec_t'(wdata));
+        end else if (wr_q[0].id == ID_HARQ_WR[0] || wr_q[0].id == ID_HARQ_WR[1]) begin
+          harq_written[addr] = 1'b1;
+        end
+        wr_beat++;
+        if (wr_beat == wr_q[0].beats) begin
+          void'(wr_q.pop_front());
+          wr_beat = 0;
+        end
+      end
+      if (bvalid && bready && bresp != AXI_RESP_OKAY) begin
+        if (bid == ID_REC) begin
+          cov_axi.sample(AXI_WR_ERR_REC);
+        end else if (bid == ID_HARQ_WR[0] || bid == ID_HARQ_WR[1]) begin
+          cov_axi.sample(AXI_WR_ERR_HARQ);
+        end else if (bid == ID_OUT[0] || bid == ID_OUT[1]) begin
+          cov_axi.sample(AXI_WR_ERR_OUT);
+        end
+      end
+    end
+  end
+
+  // code blocks handed to the front end, and their results
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int ring = 0; ring < RINGS; ring++) begin
+        if (task_valid[ring] && task_ready[ring]) begin
+          started[ring_base[ring]+32'(int'(task_info[ring].slot) * BEAT_BYTES)] = 1'b1;
+        end
+        if (cb_done_valid[ring] && cb_done_ready[ring]) begin
+          cov_result.sample(cb_done[ring].rec.early_term, cb_done[ring].rec.budget_hit,
+                            cb_done[ring].rec.read_error, cb_done[ring].rec.harq_suppressed,
+                            cb_done[ring].rec.crc_pass, cb_done[ring].rec.crc_na);
+        end
+      end
+    end
+  end
+
+  // a high-ring decode that interrupts a normal-ring one, by the iteration it meets
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lo_active = 1'b0;
+    end else begin
+      if (ctx_start[PRIO_HI] && lo_active && lo_iterations < lo_cap) begin
+        cov_preempt.sample(lo_iterations + 1 == lo_cap ? 1 : 0);
+      end
+      if (decide_valid && decide_ctx == 1'(PRIO_LO)) begin
+        lo_iterations++;
+      end
+      if (ctx_done[PRIO_LO]) begin
+        lo_active = 1'b0;
+      end
+      if (ctx_start[PRIO_LO]) begin
+        lo_active = 1'b1;
+        lo_iterations = 0;
+        lo_cap = ctx_task[PRIO_LO].cap < ctx_task[PRIO_LO].max_it ? int'(ctx_task[PRIO_LO].cap) :
+            int'(ctx_task[PRIO_LO].max_it);
+      end
+    end
+  end
+
+  // a reset after the first one, with or without jobs in the rings
+  always @(negedge rst_n) begin
+    if (released) begin
+      cov_reg.sample(pending[0] + pending[1] != 0 ? REG_RESET_BUSY : REG_RESET_IDLE);
+    end
+    for (int ring = 0; ring < RINGS; ring++) begin
+      pending[ring] = 0;
+      ring_base[ring] = '0;
+      ring_size[ring] = 0;
+    end
+    started.delete();
+    desc_at.delete();
+    fetch_failed.delete();
+    harq_written.delete();
+  end
+
+  // registers, error log, interrupt outputs and doorbells
+  always @(posedge clk) begin
+    logic [2:0] rising;
+    if (rst_n) begin
+      released = 1'b1;
+    end
+    if (psel && penable && pready) begin
+      if (pslverr) begin
+        cov_reg.sample(REG_SLVERR);
+      end
+      if (!pwrite && paddr == OFFSET_ERR_HEAD0 && prdata[31]) begin
+        cov_errlog.sample(int'(prdata[3:0]));
+      end
+      if (!pwrite && paddr == OFFSET_ERR_STATUS && prdata[8]) begin
+        cov_reg.sample(REG_ERR_OVERFLOW);
+      end
+      if (pwrite && !pslverr) begin
+        for (int ring = 0; ring < RINGS; ring++) begin
+          logic [11:0] base;
+          base = ring == 1 ? REG_Q_HI_BASE : REG_Q_LO_BASE;
+          if (paddr == base) begin
+            ring_base[ring] = {pwdata[31:6], 6'd0};
+          end
+          if (paddr == base + OFFSET_RING_SIZE) begin
+            ring_size[ring] = int'(pwdata[10:0]);
+          end
+          if (paddr == base + RING_DB && pwdata[10:0] != '0) begin
+            if (pending[ring] != 0) begin
+              cov_reg.sample(ring == 1 ? REG_DB_PENDING_HI : REG_DB_PENDING_LO);
+            end
+            pending[ring] += int'(pwdata[10:0]);
+          end
+        end
+      end
+    end
+    rising = irq & ~irq_q;
+    irq_q  = irq;
+    if (rising[0]) begin
+      cov_reg.sample(REG_IRQ_HI);
+    end
+    if (rising[1]) begin
+      cov_reg.sample(REG_IRQ_LO);
+    end
+    if (rising[2]) begin
+      cov_reg.sample(REG_IRQ_ERR);
+    end
+  end
+
+endmodule
+
+bind tb_top dlp_tb_cover u_cover ();
