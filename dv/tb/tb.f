@@ -8,4 +8,5 @@ dv/tb/dlp_tb_watchdog.sv
 dv/tb/dlp_tb_engine_mon.sv
 dv/tb/dlp_tb_loopback.sv
 dv/tb/dlp_tb_write_once.sv
+dv/tb/dlp_tb_cover.sv
 dv/tb/tb_top.sv
