@@ -41,7 +41,8 @@ TOP_TESTS := \
 	random_jobs \
 	random_memory \
 	regs_errors \
-	budget_repetition
+	budget_repetition \
+	cov_lifting_sets
 
 TB_TESTS += $(TOP_TESTS)
 
