@@ -104,9 +104,13 @@ def option_value(args, names, fallback=None):
     return fallback
 
 
+def build_slots():
+    return max(1, int(os.environ.get("COVERAGE_BUILDS", "0")) or run_checks.default_jobs() // 4)
+
+
 def build_slot():
     """Hold one of COVERAGE_BUILDS lock files, so only that many C++ builds run at once."""
-    slots = max(1, int(os.environ.get("COVERAGE_BUILDS", "1")))
+    slots = build_slots()
     while True:
         for slot in range(slots):
             handle = open(WORK / f"build{slot}.lock", "w")
@@ -185,7 +189,7 @@ def run_all(args):
     jobs = max(1, args.jobs or run_checks.default_jobs())
     units, tb_tests = test_lists()
     missing = []
-    print(f"    {jobs} parallel runs, {os.environ.get('COVERAGE_BUILDS', '1')} C++ build(s) at a time "
+    print(f"    {jobs} parallel runs, {build_slots()} C++ build(s) at a time "
           f"with {os.environ.get('TB_JOBS', 'their own')} jobs", flush=True)
 
     def launch(label, target):
@@ -208,10 +212,12 @@ def run_all(args):
         run_checks.check(tally, known, label, ok, log)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        pending = {pool.submit(launch, unit, unit) for unit in units}
+        # the top-level build is the longest and gates most runs, so it takes the first build slot
         build = pool.submit(tb_build) if tb_tests else None
-        if build is not None:
-            pending.add(build)
+        pending = {build} if build is not None else set()
+        for unit in units:
+            time.sleep(0.5)
+            pending.add(pool.submit(launch, unit, unit))
         while pending:
             done, pending = concurrent.futures.wait(
                 pending, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -367,6 +373,7 @@ class FileResult:
         self.name = name
         self.lines = {}
         self.branches = {}
+        self.arm_lines = {}
         self.excluded_lines = set()
         self.whole = None
 
@@ -400,6 +407,7 @@ def analyse(points, rtl_files, exclusions):
         if kind == "branch" or arm in BRANCH_ARMS:
             key = (line, fields.get("n", ""), arm)
             result.branches[key] = result.branches.get(key, 0) + count
+            result.arm_lines.setdefault(key, set()).update(expand_lines(fields.get("S"), line))
         for covered in expand_lines(fields.get("S"), line):
             result.lines[covered] = result.lines.get(covered, 0) + count
     for result in files.values():
@@ -430,7 +438,13 @@ def line_ranges(numbers):
     return ranges
 
 
+RETURN_ARM = re.compile(r"^\s*([\w']+\s*:\s*)?return\b")
+RETURN_NOTE = "  (leaves by return, never counted by Verilator 5.052)"
+
+
 def write_holes(files, path):
+    """Missed lines and arms with their source; arms that end in a return are marked."""
+    unmeasured = 0
     with open(path, "w") as handle:
         for result in files.values():
             if result.whole is not None:
@@ -444,9 +458,17 @@ def write_holes(files, path):
             handle.write(f"{result.name}\n")
             for low, high in line_ranges(lines):
                 span = f"{low}" if low == high else f"{low}-{high}"
-                handle.write(f"  line {span:<11} {source[low - 1].strip()[:90]}\n")
-            for line, _column, arm in branches:
-                handle.write(f"  branch {line:<5} {arm:<9} {source[line - 1].strip()[:80]}\n")
+                returns = any(RETURN_ARM.match(source[n - 1]) for n in range(low, high + 1))
+                handle.write(f"  line {span:<11} {source[low - 1].strip()[:90]}"
+                             f"{RETURN_NOTE if returns else ''}\n")
+            for key in branches:
+                line, _column, arm = key
+                returns = any(RETURN_ARM.match(source[n - 1]) for n in result.arm_lines.get(key, ())
+                              if n <= len(source))
+                unmeasured += returns
+                handle.write(f"  branch {line:<5} {arm:<9} {source[line - 1].strip()[:80]}"
+                             f"{RETURN_NOTE if returns else ''}\n")
+    return unmeasured
 
 
 def report(args, failures):
@@ -467,9 +489,8 @@ def report(args, failures):
     exclusions = read_exclusions()
     files, cover = analyse(points, rtl_files, exclusions)
 
-    out = []
-    out.append(f"coverage of {len(data)} data files, RTL of {TOP_LIST}")
-    out.append(f"{'file':<36} {'lines':>16} {'branches':>16}")
+    out = [f"coverage of {len(data)} data files, RTL of {TOP_LIST}",
+           f"{'file':<36} {'lines':>19} {'branches':>19}"]
     totals = [0, 0, 0, 0]
     ranked = []
     for result in files.values():
@@ -477,24 +498,32 @@ def report(args, failures):
             continue
         counts = result.counts()
         if counts[1] == 0 and counts[3] == 0:
-            out.append(f"{result.name:<36} {'no points':>16}")
+            out.append(f"{result.name:<36} {'no points':>19}")
             continue
         totals = [a + b for a, b in zip(totals, counts)]
-        ranked.append((percent(counts[0], counts[1]) + percent(counts[2], counts[3]), result.name))
-        out.append(f"{result.name:<36} {counts[0]:>6}/{counts[1]:<5} {percent(counts[0], counts[1]):5.1f}%"
-                   f" {counts[2]:>6}/{counts[3]:<5} {percent(counts[2], counts[3]):5.1f}%")
+        ranked.append((min(percent(counts[0], counts[1]), percent(counts[2], counts[3])), result.name))
+        out.append(f"{result.name:<36} {fraction(counts[0], counts[1])} {fraction(counts[2], counts[3])}")
     line_pct = percent(totals[0], totals[1])
     branch_pct = percent(totals[2], totals[3])
-    out.append(f"{'total':<36} {totals[0]:>6}/{totals[1]:<5} {line_pct:5.1f}%"
-               f" {totals[2]:>6}/{totals[3]:<5} {branch_pct:5.1f}%")
-    out.append("worst files: " + ", ".join(name for _, name in sorted(ranked)[:5]))
-    for result in files.values():
-        if result.whole is not None:
-            out.append(f"excluded {result.name}: {result.whole.reason}")
+    out.append(f"{'total':<36} {fraction(totals[0], totals[1])} {fraction(totals[2], totals[3])}")
+    out.append("lowest files: " + ", ".join(f"{name} ({value:.1f}%)"
+                                            for value, name in sorted(ranked)[:5]))
+    unmeasured = write_holes(files, WORK / "holes.txt")
+    if unmeasured:
+        out.append(f"{unmeasured} missed arms leave their function by return, which Verilator 5.052 "
+                   f"never counts, and they stay in the totals as missed")
+    out.append(f"missed lines and arms: {(WORK / 'holes.txt').relative_to(ROOT)}")
+    for exclusion in exclusions:
+        whole = [r.name for r in files.values() if r.whole is exclusion]
+        if whole:
+            out.append(f"excluded {len(whole)} files {exclusion.pattern}: {exclusion.reason}")
+    partial = sum(len(r.excluded_lines & set(r.lines)) for r in files.values() if r.whole is None)
+    if partial:
+        out.append(f"excluded {partial} lines by the line exclusions of {EXCLUSIONS}")
     stale = [e for e in exclusions if not e.used]
     for exclusion in stale:
-        out.append(f"stale exclusion, line {exclusion.number} of {EXCLUSIONS} matches no "
-                   f"point: {exclusion.pattern} | {exclusion.selector}")
+        out.append(f"stale exclusion, line {exclusion.number} of {EXCLUSIONS} matches no point: "
+                   f"{exclusion.pattern} | {exclusion.selector}")
 
     missed = sorted(label for label, count in cover.items() if count == 0)
     out.append(f"cover points of the test plan: {len(cover) - len(missed)} of {len(cover)} hit")
@@ -504,11 +533,10 @@ def report(args, failures):
         hit, total = groups.get(group, (0, 0))
         groups[group] = (hit + (count > 0), total + 1)
     for group, (hit, total) in groups.items():
-        out.append(f"  {group:<40} {hit:>3}/{total}")
+        out.append(f"  {group:<36} {hit:>3} of {total}")
     for label in missed:
         out.append(f"  missed {label}")
 
-    write_holes(files, WORK / "holes.txt")
     reasons = []
     if failures:
         reasons.append(f"{failures} run(s) failed or lost their data")
@@ -522,12 +550,15 @@ def report(args, failures):
         reasons.append(f"{len(missed)} cover point(s) missed")
     if stale:
         reasons.append(f"{len(stale)} stale exclusion(s)")
-    out.append(f"uncovered lines and branches: {(WORK / 'holes.txt').relative_to(ROOT)}")
     out.append("coverage: " + ("; ".join(reasons) if reasons else "passed"))
     text = "\n".join(out) + "\n"
     (WORK / "report.txt").write_text(text)
     print(text, end="")
     return 1 if reasons else 0
+
+
+def fraction(hit, total):
+    return f"{hit:>6}/{total:<6} {percent(hit, total):5.1f}%"
 
 
 def cmd_run(args):
@@ -548,8 +579,8 @@ def cmd_run(args):
 
 
 def cmd_report(args):
-    failures = 0
-    sys.exit(report(args, failures))
+    print("    report of the data in place, the runs that made it are not checked")
+    sys.exit(report(args, 0))
 
 
 def main():
