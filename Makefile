@@ -66,5 +66,13 @@ bg-pkg:
 sched:
 	$(PYTHON) scripts/gen_sched.py
 
+# line, branch and cover-point coverage of every unit bench and top-level test, built in a
+# private copy of the tree; COVERAGE_REV=<rev> measures a commit instead of the working tree
+COVERAGE_REV ?=
+
+.PHONY: coverage
+coverage:
+	$(PYTHON) scripts/coverage.py run --seed "$(SEED)" --rev "$(COVERAGE_REV)"
+
 clean:
 	rm -rf $(BUILD)
