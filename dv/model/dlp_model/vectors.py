@@ -5,7 +5,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import codec, encoder, frontend
+from . import codec, encoder, errlog, frontend
 from .job import (OP_DECODE, OP_ENCODE, Descriptor, Faults, abort_queued_job, budget_cost, descriptor_ok, input_ranges,
                   job_record_mask, ncb64, output_range, run_job)
 from .memory import ByteRanges, SparseMemory, beat_hex
@@ -18,9 +18,6 @@ REG_OMS_OFFSET = (0x020, 0x024)
 REG_MEM_LATENCY = 0x028
 REG_CPI = (0x02C, 0x030)
 REG_IRQ_STATUS = 0x040
-REG_ERR_STATUS, REG_ERR_HEAD0, REG_ERR_POP = 0x048, 0x04C, 0x054
-ERR_DESCRIPTOR = 8
-ERR_LOG_DEPTH = 16
 RING_BLOCK = {"hi": 0x100, "lo": 0x140}
 RING_BASE, RING_SIZE, RING_DB, RING_STATUS, RING_ABORT = 0x00, 0x04, 0x08, 0x1C, 0x18
 ID_VALUE = 0x444C5043
@@ -212,6 +209,53 @@ class Ordering:
                 self.touched.add(start, end - start)
 
 
+def job_outcome(index, d, slot_addr, result, faults, queued_hits, running_hits):
+    """How a job ends, as far as the error log is concerned."""
+    if index in queued_hits or index in running_hits:
+        if not descriptor_ok(d) or (index in running_hits and result.cap is None):
+            raise ValueError(f"job {index}: an aborted job must pass the descriptor check, and a running one the "
+                             "budget check")
+        return "aborted_queued" if index in queued_hits else "aborted_running"
+    if faults.read_fails(slot_addr, 64):
+        return "fetch_error"
+    if result.record.desc_error:
+        return "rejected"
+    return "budget" if result.cap is None else "run"
+
+
+def error_log(scenario, apb, notes, views, faults, mem_latency):
+    """errlog.txt of the scenario and the interrupt status before each command of apb.txt.
+
+    The model walks the commands as the testbench plays them: the prologue (unless a
+    reset in mid-traffic discards what it logged), apb.txt, then the epilogue.
+    """
+    tb = scenario.get("tb", {})
+    prologue = [] if "reset_at" in tb else scenario.get("apb_prologue", [])
+    pending = {ring: [v for v in views if v.ring == ring] for ring in ("hi", "lo")}
+    commands = [(line, None) for line in prologue]
+    for index, line in enumerate(apb):
+        note = notes.get(index)
+        if note and "doorbell" in note:
+            ring, count = note["doorbell"]
+            rung, pending[ring] = pending[ring][:count], pending[ring][count:]
+            for view in rung:
+                view.doorbell_cmd = len(commands)
+            note = {"doorbell": (ring, rung)}
+        commands.append((line, note))
+    commands += [(line, None) for line in scenario.get("apb_epilogue", [])]
+    # a write response can come later than MEM_LATENCY only with these memory knobs
+    lat_max = number(tb.get("lat_max", max(mem_latency - 8, 1)))
+    slow = (scenario.get("slow_memory", False) or lat_max > mem_latency
+            or any(tb.get(knob) for knob in ("late_steer", "hold_b_until", "resp_batch")))
+    timing = {"lat_min": number(tb.get("lat_min", mem_latency // 2)), "mem_latency": mem_latency, "slow": slow}
+    merge = scenario.get("errlog_merge")
+    items, overflow, status, min_lost = errlog.predict(commands, views, faults, timing, merge)
+    lines = [item.line() for item in items] + [f"OVERFLOW {overflow}"]
+    if merge:
+        lines.append(f"GROUP 1 {min_lost}")
+    return lines, status[len(prologue):]
+
+
 def build(scenario, seed):
     mem_latency = number(scenario.get("mem_latency", 200))
     offsets = tuple(scenario.get("oms_offset", [2, 2]))
@@ -261,23 +305,29 @@ def build(scenario, seed):
                 last = [at, ring, 1]
                 events.append(last)
     aborts = scenario.get("aborts", [])
-    timeline = [(at, 0, f"W {RING_BLOCK[ring] + RING_DB:03X} {count:08X}") for at, ring, count in events]
-    timeline += [(a["at"], 1, f"W {RING_BLOCK[a['ring']] + RING_ABORT:03X} {a['tag']:08X}") for a in aborts]
+    timeline = [(at, 0, f"W {RING_BLOCK[ring] + RING_DB:03X} {count:08X}", {"doorbell": (ring, count)})
+                for at, ring, count in events]
+    timeline += [(a["at"], 1, f"W {RING_BLOCK[a['ring']] + RING_ABORT:03X} {a['tag']:08X}", {"abort": a})
+                 for a in aborts]
+    timeline += [(item["at"], 2, line, None) for item in scenario.get("apb_at", []) for line in item["cmds"]]
     timeline.sort(key=lambda item: (item[0], item[1]))
 
+    # an abort with a stated outcome claims exactly the job named below, or none
     def abort_candidate(job, ring):
         return any(a["ring"] == ring and a["tag"] == job.get("tag", 0) and job.get("doorbell_at", 0) <= a["at"]
-                   for a in aborts if a.get("expect") != "queued")
+                   for a in aborts if "expect" not in a)
 
-    # an abort marked queued claims the oldest matching job, which has certainly not started
-    queued_hits = set()
+    # an abort marked queued or running claims the oldest matching job it finds unclaimed, which has
+    # certainly not started, or is certainly running with its record not yet issued
+    queued_hits, running_hits = set(), set()
     for a in aborts:
-        if a.get("expect") == "queued":
-            hits = [index for index, job, ring, _, _ in entries if ring == a["ring"] and index not in queued_hits
+        if a.get("expect") in ("queued", "running"):
+            hits = [index for index, job, ring, _, _ in entries if ring == a["ring"]
+                    and index not in queued_hits | running_hits
                     and job.get("tag", 0) == a["tag"] and job.get("doorbell_at", 0) <= a["at"]]
             if not hits:
-                raise ValueError(f"queued abort of tag {a['tag']} matches no job")
-            queued_hits.add(hits[0])
+                raise ValueError(f"{a['expect']} abort of tag {a['tag']} matches no job")
+            (queued_hits if a["expect"] == "queued" else running_hits).add(hits[0])
 
     # run the jobs in scenario order, which is ring order within each ring
     faults = Faults(
@@ -289,6 +339,7 @@ def build(scenario, seed):
     writable = ByteRanges()
     job_lines, summaries = [], []
     rejected = []
+    views, positions = [], {ring: 0 for ring in rings}
     overrun = set() if not scenario.get("slow_memory", False) else {"budget_overrun"}
     for index, job, ring, slot_addr, d in entries:
         order.before(index, job, ring, d, initial, image)
@@ -298,6 +349,14 @@ def build(scenario, seed):
         else:
             result = run_job(d, slot_addr, ring == "hi", image, offsets, mem_latency, cpi.get(d.bg, 0), faults)
             uncertain = abort_candidate(job, ring)
+        if index in running_hits:
+            result.record.aborted, result.record.tb_crc_pass = 1, 0
+            for write in result.writes:
+                if write.kind == "job_record":
+                    write.data = result.record.pack()
+        views.append(errlog.JobView(index, ring, positions[ring], slot_addr, d, job_outcome(
+            index, d, slot_addr, result, faults, queued_hits, running_hits), 0, uncertain and index not in queued_hits))
+        positions[ring] += 1
         if result.record.desc_error:
             rejected.append((ring, d.tag))
         for write in result.writes:
@@ -309,8 +368,10 @@ def build(scenario, seed):
                 write_mask = write_mask & np.frombuffer(job_record_mask(overrun), dtype=np.uint8)
             elif write.kind == "job_record":
                 unknown = overrun | ({"tb_crc_pass", "aborted", "budget_hit", "cap"} if uncertain else set())
+                if index in running_hits:
+                    unknown = overrun | {"budget_hit"}
                 write_mask = write_mask & np.frombuffer(job_record_mask(unknown), dtype=np.uint8)
-            elif uncertain:
+            elif uncertain or index in running_hits:
                 write_mask = np.zeros_like(write_mask)
             write_mask = order.adjust(ring, d, write, write_mask, mask, writable)
             order.note(index, ring, d, write, write_mask)
@@ -335,30 +396,25 @@ def build(scenario, seed):
         apb.append(f"W {RING_BLOCK[ring] + RING_BASE:03X} {cfg['base']:08X}")
         apb.append(f"W {RING_BLOCK[ring] + RING_SIZE:03X} {cfg['size']:08X}")
     current = None
-    for at, _, line in timeline:
+    notes = {}
+    for at, _, line, note in timeline:
         if at != current:
             apb.append(f"AT {at}")
             current = at
+        notes[len(apb)] = note
         apb.append(line)
     for ring in rings:
         if ring_count[ring]:
             apb.append(f"WAITDONE {ring} {ring_count[ring]}")
             apb.append(f"R {RING_BLOCK[ring] + RING_STATUS:03X} 00000000 000107FF")
 
-    # interrupt status and error log, where the run decides them
-    used = {ring for ring, count in ring_count.items() if count}
-    errors_known = not faults.read and not faults.write and not aborts and not scenario.get("slow_memory", False)
-    irq = int("hi" in used) | int("lo" in used) << 1 | int(bool(rejected)) << 2
-    apb.append(f"R {REG_IRQ_STATUS:03X} {irq:08X} {0x7 if errors_known else 0x3:08X}")
-    if errors_known:
-        count = min(len(rejected), ERR_LOG_DEPTH) | int(len(rejected) > ERR_LOG_DEPTH) << 8
-        apb.append(f"R {REG_ERR_STATUS:03X} {count:08X} 0000011F")
-        if len({ring for ring, _ in rejected}) == 1 and len(rejected) <= ERR_LOG_DEPTH:
-            for ring, tag in rejected:
-                entry = 1 << 31 | tag << 8 | int(ring == "hi") << 4 | ERR_DESCRIPTOR
-                apb.append(f"R {REG_ERR_HEAD0:03X} {entry:08X} 8000FFFF")
-                apb.append(f"W {REG_ERR_POP:03X} 00000000")
+    # interrupt status as far as the run decides it; the testbench reads the error log at the end
+    status_line = len(apb)
+    apb.append(f"R {REG_IRQ_STATUS:03X} 00000000 00000000")
     apb.append("END")
+    errlog_lines, status = error_log(scenario, apb, notes, views, faults, mem_latency)
+    irq_value, irq_mask = status[status_line]
+    apb[status_line] = f"R {REG_IRQ_STATUS:03X} {irq_value:08X} {irq_mask:08X}"
 
     files = {
         "mem.hex": [f"{addr:08X} {beat_hex(beat)}" for addr, beat in sorted(initial.beats.items()) if any(beat)],
@@ -366,6 +422,7 @@ def build(scenario, seed):
                        for addr in sorted(mask.beats) if any(mask.beats[addr])],
         "apb.txt": apb,
         "jobs.txt": job_lines,
+        "errlog.txt": errlog_lines,
         "writable.txt": [f"{start:08X} {end:08X}" for start, end in writable.merged()],
     }
     meta = {"test": scenario.get("name"), "seed": seed, "mem_latency": mem_latency, "oms_offset": list(offsets),

@@ -1,0 +1,188 @@
+import json
+import re
+from pathlib import Path
+
+import pytest
+
+from dlp_model import errlog, vectors
+from dlp_model.errlog import JobView, predict
+from dlp_model.job import Descriptor, Faults
+
+ROOT = Path(__file__).resolve().parents[3]
+PKG = ROOT / "rtl" / "pkg" / "dlp_pkg.sv"
+CASES = ROOT / "dv" / "tests" / "cases"
+SLOW = {"lat_min": 100, "mem_latency": 200, "slow": True}
+NORMAL = {"lat_min": 100, "mem_latency": 200, "slow": False}
+
+
+def decode(tag=5, **fields):
+    d = Descriptor(tag=tag, bg=2, qm=4, z=96, max_it=6, c=1, tbs=904, kp=920, e0=2400, e0_count=1, e1=2400,
+                   budget=60000, src_addr=0xA0000000, out_addr=0xB0000000, status_addr=0xB1000000)
+    for name, value in fields.items():
+        setattr(d, name, value)
+    return d
+
+
+def view(index, ring, position, outcome="run", cmd=0, **fields):
+    slot = (0x80000000 if ring == "hi" else 0x80010000) + 64 * position
+    return JobView(index, ring, position, slot, decode(**fields), outcome, cmd)
+
+
+def entries(items, kind="E"):
+    return [(i.code, i.ring, i.tag, i.addr_lo, i.addr_hi) for i in items if i.kind == kind]
+
+
+def program(lines, notes=None):
+    notes = notes or {}
+    return [(line, notes.get(index)) for index, line in enumerate(lines)]
+
+
+def test_codes_and_entry_layout_match_package():
+    text = PKG.read_text()
+    codes = dict((name, int(value)) for name, value in re.findall(r"(ERR_\w+) = 4'd(\d+)", text))
+    assert codes["ERR_AXI_READ"] == errlog.AXI_READ
+    assert codes["ERR_RECORD_WRITE"] == errlog.RECORD_WRITE
+    assert codes["ERR_APB_UNMAPPED"] == errlog.APB_UNMAPPED
+    assert codes["ERR_ABORT_DROPPED"] == errlog.ABORT_DROPPED
+    assert codes["ERR_LATE_COMPLETION"] == errlog.LATE
+    body = re.search(r"typedef struct packed \{([^{}]*)\}\s*dlp_err_entry_t;", text).group(1)
+    names = re.findall(r"(\w+);", body)
+    assert names == ["addr", "axi_id", "tag", "channel", "ring", "code"]
+
+
+def test_burst_address_is_exact_at_a_block_start_and_bounded_elsewhere():
+    faults = Faults(read=[(0xA0000200, 0xA0000240), (0xA0001080, 0xA00010C0)])
+    assert errlog.failing_bursts(0xA0000000, 2400, faults.read_fails, "x") == [(0xA0000200, 0xA0000200)]
+    assert errlog.failing_bursts(0xA0001000, 300, faults.read_fails, "x") == [(0xA0001000, 0xA0001080)]
+    assert errlog.failing_bursts(0xA0001070, 300, faults.read_fails, "x") == [(0xA0001040, 0xA0001080)]
+
+
+def test_two_failing_beats_in_one_block_are_refused():
+    faults = Faults(write=[(0x90000000, 0x90000080)])
+    with pytest.raises(ValueError, match="share a burst"):
+        errlog.failing_bursts(0x90000000, 4800, faults.write_fails, "x")
+
+
+def test_unlisted_offsets_fill_the_log_and_the_seventeenth_is_lost():
+    lines = ["R 0F8 00000000 FFFFFFFF ERR"] * 17 + ["W 048 00000100 OK", "R 0F4 00000000 FFFFFFFF ERR",
+                                                     "W 054 00000000 OK", "R 0F0 00000000 FFFFFFFF ERR", "END"]
+    items, overflow, status, _ = predict(program(lines), [], Faults(), NORMAL)
+    assert [i.addr_lo for i in items] == [0xF8] * 16 + [0xF0]
+    assert overflow == "1"
+    assert [i.after for i in items][:3] == [set(), {1}, {1, 2}]
+    assert status[-1] == (4, 7)
+
+
+def test_doorbell_and_ring_writes():
+    lines = ["W 108 00000001 ERR", "W 104 00000008 OK", "W 108 00000009 ERR", "W 104 00000401 ERR",
+             "W 104 00000000 OK", "W 13C 00000000 ERR", "END"]
+    items, *_ = predict(program(lines), [], Faults(), NORMAL)
+    assert entries(items) == [(4, "hi", 0, 0x108, 0x108), (4, "hi", 0, 0x108, 0x108), (6, "", 0, 0x13C, 0x13C)]
+
+
+def test_ring_write_while_a_job_is_pending():
+    job = view(0, "lo", 0, cmd=1)
+    lines = ["W 144 00000010 OK", "W 148 00000001 OK", "W 140 80020000 ERR", "W 148 00000010 ERR",
+             "WAITDONE lo 1", "W 140 80020000 OK", "END"]
+    items, *_ = predict(program(lines, {1: {"doorbell": ("lo", [job])}}), [job], Faults(), NORMAL)
+    assert [(i.code, i.addr_lo) for i in items if i.kind == "E"] == [(5, 0x140), (4, 0x148)]
+
+
+def test_ring_write_after_a_long_wait_depends_on_timing():
+    job = view(0, "lo", 0, cmd=1)
+    lines = ["W 144 00000010 OK", "W 148 00000001 OK", "AT 5000", "W 140 80020000 ERR", "END"]
+    with pytest.raises(ValueError, match="pending"):
+        predict(program(lines, {1: {"doorbell": ("lo", [job])}}), [job], Faults(), NORMAL)
+
+
+def test_job_entries_and_their_order():
+    jobs = [view(0, "lo", 0, "rejected", cmd=1, tag=7), view(1, "lo", 1, "fetch_error", cmd=1),
+            view(2, "lo", 2, cmd=1, tag=9), view(3, "lo", 3, cmd=1, tag=11)]
+    faults = Faults(read=[(0x80010040, 0x80010080)], write=[(0x80010080, 0x800100C0)])
+    lines = ["W 144 00000010 OK", "W 148 00000004 OK", "WAITDONE lo 4", "R 0F0 00000000 FFFFFFFF ERR", "END"]
+    items, *_ = predict(program(lines, {1: {"doorbell": ("lo", jobs)}}), jobs, faults, NORMAL)
+    by_code = {(i.code, i.tag): i for i in items if i.kind == "E"}
+    assert (8, 7) in by_code and (1, 0) in by_code and (3, 9) in by_code
+    assert by_code[(8, 7)].addr_lo == 0x80010000
+    assert by_code[(1, 0)].addr_lo == 0x80010040 and by_code[(1, 0)].axi_id == 0
+    assert by_code[(3, 9)].axi_id == 0 and by_code[(3, 9)].channel == errlog.CHANNEL_WRITE
+    late = [i for i in items if i.kind == "L"]
+    assert [i.tag for i in late] == [7, 9, 11]
+    assert all(i.quiet for i in late)
+
+    # a fetch follows the fetch before it, the last APB entry waits for the jobs a WAITDONE covers
+    assert by_code[(8, 7)].ident in by_code[(1, 0)].after
+    unmapped = [i for i in items if i.code == 6][0]
+    assert by_code[(8, 7)].ident in unmapped.after and by_code[(3, 9)].ident not in unmapped.after
+    assert late[-1].ident in unmapped.after
+
+
+def test_late_candidate_of_a_small_budget_is_possible():
+    jobs = [view(0, "hi", 0, "rejected", cmd=1, budget=700)]
+    lines = ["W 104 00000010 OK", "W 108 00000001 OK", "WAITDONE hi 1", "R 040 00000005 00000005 OK", "END"]
+    items, _, status, _ = predict(program(lines, {1: {"doorbell": ("hi", jobs)}}), jobs, Faults(), NORMAL)
+    late = [i for i in items if i.kind == "L"]
+    assert not late[0].quiet
+    assert status[3] == (5, 7)
+
+
+def test_abort_outcomes():
+    jobs = [view(0, "lo", 0, cmd=1, tag=3), view(1, "lo", 1, cmd=1, tag=4)]
+    notes = {1: {"doorbell": ("lo", jobs)}, 2: {"abort": {"ring": "lo", "tag": 9, "expect": "dropped"}},
+             3: {"abort": {"ring": "lo", "tag": 8, "expect": "rejected"}},
+             4: {"abort": {"ring": "lo", "tag": 4}}}
+    lines = ["W 144 00000010 OK", "W 148 00000002 OK", "W 158 00000009 OK", "W 158 00000008 OK",
+             "W 158 00000004 OK", "WAITDONE lo 2", "END"]
+    items, *_ = predict(program(lines, notes), jobs, Faults(), SLOW)
+    drops = [i for i in items if i.code == errlog.ABORT_DROPPED]
+    assert [(i.kind, i.tag) for i in drops] == [("E", 9), ("E", 8), ("A", 4)]
+    assert drops[2].slots == (0x80010040,)
+    assert drops[0].ident not in drops[1].after
+
+
+def test_full_log_loses_job_entries():
+    jobs = [view(0, "lo", 0, "rejected", cmd=17)]
+    lines = ["R 0F8 00000000 FFFFFFFF ERR"] * 16 + ["W 144 00000010 OK", "W 148 00000001 OK", "WAITDONE lo 1",
+                                                     "W 054 00000000 OK", "END"]
+    items, overflow, *_ = predict(program(lines, {17: {"doorbell": ("lo", jobs)}}), jobs, Faults(), NORMAL)
+    assert not [i for i in items if i.code == errlog.DESCRIPTOR]
+    assert overflow == "1"
+
+
+def test_job_event_near_a_full_log_depends_on_timing():
+    jobs = [view(0, "lo", 0, "rejected", cmd=16)]
+    lines = ["R 0F8 00000000 FFFFFFFF ERR"] * 15 + ["W 144 00000010 OK", "W 148 00000001 OK",
+                                                     "R 0F4 00000000 FFFFFFFF ERR", "WAITDONE lo 1", "END"]
+    with pytest.raises(ValueError, match="depends on timing"):
+        predict(program(lines, {16: {"doorbell": ("lo", jobs)}}), jobs, Faults(), NORMAL)
+
+
+def test_merge_group_keeps_the_last_write_error():
+    jobs = [view(0, "lo", 0, cmd=1, harq_write=1, harq_out_addr=0x90040000)]
+    faults = Faults(write=[(0x90040000, 0x90040040), (0x90040200, 0x90040240)])
+    lines = ["W 144 00000010 OK", "W 148 00000001 OK", "WAITDONE lo 1", "END"]
+    items, overflow, _, min_lost = predict(program(lines, {1: {"doorbell": ("lo", jobs)}}), jobs, faults, SLOW,
+                                           {"jobs": [0], "min_lost": 1, "keep_last": [0]})
+    members = [i for i in items if i.kind == "M"]
+    assert [(i.addr_lo, i.must) for i in members] == [(0x90040000, False), (0x90040200, True)]
+    assert overflow == "M" and min_lost == 1
+
+
+@pytest.mark.parametrize("name", sorted(p.stem for p in CASES.glob("*.json")
+                                        if p.stem.startswith(("err_", "irq_", "regs_", "axi_", "abort_"))))
+def test_scenarios_give_an_error_log(name):
+    scenario = json.loads((CASES / f"{name}.json").read_text())
+    files, _ = vectors.build(scenario, 1)
+    lines = files["errlog.txt"]
+    assert lines and any(line.startswith("OVERFLOW ") for line in lines)
+    for line in lines:
+        kind = line.split()[0]
+        assert kind in ("E", "O", "M", "L", "A", "OVERFLOW", "GROUP"), line
+
+
+def test_regs_errors_loses_the_seventeenth_unlisted_access():
+    scenario = json.loads((CASES / "regs_errors.json").read_text())
+    files, _ = vectors.build(scenario, 1)
+    codes = [int(line.split()[3]) for line in files["errlog.txt"] if line.startswith("E ")]
+    assert codes == [6, 6, 4, 4] + [6] * 16
+    assert "OVERFLOW 0" in files["errlog.txt"]
