@@ -49,9 +49,10 @@ module dlp_axi_mem_bfm
   } rd_burst_t;
 
   typedef struct {
-    logic [3:0]  id;
-    logic [31:0] addr;
-    int unsigned beats;
+    logic [3:0]      id;
+    logic [31:0]     addr;
+    int unsigned     beats;
+    longint unsigned issued;
   } aw_cmd_t;
 
   typedef struct {
@@ -68,13 +69,22 @@ module dlp_axi_mem_bfm
     logic                            err;
     logic [BURST_BITS-1:0]           data;
     logic [MAX_BEATS*BEAT_BYTES-1:0] strb;
+    longint unsigned                 issued;
   } b_resp_t;
 
   typedef struct {
     logic [31:0]          addr;
     longint unsigned      cycle;
     logic [BEAT_BITS-1:0] data;
+    longint unsigned      issued;
+    bit                   err;
   } wr_event_t;
+
+  typedef struct {
+    bit          write;
+    logic [3:0]  id;
+    logic [31:0] addr;
+  } err_burst_t;
 
   // memory image, one entry per 64-byte beat, absent beats read as zero
   logic            [BEAT_BITS-1:0] mem                    [int unsigned];
@@ -89,6 +99,8 @@ module dlp_axi_mem_bfm
   bit                              r_interleave = 1'b0;
   bit                              resp_reorder = 1'b1;
   bit                              write_at_b = 1'b0;
+  int unsigned                     resp_batch = 0;
+  longint unsigned                 hold_b_until = 0;
 
   logic            [         31:0] writable_lo            [$];
   logic            [         31:0] writable_hi            [$];
@@ -100,6 +112,18 @@ module dlp_axi_mem_bfm
   // record slots watched for completion order
   bit                              watch_slot             [int unsigned];
   wr_event_t                       slot_log               [$];
+
+  // bursts answered with an error response, for the error-log address check
+  err_burst_t                      err_log                [$];
+
+  // record write latency steered to either side of the job's budget, late_pct of them late
+  bit                              late_steer = 1'b0;
+  int unsigned                     late_pct = 50;
+  int unsigned                     late_margin = 16;
+  int unsigned                     late_share = 0;
+  longint unsigned                 slot_budget            [int unsigned];
+  bit                              aw_waiting = 1'b0;
+  longint unsigned                 aw_since = 0;
 
   rd_burst_t                       rd_q                   [$];
   aw_cmd_t                         aw_q                   [$];
@@ -170,6 +194,14 @@ module dlp_axi_mem_bfm
     return urand_range(lat_min, lat_max);
   endfunction
 
+  // responses due at multiples of the batch period, so responses of several clients meet
+  function automatic longint unsigned batched(input longint unsigned due);
+    if (resp_batch == 0) begin
+      return due;
+    end
+    return (due + 64'(resp_batch) - 1) / 64'(resp_batch) * 64'(resp_batch);
+  endfunction
+
   // command checks common to AR and AW
   function automatic void check_cmd(input string channel, input logic [3:0] id,
                                     input logic [31:0] addr, input logic [7:0] len,
@@ -217,9 +249,39 @@ module dlp_axi_mem_bfm
       addr = resp.addr + beat * BEAT_BYTES;
       if (watch_slot.exists(addr) && resp.strb[beat*BEAT_BYTES]) begin
         slot_log.push_back('{addr: addr, cycle: tb_cycle,
-                           data: resp.data[beat*BEAT_BITS+:BEAT_BITS]});
+                           data: resp.data[beat*BEAT_BITS+:BEAT_BITS], issued: resp.issued,
+                           err: resp.err});
       end
     end
+  endfunction
+
+  // write response of a job record due on one side of its budget, or at the drawn latency; the
+  // margin keeps it clear of the four cycles between the record's grant and its AW
+  function automatic longint unsigned record_due(input b_resp_t resp, input longint unsigned drawn);
+    logic            [BEAT_BITS-1:0] beat;
+    longint unsigned                 budget;
+    longint unsigned                 cycles;
+    longint unsigned                 target;
+    longint unsigned                 earliest;
+    beat = resp.data[BEAT_BITS-1:0];
+    if (!late_steer || resp.beats != 1 || !resp.strb[0] || !watch_slot.exists(resp.addr)
+        || !slot_budget.exists(resp.addr)) begin
+      return drawn;
+    end
+    budget = slot_budget[resp.addr];
+    cycles = 64'(beat[63:32]);
+    if (beat[21] || cycles > budget) begin
+      return drawn;
+    end
+    earliest = tb_cycle + 2 - resp.issued;
+    late_share += late_pct;
+    if (late_share < 100 && budget - cycles >= earliest + 64'(late_margin) + 16) begin
+      target = budget - cycles - 64'(late_margin) - 64'(urand_range(0, 8));
+    end else begin
+      target = budget - cycles + 64'(late_margin) + 64'(urand_range(0, 8));
+      late_share = late_share >= 100 ? late_share - 100 : 0;
+    end
+    return resp.issued + target;
   endfunction
 
   // oldest entry of each id is eligible once due, pick one of them
@@ -246,6 +308,9 @@ module dlp_axi_mem_bfm
   function automatic int pick_b();
     bit seen[logic [3:0]];
     int candidates[$];
+    if (tb_cycle < tb_top.run_start + hold_b_until) begin
+      return -1;
+    end
     foreach (b_q[i]) begin
       if (!seen.exists(b_q[i].id)) begin
         seen[b_q[i].id] = 1'b1;
@@ -265,6 +330,7 @@ module dlp_axi_mem_bfm
 
   // abandon everything outstanding, as the interconnect port does in reset
   function automatic void flush();
+    aw_waiting = 1'b0;
     rd_q.delete();
     aw_q.delete();
     w_q.delete();
@@ -316,7 +382,7 @@ module dlp_axi_mem_bfm
         burst.id = arid_i;
         burst.addr = {araddr_i[31:6], 6'd0};
         burst.beats = (arlen_i > 8'd7) ? MAX_BEATS : int'(arlen_i) + 1;
-        burst.due = tb_cycle + 64'(draw_latency());
+        burst.due = batched(tb_cycle + 64'(draw_latency()));
         burst.sent = 0;
         burst.data = '0;
         burst.err = '0;
@@ -329,11 +395,18 @@ module dlp_axi_mem_bfm
             rd_errors_injected++;
           end
         end
+        if (burst.err != '0) begin
+          err_log.push_back('{write: 1'b0, id: burst.id, addr: burst.addr});
+        end
         rd_q.push_back(burst);
         rd_bursts++;
       end
 
       // read data
+      if (rvalid_o && rready_i && rresp_o != 2'b00) begin
+        tb_info($sformatf("R error response id %0d addr %h beat %0d", rid_o, rd_q[r_cur].addr,
+                          rd_q[r_cur].sent));
+      end
       if (rvalid_o && rready_i) begin
         rd_q[r_cur].sent++;
         rd_beats++;
@@ -355,11 +428,16 @@ module dlp_axi_mem_bfm
         end
       end
 
-      // write address and data
+      // write address and data, with the cycle the address was first offered
+      if (awvalid_i && !aw_waiting) begin
+        aw_waiting = 1'b1;
+        aw_since   = tb_cycle;
+      end
       if (awvalid_i && awready_o) begin
         check_cmd("AW", awid_i, awaddr_i, awlen_i, awsize_i, awburst_i);
         aw_q.push_back('{id: awid_i, addr: {awaddr_i[31:6], 6'd0},
-                       beats: (awlen_i > 8'd7) ? MAX_BEATS : int'(awlen_i) + 1});
+                       beats: (awlen_i > 8'd7) ? MAX_BEATS : int'(awlen_i) + 1, issued: aw_since});
+        aw_waiting = 1'b0;
       end
       if (wvalid_i && wready_o) begin
         w_q.push_back('{data: wdata_i, strb: wstrb_i, last: wlast_i});
@@ -373,6 +451,7 @@ module dlp_axi_mem_bfm
         resp.addr = cmd.addr;
         resp.beats = cmd.beats;
         resp.due = tb_cycle + 64'(draw_latency());
+        resp.issued = cmd.issued;
         resp.data = '0;
         resp.strb = '0;
         for (int unsigned beat = 0; beat < cmd.beats; beat++) begin
@@ -393,8 +472,10 @@ module dlp_axi_mem_bfm
           resp.strb[beat*BEAT_BYTES+:BEAT_BYTES] = wbeat.strb;
         end
         resp.err = burst_hits(cmd.addr, cmd.beats, slverr_wr_lo, slverr_wr_hi);
+        resp.due = batched(record_due(resp, resp.due));
         if (resp.err) begin
           wr_errors_injected++;
+          err_log.push_back('{write: 1'b1, id: cmd.id, addr: cmd.addr});
         end else if (!write_at_b) begin
           commit_burst(resp);
         end
@@ -403,6 +484,9 @@ module dlp_axi_mem_bfm
       end
 
       // write response
+      if (bvalid_o && bready_i && b_q[b_cur].err) begin
+        tb_info($sformatf("B error response id %0d addr %h", b_q[b_cur].id, b_q[b_cur].addr));
+      end
       if (bvalid_o && bready_i) begin
         if (write_at_b && !b_q[b_cur].err) begin
           commit_burst(b_q[b_cur]);

@@ -3,10 +3,16 @@ package dlp_tb_pkg;
   localparam int unsigned BEAT_BYTES = 64;
   localparam int unsigned BEAT_BITS = 512;
   localparam int unsigned SYNC_CYCLES = 2;
+  localparam int unsigned ERR_LOG_DEPTH = 16;
 
   // register offsets used by the runner
   localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h040;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h044;
+  localparam logic [11:0] REG_ERR_STATUS = 12'h048;
+  localparam logic [11:0] REG_ERR_HEAD0 = 12'h04C;
+  localparam logic [11:0] REG_ERR_HEAD1 = 12'h050;
+  localparam logic [11:0] REG_ERR_POP = 12'h054;
   localparam logic [11:0] REG_Q_HI_BASE = 12'h100;
   localparam logic [11:0] REG_Q_LO_BASE = 12'h140;
   localparam logic [11:0] RING_DB = 12'h008;
@@ -48,6 +54,34 @@ package dlp_tb_pkg;
 
   function automatic bit chance(input int unsigned percent);
     return ($urandom % 100) < percent;
+  endfunction
+
+  // comma-separated decimal numbers, or "-" for none
+  function automatic bit parse_list(input string text, ref int unsigned values[$]);
+    int unsigned value;
+    bit          digits;
+    values.delete();
+    if (text == "-") begin
+      return 1'b1;
+    end
+    value  = 0;
+    digits = 1'b0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (!digits) begin
+          return 1'b0;
+        end
+        values.push_back(value);
+        value  = 0;
+        digits = 1'b0;
+      end else if (text[i] >= "0" && text[i] <= "9") begin
+        value  = value * 10 + int'(text[i] - "0");
+        digits = 1'b1;
+      end else begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
 endpackage

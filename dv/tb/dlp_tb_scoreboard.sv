@@ -30,6 +30,46 @@ module dlp_tb_scoreboard
   longint unsigned hi_doorbell_cycle    [$];
   int unsigned     hi_doorbell_count    [$];
 
+  // error log, as the model predicts it and as it was read from the instance
+  typedef struct {
+    string           kind;
+    int unsigned     id;
+    logic [3:0]      code;
+    bit              hi;
+    logic [2:0]      channel;
+    logic [7:0]      tag;
+    logic [3:0]      axi_id;
+    logic [31:0]     addr_lo;
+    logic [31:0]     addr_hi;
+    logic [31:0]     slot;
+    longint unsigned budget;
+    int unsigned     after_first;
+    int unsigned     after_count;
+    int unsigned     slots_first;
+    int unsigned     slots_count;
+    bit              optional;
+    int unsigned     group;
+    bit              must;
+  } err_item_t;
+
+  typedef struct {
+    logic [31:0]     head0;
+    logic [31:0]     head1;
+    longint unsigned cycle;
+    string           source;
+  } err_read_t;
+
+  err_item_t       err_items            [$];
+  int unsigned     err_after            [$];
+  int unsigned     err_slots            [$];
+  string           err_overflow = "-";
+  err_read_t       err_got              [$];
+  int unsigned     err_group_min_lost   [int unsigned];
+
+  // the clock at a record's write response is known to within these cycles of the measured one
+  localparam int unsigned GRANT_LEAD = 4;
+  localparam int unsigned CLOCK_SLACK = 1;
+
   function automatic bit load_expect(input string path);
     int           fd;
     int           line_no;
@@ -88,6 +128,475 @@ module dlp_tb_scoreboard
     end
     $fclose(fd);
     return 1'b1;
+  endfunction
+
+  function automatic void add_list(input string text, ref int unsigned store[$], output int unsigned first,
+                                   output int unsigned count, input string path, input int line_no);
+    int unsigned values[$];
+    if (!parse_list(text, values)) begin
+      tb_fail($sformatf("%s line %0d: cannot parse the list '%s'", path, line_no, text));
+    end
+    first = store.size();
+    count = values.size();
+    foreach (values[i]) begin
+      store.push_back(values[i]);
+    end
+  endfunction
+
+  function automatic bit load_errlog(input string path);
+    int        fd;
+    int        line_no;
+    string     line;
+    string     kind;
+    string     after;
+    string     slots;
+    int        ring;
+    err_item_t item;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_fail($sformatf("cannot open %s", path));
+      return 1'b0;
+    end
+    line_no = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_no++;
+      if (line.len() < 2 || line[0] == "#") begin
+        continue;
+      end
+      void'($sscanf(line, "%s", kind));
+      item = '{kind: kind, default: 0};
+      if (kind == "OVERFLOW") begin
+        if ($sscanf(line, "%s %s", kind, err_overflow) != 2 || !(err_overflow inside {"0", "1", "-", "M"}))
+        begin
+          tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
+        end
+        continue;
+      end
+      if (kind == "GROUP") begin
+        int unsigned group;
+        int unsigned min_lost;
+        if ($sscanf(line, "%s %d %d", kind, group, min_lost) != 3) begin
+          tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
+        end
+        err_group_min_lost[group] = min_lost;
+        continue;
+      end
+      if (kind == "M") begin
+        if ($sscanf(
+                line,
+                "%s %d %s %d %d %d %d %d %h %h %d %d",
+                kind,
+                item.id,
+                after,
+                item.code,
+                ring,
+                item.channel,
+                item.tag,
+                item.axi_id,
+                item.addr_lo,
+                item.addr_hi,
+                item.group,
+                item.must
+            ) != 12) begin
+          tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
+          continue;
+        end
+        item.optional = !item.must;
+      end else if (kind == "E" || kind == "O") begin
+        if ($sscanf(
+                line,
+                "%s %d %s %d %d %d %d %d %h %h",
+                kind,
+                item.id,
+                after,
+                item.code,
+                ring,
+                item.channel,
+                item.tag,
+                item.axi_id,
+                item.addr_lo,
+                item.addr_hi
+            ) != 10) begin
+          tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
+          continue;
+        end
+        item.optional = kind == "O";
+      end else if (kind == "L") begin
+        if ($sscanf(
+                line,
+                "%s %d %s %d %h %d %d %h %h",
+                kind,
+                item.id,
+                after,
+                ring,
+                item.slot,
+                item.tag,
+                item.budget,
+                item.addr_lo,
+                item.addr_hi
+            ) != 9) begin
+          tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
+          continue;
+        end
+        item.code = 4'd9;
+      end else if (kind == "A") begin
+        if ($sscanf(
+                line,
+                "%s %d %s %d %d %s %h %h",
+                kind,
+                item.id,
+                after,
+                ring,
+                item.tag,
+                slots,
+                item.addr_lo,
+                item.addr_hi
+            ) != 8) begin
+          tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
+          continue;
+        end
+        item.code = 4'd7;
+        add_list(slots, err_slots, item.slots_first, item.slots_count, path, line_no);
+      end else begin
+        tb_fail($sformatf("%s line %0d: unknown item '%s'", path, line_no, kind));
+        continue;
+      end
+      item.hi = ring == 1;
+      add_list(after, err_after, item.after_first, item.after_count, path, line_no);
+      err_items.push_back(item);
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  function automatic void note_err_entry(input logic [31:0] head0, input logic [31:0] head1,
+                                         input string source);
+    err_got.push_back('{head0: head0, head1: head1, cycle: tb_cycle, source: source});
+    tb_info($sformatf(
+            "error log (%s): code %0d ring %0d channel %0d tag %0d id %0d addr %h",
+            source,
+            head0[3:0],
+            head0[4],
+            head0[7:5],
+            head0[15:8],
+            head0[19:16],
+            head1
+            ));
+  endfunction
+
+  // cycles in which a high-ring job's budget clock ran, as doorbell or predecessor to record response
+  function automatic longint unsigned hi_clock_overlap(input longint unsigned from,
+                                                       input longint unsigned to);
+    longint unsigned start;
+    longint unsigned last_done;
+    longint unsigned overlap;
+    int unsigned     index;
+    int unsigned     covered;
+    bit              hi_slot  [int unsigned];
+    foreach (jobs[i]) begin
+      if (jobs[i].hi) begin
+        hi_slot[jobs[i].slot] = 1'b1;
+      end
+    end
+    overlap   = 0;
+    last_done = 0;
+    index     = 0;
+    foreach (tb_top.u_mem.slot_log[i]) begin
+      if (!hi_slot.exists(tb_top.u_mem.slot_log[i].addr)) begin
+        continue;
+      end
+      start   = 0;
+      covered = 0;
+      foreach (hi_doorbell_cycle[k]) begin
+        covered += hi_doorbell_count[k];
+        if (covered > index) begin
+          start = hi_doorbell_cycle[k];
+          break;
+        end
+      end
+      if (last_done > start) begin
+        start = last_done;
+      end
+      last_done = tb_top.u_mem.slot_log[i].cycle;
+      if (start < to && last_done > from) begin
+        overlap += (last_done < to ? last_done : to) - (start > from ? start : from);
+      end
+      index++;
+    end
+    return overlap;
+  endfunction
+
+  // a late completion is expected when the budget clock at the record's write response passes the
+  // budget and the record did not set budget_overrun; the clock is bounded from the record's cycles,
+  // its AW and its B, less any cycles a high-ring clock ran in between for a normal-ring job
+  function automatic int late_outcome(input err_item_t item, input int unsigned occurrence,
+                                      output string why);
+    int unsigned                     seen;
+    logic            [BEAT_BITS-1:0] record;
+    longint unsigned                 cycles;
+    longint unsigned                 issued;
+    longint unsigned                 done;
+    longint unsigned                 low;
+    longint unsigned                 high;
+    longint unsigned                 paused;
+    seen = 0;
+    foreach (tb_top.u_mem.slot_log[i]) begin
+      if (tb_top.u_mem.slot_log[i].addr != item.slot) begin
+        continue;
+      end
+      if (seen++ != occurrence) begin
+        continue;
+      end
+      record = tb_top.u_mem.slot_log[i].data;
+      cycles = 64'(record[63:32]);
+      issued = tb_top.u_mem.slot_log[i].issued;
+      done   = tb_top.u_mem.slot_log[i].cycle;
+      if (record[21]) begin
+        why = "budget_overrun set";
+        return 0;
+      end
+      paused = item.hi ? 0 : hi_clock_overlap(issued - GRANT_LEAD, done);
+      high   = cycles + (done - issued) + GRANT_LEAD + CLOCK_SLACK;
+      low    = cycles + (done - issued) - CLOCK_SLACK;
+      low    = (low > paused + CLOCK_SLACK) ? low - paused - CLOCK_SLACK : 0;
+      why    = $sformatf(
+          "%0d record cycles, AW to B %0d, clock at B %0d to %0d, budget %0d",
+          cycles,
+          done - issued,
+          low,
+          high,
+          item.budget
+      );
+      if (low > item.budget) begin
+        return 1;
+      end
+      if (high <= item.budget) begin
+        return 0;
+      end
+      return -1;
+    end
+    why = "no record written";
+    return 0;
+  endfunction
+
+  function automatic bit fields_match(input err_item_t item, input err_read_t got);
+    return got.head0[31] && got.head0[30:20] == '0 && got.head0[3:0] == item.code
+        && got.head0[4] == item.hi && got.head0[7:5] == item.channel
+        && got.head0[15:8] == item.tag && got.head0[19:16] == item.axi_id
+        && got.head1 >= item.addr_lo && got.head1 <= item.addr_hi;
+  endfunction
+
+  function automatic string item_text(input err_item_t item);
+    return $sformatf(
+        "item %0d code %0d ring %0d channel %0d tag %0d id %0d addr %h..%h",
+        item.id,
+        item.code,
+        item.hi,
+        item.channel,
+        item.tag,
+        item.axi_id,
+        item.addr_lo,
+        item.addr_hi
+    );
+  endfunction
+
+  // an AXI error entry names a burst that the memory answered with an error
+  function automatic void check_err_burst(input err_read_t got);
+    bit write;
+    if (!(got.head0[3:0] inside {4'd1, 4'd2, 4'd3})) begin
+      return;
+    end
+    write = got.head0[3:0] != 4'd1;
+    foreach (tb_top.u_mem.err_log[i]) begin
+      if (tb_top.u_mem.err_log[i].write == write && tb_top.u_mem.err_log[i].id == got.head0[19:16]
+          && tb_top.u_mem.err_log[i].addr == got.head1) begin
+        return;
+      end
+    end
+    tb_fail($sformatf(
+            "error log code %0d: no %s burst of id %0d at %h got an error response",
+            got.head0[3:0],
+            write ? "write" : "read",
+            got.head0[19:16],
+            got.head1
+            ));
+  endfunction
+
+  // every entry read against the model's items, in any order the items' predecessors allow
+  function automatic void check_errlog(input bit overflow);
+    err_item_t       expected  [$];
+    bit              done      [int unsigned];
+    int unsigned     occurrence[logic [31:0]];
+    bit              claimed   [logic [31:0]];
+    int              outcome;
+    int              found;
+    int              waiting;
+    bit              ready;
+    string           why;
+    err_item_t       item;
+    int unsigned     merged;
+    int unsigned     late_count;
+    int unsigned     ontime_count;
+    bit              optional  [int unsigned];
+    bit              passed    [int unsigned];
+    late_count   = 0;
+    ontime_count = 0;
+    foreach (err_items[i]) begin
+      item = err_items[i];
+      if (item.kind inside {"E", "O", "M"}) begin
+        expected.push_back(item);
+      end else if (item.kind == "L") begin
+        if (!occurrence.exists(item.slot)) begin
+          occurrence[item.slot] = 0;
+        end
+        outcome = late_outcome(item, occurrence[item.slot], why);
+        occurrence[item.slot]++;
+        tb_info($sformatf(
+                "slot %h tag %0d: late completion %s (%s)",
+                item.slot,
+                item.tag,
+                outcome == 1 ? "expected" : (outcome == 0 ? "not expected" : "either way"),
+                why
+                ));
+        if (outcome == -1 && tb_top.u_mem.late_steer) begin
+          tb_fail($sformatf("slot %h: the steered record response fell inside the late-completion window",
+                            item.slot));
+        end
+        late_count += outcome == 1 ? 1 : 0;
+        ontime_count += outcome == 0 ? 1 : 0;
+        if (outcome != 0) begin
+          item.optional = outcome == -1;
+          expected.push_back(item);
+        end else begin
+          done[item.id] = 1'b1;
+        end
+      end else begin
+        // an abort that claimed one of its candidate jobs logs nothing
+        found = -1;
+        for (int k = 0; k < item.slots_count; k++) begin
+          logic [31:0] slot;
+          slot = 32'(err_slots[item.slots_first+k]);
+          if (claimed.exists(slot)) begin
+            continue;
+          end
+          foreach (tb_top.u_mem.slot_log[i]) begin
+            if (tb_top.u_mem.slot_log[i].addr == slot && tb_top.u_mem.slot_log[i].data[18]) begin
+              found = k;
+              claimed[slot] = 1'b1;
+              break;
+            end
+          end
+          if (found >= 0) begin
+            break;
+          end
+        end
+        if (found >= 0) begin
+          done[item.id] = 1'b1;
+        end else begin
+          expected.push_back(item);
+        end
+      end
+    end
+
+    foreach (expected[e]) begin
+      if (expected[e].optional) begin
+        optional[expected[e].id] = 1'b1;
+      end
+    end
+    if (tb_top.u_mem.late_steer && (late_count == 0 || ontime_count == 0)) begin
+      tb_fail($sformatf("steered record responses gave %0d late and %0d timely completions, expected both",
+                        late_count, ontime_count));
+    end
+    foreach (err_got[g]) begin
+      check_err_burst(err_got[g]);
+      found   = -1;
+      waiting = -1;
+      foreach (expected[e]) begin
+        if (done.exists(expected[e].id) || !fields_match(expected[e], err_got[g])) begin
+          continue;
+        end
+        // an optional predecessor that has not appeared is passed over, and cannot appear later
+        ready = 1'b1;
+        for (int k = 0; k < expected[e].after_count; k++) begin
+          if (!done.exists(err_after[expected[e].after_first+k])
+              && !optional.exists(err_after[expected[e].after_first+k])) begin
+            ready = 1'b0;
+          end
+        end
+        if (ready) begin
+          found = e;
+          break;
+        end else if (waiting < 0) begin
+          waiting = e;
+        end
+      end
+      if (found >= 0) begin
+        done[expected[found].id] = 1'b1;
+        for (int k = 0; k < expected[found].after_count; k++) begin
+          if (optional.exists(err_after[expected[found].after_first+k])
+              && !done.exists(err_after[expected[found].after_first+k])) begin
+            passed[err_after[expected[found].after_first+k]] = 1'b1;
+            done[err_after[expected[found].after_first+k]] = 1'b1;
+          end
+        end
+      end else if (waiting >= 0) begin
+        tb_fail($sformatf(
+                "error log entry %0d (%h %h) came before an entry it must follow: %s",
+                g,
+                err_got[g].head0,
+                err_got[g].head1,
+                item_text(expected[waiting])
+                ));
+        done[expected[waiting].id] = 1'b1;
+      end else begin
+        tb_fail($sformatf(
+                "error log entry %0d not expected: %h %h, code %0d ring %0d channel %0d tag %0d id %0d",
+                g,
+                err_got[g].head0,
+                err_got[g].head1,
+                err_got[g].head0[3:0],
+                err_got[g].head0[4],
+                err_got[g].head0[7:5],
+                err_got[g].head0[15:8],
+                err_got[g].head0[19:16]
+                ));
+      end
+    end
+    foreach (expected[e]) begin
+      if ((!done.exists(expected[e].id) || passed.exists(expected[e].id)) && !expected[e].optional) begin
+        tb_fail($sformatf("error log: missing %s", item_text(expected[e])));
+      end
+    end
+
+    // events merged into a later one of their source are lost, and each loss sets the overflow bit
+    merged = 0;
+    foreach (err_group_min_lost[group]) begin
+      int unsigned members;
+      int unsigned logged;
+      members = 0;
+      logged  = 0;
+      foreach (expected[e]) begin
+        if (expected[e].kind == "M" && expected[e].group == group) begin
+          members++;
+          logged += done.exists(expected[e].id) && !passed.exists(expected[e].id) ? 1 : 0;
+        end
+      end
+      tb_info($sformatf("merge group %0d: %0d of %0d events logged, at least %0d must be merged", group,
+                        logged, members, err_group_min_lost[group]));
+      if (members - logged < err_group_min_lost[group]) begin
+        tb_fail($sformatf("merge group %0d: %0d events merged, expected at least %0d", group,
+                          members - logged, err_group_min_lost[group]));
+      end
+      merged += members - logged;
+    end
+    if ((err_overflow inside {"0", "1"} && overflow != (err_overflow == "1"))
+        || (err_overflow == "M" && overflow != (merged > 0))) begin
+      tb_fail($sformatf("ERR_STATUS overflow %0d at the end, expected %s (%0d events merged)", overflow,
+                        err_overflow, merged));
+    end
+    tb_info($sformatf("error log: %0d entries read, %0d model items", err_got.size(), err_items.size()));
   endfunction
 
   // final memory against the model under mask

@@ -122,7 +122,8 @@ def expand(case, seed):
         single = [j for j in jobs if job_descriptor(j).c == 1 and not j.get("tb_id")]
         if single and rng.random() < 0.3:
             victim = rng.choice(single)
-            start = int(victim["llr"], 16) + 64 * rng.randint(0, max(0, victim["e"] // 64 - 1))
+            # one whole beat, so that exactly one read burst fails and logs one entry
+            start = (int(victim["llr"], 16) + 64 * rng.randint(0, max(0, victim["e"] // 64 - 1))) // 64 * 64
             case["slverr"] = [{"channel": "read", "start": f"0x{start:08X}", "end": f"0x{start + 64:08X}"}]
         case["tb"] = {"write_at_b": rng.randint(0, 1),
                       "lat_min": rng.randint(1, latency // 2), "lat_max": rng.randint(latency // 2, latency - 8),

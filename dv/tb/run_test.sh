@@ -7,7 +7,9 @@ test=$2
 seed=$3
 vectors=$4
 scenario=$5
-log_dir=build/tb/logs
+# logs and the failure list sit in the build folder of the binary
+build_dir=$(dirname "$(dirname "$(dirname "${binary}")")")
+log_dir=${build_dir}/tb/logs
 log=${log_dir}/${test}_s${seed}.log
 mkdir -p "${log_dir}"
 
@@ -30,5 +32,5 @@ fi
 {
   echo "${test} seed ${seed} (exit ${status}, log ${log})"
   grep -E "TB_ERROR|%Error|TEST FAILED" "${log}" | head -n 12 | sed 's/^/  /'
-} | tee -a build/failures_tb.txt
+} | tee -a "${build_dir}/failures_tb.txt"
 exit 1

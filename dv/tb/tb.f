@@ -5,6 +5,7 @@ dv/tb/dlp_apb_mon.sv
 dv/tb/dlp_axi_mon.sv
 dv/tb/dlp_tb_scoreboard.sv
 dv/tb/dlp_tb_watchdog.sv
+dv/tb/dlp_tb_irq_mon.sv
 dv/tb/dlp_tb_engine_mon.sv
 dv/tb/dlp_tb_loopback.sv
 dv/tb/dlp_tb_write_once.sv

@@ -3,7 +3,7 @@ module tb_top;
 
   localparam int unsigned POLL_INTERVAL = 64;
   localparam int unsigned DRAIN_QUIET = 256;
-  localparam int unsigned MAX_SLVERR_RANGES = 4;
+  localparam int unsigned MAX_SLVERR_RANGES = 8;
 
   logic         clk_i = 1'b0;
   logic         rst_ni = 1'b1;
@@ -259,6 +259,38 @@ module tb_top;
 
   dlp_tb_watchdog u_watchdog (.clk_i(clk_i));
 
+  dlp_tb_irq_mon u_irq_mon (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .paddr_i  (paddr),
+      .psel_i   (psel),
+      .penable_i(penable),
+      .pwrite_i (pwrite),
+      .pwdata_i (pwdata),
+      .pstrb_i  (pstrb),
+      .pready_i (pready),
+      .pslverr_i(pslverr),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awvalid_i(awvalid),
+      .awready_i(awready),
+      .bid_i    (bid),
+      .bresp_i  (bresp),
+      .bvalid_i (bvalid),
+      .bready_i (bready),
+      .arid_i   (arid),
+      .arvalid_i(arvalid),
+      .arready_i(arready),
+      .rid_i    (rid),
+      .rresp_i  (rresp),
+      .rlast_i  (rlast),
+      .rvalid_i (rvalid),
+      .rready_i (rready),
+      .irq_hi_i (irq_hi),
+      .irq_lo_i (irq_lo),
+      .irq_err_i(irq_err)
+  );
+
   // run options
   string           test_name;
   string           vec_dir;
@@ -301,7 +333,12 @@ module tb_top;
     u_mem.r_interleave = plus_int("R_INTERLEAVE", 0) != 0;
     u_mem.resp_reorder = plus_int("REORDER", 1) != 0;
     u_mem.write_at_b = plus_int("WRITE_AT_B", 0) != 0;
+    u_mem.resp_batch = plus_int("RESP_BATCH", 0);
+    u_mem.hold_b_until = 64'(plus_int("HOLD_B_UNTIL", 0));
     u_sb.allow_overrun = plus_int("ALLOW_OVERRUN", 0) != 0;
+    u_mem.late_steer = plus_int("LATE_STEER", 0) != 0;
+    u_mem.late_pct = plus_int("LATE_PCT", 50);
+    u_mem.late_margin = plus_int("LATE_MARGIN", 16);
     u_sb.reachable_budget = 64'(2 * u_mem.lat_max + 64);
     u_watchdog.limit = 64'(plus_int("TIMEOUT", 2_000_000));
     reset_at = 64'(plus_int("RESET_AT", 0));
@@ -460,6 +497,8 @@ module tb_top;
     u_mem.slot_log.delete();
     u_sb.hi_doorbell_cycle.delete();
     u_sb.hi_doorbell_count.delete();
+    u_sb.err_got.delete();
+    u_mem.err_log.delete();
     void'(load_memory({vec_dir, "/mem.hex"}));
     @(negedge clk_i);
     rst_ni = 1'b1;
@@ -480,6 +519,58 @@ module tb_top;
   function automatic bit reset_due();
     return reset_pending && run_cycle() >= reset_at;
   endfunction
+
+  // the oldest error entry, kept for the comparison with the model before anything pops it
+  task automatic capture_head(input string source, output bit valid);
+    logic [31:0] head0;
+    logic [31:0] head1;
+    bit          err;
+    u_apb.apb_read(REG_ERR_HEAD0, head0, err);
+    valid = head0[31];
+    if (err) begin
+      tb_fail($sformatf("ERR_HEAD0 read answered PSLVERR (%s)", source));
+    end
+    if (!valid) begin
+      if (head0 != 32'd0) begin
+        tb_fail($sformatf("ERR_HEAD0 of an empty log reads %h (%s)", head0, source));
+      end
+      return;
+    end
+    u_apb.apb_read(REG_ERR_HEAD1, head1, err);
+    u_sb.note_err_entry(head0, head1, source);
+  endtask
+
+  task automatic drain_errlog(input string source, output int unsigned count);
+    bit valid;
+    bit err;
+    count = 0;
+    forever begin
+      capture_head(source, valid);
+      if (!valid) begin
+        break;
+      end
+      u_apb.apb_write(REG_ERR_POP, 32'd0, err);
+      count++;
+      if (count > 4 * ERR_LOG_DEPTH) begin
+        tb_fail($sformatf("error log still not empty after %0d pops (%s)", count, source));
+        break;
+      end
+    end
+  endtask
+
+  task automatic final_errlog();
+    logic        [31:0] status;
+    bit                 err;
+    int unsigned        count;
+    u_apb.apb_read(REG_ERR_STATUS, status, err);
+    tb_info($sformatf("ERR_STATUS %h at the end of the test", status));
+    drain_errlog("end of test", count);
+    if (err || count != 32'(status[4:0])) begin
+      tb_fail($sformatf("ERR_STATUS counted %0d entries (PSLVERR %0d), %0d were popped", status[4:0],
+                        err, count));
+    end
+    u_sb.check_errlog(status[8]);
+  endtask
 
   // PSLVERR against an optional OK or ERR token
   function automatic void check_slverr(input string response, input bit err, input string line);
@@ -525,6 +616,7 @@ module tb_top;
     int unsigned            count;
     longint unsigned        limit;
     bit                     err;
+    bit                     popped;
     interrupted = 1'b0;
     foreach (lines[i]) begin
       if (reset_due()) begin
@@ -546,6 +638,9 @@ module tb_top;
           enable_before = irq_enable;
           if (addr[11:0] == REG_IRQ_ENABLE) begin
             irq_enable = irq_enable | data[2:0];
+          end
+          if (addr[11:0] == REG_ERR_POP) begin
+            capture_head(source, popped);
           end
           u_apb.apb_write(addr[11:0], data, err);
           check_slverr(response, err, lines[i]);
@@ -641,6 +736,24 @@ module tb_top;
         "NOTE": begin
           tb_info(lines[i].substr(5, lines[i].len() - 2));
         end
+        "ERRLOG": begin
+          drain_errlog(source, count);
+        end
+        "HAMMER": begin
+          // the same write back to back, for clears that meet a set in one cycle
+          if ($sscanf(lines[i], "%s %h %h %d", op, addr, data, at) != 4) begin
+            tb_fail($sformatf("%s: cannot parse '%s'", source, lines[i]));
+            continue;
+          end
+          limit = run_cycle() + at;
+          while (run_cycle() < limit) begin
+            if (reset_due()) begin
+              interrupted = 1'b1;
+              return;
+            end
+            u_apb.apb_write(addr[11:0], data, err);
+          end
+        end
         "END": begin
           return;
         end
@@ -674,6 +787,7 @@ module tb_top;
     void'(load_writable({vec_dir, "/writable.txt"}));
     void'(u_sb.load_expect({vec_dir, "/expect.hex"}));
     void'(u_sb.load_jobs({vec_dir, "/jobs.txt"}));
+    void'(u_sb.load_errlog({vec_dir, "/errlog.txt"}));
     void'(load_program({vec_dir, "/apb.txt"}, commands));
     if ($value$plusargs("APB_PRE=%s", path)) begin
       void'(load_program(path, prologue));
@@ -691,6 +805,7 @@ module tb_top;
             ));
     foreach (u_sb.jobs[i]) begin
       u_mem.watch_slot[u_sb.jobs[i].slot] = 1'b1;
+      u_mem.slot_budget[u_sb.jobs[i].slot] = u_sb.jobs[i].budget;
     end
 
     power_on_reset();
@@ -711,6 +826,16 @@ module tb_top;
     end
 
     drain();
+    final_errlog();
+    u_irq_mon.report();
+    if (plus_int("IRQ_PHASES", 0) != 0) begin
+      for (int b = 0; b < 2; b++) begin
+        if (!u_irq_mon.phases_covered(b, u_irq_mon.clear_period())) begin
+          tb_fail($sformatf("interrupt %0d: completions did not meet the clears in all %0d phases", b,
+                            u_irq_mon.clear_period()));
+        end
+      end
+    end
     u_sb.check_memory();
     u_sb.check_records();
     u_engine_mon.report();
