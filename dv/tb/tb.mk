@@ -42,6 +42,16 @@ TOP_TESTS := \
 	random_memory \
 	regs_errors \
 	budget_repetition \
+	err_axi_read \
+	err_axi_write \
+	err_desc \
+	err_apb \
+	err_abort \
+	err_late \
+	err_overflow \
+	err_merge \
+	irq_lines \
+	irq_set_wins \
 	cov_lifting_sets
 
 TB_TESTS += $(TOP_TESTS)
