@@ -321,6 +321,7 @@ class Exclusion:
         self.selector = selector
         self.reason = reason
         self.used = False
+        self.ran = []
 
     def file_matches(self, name):
         return fnmatch.fnmatch(name, self.pattern)
@@ -344,11 +345,13 @@ class Exclusion:
                 if last is None:
                     chosen.add(number + 1)
                 else:
+                    # a start without its end selects nothing
                     stop = number
                     while stop < len(source) and not last.search(source[stop]):
                         stop += 1
-                    chosen.update(range(number + 1, min(stop, len(source) - 1) + 2))
-                    number = stop
+                    if stop < len(source):
+                        chosen.update(range(number + 1, stop + 2))
+                        number = stop
             number += 1
         return chosen
 
@@ -425,6 +428,10 @@ def analyse(points, rtl_files, exclusions):
             if hit:
                 exclusion.used = True
                 result.excluded_lines |= chosen
+            ran = sorted({n for n in chosen if result.lines.get(n, 0)} |
+                         {k[0] for k, v in result.branches.items() if v and k[0] in chosen})
+            if ran:
+                exclusion.ran.append(f"{result.name}:{ran[0]}")
     return files, cover
 
 
@@ -524,6 +531,11 @@ def report(args, failures):
     for exclusion in stale:
         out.append(f"stale exclusion, line {exclusion.number} of {EXCLUSIONS} matches no point: "
                    f"{exclusion.pattern} | {exclusion.selector}")
+    # code that ran is reachable, so an exclusion over it is wrong
+    wrong = [e for e in exclusions if e.ran]
+    for exclusion in wrong:
+        out.append(f"exclusion on line {exclusion.number} of {EXCLUSIONS} covers code that ran, "
+                   f"first at {exclusion.ran[0]}")
 
     missed = sorted(label for label, count in cover.items() if count == 0)
     out.append(f"cover points of the test plan: {len(cover) - len(missed)} of {len(cover)} hit")
@@ -550,6 +562,8 @@ def report(args, failures):
         reasons.append(f"{len(missed)} cover point(s) missed")
     if stale:
         reasons.append(f"{len(stale)} stale exclusion(s)")
+    if wrong:
+        reasons.append(f"{len(wrong)} exclusion(s) over code that ran")
     out.append("coverage: " + ("; ".join(reasons) if reasons else "passed"))
     text = "\n".join(out) + "\n"
     (WORK / "report.txt").write_text(text)
