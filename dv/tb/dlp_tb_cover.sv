@@ -269,8 +269,9 @@ module dlp_tb_cover
     cp_code: coverpoint code {
       bins axi_read = {ERR_AXI_READ}; bins axi_write = {ERR_AXI_WRITE};
       bins record_write = {ERR_RECORD_WRITE}; bins ring_overflow = {ERR_RING_OVERFLOW};
-      bins apb_unmapped = {ERR_APB_UNMAPPED}; bins abort_dropped = {ERR_ABORT_DROPPED};
-      bins descriptor = {ERR_DESCRIPTOR};
+      bins ring_busy = {ERR_RING_BUSY}; bins apb_unmapped = {ERR_APB_UNMAPPED};
+      bins abort_dropped = {ERR_ABORT_DROPPED}; bins descriptor = {ERR_DESCRIPTOR};
+      bins late_completion = {ERR_LATE_COMPLETION};
     }
   endgroup
 
