@@ -62,6 +62,7 @@ rtl/enc/dlp_enc_wr.sv
 rtl/enc/dlp_enc_rate.sv
 rtl/enc/dlp_enc.sv
 rtl/dlp_top.sv
+rtl/checkers/dlp_hs_chk.sv
 rtl/checkers/dlp_apb_chk.sv
 rtl/checkers/dlp_axi_chk.sv
 rtl/checkers/dlp_cnu_chk.sv

@@ -43,4 +43,16 @@ module dlp_apb_chk
 
 endmodule
 
-bind dlp_regs dlp_apb_chk u_apb_chk (.*);
+bind dlp_regs dlp_apb_chk u_apb_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .paddr_i  (paddr_i),
+    .psel_i   (psel_i),
+    .penable_i(penable_i),
+    .pwrite_i (pwrite_i),
+    .pwdata_i (pwdata_i),
+    .pstrb_i  (pstrb_i),
+    .pprot_i  (pprot_i),
+    .pready_o (pready_o),
+    .pslverr_o(pslverr_o)
+);

@@ -26,9 +26,6 @@ module dlp_axi_chk
     input logic                  m_axi_arready_i,
     input logic                  m_axi_rready_o,
 
-    input logic         [RD_CLIENTS-1:0] axi_client_rd_beat_valid_o,
-    input logic         [RD_CLIENTS-1:0] client_axi_rd_beat_ready_i,
-    input dlp_rd_beat_t [RD_CLIENTS-1:0] axi_client_rd_beat_o,
     input logic         [WR_CLIENTS-1:0] client_axi_wr_beat_valid_i,
     input logic         [WR_CLIENTS-1:0] axi_client_wr_beat_ready_o,
     input dlp_wr_beat_t [WR_CLIENTS-1:0] client_axi_wr_beat_i
@@ -134,16 +131,7 @@ module dlp_axi_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       w_fire |-> m_axi_wlast_o == (w_count_q == len_head));
 
-  // client side handshakes
-  for (genvar client = 0; client < RD_CLIENTS; client++) begin : g_rd_client
-    a_rd_beat_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        axi_client_rd_beat_valid_o[client] && !client_axi_rd_beat_ready_i[client]
-        |=> axi_client_rd_beat_valid_o[client] && $stable(
-        axi_client_rd_beat_o[client]
-    ));
-  end
-
+  // a client beat taken is the next W beat
   for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_wr_client
     a_wr_beat_last :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -155,4 +143,97 @@ module dlp_axi_chk
 
 endmodule
 
-bind dlp_axi dlp_axi_chk u_axi_chk (.*);
+bind dlp_axi dlp_axi_chk u_axi_chk (
+    .clk_i                     (clk_i),
+    .rst_ni                    (rst_ni),
+    .m_axi_awid_o              (m_axi_awid_o),
+    .m_axi_awaddr_o            (m_axi_awaddr_o),
+    .m_axi_awlen_o             (m_axi_awlen_o),
+    .m_axi_awsize_o            (m_axi_awsize_o),
+    .m_axi_awburst_o           (m_axi_awburst_o),
+    .m_axi_awvalid_o           (m_axi_awvalid_o),
+    .m_axi_awready_i           (m_axi_awready_i),
+    .m_axi_wdata_o             (m_axi_wdata_o),
+    .m_axi_wstrb_o             (m_axi_wstrb_o),
+    .m_axi_wlast_o             (m_axi_wlast_o),
+    .m_axi_wvalid_o            (m_axi_wvalid_o),
+    .m_axi_wready_i            (m_axi_wready_i),
+    .m_axi_bready_o            (m_axi_bready_o),
+    .m_axi_arid_o              (m_axi_arid_o),
+    .m_axi_araddr_o            (m_axi_araddr_o),
+    .m_axi_arlen_o             (m_axi_arlen_o),
+    .m_axi_arsize_o            (m_axi_arsize_o),
+    .m_axi_arburst_o           (m_axi_arburst_o),
+    .m_axi_arvalid_o           (m_axi_arvalid_o),
+    .m_axi_arready_i           (m_axi_arready_i),
+    .m_axi_rready_o            (m_axi_rready_o),
+    .client_axi_wr_beat_valid_i(client_axi_wr_beat_valid_i),
+    .axi_client_wr_beat_ready_o(axi_client_wr_beat_ready_o),
+    .client_axi_wr_beat_i      (client_axi_wr_beat_i)
+);
+
+// descriptor and job-record commands with their ring
+bind dlp_axi dlp_hs_chk #(
+    .WIDTH($bits(dlp_pkg::dlp_rd_cmd_t) + 1)
+) u_desc_cmd_hs_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (client_axi_rd_cmd_valid_i[dlp_pkg::RD_DESC]),
+    .ready_i  (axi_client_rd_cmd_ready_o[dlp_pkg::RD_DESC]),
+    .payload_i({jobq_axi_desc_hi_i, client_axi_rd_cmd_i[dlp_pkg::RD_DESC]})
+);
+
+bind dlp_axi dlp_hs_chk #(
+    .WIDTH($bits(dlp_pkg::dlp_wr_cmd_t) + 1)
+) u_rec_cmd_hs_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (client_axi_wr_cmd_valid_i[dlp_pkg::WR_REC]),
+    .ready_i  (axi_client_wr_cmd_ready_o[dlp_pkg::WR_REC]),
+    .payload_i({jobq_axi_rec_hi_i, client_axi_wr_cmd_i[dlp_pkg::WR_REC]})
+);
+
+// every client slot, the encoder's included
+bind dlp_axi dlp_hs_chk #(
+    .CHANNELS(dlp_pkg::RD_CLIENTS),
+    .WIDTH   ($bits(dlp_pkg::dlp_rd_cmd_t))
+) u_rd_cmd_hs_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (client_axi_rd_cmd_valid_i),
+    .ready_i  (axi_client_rd_cmd_ready_o),
+    .payload_i(client_axi_rd_cmd_i)
+);
+
+bind dlp_axi dlp_hs_chk #(
+    .CHANNELS(dlp_pkg::RD_CLIENTS),
+    .WIDTH   ($bits(dlp_pkg::dlp_rd_beat_t))
+) u_rd_beat_hs_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (axi_client_rd_beat_valid_o),
+    .ready_i  (client_axi_rd_beat_ready_i),
+    .payload_i(axi_client_rd_beat_o)
+);
+
+bind dlp_axi dlp_hs_chk #(
+    .CHANNELS(dlp_pkg::WR_CLIENTS),
+    .WIDTH   ($bits(dlp_pkg::dlp_wr_cmd_t))
+) u_wr_cmd_hs_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (client_axi_wr_cmd_valid_i),
+    .ready_i  (axi_client_wr_cmd_ready_o),
+    .payload_i(client_axi_wr_cmd_i)
+);
+
+bind dlp_axi dlp_hs_chk #(
+    .CHANNELS(dlp_pkg::WR_CLIENTS),
+    .WIDTH   ($bits(dlp_pkg::dlp_wr_beat_t))
+) u_wr_beat_hs_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (client_axi_wr_beat_valid_i),
+    .ready_i  (axi_client_wr_beat_ready_o),
+    .payload_i(client_axi_wr_beat_i)
+);

@@ -23,4 +23,13 @@ module dlp_core_chk (
 
 endmodule
 
-bind dlp_core dlp_core_chk u_core_chk (.*);
+bind dlp_core dlp_core_chk u_core_chk (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .sched_cnu_rd_valid_s3    (sched_cnu_rd_valid_s3),
+    .shift_cnu_valid_s3       (shift_cnu_valid_s3),
+    .sched_llrmem_rec_wr_en_s5(sched_llrmem_rec_wr_en_s5),
+    .cnu_rec_valid_s5         (cnu_rec_valid_s5),
+    .sched_term_wr_valid_s6   (sched_term_wr_valid_s6),
+    .cnu_wr_valid_s6          (cnu_wr_valid_s6)
+);

@@ -6,17 +6,13 @@ module dlp_harq_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic        [1:0] rrec_harq_rd_start_i,
-    input logic        [1:0] harq_axi_rd_cmd_valid_o,
-    input logic        [1:0] harq_axi_rd_cmd_ready_i,
-    input dlp_rd_cmd_t [1:0] harq_axi_rd_cmd_o,
+    input logic [1:0] rrec_harq_rd_start_i,
 
     input logic         [1:0] rrec_harq_wr_start_i,
     input logic         [1:0] rrec_harq_wr_push_i,
     input logic         [1:0] harq_rrec_wr_idle_o,
     input logic         [1:0] harq_axi_wr_cmd_valid_o,
     input logic         [1:0] harq_axi_wr_cmd_ready_i,
-    input dlp_wr_cmd_t  [1:0] harq_axi_wr_cmd_o,
     input logic         [1:0] harq_axi_wr_beat_valid_o,
     input logic         [1:0] harq_axi_wr_beat_ready_i,
     input dlp_wr_beat_t [1:0] harq_axi_wr_beat_o,
@@ -50,28 +46,7 @@ module dlp_harq_chk
       end
     end
 
-    // handshakes
-    a_rd_cmd_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        harq_axi_rd_cmd_valid_o[prio] && !harq_axi_rd_cmd_ready_i[prio]
-        |=> harq_axi_rd_cmd_valid_o[prio] && $stable(
-        harq_axi_rd_cmd_o[prio]
-    ));
-
-    a_wr_cmd_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        harq_axi_wr_cmd_valid_o[prio] && !harq_axi_wr_cmd_ready_i[prio]
-        |=> harq_axi_wr_cmd_valid_o[prio] && $stable(
-        harq_axi_wr_cmd_o[prio]
-    ));
-
-    a_wr_beat_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        harq_axi_wr_beat_valid_o[prio] && !harq_axi_wr_beat_ready_i[prio]
-        |=> harq_axi_wr_beat_valid_o[prio] && $stable(
-        harq_axi_wr_beat_o[prio]
-    ));
-
+    // bursts without gaps
     a_wr_no_bubble :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         in_burst_q |-> harq_axi_wr_beat_valid_o[prio]);
@@ -96,4 +71,50 @@ module dlp_harq_chk
 
 endmodule
 
-bind dlp_harq dlp_harq_chk u_harq_chk (.*);
+bind dlp_harq dlp_harq_chk u_harq_chk (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .rrec_harq_rd_start_i    (rrec_harq_rd_start_i),
+    .rrec_harq_wr_start_i    (rrec_harq_wr_start_i),
+    .rrec_harq_wr_push_i     (rrec_harq_wr_push_i),
+    .harq_rrec_wr_idle_o     (harq_rrec_wr_idle_o),
+    .harq_axi_wr_cmd_valid_o (harq_axi_wr_cmd_valid_o),
+    .harq_axi_wr_cmd_ready_i (harq_axi_wr_cmd_ready_i),
+    .harq_axi_wr_beat_valid_o(harq_axi_wr_beat_valid_o),
+    .harq_axi_wr_beat_ready_i(harq_axi_wr_beat_ready_i),
+    .harq_axi_wr_beat_o      (harq_axi_wr_beat_o),
+    .axi_harq_wr_resp_valid_i(axi_harq_wr_resp_valid_i)
+);
+
+bind dlp_harq dlp_hs_chk #(
+    .CHANNELS(2),
+    .WIDTH   ($bits(dlp_pkg::dlp_rd_cmd_t))
+) u_rd_cmd_hs_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (harq_axi_rd_cmd_valid_o),
+    .ready_i  (harq_axi_rd_cmd_ready_i),
+    .payload_i(harq_axi_rd_cmd_o)
+);
+
+bind dlp_harq dlp_hs_chk #(
+    .CHANNELS(2),
+    .WIDTH   ($bits(dlp_pkg::dlp_wr_cmd_t))
+) u_wr_cmd_hs_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (harq_axi_wr_cmd_valid_o),
+    .ready_i  (harq_axi_wr_cmd_ready_i),
+    .payload_i(harq_axi_wr_cmd_o)
+);
+
+bind dlp_harq dlp_hs_chk #(
+    .CHANNELS(2),
+    .WIDTH   ($bits(dlp_pkg::dlp_wr_beat_t))
+) u_wr_beat_hs_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (harq_axi_wr_beat_valid_o),
+    .ready_i  (harq_axi_wr_beat_ready_i),
+    .payload_i(harq_axi_wr_beat_o)
+);

@@ -4,16 +4,10 @@ module dlp_llrmem_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic          [1:0] rrec_core_task_valid_i,
-    input logic          [1:0] rrec_core_task_ready_o,
-    input dlp_cb_task_t  [1:0] rrec_core_task_i,
-    input logic                rrec_core_beat_valid_i,
-    input logic                rrec_core_beat_ready_o,
-    input dlp_fin_beat_t       rrec_core_beat_i,
-
-    input logic          [1:0] core_out_done_valid_o,
-    input logic          [1:0] core_out_done_ready_i,
-    input dlp_dec_done_t [1:0] core_out_done_o,
+    input logic         [1:0] rrec_core_task_valid_i,
+    input dlp_cb_task_t [1:0] rrec_core_task_i,
+    input logic               rrec_core_beat_valid_i,
+    input logic               rrec_core_beat_prio_i,
 
     input logic              out_core_rd_valid_i,
     input logic [BANK_W-1:0] out_core_rd_bank_i,
@@ -39,37 +33,8 @@ module dlp_llrmem_chk
 );
 
 
-  // the load port sees the upstream rules kept
-  logic          [1:0] task_wait_q;
-  logic                beat_wait_q;
-  logic          [1:0] done_wait_q;
-  dlp_cb_task_t  [1:0] task_q;
-  dlp_fin_beat_t       beat_q;
-  dlp_dec_done_t [1:0] done_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      task_wait_q <= '0;
-      beat_wait_q <= 1'b0;
-      done_wait_q <= '0;
-    end else begin
-      task_wait_q <= rrec_core_task_valid_i & ~rrec_core_task_ready_o;
-      beat_wait_q <= rrec_core_beat_valid_i && !rrec_core_beat_ready_o;
-      done_wait_q <= core_out_done_valid_o & ~core_out_done_ready_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    task_q <= rrec_core_task_i;
-    beat_q <= rrec_core_beat_i;
-    done_q <= core_out_done_o;
-  end
-
+  // load port
   for (genvar prio = 0; prio < 2; prio++) begin : gen_task
-    a_task_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) task_wait_q[prio] |->
-                     rrec_core_task_valid_i[prio] && rrec_core_task_i[prio] == task_q[prio]);
-
     a_task_ring :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rrec_core_task_valid_i[prio] |->
                      rrec_core_task_i[prio].prio == prio[0]);
@@ -83,19 +48,9 @@ module dlp_llrmem_chk
     ));
   end
 
-  a_beat_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_wait_q |-> rrec_core_beat_valid_i && rrec_core_beat_i == beat_q);
-
   a_beat_while_loading :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rrec_core_beat_valid_i |->
-                   load_busy[rrec_core_beat_i.prio]);
-
-  // results hold until taken
-  for (genvar prio = 0; prio < 2; prio++) begin : gen_done
-    a_done_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) done_wait_q[prio] |->
-                     core_out_done_valid_o[prio] && core_out_done_o[prio] == done_q[prio]);
-  end
+                   load_busy[rrec_core_beat_prio_i]);
 
   // bank ownership, one event per bank and cycle
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
@@ -135,4 +90,42 @@ module dlp_llrmem_chk
 
 endmodule
 
-bind dlp_llrmem dlp_llrmem_chk u_llrmem_chk (.*);
+bind dlp_llrmem dlp_llrmem_chk u_llrmem_chk (
+    .clk_i                        (clk_i),
+    .rst_ni                       (rst_ni),
+    .rrec_core_task_valid_i       (rrec_core_task_valid_i),
+    .rrec_core_task_i             (rrec_core_task_i),
+    .rrec_core_beat_valid_i       (rrec_core_beat_valid_i),
+    .rrec_core_beat_prio_i        (rrec_core_beat_i.prio),
+    .out_core_rd_valid_i          (out_core_rd_valid_i),
+    .out_core_rd_bank_i           (out_core_rd_bank_i),
+    .out_core_release_valid_i     (out_core_release_valid_i),
+    .out_core_release_bank_i      (out_core_release_bank_i),
+    .sched_llrmem_app_rd_en_s0_i  (sched_llrmem_app_rd_en_s0_i),
+    .sched_llrmem_app_rd_bank_s0_i(sched_llrmem_app_rd_bank_s0_i),
+    .sched_llrmem_app_wr_en_s6_i  (sched_llrmem_app_wr_en_s6_i),
+    .sched_llrmem_app_wr_bank_s6_i(sched_llrmem_app_wr_bank_s6_i),
+    .bank_wr_en                   (bank_wr_en),
+    .load_wr_en                   (load_wr_en),
+    .load_done                    (load_done),
+    .decode_start                 (decode_start),
+    .decode_done                  (decode_done),
+    .report_take                  (report_take),
+    .release_take                 (release_take),
+    .bank_decoding                (bank_decoding),
+    .bank_done                    (bank_done),
+    .bank_readout                 (bank_readout),
+    .load_bank                    (load_bank),
+    .load_busy                    (load_busy)
+);
+
+bind dlp_llrmem dlp_hs_chk #(
+    .CHANNELS(2),
+    .WIDTH   ($bits(dlp_pkg::dlp_dec_done_t))
+) u_done_hs_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (core_out_done_valid_o),
+    .ready_i  (core_out_done_ready_i),
+    .payload_i(core_out_done_o)
+);

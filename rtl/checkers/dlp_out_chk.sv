@@ -28,7 +28,6 @@ module dlp_out_chk #(
     input logic                  [1:0] axi_out_wr_resp_err_i,
 
     input logic                  [1:0] out_jobq_cb_done_valid_o,
-    input logic                  [1:0] out_jobq_cb_done_ready_i,
     input dlp_pkg::dlp_cb_done_t [1:0] out_jobq_cb_done_o,
 
     input logic                   [1:0][$clog2(BEAT_DEPTH + 2)-1:0] ring_reserved_i,
@@ -84,33 +83,12 @@ module dlp_out_chk #(
   ));
 
   for (genvar prio = 0; prio < 2; prio++) begin : g_ring
-    // intake follows the handshake rules
-    a_done_in_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        core_out_done_valid_i[prio] && !core_out_done_ready_o[prio]
-        |=> core_out_done_valid_i[prio] && $stable(
-        core_out_done_i[prio]
-    ));
-
+    // intake
     a_done_in_prio :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         core_out_done_valid_i[prio] |-> core_out_done_i[prio].task_info.prio == prio[0]);
 
     // write client
-    a_cmd_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        out_axi_wr_cmd_valid_o[prio] && !out_axi_wr_cmd_ready_i[prio]
-        |=> out_axi_wr_cmd_valid_o[prio] && $stable(
-        out_axi_wr_cmd_o[prio]
-    ));
-
-    a_beat_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        out_axi_wr_beat_valid_o[prio] && !out_axi_wr_beat_ready_i[prio]
-        |=> out_axi_wr_beat_valid_o[prio] && $stable(
-        out_axi_wr_beat_o[prio]
-    ));
-
     a_cmd_in_block :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         out_axi_wr_cmd_valid_o[prio] |-> out_axi_wr_cmd_o[prio].addr[5:0] == '0
@@ -175,13 +153,6 @@ module dlp_out_chk #(
         ring_cmd_count_i[prio] <= COUNT_W'(BEAT_DEPTH + 1));
 
     // completion
-    a_cb_done_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        out_jobq_cb_done_valid_o[prio] && !out_jobq_cb_done_ready_i[prio]
-        |=> out_jobq_cb_done_valid_o[prio] && $stable(
-        out_jobq_cb_done_o[prio]
-    ));
-
     a_cb_done_fields :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         out_jobq_cb_done_valid_o[prio] |-> out_jobq_cb_done_o[prio].prio == prio[0]
@@ -208,3 +179,47 @@ module dlp_out_chk #(
   assign unused_inputs = ^{core_out_rd_data_i, axi_out_wr_resp_valid_i, axi_out_wr_resp_err_i};
 
 endmodule
+
+bind dlp_out dlp_hs_chk #(
+    .CHANNELS(2),
+    .WIDTH   ($bits(dlp_pkg::dlp_wr_cmd_t))
+) u_cmd_hs_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (out_axi_wr_cmd_valid_o),
+    .ready_i  (out_axi_wr_cmd_ready_i),
+    .payload_i(out_axi_wr_cmd_o)
+);
+
+bind dlp_out dlp_hs_chk #(
+    .CHANNELS(2),
+    .WIDTH   ($bits(dlp_pkg::dlp_wr_beat_t))
+) u_beat_hs_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (out_axi_wr_beat_valid_o),
+    .ready_i  (out_axi_wr_beat_ready_i),
+    .payload_i(out_axi_wr_beat_o)
+);
+
+bind dlp_out dlp_hs_chk #(
+    .CHANNELS(2),
+    .WIDTH   ($bits(dlp_pkg::dlp_cb_done_t))
+) u_cb_done_hs_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (out_jobq_cb_done_valid_o),
+    .ready_i  (out_jobq_cb_done_ready_i),
+    .payload_i(out_jobq_cb_done_o)
+);
+
+// every queue of the output unit
+bind dlp_out_fifo dlp_hs_chk #(
+    .WIDTH(WIDTH)
+) u_out_hs_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (out_valid_o),
+    .ready_i  (out_ready_i),
+    .payload_i(out_data_o)
+);

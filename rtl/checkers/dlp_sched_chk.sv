@@ -145,4 +145,26 @@ endmodule
 bind dlp_sched dlp_sched_chk #(
     .SLOTS    (SLOTS),
     .V2C_DEPTH(V2C_DEPTH)
-) u_sched_chk (.*);
+) u_sched_chk (
+    .clk_i                         (clk_i),
+    .rst_ni                        (rst_ni),
+    .sched_llrmem_app_rd_en_s0_o   (sched_llrmem_app_rd_en_s0_o),
+    .sched_llrmem_app_rd_bank_s0_o (sched_llrmem_app_rd_bank_s0_o),
+    .sched_llrmem_app_rd_col_s0_o  (sched_llrmem_app_rd_col_s0_o),
+    .sched_llrmem_app_wr_en_s6_o   (sched_llrmem_app_wr_en_s6_o),
+    .sched_llrmem_v2c_wr_en_s3_o   (sched_llrmem_v2c_wr_en_s3_o),
+    .sched_llrmem_rec_hold_s5_o    (sched_llrmem_rec_hold_s5_o),
+    .sched_llrmem_rec_hold_acc_s5_o(sched_llrmem_rec_hold_acc_s5_o),
+    .sched_cnu_wr_valid_s5_o       (sched_cnu_wr_valid_s5_o),
+    .wr_valid_s5                   (wr_valid_s5),
+    .wr_bank_s5                    (wr_bank_s5),
+    .wr_col_s5                     (wr_col_s5),
+    .wr_valid_s6                   (wr_valid_s6),
+    .sched_llrmem_start_o          (sched_llrmem_start_o),
+    .sched_llrmem_done_o           (sched_llrmem_done_o),
+    .issue_go                      (issue_go),
+    .issue_ctx                     (issue_ctx),
+    .in_layer_q                    (in_layer_q),
+    .issue_ctx_q                   (issue_ctx_q),
+    .slot_count_q                  (slot_count_q)
+);

@@ -11,6 +11,7 @@ rtl/core/dlp_sched_fetch.sv
 rtl/core/dlp_sched.sv
 rtl/core/dlp_term.sv
 rtl/core/dlp_core.sv
+rtl/checkers/dlp_hs_chk.sv
 rtl/checkers/dlp_shift_chk.sv
 rtl/checkers/dlp_cnu_chk.sv
 rtl/checkers/dlp_llrmem_chk.sv

@@ -12,5 +12,6 @@ rtl/front/dlp_rrec_fin.sv
 rtl/front/dlp_rrec.sv
 rtl/front/dlp_harq.sv
 rtl/front/dlp_front.sv
+rtl/checkers/dlp_hs_chk.sv
 rtl/checkers/dlp_rrec_chk.sv
 rtl/checkers/dlp_harq_chk.sv

@@ -15,6 +15,7 @@ rtl/job/dlp_jobq_disp.sv
 rtl/job/dlp_jobq_ring.sv
 rtl/job/dlp_jobq_log.sv
 rtl/job/dlp_jobq.sv
+rtl/checkers/dlp_hs_chk.sv
 rtl/checkers/dlp_axi_chk.sv
 rtl/checkers/dlp_apb_chk.sv
 rtl/checkers/dlp_jobq_chk.sv

@@ -7,4 +7,5 @@ rtl/core/dlp_shift.sv
 rtl/out/dlp_crc.sv
 rtl/out/dlp_out_fifo.sv
 rtl/out/dlp_out.sv
+rtl/checkers/dlp_hs_chk.sv
 rtl/checkers/dlp_out_chk.sv
