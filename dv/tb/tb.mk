@@ -52,7 +52,8 @@ TOP_TESTS := \
 	err_merge \
 	irq_lines \
 	irq_set_wins \
-	cov_lifting_sets
+	cov_lifting_sets \
+	cov_regs
 
 TB_TESTS += $(TOP_TESTS)
 
