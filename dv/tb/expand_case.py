@@ -16,7 +16,7 @@ import sys
 from pathlib import Path
 
 from dlp_model import codec, crc
-from dlp_model.job import job_cost
+from dlp_model.job import encode_cost, job_cost
 from dlp_model.tables import all_z, cycles_per_iteration, legal_z
 from dlp_model.vectors import job_descriptor, number
 
@@ -130,7 +130,92 @@ def expand(case, seed):
                       "ar_ready": rng.randint(50, 100), "aw_ready": rng.randint(50, 100),
                       "w_ready": rng.randint(50, 100), "r_gap": rng.randint(0, 30),
                       "r_interleave": rng.randint(0, 1)}
+    add_encodes(case, spec, seed, latency)
     return case
+
+
+def fresh_encode(rng, index, ring, tags):
+    bg = rng.choice([1, 2])
+    tbs = draw_tbs(rng, bg)
+    seg = codec.segment_params(tbs, bg)
+    job = {"ring": ring, "op": "enc", "tag": rng.choice(tags), "bg": bg, "tbs": tbs, "qm": rng.choice(QM),
+           "rv": rng.randint(0, 3), "src": f"0x{0xC0000000 + index * 0x10000 + rng.randint(0, 63):08X}",
+           "out": f"0x{0xD0000000 + index * 0x10000 + rng.randint(0, 63):08X}"}
+    if rng.random() < 0.3:
+        larger = [z for z in range(seg.z + 1, 385) if legal_z(z)]
+        if larger:
+            seg = codec.segment_params(tbs, bg, rng.choice(larger[:12]))
+            job["z"] = seg.z
+    qm = job["qm"]
+    k = seg.z * (22 if bg == 1 else 10)
+    if rng.random() < 0.3:
+        job["ncb"] = rng.randint(k - 2 * seg.z, (66 if bg == 1 else 50) * seg.z)
+    e = max(qm, int(seg.kp / rng.uniform(0.3, 0.92)) // qm * qm)
+    if seg.c > 1 and rng.random() < 0.5:
+        # an uneven split, so that code blocks start inside a byte
+        job["g"] = seg.c * e + qm * rng.randint(1, seg.c - 1)
+    else:
+        job["e"] = e
+    if rng.random() < 0.2:
+        job["fence"] = 1
+    return job
+
+
+def loopback_decode(rng, encode, index, latency):
+    job = {key: encode[key] for key in ("ring", "bg", "tbs", "z", "qm", "rv", "ncb", "e", "g") if key in encode}
+    job.update({"tag": encode["tag"], "max_it": rng.randint(4, 12), "harq_combine": 0,
+                "harq_write": int(rng.random() < 0.5), "fence": 1,
+                "llr": f"0x{0xA8000000 + index * 0x10000 + rng.randint(0, 63):08X}",
+                "harq_in": f"0x{0x98000000 + index * 0x40000:08X}", "harq_out": f"0x{0x98000000 + index * 0x40000:08X}",
+                "out": f"0x{0xB8000000 + index * 0x2000:08X}", "status": f"0x{0xB9000000 + index * 0x100:08X}",
+                "llr_from": {"source": encode, "magnitude": rng.choice([6, 20, 64, 127])},
+                "doorbell_at": encode["doorbell_at"] + rng.randint(0, 3000)})
+    set_budget(rng, job, latency)
+    return job
+
+
+def add_encodes(case, spec, seed, latency):
+    """Encode jobs on both rings, some feeding a fenced decode of their ring through the testbench.
+
+    The encodes take their own random stream, so the decodes of a seed stay as they were.
+    """
+    rng = random.Random(f"{case.get('name', '')}:{seed}:enc")
+    span = spec.get("doorbell_span", 20000)
+    jobs = case["jobs"]
+    aborted = {(a["ring"], a["tag"]) for a in case["aborts"]}
+    added, fed = [], []
+    for index in range(rng.randint(*spec.get("encodes", [2, 5]))):
+        ring = "hi" if rng.random() < spec.get("hi_share", 0.35) else "lo"
+        tags = [tag for tag in range(1, 256) if (ring, tag) not in aborted]
+        job = fresh_encode(rng, index, ring, tags)
+        job["doorbell_at"] = rng.randint(0, span) if rng.random() < 0.7 else 0
+        cost = encode_cost(job_descriptor(job), ring == "hi", latency)
+        if rng.random() < 0.05:
+            job["budget"] = rng.randint(2 * latency + 200, cost - 1)
+        else:
+            job["budget"] = cost + rng.randint(0, 300)
+            if rng.random() < spec.get("loopback", 0.4):
+                fed.append(job)
+        added.append(job)
+    loops = [loopback_decode(rng, encode, index, latency) for index, encode in enumerate(fed)]
+    jobs.extend(added + loops)
+    jobs.sort(key=lambda j: j["doorbell_at"])
+    for job in loops:
+        job["llr_from"] = {"job": jobs.index(job["llr_from"]["source"]), "magnitude": job["llr_from"]["magnitude"]}
+
+    # an abort or a read error on an encode spares the encodes that feed a decode
+    spare = [job for job in added if job not in fed]
+    if spare and rng.random() < spec.get("abort", 0.0):
+        victim = rng.choice(spare)
+        shared = [j for j in jobs if j is not victim and j["ring"] == victim["ring"] and j["tag"] == victim["tag"]]
+        if not any(j.get("tb_id") or j in fed for j in shared):
+            case["aborts"].append({"ring": victim["ring"], "tag": victim["tag"],
+                                   "at": victim["doorbell_at"] + rng.randint(0, 6000)})
+    if spare and spec.get("memory", False) and rng.random() < 0.2:
+        victim = rng.choice(spare)
+        start = (int(victim["src"], 16) + 64 * rng.randint(0, max(0, victim["tbs"] // 512 - 1))) // 64 * 64
+        case.setdefault("slverr", []).append({"channel": "read", "start": f"0x{start:08X}",
+                                              "end": f"0x{start + 64:08X}"})
 
 
 def sweep_tbs(bg, z, fraction):
