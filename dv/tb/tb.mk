@@ -53,7 +53,19 @@ TOP_TESTS := \
 	irq_lines \
 	irq_set_wins \
 	cov_lifting_sets \
-	cov_regs
+	cov_regs \
+	enc_example \
+	enc_z_sweep \
+	enc_rv_ncb \
+	enc_qm_sweep \
+	enc_loopback \
+	enc_fence_raw \
+	enc_dec_mixed \
+	enc_preempt_storm \
+	enc_abort \
+	enc_axi_error \
+	enc_budget_edges \
+	enc_fe_rate
 
 TB_TESTS += $(TOP_TESTS)
 
