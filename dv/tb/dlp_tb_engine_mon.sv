@@ -63,6 +63,7 @@ module dlp_tb_engine_mon
   phase_t                      phases                [RINGS] [$];
   bit                          phase_open            [RINGS];
   phase_t                      current               [RINGS];
+  longint unsigned             enc_tail              [RINGS];
 
   function automatic bit dec_busy(input int ring);
     return rd_open[LLR_ID[ring]] + rd_open[HARQ_ID[ring]] + wr_open[LLR_ID[ring]]
@@ -143,6 +144,7 @@ module dlp_tb_engine_mon
     for (int ring = 0; ring < RINGS; ring++) begin
       overlap[ring] = '{default: 0};
       phase_open[ring] = 1'b0;
+      enc_tail[ring] = 0;
     end
     clear();
     read_options();
@@ -180,16 +182,20 @@ module dlp_tb_engine_mon
         if (phase_open[ring] && tb_cycle - current[ring].last > rate_gap) begin
           close_phase(ring);
         end
+        // encoder cycles after the last beat count only once another beat follows
         if (phase_open[ring]) begin
-          current[ring].enc_busy += 64'(enc);
+          enc_tail[ring] += 64'(enc);
         end
         if (rvalid_i && rready_i && rid_i == LLR_ID[ring]) begin
           if (!phase_open[ring]) begin
-            current[ring] = '{first: tb_cycle, last: tb_cycle, beats: 0, enc_busy: 64'(enc)};
+            current[ring] = '{first: tb_cycle, last: tb_cycle, beats: 0, enc_busy: 0};
+            enc_tail[ring] = 64'(enc);
             phase_open[ring] = 1'b1;
           end
           current[ring].beats++;
           current[ring].last = tb_cycle;
+          current[ring].enc_busy += enc_tail[ring];
+          enc_tail[ring] = 0;
         end
       end
 
