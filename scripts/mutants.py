@@ -6,17 +6,22 @@ Mutants are applied to a copy of the committed tree, never to the working tree.
 
 import argparse
 import concurrent.futures
+import fcntl
+import hashlib
+import os
 import pathlib
 import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 RANDOM_SOURCE = ROOT / "dv" / "mutants" / "random_source.bin"
-WORK = ROOT / "build" / "mutants"
-UNIT_DIRS = ("core", "front", "job", "out")
+WORK = ROOT / os.environ.get("BUILD", "build") / "mutants"
+UNIT_DIRS = ("core", "front", "job", "out", "enc")
 UNITS = ("dlp_regs", "dlp_jobq", "dlp_axi", "dlp_rrec", "dlp_harq", "dlp_front", "dlp_llrmem",
          "dlp_shift", "dlp_cnu", "dlp_sched", "dlp_term", "dlp_core", "dlp_out", "dlp_crc",
          "dlp_enc")
@@ -167,10 +172,12 @@ def committed_sources():
         yield name, text.splitlines()
 
 
-def candidates(taken):
+def candidates(taken, areas=UNIT_DIRS):
     """Every mutable line of the unit RTL, split into control and datapath lines."""
     control, data = [], []
     for name, lines in committed_sources():
+        if name.split("/")[1] not in areas:
+            continue
         for number, text in enumerate(lines, start=1):
             if SKIP.match(text) or "rst_n" in text or not text.strip() \
                     or (name, number) in taken:
@@ -220,7 +227,7 @@ def cmd_draw(args):
         sys.exit("the table exists; later draws only add rows (--add N)")
     count = args.add or args.count
     taken = {(row["file"], int(row["line"])) for row in rows}
-    control, data = candidates(taken)
+    control, data = candidates(taken, tuple(args.area.split(",")) if args.area else UNIT_DIRS)
     control_count = {"control": count, "data": 0}.get(args.kind, count // 2)
     drawn = [("control", entry) for entry in shuf(control, control_count)]
     drawn += [("data", entry) for entry in shuf(data, count - control_count)]
@@ -250,11 +257,21 @@ def locate(row, lines):
 
 
 def cmd_prune(_args):
-    """Follow moved lines and drop the rows whose line is gone from the committed RTL."""
+    """Follow moved lines, also into another file of the same unit, and drop the rows whose
+    line is gone from the committed RTL."""
     sources = dict(committed_sources())
     kept = []
     for row in read_table():
         number = locate(row, sources.get(row["file"], []))
+        if number is None and row["file"] not in sources:
+            siblings = [(name, locate(row, lines)) for name, lines in sources.items()
+                        if unit_of(pathlib.Path(name)) == row["unit"]]
+            found = [(name, line) for name, line in siblings if line is not None]
+            if len(found) == 1:
+                print(f"{row['id']} moved from {row['file']}:{row['line']} to "
+                      f"{found[0][0]}:{found[0][1]}")
+                row["file"], number = found[0][0], found[0][1]
+                row["line"] = str(number)
         if number is None:
             print(f"{row['id']} {row['file']}:{row['line']} line gone, row removed")
             continue
@@ -265,116 +282,368 @@ def cmd_prune(_args):
     write_table(kept)
 
 
-def prepare(row):
-    """Unpack the committed tree with the mutant applied; returns it or why it cannot be made."""
-    work = WORK / row["id"]
-    shutil.rmtree(work, ignore_errors=True)
-    work.mkdir(parents=True)
-    archive = subprocess.run(["git", "archive", "--format=tar", "HEAD", "rtl", "dv", "scripts",
-                              "syn", "Makefile"], cwd=ROOT, capture_output=True, check=True)
-    subprocess.run(["tar", "-x", "-C", str(work)], input=archive.stdout, check=True)
-    target = work / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    number = locate(row, lines)
-    if number is None:
-        return None, "line gone"
-    original = lines[number - 1]
-    indent = original[:len(original) - len(original.lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
-    return work, ""
+# object cache
 
+def objcache(command):
+    """Compile through a cache keyed by the command, the source and every header beside it.
+
+    Verilator writes all headers of a model into its object folder, so a one-line mutant
+    usually changes one or two .cpp files and reuses every other object of the unmutated
+    build. A changed header misses for every file of that folder, which is always sound.
+    """
+    cache = pathlib.Path(os.environ["DLP_OBJCACHE"])
+    args = command[1:]
+    if "-o" in args:
+        output = pathlib.Path(args[args.index("-o") + 1])
+    elif "-c" in args:
+        output = pathlib.Path(pathlib.Path(args[-1]).name).with_suffix(".o")
+    else:
+        return subprocess.call(command)
+    digest = hashlib.sha256("\0".join(command).encode())
+    for arg in args:
+        if arg.endswith((".cpp", ".cc", ".c", ".h")) and os.path.isfile(arg):
+            digest.update(pathlib.Path(arg).read_bytes())
+    for header in sorted(pathlib.Path(".").glob("*.h")):
+        digest.update(header.name.encode() + b"\0" + header.read_bytes())
+    key = digest.hexdigest()
+    entry = cache / key[:2] / key
+    outputs = (output, output.with_suffix(".d"))
+
+    # hit
+    if (entry / "done").exists():
+        for path in outputs:
+            if (entry / path.name).exists():
+                shutil.copyfile(entry / path.name, path)
+        return 0
+
+    # miss, one compile per slot over every mutant build
+    slots = int(os.environ.get("DLP_OBJCACHE_SLOTS", "1"))
+    cache.mkdir(parents=True, exist_ok=True)
+    while True:
+        for slot in range(slots):
+            handle = open(cache / f"slot{slot}", "w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except BlockingIOError:
+                handle.close()
+                continue
+            try:
+                result = subprocess.call(command)
+            finally:
+                handle.close()
+            if result == 0:
+                staging = cache / "tmp" / f"{key}.{os.getpid()}"
+                staging.mkdir(parents=True, exist_ok=True)
+                for path in outputs:
+                    if path.exists():
+                        shutil.copyfile(path, staging / path.name)
+                (staging / "done").touch()
+                entry.parent.mkdir(parents=True, exist_ok=True)
+                try:
+                    staging.rename(entry)
+                except OSError:
+                    shutil.rmtree(staging, ignore_errors=True)
+            return result
+        time.sleep(0.2)
+
+
+def tool_stamp():
+    versions = [subprocess.run([tool, "--version"], capture_output=True, text=True).stdout
+                for tool in ("verilator", os.environ.get("CXX", "c++"))]
+    return "".join(versions)
+
+
+# runs
 
 BUILD_ERROR = re.compile(r"%Error: Exiting due to|%Error-|\.(cpp|h):\d+:\d+: error:")
 FAILURE_TEXT = re.compile(r"^\s*FAIL(ED)?\b|%Error|%Fatal|Assertion failed", re.M)
+SOURCES = ("rtl", "dv", "scripts", "syn", "Makefile")
+TB_BIN = pathlib.Path("build/tb/obj/Vtb_top")
 
 
-def run_mutant(row, tests, timeout):
-    work, reason = prepare(row)
-    if work is None:
-        return reason, ""
-    for test in tests:
-        log = work / f"{test}.log"
+def is_waived(row):
+    return row["test"].startswith("waived")
+
+
+def test_target(test):
+    return test if test.startswith("unit-") else f"tb-test-{test}"
+
+
+def memory_slots():
+    """Verilator runs that fit in the free memory, at about 1.5 GB for the top level."""
+    for line in pathlib.Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            return max(1, int(line.split()[1]) // 1_500_000)
+    return 1
+
+
+class Runner:
+    """Mutant runs on copies of the committed tree, after one unmutated run of every test."""
+
+    def __init__(self, args):
+        self.jobs = max(1, args.jobs or len(os.sched_getaffinity(0)))
+        self.builds = max(1, min(self.jobs, args.build_jobs or memory_slots()))
+        self.build_slots = threading.Semaphore(self.builds)
+        self.timeout = args.timeout
+        self.keep = args.keep
+        self.tree = WORK / "tree"
+        self.base = WORK / "base"
+        self.cache = WORK / "objcache"
+        self.baseline = {}
+        self.env = dict(os.environ, OBJCACHE=f"{sys.executable} {pathlib.Path(__file__).resolve()}"
+                        " objcache", DLP_OBJCACHE=str(self.cache),
+                        DLP_OBJCACHE_SLOTS=str(self.jobs), TB_JOBS=str(self.jobs))
+        self.env.pop("MAKEFLAGS", None)
+        self.env.pop("MFLAGS", None)
+        self.env.pop("BUILD", None)
+
+    def make(self, tree, goals, log, timeout=None):
+        command = ["make", "--no-print-directory", "BUILD=build", "VECTOR_DIR=build/vectors",
+                   "SEED=1", f"TB_JOBS={self.jobs}"] + goals
         with open(log, "w") as handle:
             try:
-                result = subprocess.run(["make", "--no-print-directory", test, "SEED=1"],
-                                        cwd=work, stdout=handle, stderr=subprocess.STDOUT,
-                                        timeout=timeout)
+                return subprocess.run(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT,
+                                      env=self.env, timeout=timeout or self.timeout).returncode
             except subprocess.TimeoutExpired:
-                return "time-out", test
-        text = log.read_text(errors="replace")
-        if result.returncode != 0 and BUILD_ERROR.search(text):
-            return "build error", test
-        if result.returncode != 0 or FAILURE_TEXT.search(text):
-            return "killed", test
-    return "survived", ""
+                handle.write(f"\ntime-out after {timeout or self.timeout} s\n")
+                return None
+
+    def run_tb(self, tree, test, log):
+        vectors = self.base / "build" / "vectors" / f"{test}_s1"
+        scenario = self.base / "build" / "tb" / "cases" / f"{test}_s1" / f"{test}.json"
+        with open(log, "w") as handle:
+            try:
+                return subprocess.run(["dv/tb/run_test.sh", str(TB_BIN), test, "1", str(vectors),
+                                       str(scenario)], cwd=tree, stdout=handle,
+                                      stderr=subprocess.STDOUT, env=self.env,
+                                      timeout=self.timeout).returncode
+            except subprocess.TimeoutExpired:
+                handle.write(f"\ntime-out after {self.timeout} s\n")
+                return None
+
+    def unpack(self):
+        shutil.rmtree(self.tree, ignore_errors=True)
+        self.tree.mkdir(parents=True)
+        archive = subprocess.run(["git", "archive", "--format=tar", "HEAD"] + list(SOURCES),
+                                 cwd=ROOT, capture_output=True, check=True)
+        subprocess.run(["tar", "-x", "-C", str(self.tree)], input=archive.stdout, check=True)
+
+        # a new tool version starts a new cache
+        stamp = tool_stamp()
+        stamp_file = self.cache / "stamp"
+        if not stamp_file.exists() or stamp_file.read_text() != stamp:
+            shutil.rmtree(self.cache, ignore_errors=True)
+            self.cache.mkdir(parents=True)
+            stamp_file.write_text(stamp)
+
+    def copy_tree(self, name):
+        work = WORK / name
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree(self.tree, work, symlinks=True)
+        return work
+
+    def prepare_baseline(self, tests):
+        """Build and run every named test once without a mutant; each must pass."""
+        self.base = self.copy_tree("base")
+        logs = self.base / "logs"
+        logs.mkdir()
+        tb_tests = [test for test in tests if not test.startswith("unit-")]
+        units = [test for test in tests if test.startswith("unit-")]
+
+        def tb_baseline():
+            with self.build_slots:
+                built = self.make(self.base, ["tb-build"], logs / "tb-build.log") == 0
+            return {test: built for test in tb_tests}
+
+        def vectors(test):
+            return self.make(self.base, [f"tb-vectors-{test}"], logs / f"vectors-{test}.log") == 0
+
+        def unit_baseline(test):
+            with self.build_slots:
+                status = self.make(self.base, [test], logs / f"{test}.log")
+            text = (logs / f"{test}.log").read_text(errors="replace")
+            return status == 0 and not FAILURE_TEXT.search(text)
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=self.jobs) as pool:
+            built = pool.submit(tb_baseline) if tb_tests else None
+            made = {test: pool.submit(vectors, test) for test in tb_tests}
+            ran = {test: pool.submit(unit_baseline, test) for test in units}
+            results = {test: future.result() for test, future in ran.items()}
+            ready = built.result() if built else {}
+            runs = {test: pool.submit(self.run_tb, self.base, test, logs / f"{test}.log")
+                    for test in tb_tests if ready[test] and made[test].result()}
+            for test in tb_tests:
+                results[test] = test in runs and runs[test].result() == 0
+        for test, ok in sorted(results.items()):
+            if not ok:
+                print(f"    {test} fails without a mutant (log {logs.relative_to(ROOT)})",
+                      flush=True)
+        self.baseline = results
+
+    def apply(self, row, work):
+        target = work / row["file"]
+        lines = target.read_text().splitlines(keepends=True)
+        number = locate(row, lines)
+        if number is None:
+            return False
+        original = lines[number - 1]
+        indent = original[:len(original) - len(original.lstrip())]
+        lines[number - 1] = indent + row["new"] + "\n"
+        target.write_text("".join(lines))
+        return True
+
+    def run_row(self, row, tests):
+        """(outcome, test, seconds); killed, survived, build error, time-out, line gone or
+        a test that fails without the mutant."""
+        start = time.monotonic()
+        work = self.copy_tree(row["id"])
+        try:
+            if not self.apply(row, work):
+                return "line gone", "", time.monotonic() - start
+            for test in tests:
+                if not self.baseline.get(test):
+                    return "test fails unmutated", test, time.monotonic() - start
+                log = work / f"{test}.log"
+                if test.startswith("unit-"):
+                    with self.build_slots:
+                        status = self.make(work, [test], log)
+                    text = log.read_text(errors="replace")
+                    if status is None:
+                        return "time-out", test, time.monotonic() - start
+                    if status != 0 and BUILD_ERROR.search(text):
+                        return "build error", test, time.monotonic() - start
+                    if status != 0 or FAILURE_TEXT.search(text):
+                        return "killed", test, time.monotonic() - start
+                    continue
+                if not (work / TB_BIN).exists():
+                    with self.build_slots:
+                        status = self.make(work, ["tb-build"], work / "tb-build.log")
+                    if status is None:
+                        return "time-out", test, time.monotonic() - start
+                    if status != 0:
+                        return "build error", test, time.monotonic() - start
+                status = self.run_tb(work, test, log)
+                if status is None:
+                    return "time-out", test, time.monotonic() - start
+                if status != 0:
+                    return "killed", test, time.monotonic() - start
+            return "survived", "", time.monotonic() - start
+        finally:
+            if not self.keep and (work / "build").exists():
+                if (work / "build" / "tb" / "logs").exists():
+                    shutil.copytree(work / "build" / "tb" / "logs", work / "tb-logs")
+                shutil.rmtree(work / "build", ignore_errors=True)
 
 
 def tests_for(row, unit_tests, tb_tests, only=""):
     if only:
-        return [only if only.startswith("unit-") else f"tb-test-{only}"]
+        return [only]
+    if row["test"] and not is_waived(row):
+        return [row["test"]]
     bench = f"unit-{row['unit']}"
     if bench in unit_tests:
         return [bench]
-    if row["test"] and not row["test"].startswith("waived"):
-        return [row["test"] if row["test"].startswith("unit-") else f"tb-test-{row['test']}"]
-    return [f"tb-test-{test}" for test in tb_tests]
+    return list(tb_tests)
 
 
-def run_units(units, args):
-    global TABLE
-    TABLE = args.table
-    rows = read_table()
-    if not rows:
-        print("mutants: the table is empty or missing")
-        return 0, 1
-    selected = []
+def run_rows(rows, args, named_only):
+    """Run the rows in parallel; returns their (row, outcome, test, seconds)."""
+    runner = Runner(args)
+    plans = []
     for row in rows:
-        if row["unit"] not in units and row["id"] not in args.ids.split(","):
-            continue
-        if row["test"].startswith("waived"):
-            print(f"{row['id']} {row['unit']} waived: {row['test']}")
-            continue
-        selected.append(row)
+        if named_only:
+            tests = [row["test"]] if row["test"] and not is_waived(row) else []
+        else:
+            tests = tests_for(row, args.unit_tests.split(), args.tb_tests.split(), args.test)
+        plans.append((row, tests))
+    needed = sorted({test for _, tests in plans for test in tests})
+    start = time.monotonic()
+    runner.unpack()
+    if needed:
+        runner.prepare_baseline(needed)
+    print(f"    baseline of {len(needed)} tests in {time.monotonic() - start:.0f} s, "
+          f"{runner.jobs} jobs, {runner.builds} builds at once", flush=True)
 
-    def attempt(row):
-        tests = tests_for(row, args.unit_tests.split(), args.tb_tests.split(), args.test)
-        return run_mutant(row, tests, args.timeout) if tests else ("no test", "")
+    def attempt(plan):
+        row, tests = plan
+        if not tests:
+            return "no test", "", 0.0
+        return runner.run_row(row, tests)
 
-    killed = failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, (outcome, test) in zip(selected, pool.map(attempt, selected)):
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}"
-                  f"{' by ' + test if test else ''}", flush=True)
-            if outcome == "killed":
-                killed += 1
-                if not row["test"]:
-                    row["test"] = test.removeprefix("tb-test-")
-            else:
-                failed += 1
-    if args.record:
-        write_table(rows)
-    return killed, failed
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=runner.jobs) as pool:
+        futures = {pool.submit(attempt, plan): plan[0] for plan in plans}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome, test, seconds = future.result()
+            results.append((row, outcome, test, seconds))
+            print(f"{'PASS' if outcome == 'killed' else 'FAIL'} mutants {row['id']} {row['unit']} "
+                  f"{row['file']}:{row['line']} {outcome}{' by ' + test if test else ''} "
+                  f"({seconds:.0f} s)", flush=True)
+    return results
+
+
+def select(rows, args):
+    ids = [name for name in args.ids.split(",") if name]
+    return [row for row in rows if (args.unit and row["unit"] == args.unit) or row["id"] in ids]
 
 
 def cmd_run(args):
+    global TABLE
+    TABLE = args.table
     if not args.unit and not args.ids:
         sys.exit("name the unit or the mutants: make mutants UNIT=dlp_shift or IDS=m01,m02")
-    killed, failed = run_units({args.unit}, args)
-    print(f"mutants {args.unit or args.ids}: {killed} killed, {failed} not killed")
-    sys.exit(1 if failed or not killed else 0)
+    rows = read_table()
+    chosen = [row for row in select(rows, args) if not is_waived(row)]
+    results = run_rows(chosen, args, named_only=False)
+    killed = sum(outcome == "killed" for _, outcome, _, _ in results)
+    if args.record:
+        for row, outcome, test, _ in results:
+            if outcome == "killed" and not row["test"]:
+                row["test"] = test
+        broken = {row["id"] for row, outcome, _, _ in results if outcome == "build error"}
+        for name in sorted(broken):
+            print(f"{name} does not build, row removed")
+        write_table([row for row in rows if row["id"] not in broken])
+    print(f"mutants {args.unit or args.ids}: {killed} killed, {len(results) - killed} not killed")
+    sys.exit(1 if killed < len(results) or not results else 0)
 
 
 def cmd_ci(args):
-    killed, failed = run_units(set(args.units.split()), args)
-    out = ROOT / "build" / "checks"
+    """Every row against its named test; at most two rows may be waived, each with a reason."""
+    global TABLE
+    TABLE = args.table
+    start = time.monotonic()
+    rows = read_table()
+    waived = [row for row in rows if is_waived(row)]
+    for row in waived:
+        reason = row["test"].partition(":")[2].strip()
+        print(f"SKIP mutants {row['id']} ({'waived: ' + reason if reason else 'no reason'})")
+    results = run_rows([row for row in rows if not is_waived(row)], args, named_only=True)
+    passed = sum(outcome == "killed" for _, outcome, _, _ in results)
+    failed = len(results) - passed
+    if len(waived) > 2:
+        print(f"FAIL mutants waivers: {len(waived)} rows waived, at most two may be")
+        failed += 1
+    bad_waivers = [row for row in waived if not row["test"].partition(":")[2].strip()]
+    failed += len(bad_waivers)
+    if not rows:
+        print("FAIL mutants table: empty or missing")
+        failed += 1
+    out = ROOT / os.environ.get("BUILD", "build") / "checks"
     out.mkdir(parents=True, exist_ok=True)
-    (out / "mutants.txt").write_text(f"{killed} {failed} 0 0\n")
-    print(f"mutants: {killed} passed, {failed} failed")
+    skipped = len(waived) - len(bad_waivers)
+    (out / "mutants.txt").write_text(f"{passed} {failed} 0 {skipped}\n")
+    line = f"mutants: {passed} passed, {failed} failed"
+    if skipped:
+        line += f", {skipped} skipped"
+    print(f"{line} in {time.monotonic() - start:.0f} s")
     sys.exit(1 if failed else 0)
 
 
 def main():
+    if sys.argv[1:2] == ["objcache"]:
+        sys.exit(objcache(sys.argv[2:]))
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw = sub.add_parser("draw")
@@ -382,15 +651,20 @@ def main():
     draw.add_argument("--add", type=int, default=0)
     draw.add_argument("--table", type=pathlib.Path, default=TABLE)
     draw.add_argument("--kind", choices=("control", "data"), default=None)
+    draw.add_argument("--area", default="", help="unit folders to draw from, all when empty")
     for name in ("run", "ci"):
         command = sub.add_parser(name)
         command.add_argument("--unit", default="")
-        command.add_argument("--units", default="")
         command.add_argument("--unit-tests", default="")
         command.add_argument("--tb-tests", default="")
-        command.add_argument("--timeout", type=int, default=900)
+        command.add_argument("--timeout", type=int, default=1200)
         command.add_argument("--record", action="store_true")
-        command.add_argument("--jobs", type=int, default=2)
+        command.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "0")),
+                             help="rows at once, the number of usable cores when 0")
+        command.add_argument("--build-jobs", type=int,
+                             default=int(os.environ.get("MUTANT_BUILD_JOBS", "0")),
+                             help="builds at once, as many as the free memory holds when 0")
+        command.add_argument("--keep", action="store_true", help="keep the object folders")
         command.add_argument("--test", default="")
         command.add_argument("--ids", default="")
         command.add_argument("--table", type=pathlib.Path, default=TABLE)
