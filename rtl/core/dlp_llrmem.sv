@@ -119,7 +119,7 @@ module dlp_llrmem #(
   logic         [       BANK_W-1:0]             lo_report_bank_q;
 
   load_state_t                                  load_q           [    2];
-  word_t                                        load_word_q      [    2];
+  word_t        [              1:0]             load_word_q;
   logic         [BEAT_OFFSET_W-1:0]             beat_offset_q;
 
   // bank state decode
@@ -172,21 +172,23 @@ module dlp_llrmem #(
   assign task_take = rrec_core_task_valid_i & rrec_core_task_ready_o;
 
   // beat packing
-  logic                             beat_prio;
-  load_state_t                      beat_state;
-  logic                             beat_active;
-  logic        [        TAKE_W-1:0] beat_left;
-  logic        [           Z_W-1:0] word_left;
-  logic        [        TAKE_W-1:0] beat_take;
-  logic                             word_full;
-  logic                             word_last;
-  logic                             beat_consumed;
-  logic                             beat_accept;
-  logic        [FE_LANES*APP_W-1:0] beat_conv;
-  logic        [FE_LANES*APP_W-1:0] beat_down;
-  logic        [        WORD_W-1:0] beat_placed;
-  logic        [         LANES-1:0] beat_mask;
-  word_t                            beat_word;
+  logic                                       beat_prio;
+  load_state_t                                beat_state;
+  logic                                       beat_active;
+  logic        [       TAKE_W-1:0]            beat_left;
+  logic        [          Z_W-1:0]            word_left;
+  logic        [       TAKE_W-1:0]            beat_take;
+  logic                                       word_full;
+  logic                                       word_last;
+  logic                                       beat_consumed;
+  logic                                       beat_accept;
+  logic        [     FE_LANES-1:0][APP_W-1:0] beat_conv;
+  logic        [     FE_LANES-1:0][APP_W-1:0] beat_rotated;
+  logic        [     FE_LANES-1:0][APP_W-1:0] beat_step;
+  logic        [BEAT_OFFSET_W-1:0]            beat_rotate;
+  logic        [        LANES-1:0]            beat_mask;
+  word_t                                      beat_kept;
+  word_t                                      beat_word;
 
   assign beat_prio = rrec_core_beat_i.prio;
   assign beat_state = load_q[beat_prio];
@@ -208,39 +210,36 @@ module dlp_llrmem #(
   // fillers load as the most positive APP value
   always_comb begin
     for (int k = 0; k < FE_LANES; k++) begin
-      beat_conv[k*APP_W+:APP_W] = rrec_core_beat_i.filler[k] ? APP_MAX :
+      beat_conv[k] = rrec_core_beat_i.filler[k] ? APP_MAX :
           {{(APP_W - LLR_W) {rrec_core_beat_i.data[k][LLR_W-1]}}, rrec_core_beat_i.data[k]};
     end
   end
 
-  // The entries of a beat land in lanes fill.. of the word. In every cycle either the beat
-  // offset or the fill is zero, so the down and up shifts never both span a full range.
-  // Both shifts step by whole lanes, one stage per amount bit, to keep the path short.
+  // Lane L of the word takes beat entry L - fill + offset, which stays inside the beat for every
+  // lane that takes an entry. One rotation of the beat by fill - offset within its 64 lanes
+  // therefore places every entry at lane L mod 64, and no shift spans the whole word.
   logic [Z_W:0] beat_end;
 
+  assign beat_rotate = BEAT_OFFSET_W'(beat_state.fill) - beat_offset_q;
+
   always_comb begin
-    beat_down = beat_conv;
+    beat_rotated = beat_conv;
     for (int level = 0; level < BEAT_OFFSET_W; level++) begin
-      if (beat_offset_q[level]) begin
-        beat_down = beat_down >> (APP_W << level);
+      beat_step = beat_rotated;
+      for (int lane = 0; lane < FE_LANES; lane++) begin
+        beat_rotated[lane] = beat_rotate[level] ?
+            beat_step[(lane + FE_LANES - (1 << level)) % FE_LANES] : beat_step[lane];
       end
     end
-    beat_placed = WORD_W'(beat_down);
-    for (int level = 0; level < Z_W; level++) begin
-      if (beat_state.fill[level]) begin
-        beat_placed = beat_placed << (APP_W << level);
-      end
-    end
+  end
+
+  assign beat_kept = (beat_state.fill == '0) ? '0 : load_word_q[beat_prio];
+
+  always_comb begin
     beat_end = {1'b0, beat_state.fill} + (Z_W + 1)'(beat_take);
     for (int lane = 0; lane < LANES; lane++) begin
       beat_mask[lane] = lane >= int'(beat_state.fill) && lane < int'(beat_end);
-      if (beat_mask[lane]) begin
-        beat_word[lane] = beat_placed[lane*APP_W+:APP_W];
-      end else if (beat_state.fill == '0) begin
-        beat_word[lane] = '0;
-      end else begin
-        beat_word[lane] = load_word_q[beat_prio][lane];
-      end
+      beat_word[lane] = beat_mask[lane] ? beat_rotated[lane%FE_LANES] : beat_kept[lane];
     end
   end
 
@@ -299,8 +298,10 @@ module dlp_llrmem #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_active) begin
-      load_word_q[beat_prio] <= beat_word;
+    for (int prio = 0; prio < 2; prio++) begin
+      if (beat_active && beat_prio == 1'(prio)) begin
+        load_word_q[prio] <= beat_word;
+      end
     end
   end
 
