@@ -290,6 +290,14 @@ The status is that of the current tree under ``make test`` at seed 1, and every 
      - Five BG2 jobs with heavy repetition on short circular buffers (up to 334 passes over the buffer, k0 on the first filler position, HARQ combining), each budget a few cycles above the cost at its cap so that the cap binds
      - static cap with the repetition term, no job past its budget
      - passes, seed 1
+   * - ``cov_lifting_sets``
+     - Five single-block jobs with the lifting sets that ``z_sweep`` leaves out: BG1 set 2 at Z = 10 and 320, BG2 set 3 at Z = 7 and 224, and BG2 set 6 at Z = 52
+     - all Z, both base graphs
+     - passes, seed 1
+   * - ``cov_regs``
+     - Misaligned reads and writes of a global and a ring register, ``Q_*_FETCH`` before and after a job in each ring, and ``ERR_HEAD1`` of the empty log
+     - registers, error log
+     - passes, seed 1
 
 Measured latency
 ----------------
@@ -315,6 +323,136 @@ The scoreboard reports, for every high-ring job, the cycles from its doorbell (o
      - Worst of twelve example jobs preempting BG1, Z = 384 decodes
      - 2,152
      - 3,200
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL and the cover points of the test plan over every unit bench and every top-level test that ``make test`` runs. It copies the tree into ``build/coverage/tree`` and builds every bench there with ``--coverage-line --coverage-user``, through a ``verilator`` wrapper that also gives each run its own data file. The runs use ``SEED`` as ``make test`` does. ``verilator_coverage`` merges the data files into ``build/coverage/merged.dat``, and ``scripts/coverage.py`` reports every file of ``rtl/dlp_top.f`` and the totals. The missed lines and arms are written with their source to ``build/coverage/holes.txt``, and the report itself to ``build/coverage/report.txt``.
+
+.. code-block:: text
+
+    make coverage                        # the working tree
+    make coverage COVERAGE_REV=HEAD      # a commit, unpacked with git archive
+    python3 scripts/coverage.py report   # the report again from the data in place
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``COVERAGE_REV``
+     - none
+     - Git revision to measure instead of the working tree
+   * - ``COVERAGE_BUILDS``
+     - cores / 4
+     - C++ builds that run at once
+   * - ``TB_JOBS``
+     - that of each bench
+     - Compile jobs of every build
+   * - ``CHECK_JOBS``
+     - cores
+     - Runs at once
+
+A line is any source line in a block that Verilator instruments, and it is hit when its block ran. A branch is one arm of an ``if`` (including the implicit ``else``), of a ``case`` or of a ``?:``. The target is 90 % of the lines and 90 % of the branches in total. ``make coverage`` fails when a total is below the target, when a cover point is missed, when a run fails or leaves no data file, and when an exclusion matches nothing or covers code that ran. A test listed in ``dv/known_failing.txt`` is reported as a known failure, and whatever data it wrote is merged.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one exclusion per line as a file pattern, the lines and the reason. Lines are given as numbers, as a pattern of the source text, or as the range from one pattern to the next match of another, so that they follow the code when it moves. Only code that cannot run is excluded: the bound checkers in ``rtl/checkers``, constant functions that build a localparam during elaboration, and the defaults of full cases over reset state registers.
+
+Verilator 5.052 never counts an arm that leaves its function by ``return``, so lookup and saturation functions written that way show missed arms although the tests run them. These arms stay in the totals as missed and are marked in ``holes.txt``.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups in ``dv/tb/dlp_tb_cover.sv``, which is bound into ``tb_top``. It decodes descriptors from the R beats of AXI ID 0 and job records from the W beats of AXI ID 0, and reads the AXI and APB ports, the code-block tasks and completions of ``dlp_top`` and the context starts and iteration decisions inside ``dlp_core``. Parameters of a decode are sampled when its record is written and at least one of its code blocks was handed to the front end. Every bin must be hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Covergroup
+     - Bins
+     - Test plan item
+   * - ``cg_code``
+     - Every lifting set on both base graphs, Z = 2 and 384, Qm 1 to 8, rv 0 to 3 with full and limited Ncb, C = 1, 2 and more, an E split, CRC16 and CRC24A single blocks, CRC24B, A = 8, K' = 8,448, HARQ off, write only, combine and write
+     - all Z, both base graphs, de-interleaver for every Qm, review 1, review 5, segmentation
+   * - ``cg_rate``
+     - Per code block, E within Ncb - F, above it and above twice, each with and without combining, and k0 inside the filler span, a span that reaches the fillers from below and one that reaches them after the wrap
+     - corner cases E > Ncb, rv 3 wrap and fillers in the span
+   * - ``cg_result``
+     - Early termination, ``budget_hit``, ``read_error`` with ``harq_suppressed``, a passing CRC24B and ``crc_na``
+     - review 15, review 9
+   * - ``cg_job``
+     - A passing job on each ring, ``desc_error``, a cap of 0 with ``budget_hit``, a cap below and at ``max_it``, a cap below ``max_it`` with repetition, ``budget_overrun``, an abort of a queued and of a running job, a failed descriptor fetch
+     - review 9, review 10, review 14, static cap with the repetition term
+   * - ``cg_check``
+     - A rejected decode for each check: Z, Qm, ``max_it``, K', Ncb and E
+     - descriptor check
+   * - ``cg_preempt``
+     - A high-ring decode starting while a normal-ring decode is in an earlier iteration and in its capped iteration
+     - corner case preemption in the capped iteration, review 2, review 8
+   * - ``cg_harq``
+     - A HARQ read of a buffer that the instance wrote earlier in the test, and one that holds a saturated value
+     - review 11, HARQ saturation over retransmissions
+   * - ``cg_axi``
+     - AR, AW and W backpressure, interleaved and reordered R beats, SLVERR on a descriptor and an LLR read, and on a record, a HARQ and an output write
+     - AXI robustness, error handling of reads and writes
+   * - ``cg_reg``
+     - PSLVERR, the error-log overflow bit, each interrupt output rising, a doorbell on a ring with pending entries for each ring, and a reset with and without jobs in the rings
+     - registers, interrupts, review 7, reset in mid-traffic
+   * - ``cg_errlog``
+     - Every error code from 1 to 9 read from ``ERR_HEAD0``
+     - error log
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage`` at seed 1 over five unit benches (seven binaries) and 45 top-level tests. The code-stage bench ``unit-dlp_enc_code`` did not compile in that tree, so its data is missing, and the run failed for that reason alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+     - Measured
+   * - Lines of the RTL
+     - 90 %
+     - 99.2 % (4,029 of 4,063)
+   * - Branches of the RTL
+     - 90 %
+     - 97.3 % (1,667 of 1,713)
+   * - Cover points
+     - every bin
+     - 127 of 127
+
+Of the 46 missed branches, 30 are arms that leave their function by ``return``. They sit in the lookup functions of ``dlp_sched_lookup_pkg``, the Qm check and multiplier ladder of ``dlp_jobq_setup``, the saturation functions of ``dlp_cnu_lane`` and ``dlp_rrec_acc``, the clamp of ``dlp_rrec_fin`` and the program lookup of ``dlp_enc_parity``. The other holes and the scenarios that would reach them are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - File
+     - Missed
+     - Scenario
+   * - ``dlp_jobq_ring.sv``, ``dlp_regs.sv``
+     - Fetch, completion and producer indices wrapping at the ring size
+     - More jobs than ring slots. The vector writer places every descriptor before the run and needs a ring larger than its job count, so no scenario can do this yet.
+   * - ``dlp_regs.sv``
+     - Two error-log pushes in one cycle with fewer than two free entries
+     - An APB error and a job error in the same cycle while the log holds 15 entries
+   * - ``dlp_jobq_disp.sv``
+     - An encode offer that waits for the encoder
+     - Two encodes of one ring back to back
+   * - ``dlp_out.sv``
+     - A flush or record request that waits for its handshake
+     - Write backpressure that stalls the output stage
+   * - ``dlp_enc_intake_app.sv``, ``dlp_enc_copy.sv``, ``dlp_enc_parity.sv``
+     - An intake output stall, a copy that waits for its grant, a non-zero shift of the core parity, and the out-of-range arm of two table lookups
+     - The encode scenarios and the code-stage bench. The out-of-range arms guard indices that the schedule never produces.
+
+That run took 20 minutes on a shared machine of eight cores with one C++ build at a time (``COVERAGE_BUILDS=1``, ``TB_JOBS=2``) and three runs at once. The top-level build took 8.5 minutes of it, and the 45 top-level tests took about 10 CPU-minutes together.
 
 Not covered
 -----------
