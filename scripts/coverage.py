@@ -235,7 +235,7 @@ def run_all(args):
         print(f"    {label}: {reason}")
     print(f"coverage runs: {tally.passed} passed, {tally.failed} failed"
           + (f", {tally.known} known failures" if tally.known else ""), flush=True)
-    return tally.failed + len(missing)
+    return tally.passed, tally.failed + len(missing), tally.known
 
 
 def expected_data(label, missing):
@@ -478,17 +478,17 @@ def write_holes(files, path):
     return unmeasured
 
 
-def report(args, failures):
+def report(_args, failures):
     data = sorted(DATA.glob("*.dat"))
     if not data:
         print("coverage: no coverage data in the data folder")
-        return 1
+        return 0, 1
     merged = WORK / "merged.dat"
     status = subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)],
                             capture_output=True, text=True)
     if status.returncode != 0 or not merged.exists():
         print(f"coverage: verilator_coverage could not merge the data\n{status.stderr}")
-        return 1
+        return 0, 1
     subprocess.run(["verilator_coverage", "--write-info", str(WORK / "coverage.info"), str(merged)],
                    capture_output=True)
     points = read_data(merged)
@@ -568,7 +568,10 @@ def report(args, failures):
     text = "\n".join(out) + "\n"
     (WORK / "report.txt").write_text(text)
     print(text, end="")
-    return 1 if reasons else 0
+    # the line total, the branch total, the cover points and the exclusions, each one check
+    gates = [line_pct >= TARGET, branch_pct >= TARGET, bool(cover) and not missed,
+             not stale and not wrong]
+    return sum(gates), len(gates) - sum(gates)
 
 
 def fraction(hit, total):
@@ -586,15 +589,22 @@ def cmd_run(args):
     shutil.rmtree(LOGS, ignore_errors=True)
     DATA.mkdir(parents=True)
     LOGS.mkdir(parents=True)
-    failures = run_all(args)
-    status = report(args, failures)
+    passed, failed, known = run_all(args)
+    gates_passed, gates_failed = report(args, failed)
+    passed += gates_passed
+    failed += gates_failed
+    checks = BUILD / "checks"
+    checks.mkdir(parents=True, exist_ok=True)
+    (checks / "coverage.txt").write_text(f"{passed} {failed} {known} 0\n")
+    print(f"coverage: {passed} passed, {failed} failed" + (f", {known} known failures" if known else ""))
     print(f"    wall time {time.time() - start:.0f} s")
-    sys.exit(status)
+    sys.exit(1 if failed else 0)
 
 
-def cmd_report(args):
+def cmd_report(_args):
     print("    report of the data in place, the runs that made it are not checked")
-    sys.exit(report(args, 0))
+    _passed, failed = report(None, 0)
+    sys.exit(1 if failed else 0)
 
 
 def main():
