@@ -181,8 +181,10 @@ def test_lists():
 
 
 def run_all(args):
-    """Every unit bench and top-level test of make test, built with coverage; returns the failures."""
+    """Every unit bench and top-level test of make test, built with coverage, as passed, failed
+    and known-failing counts."""
     tally = run_checks.Tally("coverage")
+    run_checks.KNOWN_FAILING = TREE / "dv" / "known_failing.txt"
     known = run_checks.known_failing()
     make = ["make", "-C", str(TREE), "--no-print-directory"]
     seed = args.seed or "1"
@@ -192,12 +194,13 @@ def run_all(args):
     print(f"    {jobs} parallel runs, {build_slots()} C++ build(s) at a time "
           f"with {os.environ.get('TB_JOBS', 'their own')} jobs", flush=True)
 
-    def launch(label, target):
+    # a top-level test keeps its own name for the known failures and gets a prefix for its data
+    def launch(name, label, target):
         log = LOGS / f"{label}.log"
         cmd = ["env", f"DLP_COV_RUN={label}", *make, target, f"SEED={seed}"]
         if os.environ.get("TB_JOBS"):
             cmd.append(f"TB_JOBS={os.environ['TB_JOBS']}")
-        return label, run_checks.bench_ok(cmd, log, args.timeout), log
+        return name, label, run_checks.bench_ok(cmd, log, args.timeout), log
 
     def tb_build():
         log = LOGS / "tb-build.log"
@@ -206,10 +209,10 @@ def run_all(args):
             cmd.append(f"TB_JOBS={os.environ['TB_JOBS']}")
         return run_checks.run(cmd, log, timeout=args.timeout), log
 
-    def settle(label, ok, log):
+    def settle(name, label, ok, log):
         if ok:
             expected_data(label, missing)
-        run_checks.check(tally, known, label, ok, log)
+        run_checks.check(tally, known, name, ok, log)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         # the top-level build is the longest and gates most runs, so it takes the first build slot
@@ -217,7 +220,7 @@ def run_all(args):
         pending = {build} if build is not None else set()
         for unit in units:
             time.sleep(0.5)
-            pending.add(pool.submit(launch, unit, unit))
+            pending.add(pool.submit(launch, unit, unit, unit))
         while pending:
             done, pending = concurrent.futures.wait(
                 pending, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -228,9 +231,9 @@ def run_all(args):
                 built, build_log = future.result()
                 for test in tb_tests:
                     if built:
-                        pending.add(pool.submit(launch, f"tb-{test}", f"tb-test-{test}"))
+                        pending.add(pool.submit(launch, test, f"tb-{test}", f"tb-test-{test}"))
                     else:
-                        run_checks.check(tally, known, f"tb-{test}", False, build_log)
+                        run_checks.check(tally, known, test, False, build_log)
     for label, reason in missing:
         print(f"    {label}: {reason}")
     print(f"coverage runs: {tally.passed} passed, {tally.failed} failed"
