@@ -13,6 +13,7 @@ module dlp_tb_cover
   localparam logic [3:0] ID_HARQ_RD[RINGS] = '{4'd3, 4'd4};
   localparam logic [3:0] ID_HARQ_WR[RINGS] = '{4'd1, 4'd2};
   localparam logic [3:0] ID_OUT[RINGS] = '{4'd3, 4'd4};
+  localparam logic [3:0] ID_ENC[RINGS] = '{4'd5, 4'd6};
 
   localparam logic [11:0] OFFSET_ERR_STATUS = 12'h048;
   localparam logic [11:0] OFFSET_ERR_HEAD0 = 12'h04C;
@@ -28,7 +29,9 @@ module dlp_tb_cover
     AXI_RD_ERR_LLR,
     AXI_WR_ERR_REC,
     AXI_WR_ERR_HARQ,
-    AXI_WR_ERR_OUT
+    AXI_WR_ERR_OUT,
+    AXI_RD_ERR_ENC,
+    AXI_WR_ERR_ENC
   } axi_event_e;
 
   typedef enum int {
@@ -144,6 +147,18 @@ module dlp_tb_cover
   assign cb_done_ready = tb_top.u_dut.jobq_out_cb_done_ready;
   assign cb_done = tb_top.u_dut.out_jobq_cb_done;
 
+  logic          [1:0] enc_job_valid;
+  logic          [1:0] enc_job_ready;
+  dlp_enc_job_t  [1:0] enc_job;
+  logic          [1:0] enc_done_valid;
+  logic          [1:0] enc_done_ready;
+
+  assign enc_job_valid = tb_top.u_dut.jobq_enc_job_valid;
+  assign enc_job_ready = tb_top.u_dut.enc_jobq_job_ready;
+  assign enc_job = tb_top.u_dut.jobq_enc_job;
+  assign enc_done_valid = tb_top.u_dut.enc_jobq_done_valid;
+  assign enc_done_ready = tb_top.u_dut.jobq_enc_done_ready;
+
   // decode contexts of the sequencer
   logic         [1:0] ctx_start;
   logic         [1:0] ctx_done;
@@ -231,6 +246,56 @@ module dlp_tb_cover
     cp_fetch_error: coverpoint fetch_error {bins fetch_error = {1};}
   endgroup
 
+  covergroup cg_enc with function sample (
+      bit bg,
+      int unsigned ils,
+      int unsigned qm,
+      int unsigned rv,
+      bit limited,
+      int unsigned c,
+      int unsigned crc,
+      bit repeated,
+      bit k0_in_span,
+      bit src_unaligned,
+      bit out_unaligned,
+      bit fence,
+      bit hi
+  );
+    cp_bg: coverpoint bg {bins bg1 = {0}; bins bg2 = {1};}
+    cp_ils: coverpoint ils {bins set[] = {[0 : 7]};}
+    cp_qm: coverpoint qm {bins qm1 = {1}; bins qm2 = {2}; bins qm4 = {4}; bins qm6 = {6}; bins qm8 = {8};}
+    cp_rv: coverpoint rv {bins rv[] = {[0 : 3]};}
+    cp_ncb: coverpoint limited {bins full = {0}; bins limited = {1};}
+    cp_c: coverpoint c {bins one = {1}; bins two = {2}; bins three_up = {[3 : 255]};}
+    cp_crc: coverpoint crc {bins c1_crc16 = {0}; bins c1_crc24a = {1}; bins crc24b = {2};}
+    cp_repeat: coverpoint repeated {bins over_ncb = {1};}
+    cp_filler: coverpoint k0_in_span {bins k0_in_span = {1};}
+    cp_src: coverpoint src_unaligned {bins unaligned = {1};}
+    cp_out: coverpoint out_unaligned {bins unaligned = {1};}
+    cp_fence: coverpoint fence {bins fence = {1};}
+    cp_ring: coverpoint hi {bins lo = {0}; bins hi = {1};}
+    x_bg_ils: cross cp_bg, cp_ils;
+    x_rv_ncb: cross cp_rv, cp_ncb;
+  endgroup
+
+  covergroup cg_enc_job with function sample (
+      bit done_ok,
+      bit not_covered,
+      int unsigned abort_class,
+      bit axi_error
+  );
+    cp_done: coverpoint done_ok {bins tb_crc_na = {1};}
+    cp_budget: coverpoint not_covered {bins not_covered = {1};}
+    cp_abort: coverpoint abort_class {bins queued = {1}; bins running = {2};}
+    cp_axi_error: coverpoint axi_error {bins axi_error = {1};}
+  endgroup
+
+  covergroup cg_enc_flow with function sample (int unsigned event_id);
+    cp_event: coverpoint event_id {
+      bins hi_beside_lo_encode = {0}; bins lo_decode_beside_encode = {1}; bins hi_decode_beside_encode = {2};
+    }
+  endgroup
+
   covergroup cg_check with function sample (int unsigned check);
     cp_check: coverpoint check {
       bins z = {CHECK_Z}; bins qm = {CHECK_QM}; bins max_it = {CHECK_MAX_IT}; bins kp = {CHECK_KP};
@@ -252,7 +317,8 @@ module dlp_tb_cover
       bins r_interleave = {AXI_R_INTERLEAVE}; bins r_reorder = {AXI_R_REORDER};
       bins rd_err_desc = {AXI_RD_ERR_DESC}; bins rd_err_llr = {AXI_RD_ERR_LLR};
       bins wr_err_rec = {AXI_WR_ERR_REC}; bins wr_err_harq = {AXI_WR_ERR_HARQ};
-      bins wr_err_out = {AXI_WR_ERR_OUT};
+      bins wr_err_out = {AXI_WR_ERR_OUT}; bins rd_err_enc = {AXI_RD_ERR_ENC};
+      bins wr_err_enc = {AXI_WR_ERR_ENC};
     }
   endgroup
 
@@ -280,6 +346,9 @@ module dlp_tb_cover
   cg_result  cov_result = new();
   cg_job     cov_job = new();
   cg_check   cov_check = new();
+  cg_enc     cov_enc = new();
+  cg_enc_job cov_enc_job = new();
+  cg_enc_flow cov_enc_flow = new();
   cg_preempt cov_preempt = new();
   cg_harq    cov_harq = new();
   cg_axi     cov_axi = new();
@@ -299,6 +368,7 @@ module dlp_tb_cover
   bit                          fetch_failed [logic [31:0]];
   bit                          harq_written [logic [31:0]];
   bit                          started      [logic [31:0]];
+  int unsigned                 enc_open     [RINGS];
 
   // ring registers as written over APB
   logic            [     31:0] ring_base    [RINGS];
@@ -321,6 +391,7 @@ module dlp_tb_cover
       ring_base[ring] = '0;
       ring_size[ring] = 0;
       pending[ring] = 0;
+      enc_open[ring] = 0;
     end
   end
 
@@ -469,6 +540,28 @@ module dlp_tb_cover
     end
   endfunction
 
+  // parameters of an encode that ran, and the outcome of every encode
+  function automatic void sample_encode(input dlp_desc_t desc, input dlp_job_rec_t rec, input bit ran,
+                                        input int ring);
+    int unsigned k0;
+    int unsigned first;
+    int unsigned last;
+    int unsigned crc;
+    cov_enc_job.sample(rec.tb_crc_na && !rec.desc_error && !rec.aborted && !rec.axi_error &&
+                       !rec.budget_hit, rec.budget_hit && !rec.desc_error,
+                       rec.aborted ? (ran ? 2 : 1) : 0, rec.axi_error);
+    if (!ran || rec.desc_error) begin
+      return;
+    end
+    k0 = start_position(desc);
+    first = int'(desc.kp) - 2 * int'(desc.z);
+    last = info_bits(desc) - 2 * int'(desc.z);
+    crc = desc.c != 8'd1 ? 2 : desc.tbs <= 3824 ? 0 : 1;
+    cov_enc.sample(desc.bg, set_index(int'(desc.z)), int'(desc.qm), int'(desc.rv), desc.ncb != '0,
+                   int'(desc.c), crc, repeats(desc), first != last && k0 >= first && k0 < last,
+                   desc.src_addr[5:0] != '0, desc.out_addr[5:0] != '0, desc.fence, ring == 1);
+  endfunction
+
   function automatic void sample_record(input logic [31:0] slot, input dlp_job_rec_t rec);
     dlp_desc_t   desc;
     bit          known;
@@ -488,10 +581,16 @@ module dlp_tb_cover
       cap_class = rec.cap == '0 ? (rec.budget_hit ? 1 : 0) : rec.cap < desc.max_it ? 2 : 3;
     end
     abort_class = rec.aborted ? (ran ? 2 : 1) : 0;
+    if (known && desc.opcode == OP_ENCODE) begin
+      cap_class = 0;
+    end
     cov_job.sample(ring == 1, rec.tb_crc_pass, rec.desc_error, cap_class,
                    cap_class == 2 && repeats(desc), rec.budget_overrun, abort_class,
                    rec.axi_error && fetch_failed.exists(slot));
     started.delete(slot);
+    if (known && desc.opcode == OP_ENCODE) begin
+      sample_encode(desc, rec, ran, ring);
+    end
     if (!known || desc.opcode != OP_DECODE) begin
       return;
     end
@@ -546,6 +645,8 @@ module dlp_tb_cover
             fetch_failed[addr] = 1'b1;
           end else if (rid == ID_LLR[0] || rid == ID_LLR[1]) begin
             cov_axi.sample(AXI_RD_ERR_LLR);
+          end else if (rid == ID_ENC[0] || rid == ID_ENC[1]) begin
+            cov_axi.sample(AXI_RD_ERR_ENC);
           end
         end else if (rid == ID_DESC) begin
           desc_at[addr] = dlp_desc_t'(rdata);
@@ -604,17 +705,36 @@ module dlp_tb_cover
           cov_axi.sample(AXI_WR_ERR_HARQ);
         end else if (bid == ID_OUT[0] || bid == ID_OUT[1]) begin
           cov_axi.sample(AXI_WR_ERR_OUT);
+        end else if (bid == ID_ENC[0] || bid == ID_ENC[1]) begin
+          cov_axi.sample(AXI_WR_ERR_ENC);
         end
       end
     end
   end
 
-  // code blocks handed to the front end, and their results
+  // code blocks handed to the front end and encodes handed to the encoder, and their results
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      for (int ring = 0; ring < RINGS; ring++) begin
+        enc_open[ring] = 0;
+      end
+    end else begin
       for (int ring = 0; ring < RINGS; ring++) begin
         if (task_valid[ring] && task_ready[ring]) begin
           started[ring_base[ring]+32'(int'(task_info[ring].slot) * BEAT_BYTES)] = 1'b1;
+          if (enc_open[ring] != 0) begin
+            cov_enc_flow.sample(ring == 1 ? 2 : 1);
+          end
+        end
+        if (enc_job_valid[ring] && enc_job_ready[ring]) begin
+          started[ring_base[ring]+32'(int'(enc_job[ring].slot) * BEAT_BYTES)] = 1'b1;
+          if (ring == 1 && enc_open[0] != 0) begin
+            cov_enc_flow.sample(0);
+          end
+          enc_open[ring]++;
+        end
+        if (enc_done_valid[ring] && enc_done_ready[ring] && enc_open[ring] != 0) begin
+          enc_open[ring]--;
         end
         if (cb_done_valid[ring] && cb_done_ready[ring]) begin
           cov_result.sample(cb_done[ring].rec.early_term, cb_done[ring].rec.budget_hit,
