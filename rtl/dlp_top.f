@@ -38,6 +38,9 @@ rtl/job/dlp_jobq_log.sv
 rtl/job/dlp_jobq.sv
 rtl/out/dlp_crc.sv
 rtl/out/dlp_out_fifo.sv
+rtl/out/dlp_out_place.sv
+rtl/out/dlp_out_crc.sv
+rtl/out/dlp_out_queue.sv
 rtl/out/dlp_out.sv
 rtl/common/dlp_ram_1rw.sv
 rtl/enc/dlp_enc_intake_pkg.sv

@@ -23,9 +23,9 @@ bind dlp_out dlp_out_chk #(
     .axi_out_wr_resp_err_i(axi_out_wr_resp_err_i),
     .out_jobq_cb_done_valid_o(out_jobq_cb_done_valid_o),
     .out_jobq_cb_done_o(out_jobq_cb_done_o),
-    .ring_reserved_i({g_ring[1].reserved_q, g_ring[0].reserved_q}),
-    .ring_beat_count_i({g_ring[1].beat_count, g_ring[0].beat_count}),
-    .ring_cmd_count_i({g_ring[1].cmd_count, g_ring[0].cmd_count}),
+    .ring_reserved_i({u_queue.g_ring[1].reserved_q, u_queue.g_ring[0].reserved_q}),
+    .ring_beat_count_i({u_queue.g_ring[1].beat_count, u_queue.g_ring[0].beat_count}),
+    .ring_cmd_count_i({u_queue.g_ring[1].cmd_count, u_queue.g_ring[0].cmd_count}),
     .active_prio_i(cb_prio_q),
     .active_cb_i(cb_q)
 );
