@@ -28,8 +28,7 @@ unit-dlp_sched: $(SCHED_BUILD)/obj/Vdlp_sched_tb $(SCHED_BUILD)/reduced/Vdlp_sch
 	$(SCHED_BUILD)/reduced/Vdlp_sched_tb $(SCHED_RUN) \
 		+vectors=$(SCHED_BUILD)/reduced_seed$(SCHED_SEED)
 
+# every lifting size of both base graphs
 efficiency-dlp_sched: $(SCHED_BUILD)/obj/Vdlp_sched_tb
-	python3 dv/unit/dlp_sched/gen_vectors.py --out $(SCHED_BUILD)/efficiency --seed 1 \
-		--measure-only
-	$(SCHED_BUILD)/obj/Vdlp_sched_tb +verilator+rand+reset+2 +verilator+seed+1 \
-		+vectors=$(SCHED_BUILD)/efficiency +efficiency
+	$(PYTHON) scripts/efficiency.py --bench $(SCHED_BUILD)/obj/Vdlp_sched_tb \
+		--out $(SCHED_BUILD)/efficiency
