@@ -2,6 +2,7 @@
 """Run the lint, elab and test checks and count them for .ci/run."""
 
 import argparse
+import concurrent.futures
 import os
 import pathlib
 import re
@@ -10,7 +11,8 @@ import sys
 import xml.etree.ElementTree as ET
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-BUILD = ROOT / "build"
+# make passes a BUILD given on its command line down in the environment
+BUILD = ROOT / os.environ.get("BUILD", "build")
 WAIVERS = ROOT / "rtl" / "lint" / "waivers.vlt"
 KNOWN_FAILING = ROOT / "dv" / "known_failing.txt"
 TOP_LIST = ROOT / "rtl" / "dlp_top.f"
@@ -216,7 +218,8 @@ def check(tally, known, name, ok, log=None):
             tail(log)
 
 
-def run_pytest(tally, known):
+def pytest_results():
+    """Outcomes of the model tests as (kind, name, ok, log) rows, kind check or skip."""
     log = BUILD / "test" / "pytest.log"
     report = BUILD / "test" / "pytest.xml"
     env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
@@ -224,24 +227,38 @@ def run_pytest(tally, known):
     ok = run([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
               f"--junitxml={report}", "dv/model/tests"], log, env=env, timeout=1200)
     if not report.exists():
-        tally.record("pytest", False, "(no report)")
-        tail(log)
-        return
-    cases = 0
+        return [("check", "pytest", False, log)]
+    rows = []
     for case in ET.parse(report).iter("testcase"):
-        cases += 1
         module = case.get("classname", "").split(".")[-1]
         name = f"{module}::{case.get('name')}"
         failed = case.find("failure") is not None or case.find("error") is not None
         skipped = case.find("skipped")
         if skipped is not None:
             # a skip is neither a pass nor a failure, so it is listed with its reason
-            tally.record_skip(name, skipped.get("message", "no reason given"))
+            rows.append(("skip", name, skipped.get("message", "no reason given"), None))
             continue
-        check(tally, known, name, not failed, log if failed else None)
-    if cases == 0 or (not ok and tally.failed == 0 and tally.known == 0):
-        tally.record("pytest", False, "(no test ran or pytest stopped)")
-        tail(log)
+        rows.append(("check", name, not failed, log if failed else None))
+    if not rows or (not ok and not any(kind == "check" and not passed
+                                       for kind, _, passed, _ in rows)):
+        rows.append(("check", "pytest", False, log))
+    return rows
+
+
+def apply_rows(tally, known, rows):
+    for kind, name, value, log in rows:
+        if kind == "skip":
+            tally.record_skip(name, value)
+        else:
+            check(tally, known, name, value, log)
+
+
+def run_pytest(tally, known):
+    apply_rows(tally, known, pytest_results())
+
+
+def default_jobs():
+    return len(os.sched_getaffinity(0))
 
 
 def stage_test(args):
@@ -268,14 +285,55 @@ def stage_test(args):
             check(tally, known, args.test, ok, log)
         return tally.finish()
 
-    run_pytest(tally, known)
-    for unit in units:
-        log = BUILD / "test" / f"{unit}.log"
-        check(tally, known, unit, bench_ok(make + [unit, f"SEED={seed}"], log, args.timeout), log)
-    for test in tb_tests:
-        log = BUILD / "test" / f"tb-{test}-{seed}.log"
-        check(tally, known, test,
-              bench_ok(make + [f"tb-test-{test}", f"SEED={seed}"], log, args.timeout), log)
+    # Every check runs as one job of a pool as wide as the machine, and each keeps its own log.
+    # The top-level binary is built once before its tests start, because parallel makes of
+    # one target would build it over each other. The top-level build and the unit benches,
+    # which build their own models, can be held to fewer at a time than the pool.
+    jobs = max(1, args.jobs or default_jobs())
+    build_limit = max(1, min(jobs, args.build_jobs or jobs))
+    print(f"    {jobs} parallel jobs, at most {build_limit} of them building", flush=True)
+
+    def bench_job(name, target, log):
+        return [("check", name, bench_ok(make + [target, f"SEED={seed}"], log, args.timeout), log)]
+
+    def tb_build_job():
+        log = BUILD / "test" / "tb-build.log"
+        return run(make + ["tb-build"], log, timeout=args.timeout), log
+
+    build_queue = (["tb-build"] if tb_tests else []) + units
+    kinds = {}
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+
+        def start_builds():
+            while build_queue and sum(kind == "build" for kind in kinds.values()) < build_limit:
+                name = build_queue.pop(0)
+                if name == "tb-build":
+                    kinds[pool.submit(tb_build_job)] = "build"
+                else:
+                    kinds[pool.submit(bench_job, name, name,
+                                      BUILD / "test" / f"{name}.log")] = "build"
+
+        start_builds()
+        kinds[pool.submit(pytest_results)] = "check"
+        while kinds:
+            done, _ = concurrent.futures.wait(
+                kinds, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kinds.pop(future)
+                result = future.result()
+                if not isinstance(result, tuple):
+                    apply_rows(tally, known, result)
+                    continue
+                built, build_log = result
+                for test in tb_tests:
+                    log = BUILD / "test" / f"tb-{test}-{seed}.log"
+                    if built:
+                        kinds[pool.submit(bench_job, test, f"tb-test-{test}", log)] = "check"
+                    else:
+                        # without a binary no top-level test can run, and each counts as failed
+                        check(tally, known, test, False, build_log)
+            start_builds()
     return tally.finish()
 
 
@@ -287,6 +345,11 @@ def main():
     parser.add_argument("--test", default="")
     parser.add_argument("--seed", default="")
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("CHECK_JOBS", "0")),
+                        help="parallel checks, the number of usable cores when 0")
+    parser.add_argument("--build-jobs", type=int,
+                        default=int(os.environ.get("CHECK_BUILD_JOBS", "0")),
+                        help="checks that build a model at the same time, all of them when 0")
     args = parser.parse_args()
     stages = {"lint": stage_lint, "elab": stage_elab, "test": stage_test}
     sys.exit(stages[args.stage](args))
