@@ -161,6 +161,18 @@ def main():
         runs.append(f"reset {lo.name} {hi.name} {int(rng.integers(200, 800))}")
         runs.append(f"single 0 {lo2.name}")
 
+        # With offset 15 and no LLR above 15 every check-to-variable message is zero, so the
+        # decode is frozen. One wrong bit in the degree-1 column of the first layer then leaves
+        # that layer as the only failing check in every iteration, without a sign change. In
+        # base graph 2 the first layer's check lands before the previous iteration's decision.
+        z = 16
+        row = sched_tables.SCHED_BG2_LAYER[0]
+        llrs = np.full(frontend.full_n(2, z), 10)
+        if row >= 4:
+            llrs[(frontend.sys_cols(2) + row - 2) * z] = -10
+        case = add(Case("frozen_check_bg2", 2, z, 4, 4, 15, 0, None, None, rng, llrs))
+        runs.append(f"single 0 {case.name}")
+
     (folder / "runs.txt").write_text("\n".join(runs) + "\n")
     print(f"{len(runs)} runs written to {folder}")
 
