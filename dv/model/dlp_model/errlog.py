@@ -11,7 +11,7 @@ zero (code 7).
 
 from dataclasses import dataclass, field
 
-from .job import ncb64, reject_cycles_max
+from .job import OP_ENCODE, ncb64, reject_cycles_max
 
 LOG_DEPTH = 16
 
@@ -33,6 +33,7 @@ ARID_HARQ = {"lo": 3, "hi": 4}
 AWID_RECORD = 0
 AWID_HARQ = {"lo": 1, "hi": 2}
 AWID_OUT = {"lo": 3, "hi": 4}
+ID_ENC = {"lo": 5, "hi": 6}
 
 REG_IRQ_STATUS = 0x040
 REG_IRQ_ENABLE = 0x044
@@ -139,12 +140,13 @@ def beats(addr, length):
     return range(first, addr + length, 64)
 
 
-def failing_bursts(addr, length, fails, what):
+def failing_bursts(addr, length, fails, what, area=None):
     """Address bounds of each burst that meets a failing beat, one per 512-byte block.
 
     A burst covers one block at most, so a failing beat at a block's start or at the
-    first beat of the range pins the burst address exactly.
+    first beat of the area it reads or writes pins the burst address exactly.
     """
+    area = addr if area is None else area
     bad = [b for b in beats(addr, length) if fails(b, 64)]
     blocks = {}
     for b in bad:
@@ -154,7 +156,7 @@ def failing_bursts(addr, length, fails, what):
         if len(hits) > 1:
             raise ValueError(f"{what}: {len(hits)} failing beats in the 512-byte block at {block * 512:08X}; "
                              "whether they share a burst is not specified")
-        low = max(block * 512, addr // 64 * 64)
+        low = max(block * 512, area // 64 * 64)
         out.append((low, hits[0]))
     return out
 
@@ -198,24 +200,47 @@ def job_errors(plan, view, faults, fetch_after, slow, mem_latency):
 
 
 def job_ranges(d, ring):
-    """(cb, direction, axi id, start, length, what) of every transfer of a decode job, code block by code block."""
+    """(cb, direction, axi id, start, length, what, area) of every transfer of a job, code block by code block.
+
+    area is where the transfer's burst can start at the lowest: a code block's own
+    range for a decode, the whole transport block or stream for an encode, whose
+    stages may sweep across code-block boundaries.
+    """
+    if d.opcode == OP_ENCODE:
+        yield from encode_ranges(d, ring)
+        return
     ncb = d.ncb_full
     payload = d.kp - d.l_cb
     for r in range(d.c):
         harq_in = d.harq_in_addr + r * ncb64(ncb)
         harq_out = d.harq_out_addr + r * ncb64(ncb)
         if d.harq_combine:
-            yield r, "read", ARID_HARQ[ring], harq_in, ncb, "HARQ read"
-        yield r, "read", ARID_LLR[ring], d.llr_start(r), d.e_of(r), "LLR read"
+            yield r, "read", ARID_HARQ[ring], harq_in, ncb, "HARQ read", harq_in
+        yield r, "read", ARID_LLR[ring], d.llr_start(r), d.e_of(r), "LLR read", d.llr_start(r)
         if d.harq_write:
-            yield r, "write", AWID_HARQ[ring], harq_out, ncb, "HARQ write-back"
+            yield r, "write", AWID_HARQ[ring], harq_out, ncb, "HARQ write-back", harq_out
         first, last = r * payload // 8, -(-(r + 1) * payload // 8)
-        yield r, "write", AWID_OUT[ring], d.out_addr + first, last - first, "output"
-        yield r, "write", AWID_OUT[ring], d.status_addr + 4 * r, 4, "code-block record"
+        yield r, "write", AWID_OUT[ring], d.out_addr + first, last - first, "output", d.out_addr + first
+        yield r, "write", AWID_OUT[ring], d.status_addr + 4 * r, 4, "code-block record", d.status_addr + 4 * r
+
+
+def encode_ranges(d, ring):
+    """Transport-block reads and stream writes of an encode; it writes no code-block records."""
+    payload = d.kp - d.l_cb
+    tb_bytes = d.tbs // 8
+    stream = 0
+    for r in range(d.c):
+        first, last = r * payload // 8, min(-(-(r + 1) * payload // 8), tb_bytes)
+        if last > first:
+            yield r, "read", ID_ENC[ring], d.src_addr + first, last - first, "transport block read", d.src_addr
+        e = d.e_of(r)
+        first, last = stream // 8, -(-(stream + e) // 8)
+        yield r, "write", ID_ENC[ring], d.out_addr + first, last - first, "output", d.out_addr
+        stream += e
 
 
 def touches(view, faults):
-    for _, direction, _, start, length, _ in job_ranges(view.d, view.ring):
+    for _, direction, _, start, length, _, _ in job_ranges(view.d, view.ring):
         fails = faults.read_fails if direction == "read" else faults.write_fails
         if any(fails(b, 64) for b in beats(start, length)):
             return True
@@ -231,9 +256,13 @@ def data_errors(plan, view, faults, fetch_after):
     d, ring = view.d, view.ring
     items, chains = [], {}
     stopped = None
-    for r, direction, axi_id, start, length, what in job_ranges(d, ring):
+    owner = {}
+    for r, direction, axi_id, start, length, what, area in job_ranges(d, ring):
         fails = faults.read_fails if direction == "read" else faults.write_fails
-        bursts = failing_bursts(start, length, fails, f"job {view.index} code block {r} {what}")
+        for b in beats(start, length):
+            if fails(b, 64) and owner.setdefault((direction, axi_id, b), r) != r:
+                raise ValueError(f"job {view.index}: failing beat {b:08X} is shared by two code blocks")
+        bursts = failing_bursts(start, length, fails, f"job {view.index} code block {r} {what}", area)
         if bursts and stopped is not None and r > stopped:
             raise ValueError(f"job {view.index}: error range in code block {r}, which may not start after the "
                              f"error in code block {stopped}")
@@ -243,7 +272,7 @@ def data_errors(plan, view, faults, fetch_after):
             raise ValueError(f"job {view.index} code block {r}: read and write errors in one code block")
         if what == "HARQ write-back" and any(i.code == AXI_READ for i in items):
             continue
-        if what == "output" and d.c > 1:
+        if what == "output" and d.c > 1 and d.opcode != OP_ENCODE:
             raise ValueError(f"job {view.index}: an output error of a job with several code blocks depends on "
                              "how the blocks share their boundary beats")
         for low, high in bursts:

@@ -186,3 +186,22 @@ def test_regs_errors_loses_the_seventeenth_unlisted_access():
     codes = [int(line.split()[3]) for line in files["errlog.txt"] if line.startswith("E ")]
     assert codes == [6, 6, 4, 4] + [6] * 16
     assert "OVERFLOW 0" in files["errlog.txt"]
+
+
+def test_encode_errors_use_the_encoder_ids():
+    jobs = [view(0, "hi", 0, cmd=1, opcode=2, tbs=904, src_addr=0xC0000010, out_addr=0xD0000000),
+            view(1, "hi", 1, cmd=1, opcode=2, tbs=904, src_addr=0xC0010000, out_addr=0xD0010000)]
+    faults = Faults(read=[(0xC0000040, 0xC0000080)], write=[(0xD0010040, 0xD0010080)])
+    lines = ["W 104 00000010 OK", "W 108 00000002 OK", "WAITDONE hi 2", "END"]
+    items, *_ = predict(program(lines, {1: {"doorbell": ("hi", jobs)}}), jobs, faults, NORMAL)
+    errors = [(i.code, i.axi_id, i.addr_lo, i.addr_hi) for i in items if i.kind == "E"]
+    assert errors == [(1, 6, 0xC0000000, 0xC0000040), (2, 6, 0xD0010000, 0xD0010040)]
+
+
+def test_encode_beat_shared_by_two_code_blocks_is_refused():
+    enc = view(0, "lo", 0, cmd=1, opcode=2, bg=1, z=384, tbs=25248, c=3, kp=8448, e0=12288, e0_count=3,
+               e1=12288, src_addr=0xC0000000, out_addr=0xD0000000)
+    faults = Faults(read=[(0xC0000400, 0xC0000440)])
+    lines = ["W 144 00000010 OK", "W 148 00000001 OK", "WAITDONE lo 1", "END"]
+    with pytest.raises(ValueError, match="shared by two code blocks"):
+        predict(program(lines, {1: {"doorbell": ("lo", [enc])}}), [enc], faults, NORMAL)
