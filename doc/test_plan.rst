@@ -39,6 +39,16 @@ Testbench
      - Expected memory under mask, completion order and job records
    * - ``dv/tb/dlp_tb_watchdog.sv``
      - Cycle limit of a test
+   * - ``dv/tb/dlp_tb_irq_mon.sv``
+     - Interrupt lines against their status and enable: a raise needs an event or a new enable, a line stays up until cleared or disabled, and an enabled completion or logged error raises its line within 24 or 64 cycles (bounds of the testbench, not of the specification)
+   * - ``dv/tb/dlp_tb_engine_mon.sv``
+     - Per ring, the cycles in which the encoder (AXI IDs 5 and 6) and the decoder have bursts outstanding, the LLR read rate of each read phase, and bursts into ranges a scenario marks as not to be accessed
+   * - ``dv/tb/dlp_tb_loopback.sv``
+     - Turns an encode's output into LLRs once its record has returned, for ``enc_loopback``
+   * - ``dv/tb/dlp_tb_write_once.sv``
+     - Fails when one encode writes an output byte twice
+   * - ``dv/tb/dlp_tb_cover.sv``
+     - Cover points of this plan (see Coverage)
    * - ``dv/tb/tb_args.py``
      - Plusargs of a scenario's memory-model knobs, error ranges and reset time
    * - ``dv/tb/run_test.sh``
@@ -290,6 +300,46 @@ The status is that of the current tree under ``make test`` at seed 1, and every 
      - Five BG2 jobs with heavy repetition on short circular buffers (up to 334 passes over the buffer, k0 on the first filler position, HARQ combining), each budget a few cycles above the cost at its cap so that the cap binds
      - static cap with the repetition term, no job past its budget
      - passes, seed 1
+   * - ``err_axi_read``
+     - Code 1 on the descriptor fetch, the LLR read (aligned, and the unaligned first beat) and the HARQ read, on both rings
+     - error log, interrupts
+     - passes, seed 1
+   * - ``err_axi_write``
+     - Code 2 on the HARQ write-back, output and code-block record writes, and code 3 on the job record, on both rings
+     - error log, interrupts
+     - passes, seed 1
+   * - ``err_desc``
+     - Code 8 for ten rejections on both rings, and no entry for a budget-check failure
+     - error log, interrupts
+     - passes, seed 1
+   * - ``err_apb``
+     - Codes 4, 5 and 6, writes to read-only registers and partial strobes (answered with PSLVERR, not logged), and ERR_POP and the write-only registers reading zero
+     - error log, interrupts
+     - passes, seed 1
+   * - ``err_abort``
+     - Code 7 for an abort dropped at once (a fifth unresolved abort) and for one dropped later, claims of running and queued jobs, and two aborts of one tag
+     - error log, interrupts
+     - passes, seed 1
+   * - ``err_late``
+     - Code 9 from record responses steered to either side of the budget on both rings, including rejected jobs. The testbench predicts each late completion from the record's cycles and the latency it gave the record write, and fails on a missing or an extra entry
+     - error log, interrupts
+     - passes, seed 1
+   * - ``err_overflow``
+     - Pushes into a full log from fetch, AXI, abort and APB events are lost, set the overflow bit and still set the error status, then pop and the write-1-to-clear of the overflow bit
+     - error log, interrupts
+     - passes, seed 1
+   * - ``err_merge``
+     - A late record with a write error meets a run of HARQ write errors. At least one event is merged, the latest of the run is kept, and overflow is set exactly when an event was merged
+     - error log, interrupts
+     - passes, seed 1
+   * - ``irq_lines``
+     - Each interrupt line against its enable, its status bit and its clear, quiet while disabled
+     - error log, interrupts
+     - passes, seed 1
+   * - ``irq_set_wins``
+     - Clears written back to back during 32 completions and 4 read errors, so that a clear meets a new event in the same cycle
+     - error log, interrupts
+     - passes, seed 1
    * - ``cov_lifting_sets``
      - Five single-block jobs with the lifting sets that ``z_sweep`` leaves out: BG1 set 2 at Z = 10 and 320, BG2 set 3 at Z = 7 and 224, and BG2 set 6 at Z = 52
      - all Z, both base graphs
@@ -297,6 +347,54 @@ The status is that of the current tree under ``make test`` at seed 1, and every 
    * - ``cov_regs``
      - Misaligned reads and writes of a global and a ring register, ``Q_*_FETCH`` before and after a job in each ring, and ``ERR_HEAD1`` of the empty log
      - registers, error log
+     - passes, seed 1
+   * - ``enc_example``
+     - The example encode on the normal ring: BG1, Z = 384, C = 3, rv 0, Qm 8, E = 12,288, with a budget that covers its static cost
+     - first end-to-end encode
+     - passes, seed 1
+   * - ``enc_z_sweep``
+     - Single-block encodes of every lifting size, 51 for BG1 and 50 for BG2, spread over the seeds, with the list of Z printed. BG2 at Z = 2 cannot carry a legal transport block (K = 20 < 24), so it is run as a rejected descriptor
+     - all Z, both base graphs, all lifting sets
+     - passes, seed 1
+   * - ``enc_rv_ncb``
+     - rv 0 to 3 with full and limited Ncb, rv 3 wrapping under a reduced Ncb, fillers inside the selected span and E larger than Ncb - F
+     - review 1 for the encoder, rate matching
+     - passes, seed 1
+   * - ``enc_qm_sweep``
+     - Qm 1, 2, 4, 6 and 8 with E not a multiple of 64, code blocks starting mid-byte and the output at an odd byte address
+     - interleaving, shared bytes, WSTRB
+     - passes, seed 1
+   * - ``enc_loopback``
+     - An encode whose output the testbench maps to LLRs of magnitude m after its record returns, then a fenced decode of those LLRs, which must pass its TB CRC and return the transport block. The testbench compares its LLRs with the ones the model placed, and fails a decode that reads them before the encode completed
+     - encoder against decoder, fence
+     - passes, seed 1
+   * - ``enc_fence_raw``
+     - A decode writes its transport block, and the next job of its ring, fenced, encodes from that address, with memory that makes writes visible only at the B response
+     - review 18 (fence)
+     - passes, seed 1
+   * - ``enc_dec_mixed``
+     - Encodes and decodes interleaved in both rings. The engine monitor requires windows in which the encoder and the decoder of one ring both have bursts outstanding and prints them
+     - review 19 (per-engine ring order), completion order
+     - passes, seed 1
+   * - ``enc_preempt_storm``
+     - High-ring encodes rung at many points of long normal-ring encodes. The normal-ring output must equal the model's unpreempted output and every high-ring encode must meet its budget
+     - encoder preemption, review 13
+     - passes, seed 1
+   * - ``enc_abort``
+     - Aborts of a queued and of a running encode on each ring, with the rest of the ring checked
+     - abort of encodes
+     - passes, seed 1
+   * - ``enc_axi_error``
+     - Read and write errors during encodes, their records and error-log entries, and the jobs after them
+     - AXI errors of the encoder clients
+     - passes, seed 1
+   * - ``enc_budget_edges``
+     - Encodes with budgets below, at and above their static cost on both rings: below completes with budget_hit and no data traffic, the others complete within their budget
+     - encode budget
+     - passes, seed 1
+   * - ``enc_fe_rate``
+     - A normal-ring decode whose front end reads while a normal-ring encode runs beside it, at 192-cycle memory; the engine monitor prints the LLR read rate of each read phase
+     - review 17, decode front-end rate
      - passes, seed 1
 
 Measured latency
@@ -459,7 +557,6 @@ Not covered
 
 The following are not checked by the top-level tests today:
 
-* The error log and the interrupts are checked only by ``regs_errors`` and by the interrupt-low check, because the model does not produce them. Error-log entries of AXI errors and aborts are not compared.
-* Encode jobs are only checked as rejected descriptors, because the encoder is not part of this release.
+* A pop and a push in the same cycle on a full error log cannot be told apart at the ports from a pop followed by a push, so that case is not checked.
 * The start-latency target (first check-node update within one layer plus 40 cycles of the last LLR) is an internal event and is not measured at the ports.
 * Decode efficiency is measured by ``make efficiency``, not by these tests.
