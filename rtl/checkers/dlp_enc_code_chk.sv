@@ -41,7 +41,11 @@ module dlp_enc_code_chk
     input logic                                        par_wr_valid,
     input logic         [ENC_BUF_W-1:0]                par_wr_buffer,
     input logic         [          1:0]                par_can_issue,
-    input logic         [          1:0]                par_issue
+    input logic         [          1:0]                par_issue,
+    input logic         [          1:0]                intake_launch,
+    input logic         [          1:0]                intake_tb_valid,
+    input logic         [          1:0]                intake_b_valid,
+    input logic         [          1:0]                intake_cb_valid
 );
 
   localparam int unsigned OUT_DEPTH = 4;
@@ -204,6 +208,16 @@ module dlp_enc_code_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         filled_valid[ring] |-> !pend_valid_q[ring] || par_load[ring]);
 
+    // intake streams restart empty
+    a_launch_streams_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        intake_launch[ring]
+        |-> !intake_tb_valid[ring] && !intake_b_valid[ring] && !intake_cb_valid[ring]);
+
+    a_block_start_stream_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        block_start[ring] |-> !intake_cb_valid[ring]);
+
     // buffers
     a_start_free_buffer :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -258,7 +272,11 @@ module dlp_enc_code_chk
 endmodule
 
 bind dlp_enc_code dlp_enc_code_chk u_enc_code_chk (
-    .par_can_issue(u_parity.can_issue),
-    .par_issue    (u_parity.issue),
+    .par_can_issue  (u_parity.can_issue),
+    .par_issue      (u_parity.issue),
+    .intake_launch  ({g_intake[1].u_intake.launch, g_intake[0].u_intake.launch}),
+    .intake_tb_valid({g_intake[1].u_intake.tb_valid, g_intake[0].u_intake.tb_valid}),
+    .intake_b_valid ({g_intake[1].u_intake.b_valid, g_intake[0].u_intake.b_valid}),
+    .intake_cb_valid({g_intake[1].u_intake.cb_valid, g_intake[0].u_intake.cb_valid}),
     .*
 );

@@ -97,6 +97,8 @@ module dlp_enc_intake
   logic job_err_q;
   logic block_err_q;
 
+  logic tb_valid;
+  logic tb_idle;
   logic launch;
   logic block_start;
   logic block_done;
@@ -112,7 +114,7 @@ module dlp_enc_intake
   assign block_start = (state_q == IN_WAIT) && !abort_i && !job_err_q && buffer_free_i;
   assign stop = (state_q == IN_WAIT) && (abort_i || job_err_q);
   assign drain = state_q == IN_STOP;
-  assign finish = drain && drained && ring_quiet_i;
+  assign finish = drain && drained && ring_quiet_i && !tb_valid && tb_idle;
   assign last_cb = cb_q == job_i.c - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -195,7 +197,6 @@ module dlp_enc_intake
   );
 
   // transport block in chunks
-  logic tb_valid;
   logic tb_ready;
   logic [CHUNK_W-1:0] tb_data;
   logic tb_last;
@@ -225,6 +226,13 @@ module dlp_enc_intake
   logic b_valid;
   logic b_ready;
   logic [CHUNK_W-1:0] b_data;
+  logic seg_valid;
+  logic seg_ready;
+
+  // a job that ends early takes and drops what is still on offer, because a new job restarts
+  // these stages and an offer must never be withdrawn
+  assign b_ready   = seg_ready || drain;
+  assign seg_valid = b_valid && !drain;
 
   dlp_enc_intake_app #(
       .COUNT_W (TB_CHUNK_W),
@@ -247,7 +255,8 @@ module dlp_enc_intake
       .in_bytes_i    (tb_bytes_valid),
       .out_valid_o   (b_valid),
       .out_ready_i   (b_ready),
-      .out_data_o    (b_data)
+      .out_data_o    (b_data),
+      .idle_o        (tb_idle)
   );
 
   // code block: its share of b, CRC24B and fillers
@@ -263,8 +272,8 @@ module dlp_enc_intake
       .block_bytes_i (block_bytes_q),
       .block_crc_i   (job_i.c > CB_W'(1)),
       .block_chunks_i(block_chunks_q),
-      .in_valid_i    (b_valid),
-      .in_ready_o    (b_ready),
+      .in_valid_i    (seg_valid),
+      .in_ready_o    (seg_ready),
       .in_data_i     (b_data),
       .out_valid_o   (cb_valid),
       .out_ready_i   (cb_ready),

@@ -24,7 +24,8 @@ module dlp_enc_intake_app
 
     output logic               out_valid_o,
     input  logic               out_ready_i,
-    output logic [CHUNK_W-1:0] out_data_o
+    output logic [CHUNK_W-1:0] out_data_o,
+    output logic               idle_o
 );
 
   typedef enum logic [2:0] {
@@ -216,6 +217,9 @@ module dlp_enc_intake_app
   end
 
   assign out_valid_o = out_valid_q;
-  assign out_data_o  = out_data_q;
+  assign out_data_o = out_data_q;
+
+  // nothing offered and nothing more to send without further input
+  assign idle_o = !out_valid_q && (state_q == APP_IDLE || state_q == APP_DATA);
 
 endmodule

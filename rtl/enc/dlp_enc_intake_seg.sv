@@ -99,6 +99,8 @@ module dlp_enc_intake_seg
   end
 
   // code-block CRC and fillers
+  logic block_idle;
+
   dlp_enc_intake_app #(
       .COUNT_W (CB_CHUNK_W),
       .DEGREE_A(24),
@@ -118,7 +120,11 @@ module dlp_enc_intake_seg
       .in_bytes_i    (take_bytes),
       .out_valid_o   (out_valid_o),
       .out_ready_i   (out_ready_i),
-      .out_data_o    (out_data_o)
+      .out_data_o    (out_data_o),
+      .idle_o        (block_idle)
   );
+
+  logic unused_idle;
+  assign unused_idle = block_idle;
 
 endmodule
