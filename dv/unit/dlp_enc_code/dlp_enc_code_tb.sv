@@ -571,7 +571,7 @@ module dlp_enc_code_tb;
           cb = parity_done_count[ring]++;
           began = parity_start[ring].pop_front();
           report_block(ring, "parity", cycle - began,
-                       (jobs[j].bg != 0 ? BG2_NNZ : BG1_NNZ) + ENC_PAR_OVH, cb, 1'b1);
+                       (jobs[j].bg != 0 ? dlp_bg_pkg::BG2_NNZ : dlp_bg_pkg::BG1_NNZ) + ENC_PAR_OVH, cb, 1'b1);
         end
 
         // abort, held until the job's last record is taken
