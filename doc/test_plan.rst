@@ -464,7 +464,7 @@ Verilator 5.052 never counts an arm that leaves its function by ``return``, so l
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are covergroups in ``dv/tb/dlp_tb_cover.sv``, which is bound into ``tb_top``. It decodes descriptors from the R beats of AXI ID 0 and job records from the W beats of AXI ID 0, and reads the AXI and APB ports, the code-block tasks and completions of ``dlp_top`` and the context starts and iteration decisions inside ``dlp_core``. Parameters of a decode are sampled when its record is written and at least one of its code blocks was handed to the front end. Every bin must be hit.
+The cover points are covergroups in ``dv/tb/dlp_tb_cover.sv``, which is bound into ``tb_top``. It decodes descriptors from the R beats of AXI ID 0 and job records from the W beats of AXI ID 0, and reads the AXI and APB ports, the code-block tasks, code-block completions and encode jobs of ``dlp_top`` and the context starts and iteration decisions inside ``dlp_core``. The parameters of a job are sampled when its record is written, provided that a code block of the decode was handed to the front end or the encode was handed to the encoder. Every bin must be hit.
 
 .. list-table::
    :header-rows: 1
@@ -503,11 +503,20 @@ The cover points are covergroups in ``dv/tb/dlp_tb_cover.sv``, which is bound in
    * - ``cg_errlog``
      - Every error code from 1 to 9 read from ``ERR_HEAD0``
      - error log
+   * - ``cg_enc``
+     - For an encode that ran, every lifting set on both base graphs, Qm 1 to 8, rv 0 to 3 with full and limited Ncb, C = 1, 2 and more, CRC16, CRC24A and CRC24B, E above Ncb - F, k0 inside the filler span, an unaligned source and output address, the fence bit, and each ring
+     - ``enc_z_sweep``, ``enc_rv_ncb``, ``enc_qm_sweep``, ``enc_fence_raw``
+   * - ``cg_enc_job``
+     - A completed encode, an encode whose budget does not cover it, the abort of a queued and of a running encode, and an encode with an AXI error, with SLVERR on an encoder read and write in ``cg_axi``
+     - ``enc_budget_edges``, ``enc_abort``, ``enc_axi_error``
+   * - ``cg_enc_flow``
+     - A high-ring encode handed to the encoder while a normal-ring encode is in it, and a code block of a decode handed to the front end while an encode of the same ring is in the encoder, for each ring
+     - ``enc_preempt_storm``, ``enc_dec_mixed``
 
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` at seed 1 over five unit benches (seven binaries) and 45 top-level tests. The code-stage bench ``unit-dlp_enc_code`` did not compile in that tree, so its data is missing, and the run failed for that reason alone.
+The figures below were measured by ``make coverage`` at seed 1 over six unit benches and 57 top-level tests. Three runs failed in that tree, so their data is missing. The code-stage bench ``unit-dlp_enc_code`` did not compile, and ``enc_abort`` and ``enc_axi_error`` stopped on the handshake assertion ``a_valid_held`` at the CRC output of the encoder intake. Five encode cover points were missed for that reason: the abort of a queued and of a running encode, an encode with an AXI error, and SLVERR on an encoder read and write.
 
 .. list-table::
    :header-rows: 1
@@ -517,13 +526,13 @@ The figures below were measured by ``make coverage`` at seed 1 over five unit be
      - Measured
    * - Lines of the RTL
      - 90 %
-     - 99.2 % (4,029 of 4,063)
+     - 99.2 % (4,025 of 4,059)
    * - Branches of the RTL
      - 90 %
-     - 97.3 % (1,667 of 1,713)
+     - 97.3 % (1,666 of 1,712)
    * - Cover points
      - every bin
-     - 127 of 127
+     - 190 of 195
 
 Of the 46 missed branches, 30 are arms that leave their function by ``return``. They sit in the lookup functions of ``dlp_sched_lookup_pkg``, the Qm check and multiplier ladder of ``dlp_jobq_setup``, the saturation functions of ``dlp_cnu_lane`` and ``dlp_rrec_acc``, the clamp of ``dlp_rrec_fin`` and the program lookup of ``dlp_enc_parity``. The other holes and the scenarios that would reach them are listed below.
 
@@ -541,16 +550,16 @@ Of the 46 missed branches, 30 are arms that leave their function by ``return``. 
      - Two error-log pushes in one cycle with fewer than two free entries
      - An APB error and a job error in the same cycle while the log holds 15 entries
    * - ``dlp_jobq_disp.sv``
-     - An encode offer that waits for the encoder
-     - Two encodes of one ring back to back
+     - An encode offer that the encoder does not take in its first cycle
+     - None of the encode scenarios stalls it. The offer starts only once the ring's previous encode has left the encoder, so this arm may not be reachable.
    * - ``dlp_out.sv``
      - A flush or record request that waits for its handshake
      - Write backpressure that stalls the output stage
    * - ``dlp_enc_intake_app.sv``, ``dlp_enc_copy.sv``, ``dlp_enc_parity.sv``
      - An intake output stall, a copy that waits for its grant, a non-zero shift of the core parity, and the out-of-range arm of two table lookups
-     - The encode scenarios and the code-stage bench. The out-of-range arms guard indices that the schedule never produces.
+     - The code-stage bench, which did not compile in that tree. The out-of-range arms guard indices that the schedule never produces.
 
-That run took 20 minutes on a shared machine of eight cores with one C++ build at a time (``COVERAGE_BUILDS=1``, ``TB_JOBS=2``) and three runs at once. The top-level build took 8.5 minutes of it, and the 45 top-level tests took about 10 CPU-minutes together.
+On a shared machine of eight cores, with one C++ build at a time (``COVERAGE_BUILDS=1``, ``TB_JOBS=2``) and three runs at once, a run from an empty build folder took 20 minutes with the 45 top-level tests of the time. The top-level build took 8.5 minutes of it, and the tests about 10 CPU-minutes together. The run above rebuilt only the top-level testbench and took 11 minutes.
 
 Not covered
 -----------
