@@ -56,7 +56,7 @@ module dlp_tb_cover
   } check_e;
 
   typedef struct {
-    logic [3:0]  id;
+    logic [3:0] id;
     logic [31:0] addr;
     int unsigned beats;
     longint unsigned order;
@@ -147,11 +147,11 @@ module dlp_tb_cover
   assign cb_done_ready = tb_top.u_dut.jobq_out_cb_done_ready;
   assign cb_done = tb_top.u_dut.out_jobq_cb_done;
 
-  logic          [1:0] enc_job_valid;
-  logic          [1:0] enc_job_ready;
-  dlp_enc_job_t  [1:0] enc_job;
-  logic          [1:0] enc_done_valid;
-  logic          [1:0] enc_done_ready;
+  logic         [1:0] enc_job_valid;
+  logic         [1:0] enc_job_ready;
+  dlp_enc_job_t [1:0] enc_job;
+  logic         [1:0] enc_done_valid;
+  logic         [1:0] enc_done_ready;
 
   assign enc_job_valid = tb_top.u_dut.jobq_enc_job_valid;
   assign enc_job_ready = tb_top.u_dut.enc_jobq_job_ready;
@@ -189,7 +189,9 @@ module dlp_tb_cover
     cp_bg: coverpoint bg {bins bg1 = {0}; bins bg2 = {1};}
     cp_ils: coverpoint ils {bins set[] = {[0 : 7]};}
     cp_z_edge: coverpoint z {bins smallest = {2}; bins largest = {384};}
-    cp_qm: coverpoint qm {bins qm1 = {1}; bins qm2 = {2}; bins qm4 = {4}; bins qm6 = {6}; bins qm8 = {8};}
+    cp_qm: coverpoint qm {
+      bins qm1 = {1}; bins qm2 = {2}; bins qm4 = {4}; bins qm6 = {6}; bins qm8 = {8};
+    }
     cp_rv: coverpoint rv {bins rv[] = {[0 : 3]};}
     cp_ncb: coverpoint limited {bins full = {0}; bins limited = {1};}
     cp_c: coverpoint c {bins one = {1}; bins two = {2}; bins three_up = {[3 : 255]};}
@@ -203,23 +205,20 @@ module dlp_tb_cover
   endgroup
 
   covergroup cg_rate with function sample (
-      int unsigned repeat_class,
-      bit combine,
-      int unsigned filler_class
+      int unsigned repeat_class, bit combine, int unsigned filler_class
   );
-    cp_repeat: coverpoint repeat_class {bins single = {0}; bins over_ncb = {1}; bins over_twice = {2};}
+    cp_repeat: coverpoint repeat_class {
+      bins single = {0}; bins over_ncb = {1}; bins over_twice = {2};
+    }
     cp_combine: coverpoint combine {bins fresh = {0}; bins combine = {1};}
-    cp_filler: coverpoint filler_class {bins k0_in_span = {1}; bins span_from_below = {2}; bins span_after_wrap = {3};}
+    cp_filler: coverpoint filler_class {
+      bins k0_in_span = {1}; bins span_from_below = {2}; bins span_after_wrap = {3};
+    }
     x_repeat_combine: cross cp_repeat, cp_combine;
   endgroup
 
   covergroup cg_result with function sample (
-      bit early_term,
-      bit budget_hit,
-      bit read_error,
-      bit harq_suppressed,
-      bit crc_pass,
-      bit crc_na
+      bit early_term, bit budget_hit, bit read_error, bit harq_suppressed, bit crc_pass, bit crc_na
   );
     cp_early_term: coverpoint early_term {bins stop = {1};}
     cp_budget_hit: coverpoint budget_hit {bins capped = {1};}
@@ -239,7 +238,9 @@ module dlp_tb_cover
   );
     cp_ring: coverpoint {hi, tb_crc_pass} {bins lo_pass = {2'b01}; bins hi_pass = {2'b11};}
     cp_desc_error: coverpoint desc_error {bins rejected = {1};}
-    cp_cap: coverpoint cap_class {bins not_covered = {1}; bins below_max_it = {2}; bins max_it = {3};}
+    cp_cap: coverpoint cap_class {
+      bins not_covered = {1}; bins below_max_it = {2}; bins max_it = {3};
+    }
     cp_repeat_cap: coverpoint repeat_cap {bins below_max_it = {1};}
     cp_overrun: coverpoint overrun {bins overrun = {1};}
     cp_abort: coverpoint abort_class {bins queued = {1}; bins running = {2};}
@@ -263,7 +264,9 @@ module dlp_tb_cover
   );
     cp_bg: coverpoint bg {bins bg1 = {0}; bins bg2 = {1};}
     cp_ils: coverpoint ils {bins set[] = {[0 : 7]};}
-    cp_qm: coverpoint qm {bins qm1 = {1}; bins qm2 = {2}; bins qm4 = {4}; bins qm6 = {6}; bins qm8 = {8};}
+    cp_qm: coverpoint qm {
+      bins qm1 = {1}; bins qm2 = {2}; bins qm4 = {4}; bins qm6 = {6}; bins qm8 = {8};
+    }
     cp_rv: coverpoint rv {bins rv[] = {[0 : 3]};}
     cp_ncb: coverpoint limited {bins full = {0}; bins limited = {1};}
     cp_c: coverpoint c {bins one = {1}; bins two = {2}; bins three_up = {[3 : 255]};}
@@ -279,10 +282,7 @@ module dlp_tb_cover
   endgroup
 
   covergroup cg_enc_job with function sample (
-      bit done_ok,
-      bit not_covered,
-      int unsigned abort_class,
-      bit axi_error
+      bit done_ok, bit not_covered, int unsigned abort_class, bit axi_error
   );
     cp_done: coverpoint done_ok {bins tb_crc_na = {1};}
     cp_budget: coverpoint not_covered {bins not_covered = {1};}
@@ -292,14 +292,20 @@ module dlp_tb_cover
 
   covergroup cg_enc_flow with function sample (int unsigned event_id);
     cp_event: coverpoint event_id {
-      bins hi_beside_lo_encode = {0}; bins lo_decode_beside_encode = {1}; bins hi_decode_beside_encode = {2};
+      bins hi_beside_lo_encode = {0};
+      bins lo_decode_beside_encode = {1};
+      bins hi_decode_beside_encode = {2};
     }
   endgroup
 
   covergroup cg_check with function sample (int unsigned check);
     cp_check: coverpoint check {
-      bins z = {CHECK_Z}; bins qm = {CHECK_QM}; bins max_it = {CHECK_MAX_IT}; bins kp = {CHECK_KP};
-      bins ncb = {CHECK_NCB}; bins e = {CHECK_E};
+      bins z = {CHECK_Z};
+      bins qm = {CHECK_QM};
+      bins max_it = {CHECK_MAX_IT};
+      bins kp = {CHECK_KP};
+      bins ncb = {CHECK_NCB};
+      bins e = {CHECK_E};
     }
   endgroup
 
@@ -313,74 +319,89 @@ module dlp_tb_cover
 
   covergroup cg_axi with function sample (axi_event_e event_id);
     cp_event: coverpoint event_id {
-      bins ar_stall = {AXI_AR_STALL}; bins aw_stall = {AXI_AW_STALL}; bins w_stall = {AXI_W_STALL};
-      bins r_interleave = {AXI_R_INTERLEAVE}; bins r_reorder = {AXI_R_REORDER};
-      bins rd_err_desc = {AXI_RD_ERR_DESC}; bins rd_err_llr = {AXI_RD_ERR_LLR};
-      bins wr_err_rec = {AXI_WR_ERR_REC}; bins wr_err_harq = {AXI_WR_ERR_HARQ};
-      bins wr_err_out = {AXI_WR_ERR_OUT}; bins rd_err_enc = {AXI_RD_ERR_ENC};
+      bins ar_stall = {AXI_AR_STALL};
+      bins aw_stall = {AXI_AW_STALL};
+      bins w_stall = {AXI_W_STALL};
+      bins r_interleave = {AXI_R_INTERLEAVE};
+      bins r_reorder = {AXI_R_REORDER};
+      bins rd_err_desc = {AXI_RD_ERR_DESC};
+      bins rd_err_llr = {AXI_RD_ERR_LLR};
+      bins wr_err_rec = {AXI_WR_ERR_REC};
+      bins wr_err_harq = {AXI_WR_ERR_HARQ};
+      bins wr_err_out = {AXI_WR_ERR_OUT};
+      bins rd_err_enc = {AXI_RD_ERR_ENC};
       bins wr_err_enc = {AXI_WR_ERR_ENC};
     }
   endgroup
 
   covergroup cg_reg with function sample (reg_event_e event_id);
     cp_event: coverpoint event_id {
-      bins slverr = {REG_SLVERR}; bins err_overflow = {REG_ERR_OVERFLOW}; bins irq_hi = {REG_IRQ_HI};
-      bins irq_lo = {REG_IRQ_LO}; bins irq_err = {REG_IRQ_ERR}; bins db_pending_lo = {REG_DB_PENDING_LO};
-      bins db_pending_hi = {REG_DB_PENDING_HI}; bins reset_busy = {REG_RESET_BUSY};
+      bins slverr = {REG_SLVERR};
+      bins err_overflow = {REG_ERR_OVERFLOW};
+      bins irq_hi = {REG_IRQ_HI};
+      bins irq_lo = {REG_IRQ_LO};
+      bins irq_err = {REG_IRQ_ERR};
+      bins db_pending_lo = {REG_DB_PENDING_LO};
+      bins db_pending_hi = {REG_DB_PENDING_HI};
+      bins reset_busy = {REG_RESET_BUSY};
       bins reset_idle = {REG_RESET_IDLE};
     }
   endgroup
 
   covergroup cg_errlog with function sample (int unsigned code);
     cp_code: coverpoint code {
-      bins axi_read = {ERR_AXI_READ}; bins axi_write = {ERR_AXI_WRITE};
-      bins record_write = {ERR_RECORD_WRITE}; bins ring_overflow = {ERR_RING_OVERFLOW};
-      bins ring_busy = {ERR_RING_BUSY}; bins apb_unmapped = {ERR_APB_UNMAPPED};
-      bins abort_dropped = {ERR_ABORT_DROPPED}; bins descriptor = {ERR_DESCRIPTOR};
+      bins axi_read = {ERR_AXI_READ};
+      bins axi_write = {ERR_AXI_WRITE};
+      bins record_write = {ERR_RECORD_WRITE};
+      bins ring_overflow = {ERR_RING_OVERFLOW};
+      bins ring_busy = {ERR_RING_BUSY};
+      bins apb_unmapped = {ERR_APB_UNMAPPED};
+      bins abort_dropped = {ERR_ABORT_DROPPED};
+      bins descriptor = {ERR_DESCRIPTOR};
       bins late_completion = {ERR_LATE_COMPLETION};
     }
   endgroup
 
-  cg_code    cov_code = new();
-  cg_rate    cov_rate = new();
-  cg_result  cov_result = new();
-  cg_job     cov_job = new();
-  cg_check   cov_check = new();
-  cg_enc     cov_enc = new();
-  cg_enc_job cov_enc_job = new();
-  cg_enc_flow cov_enc_flow = new();
-  cg_preempt cov_preempt = new();
-  cg_harq    cov_harq = new();
-  cg_axi     cov_axi = new();
-  cg_reg     cov_reg = new();
-  cg_errlog  cov_errlog = new();
+  cg_code                 cov_code = new();
+  cg_rate                 cov_rate = new();
+  cg_result               cov_result = new();
+  cg_job                  cov_job = new();
+  cg_check                cov_check = new();
+  cg_enc                  cov_enc = new();
+  cg_enc_job              cov_enc_job = new();
+  cg_enc_flow             cov_enc_flow = new();
+  cg_preempt              cov_preempt = new();
+  cg_harq                 cov_harq = new();
+  cg_axi                  cov_axi = new();
+  cg_reg                  cov_reg = new();
+  cg_errlog               cov_errlog = new();
 
   // transfers in flight and what they carried
-  burst_t                      rd_q         [IDS] [$];
-  burst_t                      wr_q         [$];
-  int unsigned                 rd_beat      [IDS];
-  int unsigned                 wr_beat;
-  longint unsigned             rd_order;
-  bit                          rd_waiting   [longint unsigned];
-  logic            [      3:0] r_last_id;
-  bit                          r_open;
-  dlp_desc_t                   desc_at      [logic [31:0]];
-  bit                          fetch_failed [logic [31:0]];
-  bit                          harq_written [logic [31:0]];
-  bit                          started      [logic [31:0]];
-  int unsigned                 enc_open     [RINGS];
+  burst_t                 rd_q                 [  IDS]                     [$];
+  burst_t                 wr_q                 [    $];
+  int unsigned            rd_beat              [  IDS];
+  int unsigned            wr_beat;
+  longint unsigned        rd_order;
+  bit                     rd_waiting           [longint unsigned];
+  logic            [ 3:0] r_last_id;
+  bit                     r_open;
+  dlp_desc_t              desc_at              [logic              [31:0]];
+  bit                     fetch_failed         [logic              [31:0]];
+  bit                     harq_written         [logic              [31:0]];
+  bit                     started              [logic              [31:0]];
+  int unsigned            enc_open             [RINGS];
 
   // ring registers as written over APB
-  logic            [     31:0] ring_base    [RINGS];
-  int unsigned                 ring_size    [RINGS];
-  int unsigned                 pending      [RINGS];
-  bit                          released;
-  logic            [      2:0] irq_q;
+  logic            [31:0] ring_base            [RINGS];
+  int unsigned            ring_size            [RINGS];
+  int unsigned            pending              [RINGS];
+  bit                     released;
+  logic            [ 2:0] irq_q;
 
   // normal-ring decode context
-  bit                          lo_active;
-  int unsigned                 lo_iterations;
-  int unsigned                 lo_cap;
+  bit                     lo_active;
+  int unsigned            lo_iterations;
+  int unsigned            lo_cap;
 
   initial begin
     rd_order = 0;
@@ -390,8 +411,8 @@ module dlp_tb_cover
     for (int ring = 0; ring < RINGS; ring++) begin
       ring_base[ring] = '0;
       ring_size[ring] = 0;
-      pending[ring] = 0;
-      enc_open[ring] = 0;
+      pending[ring]   = 0;
+      enc_open[ring]  = 0;
     end
   end
 
@@ -443,7 +464,7 @@ module dlp_tb_cover
     return 1'b0;
   endfunction
 
-  // lifting sizes a 2^j with a odd, and the set index of a
+  // lifting sizes a 2^j and the set index of a
   function automatic int unsigned odd_part(input int unsigned z);
     int unsigned base;
     base = z;
@@ -458,7 +479,9 @@ module dlp_tb_cover
   endfunction
 
   function automatic int unsigned set_index(input int unsigned z);
-    case (odd_part(z))
+    case (odd_part(
+        z
+    ))
       2: return 0;
       3: return 1;
       5: return 2;
@@ -491,7 +514,9 @@ module dlp_tb_cover
         int'(desc.kp) <= 2 * int'(desc.z) || int'(desc.kp) > k) begin
       cov_check.sample(CHECK_KP);
     end
-    if (desc.ncb != '0 && (int'(desc.ncb) < k - 2 * int'(desc.z) || int'(desc.ncb) > full_bits(desc))) begin
+    if (desc.ncb != '0 && (int'(desc.ncb) < k - 2 * int'(desc.z) || int'(desc.ncb) > full_bits(
+            desc
+        ))) begin
       cov_check.sample(CHECK_NCB);
     end
     if (desc.qm != '0 && ((desc.e0_count != '0 && int'(desc.e0) % int'(desc.qm) != 0) ||
@@ -521,8 +546,8 @@ module dlp_tb_cover
     crc = desc.c != 8'd1 ? 2 : desc.tbs <= 3824 ? 0 : 1;
     cov_code.sample(desc.bg, set_index(int'(desc.z)), int'(desc.z), int'(desc.qm), int'(desc.rv),
                     desc.ncb != '0, int'(desc.c), desc.e0_count != '0 && desc.e0_count < desc.c,
-                    crc, desc.tbs == 21'd8, desc.c == 8'd1 && desc.kp == 14'd8448,
-                    int'({desc.harq_combine, desc.harq_write}));
+                    crc, desc.tbs == 21'd8, desc.c == 8'd1 && desc.kp == 14'd8448, int'({
+                    desc.harq_combine, desc.harq_write}));
     for (int unsigned block = 0; block < int'(desc.c); block++) begin
       e = block_e(desc, block);
       repeat_class = e > 2 * plain ? 2 : e > plain ? 1 : 0;
@@ -541,15 +566,15 @@ module dlp_tb_cover
   endfunction
 
   // parameters of an encode that ran, and the outcome of every encode
-  function automatic void sample_encode(input dlp_desc_t desc, input dlp_job_rec_t rec, input bit ran,
-                                        input int ring);
+  function automatic void sample_encode(input dlp_desc_t desc, input dlp_job_rec_t rec,
+                                        input bit ran, input int ring);
     int unsigned k0;
     int unsigned first;
     int unsigned last;
     int unsigned crc;
-    cov_enc_job.sample(rec.tb_crc_na && !rec.desc_error && !rec.aborted && !rec.axi_error &&
-                       !rec.budget_hit, rec.budget_hit && !rec.desc_error,
-                       rec.aborted ? (ran ? 2 : 1) : 0, rec.axi_error);
+    cov_enc_job.sample(
+        rec.tb_crc_na && !rec.desc_error && !rec.aborted && !rec.axi_error && !rec.budget_hit,
+        rec.budget_hit && !rec.desc_error, rec.aborted ? (ran ? 2 : 1) : 0, rec.axi_error);
     if (!ran || rec.desc_error) begin
       return;
     end
@@ -570,9 +595,9 @@ module dlp_tb_cover
     int unsigned cap_class;
     int unsigned abort_class;
     known = desc_at.exists(slot);
-    desc = known ? desc_at[slot] : '0;
-    ran = started.exists(slot);
-    ring = ring_of(slot);
+    desc  = known ? desc_at[slot] : '0;
+    ran   = started.exists(slot);
+    ring  = ring_of(slot);
     if (ring >= 0 && pending[ring] != 0) begin
       pending[ring]--;
     end
@@ -584,9 +609,9 @@ module dlp_tb_cover
     if (known && desc.opcode == OP_ENCODE) begin
       cap_class = 0;
     end
-    cov_job.sample(ring == 1, rec.tb_crc_pass, rec.desc_error, cap_class,
-                   cap_class == 2 && repeats(desc), rec.budget_overrun, abort_class,
-                   rec.axi_error && fetch_failed.exists(slot));
+    cov_job.sample(ring == 1, rec.tb_crc_pass, rec.desc_error, cap_class, cap_class == 2 && repeats(
+                   desc), rec.budget_overrun, abort_class, rec.axi_error && fetch_failed.exists(slot
+                   ));
     started.delete(slot);
     if (known && desc.opcode == OP_ENCODE) begin
       sample_encode(desc, rec, ran, ring);
@@ -615,14 +640,15 @@ module dlp_tb_cover
         cov_axi.sample(AXI_AR_STALL);
       end
       if (arvalid && arready) begin
-        rd_q[arid].push_back('{id: arid, addr: araddr, beats: int'(arlen) + 1, order: rd_order});
+        rd_q[arid].push_back('{id: arid, addr: araddr, beats: int'(arlen) + 1, order: rd_order
+                             });
         rd_waiting[rd_order] = 1'b1;
         rd_order++;
       end
       if (rvalid && rready && rd_q[rid].size() != 0) begin
-        burst_t      burst;
-        logic [31:0] addr;
-        bit          saturated;
+        burst_t        burst;
+        logic   [31:0] addr;
+        bit            saturated;
         burst = rd_q[rid][0];
         addr  = burst.addr + 32'(rd_beat[rid] * BEAT_BYTES);
         if (r_open && rid != r_last_id) begin
@@ -651,7 +677,9 @@ module dlp_tb_cover
         end else if (rid == ID_DESC) begin
           desc_at[addr] = dlp_desc_t'(rdata);
           fetch_failed.delete(addr);
-        end else if ((rid == ID_HARQ_RD[0] || rid == ID_HARQ_RD[1]) && harq_written.exists(addr)) begin
+        end else if ((rid == ID_HARQ_RD[0] || rid == ID_HARQ_RD[1]) && harq_written.exists(
+                addr
+            )) begin
           saturated = 1'b0;
           for (int b = 0; b < BEAT_BYTES; b++) begin
             saturated |= rdata[8*b+:8] == 8'h81 || rdata[8*b+:8] == 8'h80;
@@ -721,13 +749,13 @@ module dlp_tb_cover
     end else begin
       for (int ring = 0; ring < RINGS; ring++) begin
         if (task_valid[ring] && task_ready[ring]) begin
-          started[ring_base[ring]+32'(int'(task_info[ring].slot) * BEAT_BYTES)] = 1'b1;
+          started[ring_base[ring]+32'(int'(task_info[ring].slot)*BEAT_BYTES)] = 1'b1;
           if (enc_open[ring] != 0) begin
             cov_enc_flow.sample(ring == 1 ? 2 : 1);
           end
         end
         if (enc_job_valid[ring] && enc_job_ready[ring]) begin
-          started[ring_base[ring]+32'(int'(enc_job[ring].slot) * BEAT_BYTES)] = 1'b1;
+          started[ring_base[ring]+32'(int'(enc_job[ring].slot)*BEAT_BYTES)] = 1'b1;
           if (ring == 1 && enc_open[0] != 0) begin
             cov_enc_flow.sample(0);
           end
@@ -774,7 +802,7 @@ module dlp_tb_cover
       cov_reg.sample(pending[0] + pending[1] != 0 ? REG_RESET_BUSY : REG_RESET_IDLE);
     end
     for (int ring = 0; ring < RINGS; ring++) begin
-      pending[ring] = 0;
+      pending[ring]   = 0;
       ring_base[ring] = '0;
       ring_size[ring] = 0;
     end
