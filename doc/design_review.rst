@@ -47,7 +47,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - An eight-cycle read-after-write loop reached 230 cycles per BG2 iteration at best against 226.
      - serious
      - The pipeline issues a dependent read five cycles after the last read with forwarding into the rotator input, and the schedule generator models this pipeline exactly.
-     - ``make efficiency`` per base graph at Z = 2, 15, 36, 96, 208 and 384
+     - ``make efficiency`` per base graph at every one of the 51 lifting sizes
      - passes, 345 and 213 cycles
    * - 7
      - A normal-ring job rung behind a 21,780-cycle job, or a finished encode waiting for an earlier decode's record, completed far past its budget with no flag.
@@ -88,18 +88,122 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 13
      - A high-ring encode waits for a whole normal-ring code block in the encoder, which no constant in the budget covers.
      - serious
-     - The encoder is not built in this release. The specification requires high-ring preemption of the encoder at circulant and output-beat boundaries with a reserved codeword buffer.
-     - not built yet
-     - not built
+     - Every encoder stage keeps a normal-ring and a high-ring state and gives the high ring priority at the next circulant, column or output beat. The high ring has its own codeword buffer and circular buffer. The wait is the constant ENC_PRE_OVH of the encode budget.
+     - top-level ``enc_preempt_storm`` (normal output equal to the unpreempted model output, every high-ring budget met), ``unit-dlp_enc_code`` and ``unit-dlp_enc`` with dense preemption
+     - passes
    * - 14
      - The budget clock stopped at the record's write response, but the record itself carries the cycles and the overrun flag.
      - moderate
      - The record's cycles are sampled when the record write is granted inside the instance, at most four cycles before its AW. A completion that turns out late at the write response is logged as a late completion before the completion index advances.
-     - top-level ``budget_slow_memory``
-     - passes, but the test does not read the late-completion log entry
+     - top-level ``budget_slow_memory``, and ``err_late``, which predicts every late completion from the record's cycles and the latency of its write and compares the code 9 entries
+     - passes
    * - 15
      - A read error during an in-place HARQ decode accumulated invalid data and wrote it over the only copy of the combined buffer.
      - serious
      - A code block with a failed LLR or HARQ read suppresses its write-back, leaves HARQ-out unchanged and sets ``read_error`` and ``harq_suppressed``.
      - top-level ``axi_error_harq``
      - passes
+
+Encode path
+-----------
+
+The encode path was read against the requirements, the plan and the specification once the decode path was built. These findings changed the plan before the encoder was designed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 16 12
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+     - Status
+   * - 16
+     - Example encode (BG1, Z = 384, C = 3, Qm = 8, E = 12,288). Each codeword buffer stayed busy through intake, parity and 192 output cycles, so two normal-ring buffers gave about 54 bits per cycle. Qm reads per cycle at unrelated addresses, or an E-bit output buffer, cannot be built.
+     - serious
+     - The finished code block is copied without fillers into a circular buffer of 64-bit rows in eight banks, which frees the codeword buffer. The output reads one unaligned 64-bit span per cycle and interleaves through a corner turn.
+     - measured cycles per code block, split by stage, of the example encode and of a small-Z block in ``unit-dlp_enc``
+     - measured, see the README
+   * - 17
+     - With reads issued only for a running phase, a 200-cycle memory added 200 cycles to every code block's intake, and unbounded read-ahead could hold up to 28 normal-ring slots and starve the decoder.
+     - moderate
+     - The encoder read client of each ring holds at most four bursts and prefetches across code blocks. The other normal-ring clients leave it four of their 28 while a normal-ring encode runs, and the decode cap charges floor(R / 4) for the beats the encoder takes.
+     - intake cycles of the example encode at 200-cycle memory in ``unit-dlp_enc``, and the decode front-end rate beside an encode in top-level ``enc_fe_rate``
+     - measured, see the README
+   * - 18
+     - A decode writes its transport block to 0xB000_0000 and the next normal-ring job encodes from 0xB000_0000. The encode's read, on another AXI ID, passes the decode's last output burst.
+     - serious
+     - A descriptor fence bit makes a job start only after every earlier job of its ring has completed. The HARQ rule stays automatic.
+     - top-level ``enc_fence_raw`` with writes visible only at the B response, ``enc_loopback``
+     - passes
+   * - 19
+     - The normal ring saturated by BG1, Z = 384 decodes with an encode among them. The encoder idled for tens of thousands of cycles, then the decoder idled.
+     - moderate
+     - Each engine takes its own jobs of a ring in ring order, so an encode and a decode of one ring run at the same time. Completion stays in ring order.
+     - top-level ``enc_dec_mixed``, which requires both engines of a ring busy in the same cycles and checks the completion order
+     - passes
+   * - 20
+     - The example encode with ``max_it`` = 0 failed the decode check, and its ``tb_crc_pass`` of 0 read as a failed CRC.
+     - moderate
+     - Encodes have their own check list, which ignores ``max_it`` and the HARQ fields, and the record has a ``tb_crc_na`` bit.
+     - top-level ``desc_check`` and every ``enc_*`` test compare the record with the model
+     - passes
+   * - 21
+     - C = 2 with A = 1,000 passed the check, but a CRC16 gives B = A + 16 bits, which cannot fill C (K' - 24) = A + 24 bits, so the code blocks were undefined.
+     - moderate
+     - The check requires A > 3,824 when C > 1.
+     - model test ``test_crc16_with_several_code_blocks_is_rejected``
+     - passes
+
+Decode path, code review
+------------------------
+
+A code review of the landed decode path found the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 16 12
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+     - Status
+   * - 22
+     - Mutants m01 (late-completion log entry), m20 (abort claim), m27 (termination flag clear) and m32 (read-error report) survived their tests.
+     - moderate
+     - Tests that read the error log entry by entry. m20's line was replaced when the job queue gained its second engine, and the row left the table.
+     - ``err_late`` catches m01 and ``err_axi_read`` catches m32; m27 is in the mutant table
+     - see ``dv/mutants/mutants.tsv``
+   * - 23
+     - A normal-ring finalize offer at the core's task port was withdrawn when a high-ring block became ready, so one handshake did not hold its payload.
+     - moderate
+     - One offer per ring at the task port, each held until taken and accepted when its own bank is free. The bound checker ``dlp_hs_chk`` asserts on every internal valid/ready handshake that valid and payload hold until taken.
+     - every top-level test with ``dlp_hs_chk`` bound, ``preempt_storm``, ``example_hi_loaded``
+     - passes
+   * - 24
+     - ``make efficiency`` measured six lifting sizes, while the target is every Z of both base graphs.
+     - minor
+     - All 51 lifting sizes of each base graph are measured and the worst is printed.
+     - ``make efficiency``
+     - passes
+   * - 25
+     - ``dlp_out`` had grown to about 650 lines of logic.
+     - minor
+     - Split into readout and placement, CRC, and records and queues.
+     - every top-level test
+     - passes
+   * - 26
+     - The accuracy figures rested on four or five frame errors near FER 1e-2.
+     - moderate
+     - The study runs each bracketing point to at least 50 frame errors.
+     - ``scripts/accuracy.py --min-errors 50`` (outside CI)
+     - 0.15 dB (BG1) and 0.25 dB (BG2)
+   * - 27
+     - The checks ran one after another and took 18 minutes.
+     - minor
+     - ``make test`` spreads its checks over the usable cores, and the mutants run beside it.
+     - ``bash .ci/run``
+     - see the README
