@@ -263,9 +263,9 @@ def cmd_prune(_args):
     kept = []
     for row in read_table():
         number = locate(row, sources.get(row["file"], []))
-        if number is None and row["file"] not in sources:
+        if number is None:
             siblings = [(name, locate(row, lines)) for name, lines in sources.items()
-                        if unit_of(pathlib.Path(name)) == row["unit"]]
+                        if name != row["file"] and unit_of(pathlib.Path(name)) == row["unit"]]
             found = [(name, line) for name, line in siblings if line is not None]
             if len(found) == 1:
                 print(f"{row['id']} moved from {row['file']}:{row['line']} to "
@@ -500,9 +500,10 @@ class Runner:
         try:
             if not self.apply(row, work):
                 return "line gone", "", time.monotonic() - start
+            unusable = [test for test in tests if not self.baseline.get(test)]
             for test in tests:
-                if not self.baseline.get(test):
-                    return "test fails unmutated", test, time.monotonic() - start
+                if test in unusable:
+                    continue
                 log = work / f"{test}.log"
                 if test.startswith("unit-"):
                     with self.build_slots:
@@ -527,6 +528,8 @@ class Runner:
                     return "time-out", test, time.monotonic() - start
                 if status != 0:
                     return "killed", test, time.monotonic() - start
+            if unusable:
+                return "test fails unmutated", unusable[0], time.monotonic() - start
             return "survived", "", time.monotonic() - start
         finally:
             if not self.keep and (work / "build").exists():
@@ -537,7 +540,7 @@ class Runner:
 
 def tests_for(row, unit_tests, tb_tests, only=""):
     if only:
-        return [only]
+        return only.split(",")
     if row["test"] and not is_waived(row):
         return [row["test"]]
     bench = f"unit-{row['unit']}"
