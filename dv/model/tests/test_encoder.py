@@ -22,6 +22,7 @@ from dlp_model.tables import base_graph
 from sv_package import parse_localparams
 
 PKG = pathlib.Path(__file__).resolve().parents[3] / "rtl" / "pkg" / "dlp_pkg.sv"
+BG_PKG = PKG.with_name("dlp_bg_pkg.sv")
 LIFTING_BASE = (2, 3, 5, 7, 9, 11, 13, 15)
 SLOT = 0x80000000
 
@@ -128,8 +129,9 @@ def test_encode_constants_match_package():
         scalars["ENC_PAR_OVH"], scalars["ENC_CB_OVH"], scalars["ENC_PRE_OVH"])
     assert (job.DESC_OVH, job.INT_OVH, job.TAIL_OVH) == (
         scalars["CAP_DESC_OVH"], scalars["CAP_INT_OVH"], scalars["CAP_TAIL_OVH"])
+    bg_scalars, _ = parse_localparams(BG_PKG)
     for bg in (1, 2):
-        assert job.ENC_NNZ[bg] == scalars[f"BG{bg}_NNZ"] == base_graph(bg).nnz
+        assert job.ENC_NNZ[bg] == bg_scalars[f"BG{bg}_NNZ"] == base_graph(bg).nnz
 
 
 def test_encode_cost_figures():
