@@ -284,6 +284,9 @@ def cmd_prune(_args):
 
 # object cache
 
+LOCAL_INCLUDE = re.compile(rb'^\s*#\s*include\s*"([^"]+)"', re.M)
+
+
 def objcache(command):
     """Compile through a cache keyed by the command, the source and every header beside it.
 
@@ -300,9 +303,18 @@ def objcache(command):
     else:
         return subprocess.call(command)
     digest = hashlib.sha256("\0".join(command).encode())
-    for arg in args:
-        if arg.endswith((".cpp", ".cc", ".c", ".h")) and os.path.isfile(arg):
-            digest.update(pathlib.Path(arg).read_bytes())
+
+    # the sources and every local file they include, which covers grouped .cpp files
+    pending = [arg for arg in args if arg.endswith((".cpp", ".cc", ".c", ".h"))]
+    seen = set()
+    while pending:
+        name = pending.pop()
+        if name in seen or not os.path.isfile(name):
+            continue
+        seen.add(name)
+        text = pathlib.Path(name).read_bytes()
+        digest.update(name.encode() + b"\0" + text)
+        pending += [match.decode() for match in LOCAL_INCLUDE.findall(text)]
     for header in sorted(pathlib.Path(".").glob("*.h")):
         digest.update(header.name.encode() + b"\0" + header.read_bytes())
     key = digest.hexdigest()
@@ -350,7 +362,7 @@ def objcache(command):
 def tool_stamp():
     versions = [subprocess.run([tool, "--version"], capture_output=True, text=True).stdout
                 for tool in ("verilator", os.environ.get("CXX", "c++"))]
-    return "".join(versions)
+    return "key with local includes\n" + "".join(versions)
 
 
 # runs
@@ -392,7 +404,8 @@ class Runner:
         self.baseline = {}
         self.env = dict(os.environ, OBJCACHE=f"{sys.executable} {pathlib.Path(__file__).resolve()}"
                         " objcache", DLP_OBJCACHE=str(self.cache),
-                        DLP_OBJCACHE_SLOTS=str(self.jobs), TB_JOBS=str(self.jobs))
+                        DLP_OBJCACHE_SLOTS=str(self.jobs), TB_JOBS=str(self.jobs),
+                        PATH=f"{WORK / 'bin'}{os.pathsep}{os.environ.get('PATH', '')}")
         self.env.pop("MAKEFLAGS", None)
         self.env.pop("MFLAGS", None)
         self.env.pop("BUILD", None)
@@ -427,6 +440,16 @@ class Runner:
         archive = subprocess.run(["git", "archive", "--format=tar", "HEAD"] + list(SOURCES),
                                  cwd=ROOT, capture_output=True, check=True)
         subprocess.run(["tar", "-x", "-C", str(self.tree)], input=archive.stdout, check=True)
+
+        # with -j, Verilator groups its .cpp files into one per job, and a mutant would then
+        # recompile a whole group, so every build runs through a wrapper that turns grouping off
+        real = shutil.which("verilator")
+        if real is None:
+            sys.exit("mutants: verilator is not on PATH")
+        wrapper = WORK / "bin" / "verilator"
+        wrapper.parent.mkdir(parents=True, exist_ok=True)
+        wrapper.write_text(f'#!/bin/sh\nexec "{real}" --output-groups 0 "$@"\n')
+        wrapper.chmod(0o755)
 
         # a new tool version starts a new cache
         stamp = tool_stamp()
@@ -601,13 +624,16 @@ def cmd_run(args):
     results = run_rows(chosen, args, named_only=False)
     killed = sum(outcome == "killed" for _, outcome, _, _ in results)
     if args.record:
-        for row, outcome, test, _ in results:
-            if outcome == "killed" and not row["test"]:
-                row["test"] = test
+        # the table is read again, so that rows edited during the run are kept as they are now
+        catching = {row["id"]: test for row, outcome, test, _ in results if outcome == "killed"}
         broken = {row["id"] for row, outcome, _, _ in results if outcome == "build error"}
         for name in sorted(broken):
             print(f"{name} does not build, row removed")
-        write_table([row for row in rows if row["id"] not in broken])
+        current = read_table()
+        for row in current:
+            if row["id"] in catching and not row["test"]:
+                row["test"] = catching[row["id"]]
+        write_table([row for row in current if row["id"] not in broken])
     print(f"mutants {args.unit or args.ids}: {killed} killed, {len(results) - killed} not killed")
     sys.exit(1 if killed < len(results) or not results else 0)
 
