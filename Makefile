@@ -14,9 +14,6 @@ UNIT_TESTS :=
 TB_TESTS :=
 EFFICIENCY_TARGETS :=
 
-# units whose mutants have been run and caught by their own tests
-MUTANT_CI_UNITS := dlp_cnu dlp_rrec dlp_sched
-
 .PHONY: all lint test elab vectors efficiency mutants mutants-ci sched bg-pkg clean
 
 all: lint test elab
@@ -50,14 +47,9 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --record --unit "$(UNIT)" --unit-tests "$(UNIT_TESTS)" \
 		--tb-tests "$(TB_TESTS)" --test "$(TEST)" --ids "$(IDS)"
 
+# every row of dv/mutants/mutants.tsv against its named test
 mutants-ci:
-	@if [ -z "$(strip $(MUTANT_CI_UNITS))" ]; then \
-		mkdir -p $(BUILD)/checks && echo "0 0 0 0" > $(BUILD)/checks/mutants.txt; \
-		echo "mutants: no unit enabled, 0 passed, 0 failed"; \
-	else \
-		$(PYTHON) scripts/mutants.py ci --units "$(MUTANT_CI_UNITS)" --unit-tests "$(UNIT_TESTS)" \
-			--tb-tests "$(TB_TESTS)"; \
-	fi
+	$(PYTHON) scripts/mutants.py ci
 
 # generated packages, committed; rerun only when the tables or the pipeline change
 bg-pkg:
