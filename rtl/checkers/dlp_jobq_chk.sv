@@ -43,7 +43,22 @@ module dlp_jobq_chk
     input dlp_enc_job_t  enc_job_o,
     input logic          enc_abort_o,
     input logic          enc_done_valid_i,
-    input dlp_enc_done_t enc_done_i
+    input dlp_enc_done_t enc_done_i,
+
+    // ports the formal proofs look at
+    input logic           [AXI_ADDR_W-1:0] regs_ring_base_i,
+    input logic                            regs_abort_valid_i,
+    input logic           [     TAG_W-1:0] regs_abort_tag_i,
+    input logic           [RING_IDX_W-1:0] ring_fetch_idx_o,
+    input logic           [AXI_ADDR_W-1:0] fetch_addr_o,
+    input logic                            desc_valid_i,
+    input logic                            desc_err_i,
+    input dlp_desc_t                       desc_i,
+    input logic                            rec_req_o,
+    input dlp_job_rec_t                    rec_o,
+    input logic           [AXI_ADDR_W-1:0] rec_addr_o,
+    input logic                            log_abort_valid_o,
+    input dlp_err_entry_t                  log_abort_o
 );
 
   // slots complete in order
@@ -160,8 +175,174 @@ module dlp_jobq_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       enc_abort_o |-> enc_open_q || enc_job_valid_o);
 
+  // twins of the proofs in formal/dlp_jobq_ring_fv.sv, over the jobs in fetch order
+  localparam int unsigned FV_JOBS = 4;
+  localparam int unsigned FV_JOB_W = $clog2(FV_JOBS);
+  localparam int unsigned FV_SLOT_BYTES_W = 6;
+  localparam int unsigned FV_CREDIT_W = 5;
+
+  typedef struct packed {
+    logic [RING_IDX_W-1:0] slot;
+    logic [TAG_W-1:0] tag;
+    logic fence;
+    logic fetch_err;
+  } fv_job_t;
+
+  fv_job_t [FV_JOBS-1:0] fv_job_q;
+  logic [15:0] fv_fetch_cnt_q;
+  logic [15:0] fv_arrive_cnt_q;
+  logic [15:0] fv_done_cnt_q;
+  logic [RING_IDX_W-1:0] fv_fetch_idx_q;
+  fv_job_t fv_oldest;
+
+  assign fv_oldest = fv_job_q[fv_done_cnt_q[FV_JOB_W-1:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fv_job_q <= '0;
+      fv_fetch_cnt_q <= '0;
+      fv_arrive_cnt_q <= '0;
+      fv_done_cnt_q <= '0;
+      fv_fetch_idx_q <= '0;
+    end else begin
+      if (fetch_grant_i) begin
+        fv_job_q[fv_fetch_cnt_q[FV_JOB_W-1:0]] <= '{slot: fv_fetch_idx_q, default: '0};
+        fv_fetch_cnt_q <= fv_fetch_cnt_q + 16'd1;
+        fv_fetch_idx_q <= (fv_fetch_idx_q + 1'b1 == regs_ring_size_i) ? '0 : fv_fetch_idx_q + 1'b1;
+      end else if (regs_ring_clear_i) begin
+        fv_fetch_idx_q <= '0;
+      end
+      if (desc_valid_i) begin
+        fv_job_q[fv_arrive_cnt_q[FV_JOB_W-1:0]].tag <= desc_err_i ? '0 : desc_i.tag;
+        fv_job_q[fv_arrive_cnt_q[FV_JOB_W-1:0]].fence <= !desc_err_i && desc_i.fence;
+        fv_job_q[fv_arrive_cnt_q[FV_JOB_W-1:0]].fetch_err <= desc_err_i;
+        fv_arrive_cnt_q <= fv_arrive_cnt_q + 16'd1;
+      end
+      if (ring_done_adv_o) begin
+        fv_done_cnt_q <= fv_done_cnt_q + 16'd1;
+      end
+    end
+  end
+
+  a_fv_jobs_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_grant_i |-> fv_fetch_cnt_q - fv_done_cnt_q < 16'(FV_JOBS));
+
+  // jobq_order, fetches and records in slot order
+  a_order_fetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_grant_i |-> fetch_addr_o == regs_ring_base_i
+      + (AXI_ADDR_W'(fv_fetch_idx_q) << FV_SLOT_BYTES_W));
+  a_order_fetch_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_fetch_idx_o == fv_fetch_idx_q);
+  a_order_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_grant_i |-> rec_addr_o == regs_ring_base_i + (AXI_ADDR_W'(expect_idx_q) << FV_SLOT_BYTES_W)
+      && fv_oldest.slot == expect_idx_q && rec_o.tag == fv_oldest.tag);
+
+  // jobq_once, one record at a time for an arrived job
+  a_once_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_req_o |-> fv_arrive_cnt_q != fv_done_cnt_q && !record_open_q);
+
+  // jobq_abort, one claim or one drop per abort
+  logic [(1<<TAG_W)-1:0][FV_CREDIT_W-1:0] fv_abort_credit_q;
+  logic fv_rec_aborted;
+  logic [1:0] fv_rec_spend;
+  logic [1:0] fv_drop_spend;
+
+  assign fv_rec_aborted = rec_grant_i && rec_o.aborted;
+  assign fv_rec_spend = 2'(fv_rec_aborted)
+      + 2'(log_abort_valid_o && log_abort_o.tag == rec_o.tag);
+  assign fv_drop_spend = 2'(log_abort_valid_o)
+      + 2'(fv_rec_aborted && log_abort_o.tag == rec_o.tag);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fv_abort_credit_q <= '0;
+    end else begin
+      for (int tag = 0; tag < (1 << TAG_W); tag++) begin
+        fv_abort_credit_q[tag] <= fv_abort_credit_q[tag]
+            - FV_CREDIT_W'(fv_rec_aborted && rec_o.tag == TAG_W'(tag))
+            - FV_CREDIT_W'(log_abort_valid_o && log_abort_o.tag == TAG_W'(tag))
+            + FV_CREDIT_W'(regs_abort_valid_i && regs_abort_tag_i == TAG_W'(tag)
+            && fv_abort_credit_q[tag] != '1);
+      end
+    end
+  end
+
+  a_abort_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fv_rec_aborted || log_abort_valid_o |->
+      (!fv_rec_aborted || FV_CREDIT_W'(fv_rec_spend) <= fv_abort_credit_q[rec_o.tag])
+      && (!log_abort_valid_o
+      || FV_CREDIT_W'(fv_drop_spend) <= fv_abort_credit_q[log_abort_o.tag]));
+
+  // jobq_dispatch, starts in ring order over both engines
+  logic fv_started_q;
+  logic [15:0] fv_start_pos_q;
+  logic fv_start_encode_q;
+  logic [RING_IDX_W-1:0] fv_start_slot_q;
+  logic fv_dec_offer;
+  logic fv_offer;
+  logic [RING_IDX_W-1:0] fv_offer_slot;
+  logic fv_offer_found;
+  logic [15:0] fv_offer_pos;
+  fv_job_t fv_offer_job;
+
+  assign fv_dec_offer = task_valid_o && task_o.first_cb;
+  assign fv_offer = fv_dec_offer || enc_job_valid_o;
+  assign fv_offer_slot = enc_job_valid_o ? enc_job_o.slot : task_o.slot;
+
+  always_comb begin
+    fv_offer_found = 1'b0;
+    fv_offer_pos = fv_done_cnt_q;
+    fv_offer_job = '0;
+    for (int age = 0; age < FV_JOBS; age++) begin
+      if (!fv_offer_found && 16'(age) < fv_fetch_cnt_q - fv_done_cnt_q
+          && fv_job_q[FV_JOB_W'(fv_done_cnt_q + 16'(age))].slot == fv_offer_slot) begin
+        fv_offer_found = 1'b1;
+        fv_offer_pos = fv_done_cnt_q + 16'(age);
+        fv_offer_job = fv_job_q[FV_JOB_W'(fv_done_cnt_q + 16'(age))];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fv_started_q <= 1'b0;
+      fv_start_pos_q <= '0;
+      fv_start_encode_q <= 1'b0;
+      fv_start_slot_q <= '0;
+    end else if ((fv_dec_offer && task_ready_i) || (enc_job_valid_o && enc_job_ready_i)) begin
+      fv_started_q <= 1'b1;
+      fv_start_pos_q <= fv_offer_pos;
+      fv_start_encode_q <= enc_job_valid_o;
+      fv_start_slot_q <= fv_offer_slot;
+    end else if (ring_done_adv_o && fv_start_pos_q == fv_done_cnt_q) begin
+      fv_started_q <= 1'b0;
+    end
+  end
+
+  a_dispatch_one_engine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(task_valid_o && enc_job_valid_o));
+  a_dispatch_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fv_offer |-> fv_offer_found && fv_offer_pos - fv_done_cnt_q < fv_arrive_cnt_q - fv_done_cnt_q
+      && !fv_offer_job.fetch_err);
+  a_dispatch_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fv_offer && fv_started_q |-> fv_offer_pos - fv_done_cnt_q > fv_start_pos_q - fv_done_cnt_q);
+  a_dispatch_fence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fv_offer && fv_offer_job.fence |-> fv_offer_pos == fv_done_cnt_q);
+  a_dispatch_tasks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      task_valid_o && !task_o.first_cb |-> fv_started_q && !fv_start_encode_q
+      && task_o.slot == fv_start_slot_q);
+
   logic unused_task;
-  assign unused_task = ^{task_o, enc_done_i};
+  assign unused_task = ^{task_o, enc_done_i, desc_i, rec_o, log_abort_o, fv_oldest, fv_offer_job};
 endmodule
 
 bind dlp_jobq_ring dlp_jobq_chk u_jobq_chk (
@@ -200,5 +381,18 @@ bind dlp_jobq_ring dlp_jobq_chk u_jobq_chk (
     .enc_job_o        (enc_job_o),
     .enc_abort_o      (enc_abort_o),
     .enc_done_valid_i (enc_done_valid_i),
-    .enc_done_i       (enc_done_i)
+    .enc_done_i       (enc_done_i),
+    .regs_ring_base_i  (regs_ring_base_i),
+    .regs_abort_valid_i(regs_abort_valid_i),
+    .regs_abort_tag_i  (regs_abort_tag_i),
+    .ring_fetch_idx_o  (ring_fetch_idx_o),
+    .fetch_addr_o      (fetch_addr_o),
+    .desc_valid_i      (desc_valid_i),
+    .desc_err_i        (desc_err_i),
+    .desc_i            (desc_i),
+    .rec_req_o         (rec_req_o),
+    .rec_o             (rec_o),
+    .rec_addr_o        (rec_addr_o),
+    .log_abort_valid_o (log_abort_valid_o),
+    .log_abort_o       (log_abort_o)
 );

@@ -25,7 +25,32 @@ module dlp_sched_chk
     input logic                       issue_ctx,
     input logic                       in_layer_q,
     input logic                       issue_ctx_q,
-    input logic [$clog2(SLOTS+1)-1:0] slot_count_q
+    input logic [$clog2(SLOTS+1)-1:0] slot_count_q,
+
+    // ports the formal proofs look at
+    input logic         [        1:0]             llrmem_sched_runnable_i,
+    input logic         [        1:0][BANK_W-1:0] llrmem_sched_bank_i,
+    input dlp_cb_task_t [        1:0]             llrmem_sched_task_i,
+    input dlp_dec_res_t [        1:0]             sched_llrmem_res_o,
+    input logic                                   term_sched_decide_valid_i,
+    input logic                                   term_sched_decide_ctx_i,
+    input logic                                   term_sched_decide_stop_i,
+    input logic                                   sched_shift_valid_s1_o,
+    input logic         [     Z_W-1:0]            sched_shift_z_s1_o,
+    input logic                                   sched_llrmem_msg_rd_en_s2_o,
+    input logic                                   sched_llrmem_msg_rd_ctx_s2_o,
+    input logic         [ LAYER_W-1:0]            sched_llrmem_msg_rd_layer_s2_o,
+    input logic                                   sched_cnu_rd_valid_s3_o,
+    input logic                                   sched_cnu_rd_first_s3_o,
+    input logic                                   sched_cnu_rd_last_s3_o,
+    input logic         [   DEG_W-1:0]            sched_cnu_rd_pos_s3_o,
+    input logic                                   sched_cnu_rd_msg_zero_s3_o,
+    input logic         [OFFSET_W-1:0]            sched_cnu_rd_offset_s3_o,
+    input logic                                   sched_term_rd_ctx_s3_o,
+    input logic                                   sched_term_rd_parity_s3_o,
+    input logic                                   sched_llrmem_rec_wr_en_s5_o,
+    input logic                                   sched_llrmem_rec_wr_ctx_s5_o,
+    input logic         [ LAYER_W-1:0]            sched_llrmem_rec_wr_layer_s5_o
 );
 
 
@@ -130,6 +155,221 @@ module dlp_sched_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    FULL_SIZE && hi_waiting_q |-> hi_wait_q <= 7'(START_BOUND));
 
+  // A loaded high-ring block starts in the same cycle, so the count above runs from the last
+  // LLR written into bank H. Twin of sched_start in formal/dlp_sched_fv.sv.
+  a_high_start_on_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      llrmem_sched_runnable_i[PRIO_HI] |-> sched_llrmem_start_o[PRIO_HI]);
+
+  // sched_resume, the reads of each context follow its own schedule walk
+  logic [1:0] ref_active_q;
+  logic [1:0] ref_bg_q;
+  logic [1:0][Z_W-1:0] ref_z_q;
+  logic [1:0][ITER_W-1:0] ref_cap_q;
+  logic [1:0][OFFSET_W-1:0] ref_offset_q;
+  logic [1:0][BANK_W-1:0] ref_bank_q;
+  logic [1:0][LAYER_W-1:0] ref_layer_q;
+  logic [1:0][DEG_W-1:0] ref_pos_q;
+  logic [1:0][ITER_W-1:0] ref_iter_q;
+  logic [1:0] ref_stop_q;
+  logic [1:0][ITER_W-1:0] ref_iterations_q;
+  logic [1:0] ref_early_q;
+  logic [1:0][ITER_W-1:0] start_cap;
+  logic rd_ctx;
+  logic [dlp_sched_lookup_pkg::ENTRY_W-1:0] rd_slot;
+  logic [COL_W-1:0] rd_col;
+  logic rd_first;
+  logic rd_last;
+  logic rd_iter_last;
+
+  assign rd_ctx = sched_llrmem_app_rd_bank_s0_o == BANK_H;
+  assign rd_slot = dlp_sched_lookup_pkg::lstart(ref_bg_q[rd_ctx], {1'b0, ref_layer_q[rd_ctx]})
+      + dlp_sched_lookup_pkg::ENTRY_W'(ref_pos_q[rd_ctx]);
+  assign rd_col = dlp_sched_lookup_pkg::entry_col(ref_bg_q[rd_ctx],
+      dlp_sched_lookup_pkg::rd_entry(ref_bg_q[rd_ctx], rd_slot));
+  assign rd_first = ref_pos_q[rd_ctx] == '0;
+  assign rd_last = rd_slot + dlp_sched_lookup_pkg::ENTRY_W'(1)
+      == dlp_sched_lookup_pkg::lstart(ref_bg_q[rd_ctx],
+      {1'b0, ref_layer_q[rd_ctx]} + (LAYER_W + 1)'(1));
+  assign rd_iter_last = ref_layer_q[rd_ctx] == bg_rows(ref_bg_q[rd_ctx]) - LAYER_W'(1);
+
+  always_comb begin
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      start_cap[ctx] = llrmem_sched_task_i[ctx].cap < llrmem_sched_task_i[ctx].max_it
+          ? llrmem_sched_task_i[ctx].cap : llrmem_sched_task_i[ctx].max_it;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_active_q <= '0;
+      ref_bg_q <= '0;
+      ref_z_q <= '0;
+      ref_cap_q <= '0;
+      ref_offset_q <= '0;
+      ref_bank_q <= '0;
+      ref_layer_q <= '0;
+      ref_pos_q <= '0;
+      ref_iter_q <= '0;
+      ref_stop_q <= '0;
+      ref_iterations_q <= '0;
+      ref_early_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < 2; ctx++) begin
+        if (sched_llrmem_start_o[ctx]) begin
+          ref_active_q[ctx] <= 1'b1;
+          ref_bg_q[ctx] <= llrmem_sched_task_i[ctx].bg;
+          ref_z_q[ctx] <= llrmem_sched_task_i[ctx].z;
+          ref_cap_q[ctx] <= start_cap[ctx];
+          ref_offset_q[ctx] <= llrmem_sched_task_i[ctx].offset;
+          ref_bank_q[ctx] <= llrmem_sched_bank_i[ctx];
+          ref_layer_q[ctx] <= '0;
+          ref_pos_q[ctx] <= '0;
+          ref_iter_q[ctx] <= '0;
+          ref_stop_q[ctx] <= start_cap[ctx] == '0;
+          ref_iterations_q[ctx] <= '0;
+          ref_early_q[ctx] <= 1'b0;
+        end else begin
+          if (sched_llrmem_done_o[ctx]) begin
+            ref_active_q[ctx] <= 1'b0;
+          end
+          if (sched_llrmem_app_rd_en_s0_o && rd_ctx == 1'(ctx)) begin
+            if (!rd_last) begin
+              ref_pos_q[ctx] <= ref_pos_q[ctx] + DEG_W'(1);
+            end else begin
+              ref_pos_q[ctx] <= '0;
+              if (rd_iter_last) begin
+                ref_layer_q[ctx] <= '0;
+                ref_iter_q[ctx]  <= ref_iter_q[ctx] + ITER_W'(1);
+              end else begin
+                ref_layer_q[ctx] <= ref_layer_q[ctx] + LAYER_W'(1);
+              end
+            end
+          end
+          if (term_sched_decide_valid_i && term_sched_decide_ctx_i == 1'(ctx)
+              && !ref_stop_q[ctx]) begin
+            ref_iterations_q[ctx] <= ref_iterations_q[ctx] + ITER_W'(1);
+            if (term_sched_decide_stop_i) begin
+              ref_early_q[ctx] <= 1'b1;
+              ref_stop_q[ctx]  <= 1'b1;
+            end else if (ref_iterations_q[ctx] + ITER_W'(1) == ref_cap_q[ctx]) begin
+              ref_stop_q[ctx] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  typedef struct packed {
+    logic                valid;
+    logic                ctx;
+    logic [Z_W-1:0]      z;
+    logic [LAYER_W-1:0]  layer;
+    logic [ITER_W-1:0]   iter;
+    logic [DEG_W-1:0]    pos;
+    logic                first;
+    logic                last;
+    logic [OFFSET_W-1:0] offset;
+  } ref_tag_t;
+
+  ref_tag_t ref_tag_s0;
+  ref_tag_t [5:1] ref_tag_q;
+
+  always_comb begin
+    ref_tag_s0.valid = sched_llrmem_app_rd_en_s0_o;
+    ref_tag_s0.ctx = rd_ctx;
+    ref_tag_s0.z = ref_z_q[rd_ctx];
+    ref_tag_s0.layer = ref_layer_q[rd_ctx];
+    ref_tag_s0.iter = ref_iter_q[rd_ctx];
+    ref_tag_s0.pos = ref_pos_q[rd_ctx];
+    ref_tag_s0.first = rd_first;
+    ref_tag_s0.last = rd_last;
+    ref_tag_s0.offset = ref_offset_q[rd_ctx];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_tag_q <= '0;
+    end else begin
+      ref_tag_q <= {ref_tag_q[4:1], ref_tag_s0};
+    end
+  end
+
+  a_resume_read_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_llrmem_app_rd_en_s0_o |-> ref_active_q[rd_ctx]
+      && ref_iter_q[rd_ctx] < ref_cap_q[rd_ctx]);
+  a_resume_read_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_llrmem_app_rd_en_s0_o |-> sched_llrmem_app_rd_bank_s0_o == ref_bank_q[rd_ctx]);
+  a_resume_read_col :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_llrmem_app_rd_en_s0_o |-> sched_llrmem_app_rd_col_s0_o == rd_col);
+  a_resume_no_layer_after_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_llrmem_app_rd_en_s0_o && rd_first |-> !ref_stop_q[rd_ctx]);
+  a_resume_lifting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_shift_valid_s1_o == ref_tag_q[1].valid);
+  a_resume_lifting_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_shift_valid_s1_o |-> sched_shift_z_s1_o == ref_tag_q[1].z);
+  a_resume_messages :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_llrmem_msg_rd_en_s2_o == (ref_tag_q[2].valid && ref_tag_q[2].first
+      && ref_tag_q[2].iter != '0));
+  a_resume_messages_layer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_llrmem_msg_rd_en_s2_o |-> sched_llrmem_msg_rd_ctx_s2_o == ref_tag_q[2].ctx
+      && sched_llrmem_msg_rd_layer_s2_o == ref_tag_q[2].layer);
+  a_resume_cnu :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_cnu_rd_valid_s3_o == ref_tag_q[3].valid);
+  a_resume_cnu_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_cnu_rd_valid_s3_o |-> sched_cnu_rd_first_s3_o == ref_tag_q[3].first && sched_cnu_rd_last_s3_o == ref_tag_q[3].last
+      && sched_cnu_rd_pos_s3_o == ref_tag_q[3].pos
+      && sched_cnu_rd_msg_zero_s3_o == (ref_tag_q[3].iter == '0)
+      && sched_cnu_rd_offset_s3_o == ref_tag_q[3].offset
+      && sched_term_rd_ctx_s3_o == ref_tag_q[3].ctx
+      && sched_term_rd_parity_s3_o == ref_tag_q[3].iter[0]);
+  a_resume_records :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_llrmem_rec_wr_en_s5_o == (ref_tag_q[5].valid && ref_tag_q[5].last));
+  a_resume_records_layer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_llrmem_rec_wr_en_s5_o |-> sched_llrmem_rec_wr_ctx_s5_o == ref_tag_q[5].ctx
+      && sched_llrmem_rec_wr_layer_s5_o == ref_tag_q[5].layer);
+  a_resume_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_llrmem_done_o[PRIO_LO] |-> ref_active_q[PRIO_LO]
+      && sched_llrmem_res_o[PRIO_LO].bank == ref_bank_q[PRIO_LO]
+      && sched_llrmem_res_o[PRIO_LO].iterations == ref_iterations_q[PRIO_LO]
+      && sched_llrmem_res_o[PRIO_LO].early_term == ref_early_q[PRIO_LO]);
+  a_resume_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (sched_llrmem_start_o & ref_active_q) == '0);
+
+  // bank assumptions of the formal harness
+  logic hi_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hi_busy_q <= 1'b0;
+    end else if (sched_llrmem_start_o[PRIO_HI]) begin
+      hi_busy_q <= 1'b1;
+    end else if (sched_llrmem_done_o[PRIO_HI]) begin
+      hi_busy_q <= 1'b0;
+    end
+  end
+
+  a_high_load_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      llrmem_sched_runnable_i[PRIO_HI] |-> !hi_busy_q);
+  a_banks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      llrmem_sched_bank_i[PRIO_HI] == BANK_H && llrmem_sched_bank_i[PRIO_LO] != BANK_H);
+
   a_controls_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {
@@ -166,5 +406,28 @@ bind dlp_sched dlp_sched_chk #(
     .issue_ctx                     (issue_ctx),
     .in_layer_q                    (in_layer_q),
     .issue_ctx_q                   (issue_ctx_q),
-    .slot_count_q                  (slot_count_q)
+    .slot_count_q                  (slot_count_q),
+    .llrmem_sched_runnable_i       (llrmem_sched_runnable_i),
+    .llrmem_sched_bank_i           (llrmem_sched_bank_i),
+    .llrmem_sched_task_i           (llrmem_sched_task_i),
+    .sched_llrmem_res_o            (sched_llrmem_res_o),
+    .term_sched_decide_valid_i     (term_sched_decide_valid_i),
+    .term_sched_decide_ctx_i       (term_sched_decide_ctx_i),
+    .term_sched_decide_stop_i      (term_sched_decide_stop_i),
+    .sched_shift_valid_s1_o        (sched_shift_valid_s1_o),
+    .sched_shift_z_s1_o            (sched_shift_z_s1_o),
+    .sched_llrmem_msg_rd_en_s2_o   (sched_llrmem_msg_rd_en_s2_o),
+    .sched_llrmem_msg_rd_ctx_s2_o  (sched_llrmem_msg_rd_ctx_s2_o),
+    .sched_llrmem_msg_rd_layer_s2_o(sched_llrmem_msg_rd_layer_s2_o),
+    .sched_cnu_rd_valid_s3_o       (sched_cnu_rd_valid_s3_o),
+    .sched_cnu_rd_first_s3_o       (sched_cnu_rd_first_s3_o),
+    .sched_cnu_rd_last_s3_o        (sched_cnu_rd_last_s3_o),
+    .sched_cnu_rd_pos_s3_o         (sched_cnu_rd_pos_s3_o),
+    .sched_cnu_rd_msg_zero_s3_o    (sched_cnu_rd_msg_zero_s3_o),
+    .sched_cnu_rd_offset_s3_o      (sched_cnu_rd_offset_s3_o),
+    .sched_term_rd_ctx_s3_o        (sched_term_rd_ctx_s3_o),
+    .sched_term_rd_parity_s3_o     (sched_term_rd_parity_s3_o),
+    .sched_llrmem_rec_wr_en_s5_o   (sched_llrmem_rec_wr_en_s5_o),
+    .sched_llrmem_rec_wr_ctx_s5_o  (sched_llrmem_rec_wr_ctx_s5_o),
+    .sched_llrmem_rec_wr_layer_s5_o(sched_llrmem_rec_wr_layer_s5_o)
 );
