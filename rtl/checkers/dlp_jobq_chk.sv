@@ -252,10 +252,8 @@ module dlp_jobq_chk
   logic [1:0] fv_drop_spend;
 
   assign fv_rec_aborted = rec_grant_i && rec_o.aborted;
-  assign fv_rec_spend = 2'(fv_rec_aborted)
-      + 2'(log_abort_valid_o && log_abort_o.tag == rec_o.tag);
-  assign fv_drop_spend = 2'(log_abort_valid_o)
-      + 2'(fv_rec_aborted && log_abort_o.tag == rec_o.tag);
+  assign fv_rec_spend = 2'(fv_rec_aborted) + 2'(log_abort_valid_o && log_abort_o.tag == rec_o.tag);
+  assign fv_drop_spend = 2'(log_abort_valid_o) + 2'(fv_rec_aborted && log_abort_o.tag == rec_o.tag);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,14 +294,14 @@ module dlp_jobq_chk
 
   always_comb begin
     fv_offer_found = 1'b0;
-    fv_offer_pos = fv_done_cnt_q;
-    fv_offer_job = '0;
+    fv_offer_pos   = fv_done_cnt_q;
+    fv_offer_job   = '0;
     for (int age = 0; age < FV_JOBS; age++) begin
       if (!fv_offer_found && 16'(age) < fv_fetch_cnt_q - fv_done_cnt_q
           && fv_job_q[FV_JOB_W'(fv_done_cnt_q + 16'(age))].slot == fv_offer_slot) begin
         fv_offer_found = 1'b1;
-        fv_offer_pos = fv_done_cnt_q + 16'(age);
-        fv_offer_job = fv_job_q[FV_JOB_W'(fv_done_cnt_q + 16'(age))];
+        fv_offer_pos   = fv_done_cnt_q + 16'(age);
+        fv_offer_job   = fv_job_q[FV_JOB_W'(fv_done_cnt_q+16'(age))];
       end
     end
   end
@@ -346,42 +344,42 @@ module dlp_jobq_chk
 endmodule
 
 bind dlp_jobq_ring dlp_jobq_chk u_jobq_chk (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .regs_ring_size_i (regs_ring_size_i),
-    .regs_ring_clear_i(regs_ring_clear_i),
-    .rec_grant_i      (rec_grant_i),
-    .rec_resp_valid_i (rec_resp_valid_i),
-    .ring_done_adv_o  (ring_done_adv_o),
-    .ring_done_idx_o  (ring_done_idx_o),
-    .done_valid_i     (done_job.valid),
-    .done_rec_issued_i(done_job.rec_issued),
-    .done_started_i   (done_job.started),
-    .done_encode_i    (done_job.encode),
-    .done_ended_i     (done_job.ended),
-    .done_idle_i      (wr_idle_i[done_job.dec_seq]),
-    .done_drained_i   (done_job.finished == done_job.issued),
-    .done_slot_i      (done_job.slot),
-    .task_valid_o     (task_valid_o),
-    .task_ready_i     (task_ready_i),
-    .task_o           (task_o),
-    .fetch_grant_i    (fetch_grant_i),
-    .alloc_valid_i    (job_q[alloc_idx].valid),
-    .job_valid_i      ({job_q[3].valid, job_q[2].valid, job_q[1].valid, job_q[0].valid}),
-    .cb_done_hit_i    (cb_done_hit),
-    .cb_done_valid_i  (cb_done_valid_i),
-    .dec_inflight_i   (dec_inflight),
-    .start_i          (dec_start || enc_start),
-    .start_fence_i    (u_disp.desc_q.fence),
-    .fetch_pos_i      (fetch_pos_q),
-    .disp_pos_i       (disp_pos_q),
-    .done_pos_i       (done_pos_q),
-    .enc_job_valid_o  (enc_job_valid_o),
-    .enc_job_ready_i  (enc_job_ready_i),
-    .enc_job_o        (enc_job_o),
-    .enc_abort_o      (enc_abort_o),
-    .enc_done_valid_i (enc_done_valid_i),
-    .enc_done_i       (enc_done_i),
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .regs_ring_size_i  (regs_ring_size_i),
+    .regs_ring_clear_i (regs_ring_clear_i),
+    .rec_grant_i       (rec_grant_i),
+    .rec_resp_valid_i  (rec_resp_valid_i),
+    .ring_done_adv_o   (ring_done_adv_o),
+    .ring_done_idx_o   (ring_done_idx_o),
+    .done_valid_i      (done_job.valid),
+    .done_rec_issued_i (done_job.rec_issued),
+    .done_started_i    (done_job.started),
+    .done_encode_i     (done_job.encode),
+    .done_ended_i      (done_job.ended),
+    .done_idle_i       (wr_idle_i[done_job.dec_seq]),
+    .done_drained_i    (done_job.finished == done_job.issued),
+    .done_slot_i       (done_job.slot),
+    .task_valid_o      (task_valid_o),
+    .task_ready_i      (task_ready_i),
+    .task_o            (task_o),
+    .fetch_grant_i     (fetch_grant_i),
+    .alloc_valid_i     (job_q[alloc_idx].valid),
+    .job_valid_i       ({job_q[3].valid, job_q[2].valid, job_q[1].valid, job_q[0].valid}),
+    .cb_done_hit_i     (cb_done_hit),
+    .cb_done_valid_i   (cb_done_valid_i),
+    .dec_inflight_i    (dec_inflight),
+    .start_i           (dec_start || enc_start),
+    .start_fence_i     (u_disp.desc_q.fence),
+    .fetch_pos_i       (fetch_pos_q),
+    .disp_pos_i        (disp_pos_q),
+    .done_pos_i        (done_pos_q),
+    .enc_job_valid_o   (enc_job_valid_o),
+    .enc_job_ready_i   (enc_job_ready_i),
+    .enc_job_o         (enc_job_o),
+    .enc_abort_o       (enc_abort_o),
+    .enc_done_valid_i  (enc_done_valid_i),
+    .enc_done_i        (enc_done_i),
     .regs_ring_base_i  (regs_ring_base_i),
     .regs_abort_valid_i(regs_abort_valid_i),
     .regs_abort_tag_i  (regs_abort_tag_i),

@@ -28,29 +28,29 @@ module dlp_sched_chk
     input logic [$clog2(SLOTS+1)-1:0] slot_count_q,
 
     // ports the formal proofs look at
-    input logic         [        1:0]             llrmem_sched_runnable_i,
-    input logic         [        1:0][BANK_W-1:0] llrmem_sched_bank_i,
-    input dlp_cb_task_t [        1:0]             llrmem_sched_task_i,
-    input dlp_dec_res_t [        1:0]             sched_llrmem_res_o,
-    input logic                                   term_sched_decide_valid_i,
-    input logic                                   term_sched_decide_ctx_i,
-    input logic                                   term_sched_decide_stop_i,
-    input logic                                   sched_shift_valid_s1_o,
-    input logic         [     Z_W-1:0]            sched_shift_z_s1_o,
-    input logic                                   sched_llrmem_msg_rd_en_s2_o,
-    input logic                                   sched_llrmem_msg_rd_ctx_s2_o,
-    input logic         [ LAYER_W-1:0]            sched_llrmem_msg_rd_layer_s2_o,
-    input logic                                   sched_cnu_rd_valid_s3_o,
-    input logic                                   sched_cnu_rd_first_s3_o,
-    input logic                                   sched_cnu_rd_last_s3_o,
-    input logic         [   DEG_W-1:0]            sched_cnu_rd_pos_s3_o,
-    input logic                                   sched_cnu_rd_msg_zero_s3_o,
-    input logic         [OFFSET_W-1:0]            sched_cnu_rd_offset_s3_o,
-    input logic                                   sched_term_rd_ctx_s3_o,
-    input logic                                   sched_term_rd_parity_s3_o,
-    input logic                                   sched_llrmem_rec_wr_en_s5_o,
-    input logic                                   sched_llrmem_rec_wr_ctx_s5_o,
-    input logic         [ LAYER_W-1:0]            sched_llrmem_rec_wr_layer_s5_o
+    input logic         [         1:0]             llrmem_sched_runnable_i,
+    input logic         [         1:0][BANK_W-1:0] llrmem_sched_bank_i,
+    input dlp_cb_task_t [         1:0]             llrmem_sched_task_i,
+    input dlp_dec_res_t [         1:0]             sched_llrmem_res_o,
+    input logic                                    term_sched_decide_valid_i,
+    input logic                                    term_sched_decide_ctx_i,
+    input logic                                    term_sched_decide_stop_i,
+    input logic                                    sched_shift_valid_s1_o,
+    input logic         [     Z_W-1:0]             sched_shift_z_s1_o,
+    input logic                                    sched_llrmem_msg_rd_en_s2_o,
+    input logic                                    sched_llrmem_msg_rd_ctx_s2_o,
+    input logic         [ LAYER_W-1:0]             sched_llrmem_msg_rd_layer_s2_o,
+    input logic                                    sched_cnu_rd_valid_s3_o,
+    input logic                                    sched_cnu_rd_first_s3_o,
+    input logic                                    sched_cnu_rd_last_s3_o,
+    input logic         [   DEG_W-1:0]             sched_cnu_rd_pos_s3_o,
+    input logic                                    sched_cnu_rd_msg_zero_s3_o,
+    input logic         [OFFSET_W-1:0]             sched_cnu_rd_offset_s3_o,
+    input logic                                    sched_term_rd_ctx_s3_o,
+    input logic                                    sched_term_rd_parity_s3_o,
+    input logic                                    sched_llrmem_rec_wr_en_s5_o,
+    input logic                                    sched_llrmem_rec_wr_ctx_s5_o,
+    input logic         [ LAYER_W-1:0]             sched_llrmem_rec_wr_layer_s5_o
 );
 
 
@@ -183,14 +183,16 @@ module dlp_sched_chk
   logic rd_iter_last;
 
   assign rd_ctx = sched_llrmem_app_rd_bank_s0_o == BANK_H;
-  assign rd_slot = dlp_sched_lookup_pkg::lstart(ref_bg_q[rd_ctx], {1'b0, ref_layer_q[rd_ctx]})
-      + dlp_sched_lookup_pkg::ENTRY_W'(ref_pos_q[rd_ctx]);
-  assign rd_col = dlp_sched_lookup_pkg::entry_col(ref_bg_q[rd_ctx],
-      dlp_sched_lookup_pkg::rd_entry(ref_bg_q[rd_ctx], rd_slot));
+  assign rd_slot = dlp_sched_lookup_pkg::lstart(
+      ref_bg_q[rd_ctx], {1'b0, ref_layer_q[rd_ctx]}
+  ) + dlp_sched_lookup_pkg::ENTRY_W'(ref_pos_q[rd_ctx]);
+  assign rd_col = dlp_sched_lookup_pkg::entry_col(
+      ref_bg_q[rd_ctx], dlp_sched_lookup_pkg::rd_entry(ref_bg_q[rd_ctx], rd_slot)
+  );
   assign rd_first = ref_pos_q[rd_ctx] == '0;
-  assign rd_last = rd_slot + dlp_sched_lookup_pkg::ENTRY_W'(1)
-      == dlp_sched_lookup_pkg::lstart(ref_bg_q[rd_ctx],
-      {1'b0, ref_layer_q[rd_ctx]} + (LAYER_W + 1)'(1));
+  assign rd_last = rd_slot + dlp_sched_lookup_pkg::ENTRY_W'(1) == dlp_sched_lookup_pkg::lstart(
+      ref_bg_q[rd_ctx], {1'b0, ref_layer_q[rd_ctx]} + (LAYER_W + 1)'(1)
+  );
   assign rd_iter_last = ref_layer_q[rd_ctx] == bg_rows(ref_bg_q[rd_ctx]) - LAYER_W'(1);
 
   always_comb begin
