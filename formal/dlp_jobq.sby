@@ -1,0 +1,52 @@
+[tasks]
+order: kind order
+once: kind once
+abort: kind abort
+dispatch: kind dispatch
+progress: bmc progress flat
+progress_cover: cover progress flat
+abort_resolved: exact
+
+[options]
+kind: mode prove
+kind: depth 6
+bmc: mode bmc
+bmc: depth 44
+cover: mode cover
+cover: depth 44
+exact: mode bmc
+exact: depth 20
+timeout 240
+
+[engines]
+kind: smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
+exact: smtbmc yices
+
+[script]
+order: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ORDER -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+once: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ONCE -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+abort: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ABORT -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+dispatch: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_DISPATCH -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+progress: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_PROGRESS dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+exact: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ABORT -D FV_JOBQ_INV -D FV_ABORT_EXACT dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+setundef -undriven -anyseq
+prep -top dlp_jobq_ring_fv
+flat: flatten
+flat: memory_map
+flat: opt -full
+flat: techmap
+flat: opt -full
+flat: async2sync
+flat: opt -full
+flat: opt_dff -sat
+flat: opt_clean
+
+[files]
+dlp_pkg.sv ${DLP_ROOT}/rtl/pkg/dlp_pkg.sv
+dlp_jobq_setup.sv ${DLP_ROOT}/formal/stub/dlp_jobq_setup.sv
+dlp_jobq_abort.sv ${DLP_ROOT}/rtl/job/dlp_jobq_abort.sv
+dlp_jobq_disp.sv ${DLP_ROOT}/rtl/job/dlp_jobq_disp.sv
+dlp_jobq_ring.sv ${DLP_ROOT}/rtl/job/dlp_jobq_ring.sv
+dlp_jobq_ring_fv.sv ${DLP_ROOT}/formal/dlp_jobq_ring_fv.sv

@@ -1,0 +1,766 @@
+module dlp_jobq_ring_fv
+  import dlp_pkg::*;
+(
+    input logic clk_i,
+
+    // free choices of the environment
+    input logic               db_valid_i,
+    input logic         [2:0] db_count_i,
+    input logic               abort_valid_i,
+    input logic               abort_tag_i,
+    input logic               fetch_grant_i,
+    input logic               desc_valid_i,
+    input logic               desc_err_i,
+    input logic               desc_encode_i,
+    input logic               desc_tag_i,
+    input logic               desc_two_cb_i,
+    input logic               desc_fence_i,
+    input logic               task_ready_i,
+    input logic               cb_done_valid_i,
+    input dlp_cb_done_t       cb_done_i,
+    input logic         [1:0] wr_idle_i,
+    input logic               rd_err_i,
+    input logic               rd_err_enc_i,
+    input logic               wr_err_i,
+    input logic               wr_err_enc_i,
+    input logic               wr_err_seq_i,
+    input logic               rec_grant_i,
+    input logic               rec_resp_valid_i,
+    input logic               rec_resp_err_i,
+    input logic               enc_job_ready_i,
+    input logic               enc_done_valid_i,
+    input logic         [1:0] enc_done_err_i,
+    input logic               hi_clock_run_i
+);
+
+  localparam int unsigned RING_SIZE = 4;
+  localparam logic [AXI_ADDR_W-1:0] RING_BASE = 32'h0000_4000;
+  localparam int unsigned SLOT_BYTES_W = 6;
+  localparam int unsigned CNT_W = 4;
+  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned TASKS_MAX = 4;
+
+  // environment response bounds, in cycles, for the progress check
+  localparam int unsigned FETCH_WAIT = 2;
+  localparam int unsigned DESC_WAIT = 2;
+  localparam int unsigned TASK_WAIT = 2;
+  localparam int unsigned CB_WAIT = 3;
+  localparam int unsigned IDLE_WAIT = 2;
+  localparam int unsigned REC_WAIT = 2;
+  localparam int unsigned RESP_WAIT = 2;
+  localparam int unsigned ENC_WAIT = 2;
+  localparam int unsigned ENC_DONE_WAIT = 3;
+
+  // The slowest case is a two-block decode whose descriptor is still out when it becomes the
+  // oldest, with every response at its bound. It takes 3 cycles to the descriptor, 7 to the
+  // first task, 4 to the second and 4 more to its completion, then 3 to drain, 2 to the record
+  // request and 7 to the write response.
+  localparam int unsigned PROGRESS_BOUND = 30;
+
+  typedef logic [CNT_W-1:0] cnt_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  // reset in the first cycle only
+  logic reset_q = 1'b1;
+  logic rst_ni;
+
+  always_ff @(posedge clk_i) begin
+    reset_q <= 1'b0;
+  end
+
+  assign rst_ni = !reset_q;
+
+  // device under test
+  dlp_desc_t desc;
+  dlp_enc_done_t enc_done;
+  logic [RING_IDX_W-1:0] fetch_idx;
+  logic [RING_IDX_W-1:0] done_idx;
+  logic done_adv;
+  logic fetch_req;
+  logic [AXI_ADDR_W-1:0] fetch_addr;
+  logic task_valid;
+  dlp_cb_task_t task_data;
+  logic enc_job_valid;
+  dlp_enc_job_t enc_job;
+  logic rec_req;
+  dlp_job_rec_t rec;
+  logic [AXI_ADDR_W-1:0] rec_addr;
+  logic log_abort_valid;
+  dlp_err_entry_t log_abort;
+  slot_t enc_slot_q;
+
+  always_comb begin
+    desc = '0;
+    desc.opcode = desc_encode_i ? OP_ENCODE : OP_DECODE;
+    desc.tag = TAG_W'(desc_tag_i);
+    desc.c = desc_two_cb_i ? CB_W'(2) : CB_W'(1);
+    desc.fence = desc_fence_i;
+    enc_done = '0;
+    enc_done.slot = RING_IDX_W'(enc_slot_q);
+    enc_done.read_error = enc_done_err_i[0];
+    enc_done.write_error = enc_done_err_i[1];
+  end
+
+  dlp_jobq_ring #(
+      .RING_HI(1'b0)
+  ) u_ring (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .regs_ring_base_i  (RING_BASE),
+      .regs_ring_size_i  (RING_IDX_W'(RING_SIZE)),
+      .regs_ring_clear_i (1'b0),
+      .regs_db_valid_i   (db_valid_i),
+      .regs_db_count_i   (RING_IDX_W'(db_count_i)),
+      .regs_abort_valid_i(abort_valid_i),
+      .regs_abort_tag_i  (TAG_W'(abort_tag_i)),
+      .regs_oms_offset_i ({OMS_OFFSET_RESET, OMS_OFFSET_RESET}),
+      .regs_mem_latency_i(MEM_LATENCY_RESET),
+      .ring_fetch_idx_o  (fetch_idx),
+      .ring_done_idx_o   (done_idx),
+      .ring_done_adv_o   (done_adv),
+      .ring_running_o    (),
+      .hi_clock_run_i    (hi_clock_run_i),
+      .clock_run_o       (),
+      .fetch_req_o       (fetch_req),
+      .fetch_addr_o      (fetch_addr),
+      .fetch_grant_i     (fetch_grant_i),
+      .desc_valid_i      (desc_valid_i),
+      .desc_i            (desc),
+      .desc_err_i        (desc_err_i),
+      .task_valid_o      (task_valid),
+      .task_ready_i      (task_ready_i),
+      .task_o            (task_data),
+      .cb_done_valid_i   (cb_done_valid_i),
+      .cb_done_i         (cb_done_i),
+      .enc_job_valid_o   (enc_job_valid),
+      .enc_job_ready_i   (enc_job_ready_i),
+      .enc_job_o         (enc_job),
+      .enc_abort_o       (),
+      .enc_done_valid_i  (enc_done_valid_i),
+      .enc_done_i        (enc_done),
+      .enc_busy_o        (),
+      .wr_idle_i         (wr_idle_i),
+      .rd_err_i          (rd_err_i),
+      .rd_err_enc_i      (rd_err_enc_i),
+      .wr_err_i          (wr_err_i),
+      .wr_err_enc_i      (wr_err_enc_i),
+      .wr_err_seq_i      (wr_err_seq_i),
+      .rd_err_tag_o      (),
+      .wr_err_tag_o      (),
+      .rec_req_o         (rec_req),
+      .rec_o             (rec),
+      .rec_addr_o        (rec_addr),
+      .rec_grant_i       (rec_grant_i),
+      .rec_resp_valid_i  (rec_resp_valid_i),
+      .rec_resp_err_i    (rec_resp_err_i),
+      .log_fetch_valid_o (),
+      .log_fetch_o       (),
+      .log_desc_valid_o  (),
+      .log_desc_o        (),
+      .log_abort_valid_o (log_abort_valid),
+      .log_abort_o       (log_abort),
+      .log_rec_valid_o   (),
+      .log_rec_o         (),
+      .log_late_valid_o  (),
+      .log_late_o        ()
+  );
+
+  // ring bookkeeping, counted without wrap
+  cnt_t prod_cnt_q;
+  cnt_t fetch_cnt_q;
+  cnt_t done_cnt_q;
+  slot_t fetch_slot_q;
+  slot_t done_slot_q;
+  logic fetch_out_q;
+  slot_t fetch_out_slot_q;
+  logic rec_open_q;
+  logic [RING_SIZE-1:0] info_arrived_q;
+  logic [RING_SIZE-1:0] info_fetch_err_q;
+  logic [RING_SIZE-1:0] info_tag_q;
+  logic [RING_SIZE-1:0] info_fence_q;
+  cnt_t [RING_SIZE-1:0] info_pos_q;
+  logic fetch_fire;
+  logic rec_fire;
+  logic enc_fire;
+  logic task_fire;
+  cnt_t pending;
+
+  assign fetch_fire = fetch_grant_i;
+  assign rec_fire = rec_grant_i;
+  assign enc_fire = enc_job_valid && enc_job_ready_i;
+  assign task_fire = task_valid && task_ready_i;
+  assign pending = prod_cnt_q - done_cnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_cnt_q <= '0;
+      fetch_cnt_q <= '0;
+      done_cnt_q <= '0;
+      fetch_slot_q <= '0;
+      done_slot_q <= '0;
+      fetch_out_q <= 1'b0;
+      fetch_out_slot_q <= '0;
+      rec_open_q <= 1'b0;
+      info_arrived_q <= '0;
+      info_fetch_err_q <= '0;
+      info_tag_q <= '0;
+      info_fence_q <= '0;
+      info_pos_q <= '0;
+    end else begin
+      if (db_valid_i) begin
+        prod_cnt_q <= prod_cnt_q + cnt_t'(db_count_i);
+      end
+      if (fetch_fire) begin
+        fetch_cnt_q <= fetch_cnt_q + cnt_t'(1);
+        fetch_slot_q <= fetch_slot_q + slot_t'(1);
+        fetch_out_q <= 1'b1;
+        fetch_out_slot_q <= fetch_slot_q;
+        info_arrived_q[fetch_slot_q] <= 1'b0;
+        info_pos_q[fetch_slot_q] <= fetch_cnt_q;
+      end else if (desc_valid_i) begin
+        fetch_out_q <= 1'b0;
+      end
+      if (desc_valid_i) begin
+        info_arrived_q[fetch_out_slot_q] <= 1'b1;
+        info_fetch_err_q[fetch_out_slot_q] <= desc_err_i;
+        info_tag_q[fetch_out_slot_q] <= desc_err_i ? 1'b0 : desc_tag_i;
+        info_fence_q[fetch_out_slot_q] <= desc_fence_i;
+      end
+      if (rec_fire) begin
+        rec_open_q <= 1'b1;
+      end else if (rec_resp_valid_i) begin
+        rec_open_q <= 1'b0;
+      end
+      if (done_adv) begin
+        done_cnt_q  <= done_cnt_q + cnt_t'(1);
+        done_slot_q <= done_slot_q + slot_t'(1);
+      end
+    end
+  end
+
+  // software keeps the ring within its size, the register block spaces its writes
+  logic abort_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_valid_q <= 1'b0;
+    end else begin
+      abort_valid_q <= abort_valid_i;
+    end
+  end
+
+  m_doorbell_room :
+  assume property (@(posedge clk_i)
+      !db_valid_i || (db_count_i != '0 && cnt_t'(db_count_i) <= cnt_t'(RING_SIZE) - pending));
+  m_abort_spacing :
+  assume property (@(posedge clk_i) !(abort_valid_i && abort_valid_q));
+
+  // the fetch engine serves one request at a time
+  m_fetch_grant :
+  assume property (@(posedge clk_i) !fetch_grant_i || fetch_req);
+  m_desc_expected :
+  assume property (@(posedge clk_i) !desc_valid_i || fetch_out_q);
+
+`ifdef FV_JOBQ_PROGRESS
+
+  // decode tasks complete in issue order
+  typedef struct packed {
+    logic seq;
+    logic last_cb;
+  } task_rec_t;
+
+  task_rec_t [TASKS_MAX-1:0] task_fifo_q;
+  logic [$clog2(TASKS_MAX+1)-1:0] task_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      task_fifo_q  <= '0;
+      task_count_q <= '0;
+    end else begin
+      if (cb_done_valid_i) begin
+        task_fifo_q <= {task_rec_t'('0), task_fifo_q[TASKS_MAX-1:1]};
+      end
+      if (task_fire) begin
+        task_fifo_q[task_count_q-(cb_done_valid_i?1 : 0)] <= '{
+            seq: task_data.seq,
+            last_cb: task_data.last_cb
+        };
+      end
+      task_count_q <= task_count_q + (task_fire ? 1 : 0) - (cb_done_valid_i ? 1 : 0);
+    end
+  end
+
+  m_cb_done_expected :
+  assume property (@(posedge clk_i)
+      !cb_done_valid_i || (task_count_q != '0 && cb_done_i.prio == 1'b0
+      && cb_done_i.seq == task_fifo_q[0].seq && cb_done_i.last_cb == task_fifo_q[0].last_cb));
+  a_env_task_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !task_fire || task_count_q < TASKS_MAX || cb_done_valid_i);
+
+`endif
+
+  // the encoder takes one job and reports its end
+  logic enc_in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_in_q   <= 1'b0;
+      enc_slot_q <= '0;
+    end else if (enc_fire) begin
+      enc_in_q   <= 1'b1;
+      enc_slot_q <= slot_t'(enc_job.slot);
+    end else if (enc_done_valid_i) begin
+      enc_in_q <= 1'b0;
+    end
+  end
+
+  m_enc_done_expected :
+  assume property (@(posedge clk_i) !enc_done_valid_i || enc_in_q);
+
+  // one job record at a time
+  m_rec_grant :
+  assume property (@(posedge clk_i) !rec_grant_i || (rec_req && !rec_open_q));
+  m_rec_resp :
+  assume property (@(posedge clk_i) !rec_resp_valid_i || rec_open_q);
+
+`ifdef FV_JOBQ_PROGRESS
+
+  // every response arrives within its bound
+  logic [2:0] fetch_wait_q;
+  logic [2:0] desc_wait_q;
+  logic [2:0] task_wait_q;
+  logic [2:0] cb_wait_q;
+  logic [1:0][2:0] idle_wait_q;
+  logic [2:0] rec_wait_q;
+  logic [2:0] resp_wait_q;
+  logic [2:0] enc_wait_q;
+  logic [2:0] enc_done_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_wait_q <= '0;
+      desc_wait_q <= '0;
+      task_wait_q <= '0;
+      cb_wait_q <= '0;
+      idle_wait_q <= '0;
+      rec_wait_q <= '0;
+      resp_wait_q <= '0;
+      enc_wait_q <= '0;
+      enc_done_wait_q <= '0;
+    end else begin
+      fetch_wait_q <= fetch_req && !fetch_grant_i ? fetch_wait_q + 3'd1 : '0;
+      desc_wait_q <= fetch_out_q && !desc_valid_i ? desc_wait_q + 3'd1 : '0;
+      task_wait_q <= task_valid && !task_ready_i ? task_wait_q + 3'd1 : '0;
+      cb_wait_q <= task_count_q != '0 && !cb_done_valid_i ? cb_wait_q + 3'd1 : '0;
+      for (int seq = 0; seq < 2; seq++) begin
+        idle_wait_q[seq] <= !wr_idle_i[seq] ? idle_wait_q[seq] + 3'd1 : '0;
+      end
+      rec_wait_q <= rec_req && !rec_grant_i ? rec_wait_q + 3'd1 : '0;
+      resp_wait_q <= rec_open_q && !rec_resp_valid_i ? resp_wait_q + 3'd1 : '0;
+      enc_wait_q <= enc_job_valid && !enc_job_ready_i ? enc_wait_q + 3'd1 : '0;
+      enc_done_wait_q <= enc_in_q && !enc_done_valid_i ? enc_done_wait_q + 3'd1 : '0;
+    end
+  end
+
+  m_fetch_wait :
+  assume property (@(posedge clk_i) !fetch_req || fetch_grant_i || fetch_wait_q < FETCH_WAIT);
+  m_desc_wait :
+  assume property (@(posedge clk_i) !fetch_out_q || desc_valid_i || desc_wait_q < DESC_WAIT);
+  m_task_wait :
+  assume property (@(posedge clk_i) !task_valid || task_ready_i || task_wait_q < TASK_WAIT);
+  m_cb_wait :
+  assume property (@(posedge clk_i) task_count_q == '0 || cb_done_valid_i || cb_wait_q < CB_WAIT);
+  m_idle_wait :
+  assume property (@(posedge clk_i)
+      (wr_idle_i[0] || idle_wait_q[0] < IDLE_WAIT) && (wr_idle_i[1] || idle_wait_q[1] < IDLE_WAIT));
+
+  // the writes of a decode sequence drain once its tasks are done, and stay drained until
+  // its next task
+  logic [1:0] seq_tasks;
+  logic [1:0] idle_hold_q;
+
+  always_comb begin
+    seq_tasks = '0;
+    for (int entry = 0; entry < TASKS_MAX; entry++) begin
+      if (entry < int'(task_count_q)) begin
+        seq_tasks[task_fifo_q[entry].seq] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_hold_q <= '1;
+    end else begin
+      for (int seq = 0; seq < 2; seq++) begin
+        if (task_fire && task_data.seq == 1'(seq)) begin
+          idle_hold_q[seq] <= 1'b0;
+        end else if (!seq_tasks[seq] && wr_idle_i[seq]) begin
+          idle_hold_q[seq] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  m_idle_hold :
+  assume property (@(posedge clk_i) (idle_hold_q & ~wr_idle_i) == '0);
+  m_rec_wait :
+  assume property (@(posedge clk_i) !rec_req || rec_grant_i || rec_wait_q < REC_WAIT);
+  m_resp_wait :
+  assume property (@(posedge clk_i) !rec_open_q || rec_resp_valid_i || resp_wait_q < RESP_WAIT);
+  m_enc_wait :
+  assume property (@(posedge clk_i) !enc_job_valid || enc_job_ready_i || enc_wait_q < ENC_WAIT);
+  m_enc_done_wait :
+  assume property (@(posedge clk_i)
+      !enc_in_q || enc_done_valid_i || enc_done_wait_q < ENC_DONE_WAIT);
+
+  // the oldest fetched job completes within the bound of becoming the oldest
+  logic [5:0] oldest_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_age_q <= '0;
+    end else if (done_adv || fetch_cnt_q == done_cnt_q) begin
+      oldest_age_q <= '0;
+    end else if (oldest_age_q != '1) begin
+      oldest_age_q <= oldest_age_q + 6'd1;
+    end
+  end
+
+  a_once_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) oldest_age_q <= 6'(PROGRESS_BOUND));
+
+  // a fifth completion within the depth, back in slot 0
+  c_progress_wrap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_adv && done_cnt_q == cnt_t'(4));
+
+`endif
+
+`ifdef FV_JOBQ_INV
+
+  // induction invariants, tying the ring's positions and job table to the bookkeeping
+  cnt_t  in_flight;
+  slot_t newest_slot;
+
+  assign in_flight   = fetch_cnt_q - done_cnt_q;
+  assign newest_slot = fetch_slot_q - slot_t'(1);
+
+  a_inv_positions :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_ring.prod_pos_q - u_ring.done_pos_q == 16'(pending)
+      && u_ring.fetch_pos_q - u_ring.done_pos_q == 16'(in_flight)
+      && u_ring.proc_pos_q == u_ring.fetch_pos_q - 16'(fetch_out_q)
+      && u_ring.done_pos_q[SLOT_W-1:0] == done_slot_q);
+  a_inv_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pending <= cnt_t'(RING_SIZE) && in_flight <= pending
+      && fetch_slot_q == done_slot_q + slot_t'(in_flight));
+  a_inv_indices :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_ring.fetch_idx_q == RING_IDX_W'(fetch_slot_q)
+      && u_ring.done_idx_q == RING_IDX_W'(done_slot_q));
+  a_inv_fetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_ring.fetch_busy_q == fetch_out_q
+      && (!fetch_out_q || (fetch_out_slot_q == newest_slot && in_flight != '0)));
+  a_inv_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_open_q == (in_flight != '0 && u_ring.job_q[done_slot_q].rec_issued));
+  // the dispatcher holds the newest job, every older arrived job is closed
+  localparam logic [2:0] DS_IDLE = 3'd0;
+  localparam logic [2:0] DS_SETUP = 3'd1;
+  localparam logic [2:0] DS_WAIT = 3'd2;
+  localparam logic [2:0] DS_DISPATCH = 3'd3;
+  localparam logic [2:0] DS_OFFER = 3'd4;
+
+  logic [2:0] disp_state;
+  logic disp_busy;
+
+  assign disp_state = u_ring.u_disp.state_q;
+  assign disp_busy  = disp_state != DS_IDLE;
+
+  a_inv_disp_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      disp_state <= DS_OFFER && u_ring.u_disp.enc_valid_q == (disp_state == DS_OFFER)
+      && (!u_ring.u_disp.task_valid_q || disp_state == DS_DISPATCH)
+      && (!disp_busy || (!fetch_out_q && in_flight != '0
+      && u_ring.disp_pos_q == u_ring.proc_pos_q - 16'd1)));
+  a_inv_disp_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_ring.u_disp.u_setup.busy_q || u_ring.u_disp.setup_start_q) == (disp_state == DS_SETUP)
+      && !(u_ring.u_disp.u_setup.busy_q && u_ring.u_disp.setup_start_q));
+  a_inv_disp_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !disp_busy || (u_ring.job_q[newest_slot].arrived && !u_ring.job_q[newest_slot].fetch_err
+      && !u_ring.job_q[newest_slot].dispatched
+      && u_ring.job_q[newest_slot].encode == (u_ring.u_disp.desc_q.opcode == OP_ENCODE)
+      && u_ring.job_q[newest_slot].c == u_ring.u_disp.desc_q.c
+      && u_ring.u_disp.slot_q == RING_IDX_W'(newest_slot)
+      && (disp_state != DS_WAIT || u_ring.u_disp.cb_index_q == '0)
+      && u_ring.job_q[newest_slot].started == (disp_state == DS_DISPATCH
+      || disp_state == DS_OFFER)));
+  a_inv_disp_tasks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      disp_state != DS_DISPATCH || (!u_ring.job_q[newest_slot].encode
+      && u_ring.u_disp.task_seq_q == u_ring.job_q[newest_slot].dec_seq
+      && 9'(u_ring.u_disp.cb_index_q) == u_ring.job_q[newest_slot].issued
+      && u_ring.job_q[newest_slot].issued < 9'(u_ring.job_q[newest_slot].c)
+      && (!u_ring.u_disp.task_valid_q || (u_ring.u_disp.task_q.slot == RING_IDX_W'(newest_slot)
+      && u_ring.u_disp.task_q.seq == u_ring.job_q[newest_slot].dec_seq
+      && u_ring.u_disp.task_q.cb_index == u_ring.u_disp.cb_index_q
+      && u_ring.u_disp.task_q.first_cb == (u_ring.u_disp.cb_index_q == '0)
+      && u_ring.u_disp.task_q.last_cb
+      == (u_ring.u_disp.cb_index_q == u_ring.job_q[newest_slot].c - 8'd1)))));
+  a_inv_disp_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      disp_state != DS_OFFER || (u_ring.job_q[newest_slot].encode && !enc_in_q
+      && u_ring.enc_busy_q && u_ring.enc_idx_q == newest_slot
+      && u_ring.u_disp.enc_job_q.slot == RING_IDX_W'(newest_slot)));
+  a_inv_encoder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !enc_in_q || (u_ring.enc_busy_q && enc_slot_q == u_ring.enc_idx_q));
+
+  for (genvar idx = 0; idx < RING_SIZE; idx++) begin : gen_inv
+    slot_t age;
+    logic  in_table;
+    logic  oldest;
+
+    assign age = slot_t'(idx) - done_slot_q;
+    assign in_table = cnt_t'(age) < in_flight;
+    assign oldest = slot_t'(idx) == done_slot_q;
+
+    a_inv_job_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) u_ring.job_q[idx].valid == in_table);
+    a_inv_job_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !in_table || (u_ring.job_q[idx].slot == RING_IDX_W'(idx)
+        && info_pos_q[idx] == done_cnt_q + cnt_t'(age)));
+    a_inv_job_arrived :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !in_table || (u_ring.job_q[idx].arrived == info_arrived_q[idx]
+        && info_arrived_q[idx] == !(fetch_out_q && fetch_out_slot_q == slot_t'(idx))));
+    a_inv_job_fetch_err :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !in_table || u_ring.job_q[idx].fetch_err == (info_arrived_q[idx] && info_fetch_err_q[idx]));
+    a_inv_job_tag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !in_table || u_ring.job_q[idx].tag == TAG_W'(info_arrived_q[idx] && info_tag_q[idx]));
+    a_inv_job_fresh :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !in_table || u_ring.job_q[idx].arrived || (!u_ring.job_q[idx].rec_issued
+        && !u_ring.job_q[idx].started && !u_ring.job_q[idx].dispatched
+        && !u_ring.job_q[idx].claimed && !u_ring.job_q[idx].encode && !u_ring.job_q[idx].ended
+        && u_ring.job_q[idx].issued == '0 && u_ring.job_q[idx].finished == '0));
+    a_inv_job_flags :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !in_table || ((!u_ring.job_q[idx].dispatched || u_ring.job_q[idx].arrived)
+        && (!u_ring.job_q[idx].arrived || u_ring.job_q[idx].dispatched
+        || (disp_busy && slot_t'(idx) == newest_slot))
+        && (!u_ring.job_q[idx].started || (u_ring.job_q[idx].arrived
+        && !u_ring.job_q[idx].fetch_err))
+        && (!u_ring.job_q[idx].encode || (u_ring.job_q[idx].arrived
+        && !u_ring.job_q[idx].fetch_err))
+        && (!u_ring.job_q[idx].claimed || (u_ring.job_q[idx].arrived
+        && !u_ring.job_q[idx].fetch_err))
+        && (u_ring.job_q[idx].issued == '0 || (u_ring.job_q[idx].started
+        && !u_ring.job_q[idx].encode))
+        && u_ring.job_q[idx].issued <= 9'(u_ring.job_q[idx].c) && u_ring.job_q[idx].c <= 8'd2
+        && (u_ring.job_q[idx].c != '0) == (u_ring.job_q[idx].arrived
+        && !u_ring.job_q[idx].fetch_err)
+        && (!u_ring.job_q[idx].ended || (u_ring.job_q[idx].started && u_ring.job_q[idx].encode))
+        && (!u_ring.job_q[idx].rec_issued || (u_ring.job_q[idx].dispatched
+        && (!u_ring.job_q[idx].started || !u_ring.job_q[idx].encode || u_ring.job_q[idx].ended)))));
+    a_inv_job_encoder :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (in_table && u_ring.job_q[idx].started && u_ring.job_q[idx].encode
+        && !u_ring.job_q[idx].ended) == (u_ring.enc_busy_q && u_ring.enc_idx_q == idx));
+    a_inv_job_record :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !in_table || !u_ring.job_q[idx].rec_issued || oldest);
+  end
+
+`endif
+
+`ifdef FV_JOBQ_ORDER
+
+  // fetches and completions walk the slots in order, each completion with its own job
+  a_order_fetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_idx == RING_IDX_W'(fetch_slot_q) && (!fetch_fire
+      || fetch_addr == RING_BASE + (AXI_ADDR_W'(fetch_slot_q) << SLOT_BYTES_W)));
+  a_order_done_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_idx == RING_IDX_W'(done_slot_q));
+  a_order_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !rec_fire || (rec_addr == RING_BASE + (AXI_ADDR_W'(done_slot_q) << SLOT_BYTES_W)
+      && rec.tag == TAG_W'(info_tag_q[done_slot_q])));
+
+`endif
+
+`ifdef FV_JOBQ_ONCE
+
+  // a record only for a fetched job whose descriptor is in, and only one at a time
+  a_once_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !rec_req || (fetch_cnt_q != done_cnt_q && info_arrived_q[done_slot_q] && !rec_open_q));
+  a_once_completion :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !done_adv || rec_open_q);
+
+`endif
+
+`ifdef FV_JOBQ_ABORT
+
+  // an abort is either dropped or claims one job of its tag, never both and never two
+  logic [1:0][4:0] abort_credit_q;
+  logic [1:0][1:0] abort_spend;
+  logic rec_aborted;
+
+  assign rec_aborted = rec_fire && rec.aborted;
+
+  always_comb begin
+    for (int tag = 0; tag < 2; tag++) begin
+      abort_spend[tag] = 2'(rec_aborted && rec.tag == TAG_W'(tag))
+          + 2'(log_abort_valid && log_abort.tag == TAG_W'(tag));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_credit_q <= '0;
+    end else begin
+      for (int tag = 0; tag < 2; tag++) begin
+        abort_credit_q[tag] <= abort_credit_q[tag] - 5'(abort_spend[tag])
+            + 5'(abort_valid_i && abort_tag_i == 1'(tag) && abort_credit_q[tag] != '1);
+      end
+    end
+  end
+
+  // unresolved aborts and claimed jobs without a record account for the credit
+  logic [1:0][4:0] abort_held;
+
+  always_comb begin
+    for (int tag = 0; tag < 2; tag++) begin
+      abort_held[tag] = 5'(u_ring.u_abort.abort_in_valid_q
+          && u_ring.u_abort.abort_in_tag_q == TAG_W'(tag));
+      for (int entry = 0; entry < 4; entry++) begin
+        abort_held[tag] = abort_held[tag] + 5'(u_ring.u_abort.abort_q[entry].valid
+            && u_ring.u_abort.abort_q[entry].tag == TAG_W'(tag));
+      end
+      for (int idx = 0; idx < RING_SIZE; idx++) begin
+        abort_held[tag] = abort_held[tag] + 5'(u_ring.job_q[idx].valid
+            && u_ring.job_q[idx].claimed && !u_ring.job_q[idx].rec_issued
+            && u_ring.job_q[idx].tag == TAG_W'(tag));
+      end
+    end
+  end
+
+  a_inv_abort_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_credit_q[0] >= abort_held[0] && abort_credit_q[1] >= abort_held[1]);
+
+`ifdef FV_ABORT_EXACT
+  // every abort ends in a claim that its record reports, or in a drop
+  a_abort_resolved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_credit_q[0] == abort_held[0] && abort_credit_q[1] == abort_held[1]);
+`endif  a_inv_abort_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_ring.u_abort.abort_in_tag_q < TAG_W'(2)
+      && (!u_ring.u_abort.abort_in_valid_q || abort_valid_q || !fetch_out_q)
+      && (!u_ring.u_abort.abort_q[1].valid || u_ring.u_abort.abort_q[0].valid)
+      && (!u_ring.u_abort.abort_q[2].valid || u_ring.u_abort.abort_q[1].valid)
+      && (!u_ring.u_abort.abort_q[3].valid || u_ring.u_abort.abort_q[2].valid)
+      && u_ring.u_abort.abort_q[0].tag < TAG_W'(2) && u_ring.u_abort.abort_q[1].tag < TAG_W'(2)
+      && u_ring.u_abort.abort_q[2].tag < TAG_W'(2) && u_ring.u_abort.abort_q[3].tag < TAG_W'(2));
+
+  a_abort_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      5'(abort_spend[0]) <= abort_credit_q[0] && 5'(abort_spend[1]) <= abort_credit_q[1]);
+
+`endif
+
+`ifdef FV_JOBQ_DISPATCH
+
+  // jobs start in ring order over both engines, a fenced one after every earlier completion
+  logic  started_q;
+  slot_t start_slot_q;
+  logic  start_encode_q;
+  logic  dec_offer;
+  logic  enc_offer;
+  slot_t offer_slot;
+  cnt_t  offer_age;
+  cnt_t  start_age;
+
+  assign dec_offer  = task_valid && task_data.first_cb;
+  assign enc_offer  = enc_job_valid;
+  assign offer_slot = enc_offer ? slot_t'(enc_job.slot) : slot_t'(task_data.slot);
+  assign offer_age  = info_pos_q[offer_slot] - done_cnt_q;
+  assign start_age  = info_pos_q[start_slot_q] - done_cnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+      start_slot_q <= '0;
+      start_encode_q <= 1'b0;
+    end else begin
+      if ((dec_offer && task_fire) || enc_fire) begin
+        started_q <= 1'b1;
+        start_slot_q <= offer_slot;
+        start_encode_q <= enc_fire;
+      end else if (done_adv && start_slot_q == done_slot_q) begin
+        started_q <= 1'b0;
+      end
+    end
+  end
+
+  // the last start is the newest job that has shown its start at the ports
+  logic [RING_SIZE-1:0] port_started;
+  cnt_t [RING_SIZE-1:0] job_age;
+
+  always_comb begin
+    for (int idx = 0; idx < RING_SIZE; idx++) begin
+      job_age[idx] = cnt_t'(slot_t'(slot_t'(idx) - done_slot_q));
+      port_started[idx] = job_age[idx] < fetch_cnt_q - done_cnt_q && u_ring.job_q[idx].started
+          && (u_ring.job_q[idx].encode
+          ? !(u_ring.u_disp.state_q == 3'd4 && slot_t'(idx) == fetch_slot_q - slot_t'(1))
+          : u_ring.job_q[idx].issued != '0);
+    end
+  end
+
+  a_inv_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      started_q == (port_started != '0) && (!started_q || (port_started[start_slot_q]
+      && start_encode_q == u_ring.job_q[start_slot_q].encode)));
+  for (genvar idx = 0; idx < RING_SIZE; idx++) begin : gen_inv_start
+    a_inv_start_newest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !started_q || !port_started[idx] || job_age[idx] <= job_age[start_slot_q]);
+  end
+  a_inv_fence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_ring.u_disp.state_q == 3'd0 || (info_fence_q[fetch_slot_q - slot_t'(1)]
+      == u_ring.u_disp.desc_q.fence && (!(u_ring.u_disp.state_q == 3'd3
+      || u_ring.u_disp.state_q == 3'd4) || !u_ring.u_disp.desc_q.fence
+      || fetch_cnt_q - done_cnt_q == cnt_t'(1))));
+
+  a_dispatch_one_engine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(task_valid && enc_job_valid));
+  a_dispatch_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(dec_offer || enc_offer) || (offer_age < fetch_cnt_q - done_cnt_q
+      && info_arrived_q[offer_slot] && !info_fetch_err_q[offer_slot]));
+  a_dispatch_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(dec_offer || enc_offer) || !started_q || offer_age > start_age);
+  a_dispatch_fence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(dec_offer || enc_offer) || !info_fence_q[offer_slot] || offer_age == '0);
+  a_dispatch_tasks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !task_valid || task_data.first_cb
+      || (started_q && !start_encode_q && slot_t'(task_data.slot) == start_slot_q));
+
+`endif
+
+endmodule
