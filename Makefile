@@ -66,5 +66,10 @@ COVERAGE_REV ?=
 coverage:
 	$(PYTHON) scripts/coverage.py run --seed "$(SEED)" --rev "$(COVERAGE_REV)"
 
+# SymbiYosys proofs of the job queue and the sequencer at reduced sizes, one line per property
+.PHONY: formal
+formal:
+	$(PYTHON) formal/run_formal.py --build $(BUILD)/formal
+
 clean:
 	rm -rf $(BUILD)
