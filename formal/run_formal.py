@@ -169,6 +169,9 @@ def main():
             print(f"formal:   see {build / name}/logfile.txt")
 
     print(f"formal: {passed} passed, {failed} failed, {known_failed} known failing")
+    checks = ROOT / "build" / "checks"
+    checks.mkdir(parents=True, exist_ok=True)
+    (checks / "formal.txt").write_text(f"{passed} {failed} {known_failed} 0\n")
     return 1 if failed else 0
 
 
