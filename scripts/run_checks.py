@@ -261,6 +261,14 @@ def default_jobs():
     return len(os.sched_getaffinity(0))
 
 
+def memory_builds():
+    """Model builds that fit in the free memory, at about 1.5 GB for the top level."""
+    for line in pathlib.Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            return max(1, int(line.split()[1]) // 1_500_000)
+    return 1
+
+
 def stage_test(args):
     tally = Tally("test")
     known = known_failing()
@@ -290,7 +298,7 @@ def stage_test(args):
     # one target would build it over each other. The top-level build and the unit benches,
     # which build their own models, can be held to fewer at a time than the pool.
     jobs = max(1, args.jobs or default_jobs())
-    build_limit = max(1, min(jobs, args.build_jobs or jobs))
+    build_limit = max(1, min(jobs, args.build_jobs or memory_builds()))
     print(f"    {jobs} parallel jobs, at most {build_limit} of them building", flush=True)
 
     def bench_job(name, target, log):
@@ -349,7 +357,8 @@ def main():
                         help="parallel checks, the number of usable cores when 0")
     parser.add_argument("--build-jobs", type=int,
                         default=int(os.environ.get("CHECK_BUILD_JOBS", "0")),
-                        help="checks that build a model at the same time, all of them when 0")
+                        help="checks that build a model at the same time, as many as the "
+                        "free memory holds when 0")
     args = parser.parse_args()
     stages = {"lint": stage_lint, "elab": stage_elab, "test": stage_test}
     sys.exit(stages[args.stage](args))
