@@ -5,7 +5,7 @@ abort: kind abort
 dispatch: kind dispatch
 progress: bmc progress flat
 progress_cover: cover progress flat
-abort_resolved: exact
+abort_resolved: kind exact
 
 [options]
 kind: mode prove
@@ -14,15 +14,12 @@ bmc: mode bmc
 bmc: depth 44
 cover: mode cover
 cover: depth 44
-exact: mode bmc
-exact: depth 20
 timeout 240
 
 [engines]
 kind: smtbmc yices
 bmc: abc bmc3
 cover: smtbmc yices
-exact: smtbmc yices
 
 [script]
 order: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ORDER -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv

@@ -655,16 +655,11 @@ module dlp_jobq_ring_fv
     end
   end
 
+`ifdef FV_JOBQ_INV
   a_inv_abort_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       abort_credit_q[0] >= abort_held[0] && abort_credit_q[1] >= abort_held[1]);
-
-`ifdef FV_ABORT_EXACT
-  // every abort ends in a claim that its record reports, or in a drop
-  a_abort_resolved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      abort_credit_q[0] == abort_held[0] && abort_credit_q[1] == abort_held[1]);
-`endif  a_inv_abort_table :
+  a_inv_abort_table :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_ring.u_abort.abort_in_tag_q < TAG_W'(2)
       && (!u_ring.u_abort.abort_in_valid_q || abort_valid_q || !fetch_out_q)
@@ -673,6 +668,14 @@ module dlp_jobq_ring_fv
       && (!u_ring.u_abort.abort_q[3].valid || u_ring.u_abort.abort_q[2].valid)
       && u_ring.u_abort.abort_q[0].tag < TAG_W'(2) && u_ring.u_abort.abort_q[1].tag < TAG_W'(2)
       && u_ring.u_abort.abort_q[2].tag < TAG_W'(2) && u_ring.u_abort.abort_q[3].tag < TAG_W'(2));
+`endif
+
+`ifdef FV_ABORT_EXACT
+  // every abort ends in a claim that its record reports, or in a drop
+  a_abort_resolved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_credit_q[0] == abort_held[0] && abort_credit_q[1] == abort_held[1]);
+`endif
 
   a_abort_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -714,6 +717,8 @@ module dlp_jobq_ring_fv
     end
   end
 
+`ifdef FV_JOBQ_INV
+
   // the last start is the newest job that has shown its start at the ports
   logic [RING_SIZE-1:0] port_started;
   cnt_t [RING_SIZE-1:0] job_age;
@@ -743,6 +748,8 @@ module dlp_jobq_ring_fv
       == u_ring.u_disp.desc_q.fence && (!(u_ring.u_disp.state_q == 3'd3
       || u_ring.u_disp.state_q == 3'd4) || !u_ring.u_disp.desc_q.fence
       || fetch_cnt_q - done_cnt_q == cnt_t'(1))));
+
+`endif
 
   a_dispatch_one_engine :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(task_valid && enc_job_valid));

@@ -533,7 +533,8 @@ module dlp_sched_fv
     a_inv_context :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         u_sched.ctx_q[ctx].active == ref_active_q[ctx] && (!ref_active_q[ctx]
-        || (ctx == PRIO_HI ? ref_bank_q[ctx] == BANK_H : ref_bank_q[ctx] != BANK_H)) && (!ref_active_q[ctx]
+        || (ctx == PRIO_HI ? ref_bank_q[ctx] == BANK_H : ref_bank_q[ctx] != BANK_H))
+        && (!ref_active_q[ctx]
         || (u_sched.ctx_q[ctx].stop == ref_stop_q[ctx]
         && u_sched.ctx_q[ctx].finish == ref_finish_q[ctx]
         && u_sched.ctx_q[ctx].bank == ref_bank_q[ctx] && u_sched.ctx_q[ctx].bg == ref_bg_q[ctx]
@@ -576,7 +577,8 @@ module dlp_sched_fv
           && ((SLOT_W + 1)'(age) >= u_sched.slot_count_q - slot_closing
           ? !u_sched.slot_q[slot].reads_done
           : (u_sched.slot_q[slot].reads_done
-          || (u_sched.rd_valid_s1 && u_sched.rd_tag_s1.last && u_sched.rd_tag_s1.slot == SLOT_W'(slot))
+          || (u_sched.rd_valid_s1 && u_sched.rd_tag_s1.last
+          && u_sched.rd_tag_s1.slot == SLOT_W'(slot))
           || (u_sched.in_layer_q && u_sched.issue_slot_q == SLOT_W'(slot))))
           && (!u_sched.slot_q[slot].reads_done || u_sched.slot_q[slot].deg != '0)
           && !(u_sched.slot_q[slot].reads_done && u_sched.in_layer_q
@@ -588,7 +590,8 @@ module dlp_sched_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_ok == '1 && slot_valid_count == u_sched.slot_count_q
       && u_sched.slot_count_q <= (SLOT_W + 1)'(SLOTS)
-      && SLOT_W'(u_sched.alloc_ptr_q - u_sched.wr_ptr_q) == SLOT_W'(u_sched.slot_count_q - slot_closing)
+      && SLOT_W'(u_sched.alloc_ptr_q - u_sched.wr_ptr_q)
+      == SLOT_W'(u_sched.slot_count_q - slot_closing)
       && slot_closing <= u_sched.slot_count_q
       && (u_sched.wr_k_q == '0 || (u_sched.slot_q[u_sched.wr_ptr_q].valid
       && u_sched.slot_q[u_sched.wr_ptr_q].reads_done

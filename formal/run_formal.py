@@ -28,7 +28,7 @@ PROPERTIES = [
     ("jobq_progress", "dlp_jobq.sby", "progress", "abc bmc3", "bmc"),
     ("jobq_progress_reach", "dlp_jobq.sby", "progress_cover", "smtbmc yices", "cover"),
     ("jobq_abort", "dlp_jobq.sby", "abort", "smtbmc yices", "prove"),
-    ("jobq_abort_resolved", "dlp_jobq.sby", "abort_resolved", "smtbmc yices", "bmc"),
+    ("jobq_abort_resolved", "dlp_jobq.sby", "abort_resolved", "smtbmc yices", "prove"),
     ("jobq_dispatch", "dlp_jobq.sby", "dispatch", "smtbmc yices", "prove"),
 ]
 
@@ -169,7 +169,7 @@ def main():
             print(f"formal:   see {build / name}/logfile.txt")
 
     print(f"formal: {passed} passed, {failed} failed, {known_failed} known failing")
-    checks = ROOT / "build" / "checks"
+    checks = build.parent / "checks"
     checks.mkdir(parents=True, exist_ok=True)
     (checks / "formal.txt").write_text(f"{passed} {failed} {known_failed} 0\n")
     return 1 if failed else 0

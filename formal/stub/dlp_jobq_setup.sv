@@ -1,5 +1,5 @@
 // Stands in for the descriptor check and the cap search in the job-queue proofs. Every start
-// gives one done within SETUP_WAIT cycles, and the outcome and the arithmetic are left free.
+// gives one done at most SETUP_WAIT + 1 cycles later, and the outcome and the arithmetic are free.
 module dlp_jobq_setup
   import dlp_pkg::*;
 #(

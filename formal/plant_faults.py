@@ -1,0 +1,98 @@
+#!/usr/bin/env python3
+"""Plant one fault per property in a copy of the tree and check that its proof fails."""
+
+import argparse
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+BOUNDED_DEPTH = 30
+
+# property, file, text in the design, its faulty replacement, what the fault does
+FAULTS = [
+    ("jobq_order", "rtl/job/dlp_jobq_ring.sv",
+     "assign rec_addr_o = regs_ring_base_i + (AXI_ADDR_W'(done_job.slot) << SLOT_BYTES_W);",
+     "assign rec_addr_o = regs_ring_base_i + (AXI_ADDR_W'(job_q[disp_idx].slot) << SLOT_BYTES_W);",
+     "the record goes to the slot of the job in the dispatcher, not the oldest"),
+    ("jobq_once", "rtl/job/dlp_jobq_ring.sv",
+     "      && !done_job.rec_issued;",
+     "      ;",
+     "the oldest job asks for its record again while the first one is open"),
+    ("jobq_progress", "rtl/job/dlp_jobq_disp.sv",
+     "|| wait_drop || task_close || enc_fire;",
+     "|| wait_drop || task_close;",
+     "an encode handed to the encoder is never closed, so it never completes"),
+    ("jobq_abort", "rtl/job/dlp_jobq_abort.sv",
+     "if (!found && job_claimable_i[idx] && job_tag_i[idx] == abort_in_tag_q) begin",
+     "if (job_claimable_i[idx] && job_tag_i[idx] == abort_in_tag_q) begin",
+     "an abort claims every claimable job with its tag"),
+    ("jobq_dispatch", "rtl/job/dlp_jobq_disp.sv",
+     "assign start_ok  = (!desc_q.fence || fence_clear_i) && (op_encode ? enc_room_i : dec_room_i);",
+     "assign start_ok  = (op_encode ? enc_room_i : dec_room_i);",
+     "the fence bit is ignored"),
+    ("sched_resume", "rtl/core/dlp_sched.sv",
+     ".start_i         (fetch_start[ctx]),",
+     ".start_i         (fetch_start[ctx] || (ctx == 0 && fetch_start[1])),",
+     "a high-ring start restarts the schedule walk of the normal ring"),
+    ("sched_start", "rtl/core/dlp_sched.sv",
+     "issue_ctx   = ctx_can_start[PRIO_HI] ? 1'b1 : 1'b0;",
+     "issue_ctx   = ctx_can_start[PRIO_LO] ? 1'b0 : 1'b1;",
+     "the normal ring goes first at a layer boundary"),
+]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/formal_faults")
+    parser.add_argument("--only", default="", help="comma-separated property names")
+    args = parser.parse_args()
+
+    build = pathlib.Path(args.build).resolve()
+    missed = 0
+    for prop, path, text, fault, what in FAULTS:
+        if args.only and prop not in args.only.split(","):
+            continue
+        copy = build / prop
+        shutil.rmtree(copy, ignore_errors=True)
+        copy.mkdir(parents=True)
+        for part in ("rtl", "formal"):
+            shutil.copytree(ROOT / part, copy / part)
+        target = copy / path
+        source = target.read_text()
+        if source.count(text) != 1:
+            print(f"faults: {prop:15s} pattern not found in {path}, not run")
+            missed += 1
+            continue
+        target.write_text(source.replace(text, fault))
+        (copy / "formal" / "known_failing.txt").write_text("")
+
+        # an induction run would stop at the first broken invariant, so the copy runs a bounded
+        # check of the property alone
+        for sby in (copy / "formal").glob("*.sby"):
+            config = sby.read_text()
+            for define in ("-D FV_JOBQ_INV ", "-D FV_SCHED_INV "):
+                config = config.replace(define, "")
+            config = config.replace("kind: mode prove", "kind: mode bmc")
+            config = config.replace("kind: depth 6", f"kind: depth {BOUNDED_DEPTH}")
+            config = config.replace("kind: smtbmc yices", "kind: abc bmc3")
+            sby.write_text(config)
+        result = subprocess.run([sys.executable, str(copy / "formal" / "run_formal.py"),
+                                 "--build", str(copy / "out"), "--only", prop],
+                                capture_output=True, text=True)
+        log = copy / "out" / prop / "logfile.txt"
+        failed = sorted(set(re.findall(r"failed assertion \S+?\.\\?(\S+?) at",
+                                       log.read_text()))) if log.exists() else []
+        caught = result.returncode != 0 and bool(failed)
+        if not caught:
+            missed += 1
+        verdict = "caught by " + ", ".join(failed) if caught else "MISSED"
+        print(f"faults: {prop:15s} {what}: {verdict}")
+    print(f"faults: {missed} missed")
+    return 1 if missed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
