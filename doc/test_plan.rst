@@ -561,6 +561,124 @@ Of the 46 missed branches, 30 are arms that leave their function by ``return``. 
 
 On a shared machine of eight cores, with one C++ build at a time (``COVERAGE_BUILDS=1``, ``TB_JOBS=2``) and three runs at once, a run from an empty build folder took 20 minutes with the 45 top-level tests of the time. The top-level build took 8.5 minutes of it, and the tests about 10 CPU-minutes together. The run above rebuilt only the top-level testbench and took 11 minutes.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``formal/`` through ``formal/run_formal.py``, two tasks at a time, and prints one line per property with its engine, its depth or ``unbounded``, the result and the time. It fails on a failed, undecided or timed-out proof and on a missing tool (``sby``, ``yosys``, ``yosys-abc``, ``yosys-smtbmc``, ``yices-smt2``). It takes about three minutes on two free cores, most of it in ``sched_resume`` and ``jobq_progress``. The work folders and logs are written to ``build/formal``.
+
+.. code-block:: text
+
+    make formal                                                # every property
+    python3 formal/run_formal.py --only jobq_abort,sched_start # chosen properties
+    python3 formal/plant_faults.py                             # the planted faults below
+
+Each proof reads the RTL of the tree together with a harness module that drives the block's ports from free inputs, constrains them by assumptions and holds the assertions. Yosys reads a property only as a clocked ``assert property`` of one expression, so the harnesses keep their own bookkeeping. Every proved property except ``jobq_progress`` is also written as concurrent SVA in the bound checker of its block, and these twins run in every simulation that contains the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``formal/dlp_jobq_ring_fv.sv``, ``formal/dlp_jobq.sby``
+     - Harness and tasks of one ring of ``dlp_jobq`` (``dlp_jobq_ring`` with ``dlp_jobq_disp`` and ``dlp_jobq_abort``)
+   * - ``formal/stub/dlp_jobq_setup.sv``
+     - Stand-in for the descriptor check and the cap search, with a free outcome and a done at most four cycles after its start
+   * - ``formal/dlp_sched_fv.sv``, ``formal/dlp_sched.sby``
+     - Harness and tasks of ``dlp_sched`` with both ``dlp_sched_fetch`` streams
+   * - ``formal/pkg/dlp_bg_pkg.sv``, ``formal/pkg/dlp_sched_pkg.sv``
+     - Reduced base graphs and their schedules, written by hand in the layout of the generated packages
+   * - ``formal/known_failing.txt``
+     - Properties that fail and are reported without failing ``make formal``
+
+Sizes
+~~~~~
+
+The job-queue proofs cover the normal ring with a ring size of 4, so the four entries of the job table map one to one onto the slots. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task acceptance within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
+
+The sequencer proofs use the reduced base graphs. Base graph 1 has three layers of 4, 4 and 3 circulants over six columns and base graph 2 two layers of 3 over four columns, with read and write orders that differ so that layers wait on each other's writes. Z is 2 to 15 and every lifting set is allowed. ``dlp_pkg::bg_rows`` holds the product row counts, so the runner writes a copy of ``dlp_pkg`` into the build folder whose ``bg_rows`` takes the counts from the reduced ``dlp_bg_pkg``. ``sched_resume`` runs with 2 layer slots, 8 V2C entries and a fetch depth of 4, and ``sched_start`` at the product sizes of 8 slots, 64 entries and a fetch depth of 8. The term unit is replaced by its decision timing, one cycle after the last write of an iteration, with a free stop. Bank H is loaded only while the high context is idle, and the normal context decodes bank A or B. ``a_high_load_idle`` and ``a_banks`` in ``dlp_sched_chk`` check these two assumptions in simulation.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 18 22
+
+   * - Property
+     - Statement
+     - Proof
+     - Twin in the checker
+   * - ``jobq_order``
+     - Descriptors are fetched and job records written in slot order, and each record carries the tag of the oldest fetched job. The completion index follows.
+     - k-induction, unbounded
+     - ``a_order_fetch``, ``a_order_fetch_index``, ``a_order_record``, ``a_done_index``
+   * - ``jobq_once``
+     - A record is requested only for the oldest job once its descriptor has arrived and while no record is open, and the ring completes only on the response of an open record.
+     - k-induction, unbounded
+     - ``a_once_record``, ``a_done_on_response``
+   * - ``jobq_progress``
+     - With every response within its bound, the oldest fetched job completes within 30 cycles of becoming the oldest.
+     - BMC, depth 44
+     - none, because the bound holds only for the bounded responses
+   * - ``jobq_abort``
+     - For each tag, the aborted records and the dropped aborts never outnumber the aborts written, so an abort claims at most one job and is never both dropped and claimed.
+     - k-induction, unbounded
+     - ``a_abort_once``
+   * - ``jobq_dispatch``
+     - Jobs start (first code-block task or encode hand-over) in ring order over both engines, only fetched jobs without a fetch error, a fenced job only when every earlier job of its ring has completed, and the later tasks of a decode come before the next start. A task and an encode are never offered together.
+     - k-induction, unbounded
+     - ``a_dispatch_one_engine``, ``a_dispatch_in_flight``, ``a_dispatch_order``, ``a_dispatch_fence``, ``a_dispatch_tasks``
+   * - ``sched_resume``
+     - The reads of each context follow its own schedule walk whatever the other context does in between: the same layer, position, iteration, column and bank at the read, the lifting size, message read, check-node position and offset and record write down the pipeline, and no new layer after the context has stopped. At its end a context reports the bank, iterations and early termination of its own decisions.
+     - k-induction depth 6, unbounded
+     - ``a_resume_*``, 14 assertions
+   * - ``sched_start``
+     - A high-ring block starts in the cycle it is loaded and issues its first read within one layer plus 40 cycles, which is 44 cycles for the reduced graphs.
+     - BMC, depth 60
+     - ``a_high_ring_start`` (59 cycles at the product sizes), ``a_high_start_on_load``
+
+The k-induction proofs hold invariants that tie the design's positions, job table, dispatcher, abort table, fetch streams, context registers and layer slots to the harness bookkeeping. These are proved with the property and have no twins. ``jobq_progress_reach`` and ``sched_start_reach`` are cover runs that show the bounded proofs are not vacuous: a fifth job completes, back in slot 0, at step 19 of 44, and a high-ring block that waited at least six cycles behind a normal-ring layer starts at step 11 of 60.
+
+``jobq_abort_resolved`` states that every abort either claims a job whose record then reports it aborted, or is dropped. It is proved by k-induction with the same invariants as ``jobq_abort``. Its base case fails at step 9 when an abort is taken in the cycle in which its job's record is granted, because the abort then claims that job, the record reports the job as not aborted, and the abort is neither passed on to a later job nor dropped with code 7. While that holds it is listed in ``formal/known_failing.txt`` and has no twin.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``formal/plant_faults.py`` copies ``rtl`` and ``formal`` into ``build/formal_faults``, plants one fault per property in the copy and runs that property's proof there. For the k-induction proofs the copy runs a bounded check of depth 30 with ``abc bmc3`` and without the invariants, so that the property itself is the one that fails. It takes about a minute and a half.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Fault
+     - Failing assertion
+   * - ``jobq_order``
+     - The record is written over the slot of the job in the dispatcher instead of the oldest
+     - ``a_order_record``
+   * - ``jobq_once``
+     - The oldest job requests its record again while the first one is open
+     - ``a_once_record``
+   * - ``jobq_progress``
+     - An encode handed to the encoder is never closed
+     - ``a_once_progress``
+   * - ``jobq_abort``
+     - An abort claims every claimable job with its tag
+     - ``a_abort_once``
+   * - ``jobq_dispatch``
+     - The fence bit is ignored
+     - ``a_dispatch_fence``
+   * - ``sched_resume``
+     - A high-ring start restarts the schedule walk of the normal ring
+     - ``a_resume_read_col``
+   * - ``sched_start``
+     - The normal ring goes first at a layer boundary
+     - ``a_high_start``
+
+Not proved
+~~~~~~~~~~
+
+The proofs cover one ring, so the fetch and record arbitration between the rings in ``dlp_jobq`` is not part of them, and neither are ring clears, tags above 1 or jobs of more than two code blocks. ``sched_resume`` does not check the rotation amounts, which are data, or that the writes of each context go to its own bank, and it does not state that a preempted decode resumes at all. That is left to the top-level tests, whose results would differ. ``sched_start`` is bounded, so it covers the normal-ring positions reached within 60 cycles of reset.
+
 Not covered
 -----------
 
