@@ -14,7 +14,7 @@ UNIT_TESTS :=
 TB_TESTS :=
 EFFICIENCY_TARGETS :=
 
-.PHONY: all lint test elab vectors efficiency mutants mutants-ci sched bg-pkg clean
+.PHONY: all lint test elab vectors efficiency mutants mutants-ci sched bg-pkg clean synth
 
 all: lint test elab
 
@@ -57,6 +57,28 @@ bg-pkg:
 
 sched:
 	$(PYTHON) scripts/gen_sched.py
+
+# synthesis of the full instance and its timing at the slow corner, not part of CI
+SYNTH_BUILD ?= $(BUILD)/synth
+SYNTH_CONFIG ?= syn/config.mk
+SYNTH_TOP ?= dlp_top
+SYNTH_FLOW = env MAKEFLAGS= TMPDIR=/tmp make -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/$(SYNTH_CONFIG) WORK_HOME=$(CURDIR)/$(SYNTH_BUILD)
+SYNTH_RESULTS = $(SYNTH_BUILD)/results/asap7/$(SYNTH_TOP)/base
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(SYNTH_BUILD)
+	/usr/bin/time -v -o $(SYNTH_BUILD)/synth_time.txt $(SYNTH_FLOW) synth
+	DLP_STA_LIBS="$$($(SYNTH_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+		DLP_STA_DB=$(SYNTH_RESULTS)/1_synth.odb DLP_STA_SDC=syn/constraints.sdc \
+		DLP_STA_REPORTS=$(SYNTH_BUILD)/sta \
+		openroad -no_splash -exit syn/sta.tcl > $(SYNTH_BUILD)/sta.log 2>&1 \
+		|| { tail -20 $(SYNTH_BUILD)/sta.log; exit 1; }
+	set -o pipefail; $(PYTHON) syn/report.py --top $(SYNTH_TOP) --sta $(SYNTH_BUILD)/sta \
+		--stat $(SYNTH_BUILD)/reports/asap7/$(SYNTH_TOP)/base/synth_stat.txt \
+		--memories $(SYNTH_RESULTS)/mem.json \
+		| tee $(SYNTH_BUILD)/summary.txt
 
 # line, branch and cover-point coverage of every unit bench and top-level test, built in a
 # private copy of the tree; COVERAGE_REV=<rev> measures a commit instead of the working tree

@@ -1,0 +1,268 @@
+#!/usr/bin/env python3
+"""Summarize a synthesis run: cells by unit, area, macros, slow-corner timing."""
+
+import argparse
+import json
+import pathlib
+import re
+import sys
+
+MACRO = re.compile(r"^fake(ram|regfile)")
+COUNT_LINE = re.compile(r"^\s*(\d+)\s+([\d.]+|-)\s+(\S+)\s*$")
+TOTAL_LINE = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+cells\s*$")
+CELL_LINE = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+(\S+)\s*$")
+SLACK_VALUE = re.compile(r"(-?\d+(?:\.\d+)?)\s*$")
+PIN_SUFFIX = re.compile(r"(\$_[A-Z0-9_]+_)?/[A-Z]+$")
+INDEX = re.compile(r"\[\d+\]")
+
+
+class ReportError(Exception):
+    pass
+
+
+def section(text, title):
+    """Lines of one '=== title ===' section of a yosys stat report."""
+    lines = text.splitlines()
+    marker = f"=== {title} ==="
+    try:
+        start = next(i for i, line in enumerate(lines) if line.strip() == marker)
+    except StopIteration:
+        raise ReportError(f"stat report has no '{marker}' section") from None
+    body = []
+    for line in lines[start + 1:]:
+        if line.strip().startswith("=== "):
+            break
+        body.append(line)
+    return body
+
+
+def read_stat(path):
+    """Hierarchical counts and areas per module, and the top module's cell totals."""
+    if not path.exists():
+        raise ReportError(f"missing {path}")
+    body = section(path.read_text(errors="replace"), "design hierarchy")
+
+    # first block: module count and area including submodules
+    modules = {}
+    index = 0
+    while index < len(body) and not COUNT_LINE.match(body[index]):
+        index += 1
+    while index < len(body) and COUNT_LINE.match(body[index]):
+        count, area, name = COUNT_LINE.match(body[index]).groups()
+        if area == "-":
+            raise ReportError(f"no area for module {name}, a liberty file is missing")
+        modules[name] = (int(count), float(area))
+        index += 1
+    if not modules:
+        raise ReportError("no module counts in the design hierarchy section")
+
+    # second block: totals by cell type
+    totals = None
+    cells = {}
+    for line in body[index:]:
+        if TOTAL_LINE.match(line):
+            count, area = TOTAL_LINE.match(line).groups()
+            totals = (int(count), float(area))
+            continue
+        if totals is not None and line.strip().endswith("submodules"):
+            break
+        if totals is not None and CELL_LINE.match(line):
+            count, area, name = CELL_LINE.match(line).groups()
+            cells[name] = (int(count), float(area))
+    if totals is None or not cells:
+        raise ReportError("no cell totals in the design hierarchy section")
+    return modules, totals, cells
+
+
+def unit_table(modules, top, fold):
+    """Cells and area per kept module, each without the kept modules listed below it.
+
+    Module names carry the instance path after '$'. Modules whose name starts with one of
+    the fold prefixes are counted in their parent instead of getting a row."""
+    paths = {}
+    for name, figures in modules.items():
+        if name == top:
+            paths[""] = (top, figures)
+        elif "$" in name:
+            base, _, path = name.partition("$")
+            prefix = f"{top}."
+            if not path.startswith(prefix):
+                raise ReportError(f"module {name} has no instance path below {top}")
+            paths[path[len(prefix):]] = (base, figures)
+        else:
+            raise ReportError(f"module {name} has no instance path")
+    if "" not in paths:
+        raise ReportError(f"top module {top} not in the design hierarchy section")
+
+    listed = sorted(path for path, (base, _) in paths.items()
+                    if path == "" or not base.startswith(fold))
+
+    def parent(path):
+        best = ""
+        for other in listed:
+            if other and other != path and path.startswith(other + "."):
+                best = max(best, other, key=len)
+        return best
+
+    rows = {path: list(paths[path][1]) for path in listed}
+    for path in listed:
+        if path:
+            owner = parent(path)
+            rows[owner][0] -= paths[path][1][0]
+            rows[owner][1] -= paths[path][1][1]
+    return [(path or top, paths[path][0], rows[path][0], rows[path][1]) for path in listed]
+
+
+def read_slack(path):
+    if not path.exists():
+        raise ReportError(f"missing {path}")
+    text = path.read_text(errors="replace").strip()
+    match = SLACK_VALUE.search(text)
+    if not match:
+        raise ReportError(f"cannot read a value from {path}: {text[:80]!r}")
+    return float(match.group(1))
+
+
+def register(pin):
+    """A path end without its pin, the flop type suffix and any bit or instance index."""
+    return INDEX.sub("[*]", PIN_SUFFIX.sub("", pin))
+
+
+def distinct(paths, count):
+    """The worst path of each start and end register pair, worst first."""
+    seen = set()
+    kept = []
+    for path in sorted(paths):
+        key = (register(path[1]), register(path[2]))
+        if key not in seen:
+            seen.add(key)
+            kept.append(path)
+    return kept[:count]
+
+
+def read_paths(path):
+    if not path.exists():
+        raise ReportError(f"missing {path}")
+    try:
+        data = json.loads(path.read_text(errors="replace"))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path} is not valid JSON: {error}") from None
+    checks = data.get("checks")
+    if not isinstance(checks, list) or not checks:
+        raise ReportError(f"{path} holds no path")
+    paths = []
+    for check in checks:
+        try:
+            paths.append((float(check["slack"]) * 1e12, check["startpoint"], check["endpoint"],
+                          float(check["data_arrival_time"]) * 1e12))
+        except (KeyError, TypeError, ValueError):
+            raise ReportError(f"unexpected path record in {path}: {str(check)[:120]}") from None
+    return paths
+
+
+def flop_arrays(path, limit):
+    """Arrays with a write port above the macro limit, which must sit on macros instead."""
+    if not path.exists():
+        raise ReportError(f"missing {path}")
+    try:
+        data = json.loads(path.read_text(errors="replace"))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path} is not valid JSON: {error}") from None
+    found = []
+    tables = 0
+    for module, info in data.get("modules", {}).items():
+        for name, cell in info.get("cells", {}).items():
+            if not cell.get("type", "").startswith("$mem"):
+                continue
+            parameters = cell.get("parameters", {})
+            try:
+                bits = int(parameters["SIZE"], 2) * int(parameters["WIDTH"], 2)
+                writes = int(parameters["WR_PORTS"], 2)
+            except (KeyError, ValueError):
+                raise ReportError(f"unreadable memory {name} in {module}") from None
+            if writes == 0:
+                tables += 1
+            elif bits > limit:
+                found.append(f"{module} {name} ({bits} bits)")
+    return found, tables
+
+
+def count_lines(path):
+    if not path.exists():
+        raise ReportError(f"missing {path}")
+    return [line for line in path.read_text(errors="replace").splitlines() if line.strip()]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--stat", required=True, type=pathlib.Path)
+    parser.add_argument("--sta", required=True, type=pathlib.Path)
+    parser.add_argument("--top", default="dlp_top")
+    parser.add_argument("--fold", default="dlp_cnu_lane",
+                        help="module prefixes counted in their parent")
+    parser.add_argument("--period", type=float, default=3125.0)
+    parser.add_argument("--memories", required=True, type=pathlib.Path,
+                        help="memory dump written by the flow before mapping")
+    parser.add_argument("--macro-bits", type=int, default=4096)
+    args = parser.parse_args()
+
+    try:
+        large_arrays, tables = flop_arrays(args.memories, args.macro_bits)
+        modules, totals, cells = read_stat(args.stat)
+        units = unit_table(modules, args.top, tuple(args.fold.split(",")))
+        wns = read_slack(args.sta / "wns.txt")
+        tns = read_slack(args.sta / "tns.txt")
+        worst = distinct(read_paths(args.sta / "paths.json"), 10)
+        failing = [line for line in count_lines(args.sta / "failing.txt")
+                   if SLACK_VALUE.search(line) and "(VIOLATED)" in line]
+        setup = args.sta / "check_setup.txt"
+        if not setup.exists():
+            raise ReportError(f"missing {setup}")
+        setup_issues = [line for line in setup.read_text(errors="replace").splitlines()
+                        if line.strip()]
+    except ReportError as error:
+        print(f"synth report: {error}", file=sys.stderr)
+        return 1
+
+    macros = {name: figures for name, figures in cells.items() if MACRO.match(name)}
+    macro_area = sum(area for _, area in macros.values())
+
+    print("Cells by unit (kept hierarchy, each row without the rows listed below it)")
+    print(f"  {'instance':<40} {'module':<16} {'cells':>10} {'area um2':>12}")
+    for path, base, count, area in units:
+        print(f"  {path:<40} {base:<16} {count:>10} {area:>12.1f}")
+    print(f"  {'total':<40} {'':<16} {totals[0]:>10} {totals[1]:>12.1f}")
+    print()
+    print(f"Area: {totals[1]:.1f} um2, of which macros {macro_area:.1f} um2 and standard "
+          f"cells {totals[1] - macro_area:.1f} um2")
+    print()
+    print("Macros by type")
+    if not macros:
+        print("  none")
+    for name, (count, area) in sorted(macros.items()):
+        print(f"  {name:<24} {count:>6} {area:>12.1f} um2")
+    print()
+    print(f"Slow corner, clock period {args.period:.0f} ps")
+    print(f"  WNS {wns:.1f} ps")
+    print(f"  TNS {tns:.1f} ps")
+    print(f"  failing endpoints {len(failing)}")
+    if setup_issues:
+        print(f"  check_setup reports {len(setup_issues)} lines, see {setup}")
+    print()
+    print(f"Read-only tables mapped to logic: {tables}")
+    for array in large_arrays:
+        print(f"  array with a write port above {args.macro_bits} bits kept in flops: {array}")
+    print()
+    print("Ten worst paths, one per pair of start and end registers (indices shown as [*])")
+    print(f"  {'slack ps':>9} {'arrival ps':>10}  start -> end")
+    for slack, start, end, arrival in worst:
+        print(f"  {slack:>9.1f} {arrival:>10.1f}  {start} -> {end}")
+    if large_arrays:
+        print(f"synth report: {len(large_arrays)} arrays above {args.macro_bits} bits are not "
+              "on macros", file=sys.stderr)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

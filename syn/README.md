@@ -1,0 +1,56 @@
+# Synthesis
+
+The instance is synthesized for the ASAP7 PDK with the OpenROAD flow scripts (ORFS) and timed with OpenSTA at the slow corner against the 320 MHz target. `make synth` runs the flow on `dlp_top` at 384 lanes, times the netlist and prints a summary. It needs `FLOW_HOME` to point at the ORFS `flow` directory and is not part of CI.
+
+```
+make synth                      # full instance into build/synth
+make synth SYNTH_BUILD=build/x  # another build folder
+```
+
+The flow writes into `build/synth/` only (results, logs, reports and objects in the ORFS layout, `sta/` with the timing reports, `summary.txt`, and `synth_time.txt` with the run time and peak memory of the flow).
+
+## Flow
+
+| File | Contents |
+|---|---|
+| `config.mk` | ORFS design configuration, shared with the layout flow |
+| `constraints.sdc` | Clock, port delays and false paths |
+| `keep.tcl` | Marks the unit modules to keep their hierarchy |
+| `sta.tcl` | OpenSTA script of the slow-corner timing run |
+| `report.py` | Reads the reports and prints the summary |
+| `sim/` | Simulation models of the register-file macros, to run the testbench over the macro mapping |
+| `elab.tcl` | Structural checks of `make elab` (not part of synthesis) |
+
+The design is read by the slang front end with `SYNTHESIS` and `DLP_RAM_MACROS` defined and without the bound checkers. Synthesis is hierarchical. The units (`dlp_regs`, `dlp_jobq`, `dlp_axi`, `dlp_rrec`, `dlp_harq`, `dlp_llrmem`, `dlp_sched`, `dlp_shift`, `dlp_cnu` with its lanes, `dlp_term`, `dlp_out`, `dlp_enc` once present) and the reset synchronizer keep their own modules, and everything else is flattened into its parent. Yosys runs without its internal ABC pass (`SYNTH_ARGS = -noabc`) and without the platform adder map, so ORFS maps the logic in its own ABC step with the clock period from the SDC. The libraries are those of the WC corner (RVT, SS, 0.63 V, 100 C), which is also the corner of the timing run.
+
+The read-only tables of the schedule and the base graphs are inferred as memories and then mapped to logic. Because the flow's memory check (`SYNTH_MEMORY_MAX_BITS`) counts them as well, its limit is raised, and `report.py` fails the run when an array with a write port above 4,096 bits remains in flops.
+
+## Constraints
+
+| Item | Value |
+|---|---|
+| Clock `clk` on `clk_i` | 3,125 ps, ideal, no uncertainty |
+| Input delay, APB4 and AXI4 inputs | 1,875 ps (60 % of the period) |
+| Output delay, APB4, AXI4 and interrupt outputs | 1,875 ps (60 % of the period) |
+| Input driver | `BUFx2_ASAP7_75t_R` |
+| Output load | 4 fF |
+| False paths | from `rst_ni`, and through the synchronized reset `u_rst_sync/rst_no` |
+
+The ports keep 40 % of the period (1,250 ps) for the logic between a port and the first or last flop inside the instance. The reset net is unbuffered before placement, so its recovery and removal checks are left to the layout flow, and only data pins are timed here.
+
+## RAM macros
+
+Every array that sits behind `dlp_ram_1r1w` or `dlp_ram_1rw` and holds more than 4,096 bits is built from platform macros when `DLP_RAM_MACROS` is defined. Smaller arrays stay in flops. The wrapper tiles the array in width and depth and picks the macro shape with the smallest total area. Depth tiles share the address bits below the tile depth, the upper bits select the tile, and a registered tile select picks the read data, so a read still returns its word one cycle after the request.
+
+| Wrapper | Macros | Ports |
+|---|---|---|
+| `dlp_ram_1r1w` | `fakeregfile_128x64`, `fakeregfile_64x64`, `fakeregfile_32x46` | one read and one write port, both clocks on `clk_i`, write mask all ones |
+| `dlp_ram_1rw` | `fakeram7_256x256`, `fakeram7_64x256`, `fakeram7_128x64`, `fakeram7_256x32`, `fakeram7_2048x39` | one port, `ce_in` per depth tile |
+
+The platform libraries carry timing only. The mapping assumes that a macro output holds while its read enable is low and that a read of the word written in the same cycle returns the old word, which is what the behavioural models in the wrappers do. Without `DLP_RAM_MACROS` (lint, elaboration and every test) the wrappers use their behavioural models.
+
+The register-file models in `sim/` follow the same assumptions, so the top-level testbench can be run over the macro mapping:
+
+```
+make BUILD=build/synth/macro VECTOR_DIR=build/synth/macro/vectors TB_LIST=syn/sim/macro_top.f tb-test-example_hi
+```
