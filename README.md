@@ -87,6 +87,7 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 | Issue | Reason |
 |---|---|
 | 320 MHz is not met in synthesis | `make synth` synthesizes the whole 384-lane instance (about 1.18 million cells in the first run). That first run timed the netlist before any buffering of high-fanout nets, and its worst slack at 3,125 ps was -9,629 ps, on the valid of the CNU accumulate stage, which drives 2,294 loads unbuffered. The long paths have not been analysed with buffering in place or fixed in the RTL yet, so the clock target is unmeasured and not met. |
+| An abort can be lost against its job's record | `make formal` finds (property `jobq_abort_resolved`, listed in `formal/known_failing.txt`) that an abort taken in the cycle its job's record is granted claims that job while the record reports it not aborted, and the abort is neither dropped nor passed on to a later job. The fix is to leave a job whose record is granted in that cycle out of the claimable set in `dlp_jobq_ring`. It passed the proof but not yet the top-level abort tests, so it is not in this release. |
 | `make pnr` does not exist | No layout has been run, so routing, hold and the slow and fast corners after placement are not measured. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
