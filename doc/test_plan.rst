@@ -639,7 +639,7 @@ Properties
 
 The k-induction proofs hold invariants that tie the design's positions, job table, dispatcher, abort table, fetch streams, context registers and layer slots to the harness bookkeeping. These are proved with the property and have no twins. ``jobq_progress_reach`` and ``sched_start_reach`` are cover runs that show the bounded proofs are not vacuous: a fifth job completes, back in slot 0, at step 19 of 44, and a high-ring block that waited at least six cycles behind a normal-ring layer starts at step 11 of 60.
 
-``jobq_abort_resolved`` states that every abort either claims a job whose record then reports it aborted, or is dropped. It is proved by k-induction with the same invariants as ``jobq_abort``. Its base case fails at step 9 when an abort is taken in the cycle in which its job's record is granted, because the abort then claims that job, the record reports the job as not aborted, and the abort is neither passed on to a later job nor dropped with code 7. While that holds it is listed in ``formal/known_failing.txt`` and has no twin.
+``jobq_abort_resolved`` states that every abort either claims a job whose record then reports it aborted, or is dropped. It runs as k-induction of depth 12 with the invariants of ``jobq_abort``, and its base case fails at step 9 when an abort is taken in the cycle in which its job's record is granted, because the abort then claims that job, the record reports the job as not aborted, and the abort is neither passed on to a later job nor dropped with code 7. While that holds it is listed in ``formal/known_failing.txt`` and has no twin.
 
 Planted faults
 ~~~~~~~~~~~~~~

@@ -5,11 +5,13 @@ abort: kind abort
 dispatch: kind dispatch
 progress: bmc progress flat
 progress_cover: cover progress flat
-abort_resolved: kind exact
+abort_resolved: deep exact
 
 [options]
 kind: mode prove
 kind: depth 6
+deep: mode prove
+deep: depth 12
 bmc: mode bmc
 bmc: depth 44
 cover: mode cover
@@ -18,6 +20,7 @@ timeout 240
 
 [engines]
 kind: smtbmc yices
+deep: smtbmc yices
 bmc: abc bmc3
 cover: smtbmc yices
 
