@@ -152,8 +152,9 @@ def main():
         else:
             scope = f"cover, depth {depth}"
         if name in known:
-            if status == "FAIL":
-                verdict = "KNOWN FAIL"
+            # a listed property that fails, or whose induction does not close, stays a known failure
+            if status in ("FAIL", "UNKNOWN"):
+                verdict = f"KNOWN {status}"
                 known_failed += 1
             else:
                 verdict = f"{status}, listed in formal/known_failing.txt"
@@ -165,7 +166,7 @@ def main():
             verdict = status
             failed += 1
         print(f"formal: {name:22s} {engine:13s} {scope:32s} {verdict:10s} {elapsed:6.0f} s")
-        if verdict not in ("PASS", "KNOWN FAIL"):
+        if verdict not in ("PASS", "KNOWN FAIL", "KNOWN UNKNOWN"):
             print(f"formal:   see {build / name}/logfile.txt")
 
     print(f"formal: {passed} passed, {failed} failed, {known_failed} known failing")
