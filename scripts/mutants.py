@@ -6,6 +6,7 @@ Mutants are applied to a copy of the committed tree, never to the working tree.
 
 import argparse
 import concurrent.futures
+import contextlib
 import fcntl
 import hashlib
 import os
@@ -294,6 +295,7 @@ def objcache(command):
     usually changes one or two .cpp files and reuses every other object of the unmutated
     build. A changed header misses for every file of that folder, which is always sound.
     """
+    headers = {path.name: path.read_bytes() for path in pathlib.Path(".").glob("*.h")}
     cache = pathlib.Path(os.environ["DLP_OBJCACHE"])
     args = command[1:]
     if "-o" in args:
@@ -315,8 +317,8 @@ def objcache(command):
         text = pathlib.Path(name).read_bytes()
         digest.update(name.encode() + b"\0" + text)
         pending += [match.decode() for match in LOCAL_INCLUDE.findall(text)]
-    for header in sorted(pathlib.Path(".").glob("*.h")):
-        digest.update(header.name.encode() + b"\0" + header.read_bytes())
+    for name in sorted(headers):
+        digest.update(name.encode() + b"\0" + headers[name])
     key = digest.hexdigest()
     entry = cache / key[:2] / key
     outputs = (output, output.with_suffix(".d"))
@@ -327,6 +329,14 @@ def objcache(command):
             if (entry / path.name).exists():
                 shutil.copyfile(entry / path.name, path)
         return 0
+
+    # A mutant that changes a header recompiles its whole model. That model is compiled
+    # without optimisation, which takes a third of the time, and its test runs slower but
+    # still well within the limit. The precompiled header follows, as its flags must match.
+    base = unmutated_folder()
+    if base is not None and headers != {path.name: path.read_bytes()
+                                        for path in base.glob("*.h")}:
+        command = [("-O0" if arg == "-Os" else arg) for arg in command]
 
     # miss, one compile per slot over every mutant build
     slots = int(os.environ.get("DLP_OBJCACHE_SLOTS", "1"))
@@ -359,6 +369,18 @@ def objcache(command):
         time.sleep(0.2)
 
 
+def unmutated_folder():
+    """The object folder of the unmutated build that matches the current one, if any."""
+    tree, base = os.environ.get("DLP_MUTANT_TREE"), os.environ.get("DLP_BASE_TREE")
+    if not tree or not base:
+        return None
+    try:
+        folder = pathlib.Path(base) / pathlib.Path.cwd().relative_to(tree)
+    except ValueError:
+        return None
+    return folder if folder.is_dir() else None
+
+
 def tool_stamp():
     versions = [subprocess.run([tool, "--version"], capture_output=True, text=True).stdout
                 for tool in ("verilator", os.environ.get("CXX", "c++"))]
@@ -382,10 +404,11 @@ def test_target(test):
 
 
 def memory_slots():
-    """Verilator runs that fit in the free memory, at about 1.5 GB for the top level."""
+    """Builds that fit in the free memory at about 1.5 GB each, after 6 GB are left to the
+    checks that CI runs beside the mutants."""
     for line in pathlib.Path("/proc/meminfo").read_text().splitlines():
         if line.startswith("MemAvailable:"):
-            return max(1, int(line.split()[1]) // 1_500_000)
+            return max(1, (int(line.split()[1]) - 6_000_000) // 1_500_000)
     return 1
 
 
@@ -397,6 +420,7 @@ class Runner:
         self.builds = max(1, min(self.jobs, args.build_jobs or memory_slots()))
         self.build_slots = threading.Semaphore(self.builds)
         self.timeout = args.timeout
+        self.deadline = time.monotonic() + args.stage_limit
         self.keep = args.keep
         self.tree = WORK / "tree"
         self.base = WORK / "base"
@@ -410,28 +434,35 @@ class Runner:
         self.env.pop("MFLAGS", None)
         self.env.pop("BUILD", None)
 
-    def make(self, tree, goals, log, timeout=None):
+    def limit(self):
+        """Seconds a build or a test may take: its own limit, cut at the end of the stage."""
+        return max(1, min(self.timeout, self.deadline - time.monotonic()))
+
+    def make(self, tree, goals, log):
         command = ["make", "--no-print-directory", "BUILD=build", "VECTOR_DIR=build/vectors",
                    "SEED=1", f"TB_JOBS={self.jobs}"] + goals
+        env = dict(self.env, DLP_MUTANT_TREE=str(tree), DLP_BASE_TREE=str(self.base))
+        limit = self.limit()
         with open(log, "w") as handle:
             try:
                 return subprocess.run(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT,
-                                      env=self.env, timeout=timeout or self.timeout).returncode
+                                      env=env, timeout=limit).returncode
             except subprocess.TimeoutExpired:
-                handle.write(f"\ntime-out after {timeout or self.timeout} s\n")
+                handle.write(f"\ntime-out after {limit:.0f} s\n")
                 return None
 
     def run_tb(self, tree, test, log):
         vectors = self.base / "build" / "vectors" / f"{test}_s1"
         scenario = self.base / "build" / "tb" / "cases" / f"{test}_s1" / f"{test}.json"
+        limit = self.limit()
         with open(log, "w") as handle:
             try:
                 return subprocess.run(["dv/tb/run_test.sh", str(TB_BIN), test, "1", str(vectors),
                                        str(scenario)], cwd=tree, stdout=handle,
                                       stderr=subprocess.STDOUT, env=self.env,
-                                      timeout=self.timeout).returncode
+                                      timeout=limit).returncode
             except subprocess.TimeoutExpired:
-                handle.write(f"\ntime-out after {self.timeout} s\n")
+                handle.write(f"\ntime-out after {limit:.0f} s\n")
                 return None
 
     def unpack(self):
@@ -515,50 +546,65 @@ class Runner:
         target.write_text("".join(lines))
         return True
 
+    @contextlib.contextmanager
+    def building(self, waits):
+        begin = time.monotonic()
+        with self.build_slots:
+            waits.append(time.monotonic() - begin)
+            yield
+
     def run_row(self, row, tests):
-        """(outcome, test, seconds); killed, survived, build error, time-out, line gone or
-        a test that fails without the mutant."""
+        """(outcome, test, seconds without the wait for a build slot); the outcome is killed,
+        survived, build error, time-out, line gone or a test that fails without the mutant."""
+        waits = [0.0]
         start = time.monotonic()
+        if start >= self.deadline:
+            return "not run within the stage limit", "", 0.0
         work = self.copy_tree(row["id"])
         try:
-            if not self.apply(row, work):
-                return "line gone", "", time.monotonic() - start
-            unusable = [test for test in tests if not self.baseline.get(test)]
-            for test in tests:
-                if test in unusable:
-                    continue
-                log = work / f"{test}.log"
-                if test.startswith("unit-"):
-                    with self.build_slots:
-                        status = self.make(work, [test], log)
-                    text = log.read_text(errors="replace")
-                    if status is None:
-                        return "time-out", test, time.monotonic() - start
-                    if status != 0 and BUILD_ERROR.search(text):
-                        return "build error", test, time.monotonic() - start
-                    if status != 0 or FAILURE_TEXT.search(text):
-                        return "killed", test, time.monotonic() - start
-                    continue
-                if not (work / TB_BIN).exists():
-                    with self.build_slots:
-                        status = self.make(work, ["tb-build"], work / "tb-build.log")
-                    if status is None:
-                        return "time-out", test, time.monotonic() - start
-                    if status != 0:
-                        return "build error", test, time.monotonic() - start
-                status = self.run_tb(work, test, log)
-                if status is None:
-                    return "time-out", test, time.monotonic() - start
-                if status != 0:
-                    return "killed", test, time.monotonic() - start
-            if unusable:
-                return "test fails unmutated", unusable[0], time.monotonic() - start
-            return "survived", "", time.monotonic() - start
+            outcome, test = self.attempt(row, tests, work, waits)
+            return outcome, test, time.monotonic() - start - sum(waits)
         finally:
             if not self.keep and (work / "build").exists():
                 if (work / "build" / "tb" / "logs").exists():
                     shutil.copytree(work / "build" / "tb" / "logs", work / "tb-logs")
                 shutil.rmtree(work / "build", ignore_errors=True)
+
+    def attempt(self, row, tests, work, waits):
+        """Runs the row's tests in order until one fails."""
+        if not self.apply(row, work):
+            return "line gone", ""
+        unusable = [test for test in tests if not self.baseline.get(test)]
+        for test in tests:
+            if test in unusable:
+                continue
+            log = work / f"{test}.log"
+            if test.startswith("unit-"):
+                with self.building(waits):
+                    status = self.make(work, [test], log)
+                text = log.read_text(errors="replace")
+                if status is None:
+                    return "time-out", test
+                if status != 0 and BUILD_ERROR.search(text):
+                    return "build error", test
+                if status != 0 or FAILURE_TEXT.search(text):
+                    return "killed", test
+                continue
+            if not (work / TB_BIN).exists():
+                with self.building(waits):
+                    status = self.make(work, ["tb-build"], work / "tb-build.log")
+                if status is None:
+                    return "time-out", test
+                if status != 0:
+                    return "build error", test
+            status = self.run_tb(work, test, log)
+            if status is None:
+                return "time-out", test
+            if status != 0:
+                return "killed", test
+        if unusable:
+            return "test fails unmutated", unusable[0]
+        return "survived", ""
 
 
 def tests_for(row, unit_tests, tb_tests, only=""):
@@ -606,6 +652,8 @@ def run_rows(rows, args, named_only):
             print(f"{'PASS' if outcome == 'killed' else 'FAIL'} mutants {row['id']} {row['unit']} "
                   f"{row['file']}:{row['line']} {outcome}{' by ' + test if test else ''} "
                   f"({seconds:.0f} s)", flush=True)
+    print(f"    rows took {sum(seconds for *_, seconds in results):.0f} s of build and test time "
+          f"in {time.monotonic() - start:.0f} s", flush=True)
     return results
 
 
@@ -686,7 +734,11 @@ def main():
         command.add_argument("--unit", default="")
         command.add_argument("--unit-tests", default="")
         command.add_argument("--tb-tests", default="")
-        command.add_argument("--timeout", type=int, default=1200)
+        command.add_argument("--timeout", type=int, default=1200,
+                             help="seconds for one build or one test")
+        command.add_argument("--stage-limit", type=int,
+                             default=int(os.environ.get("MUTANT_STAGE_LIMIT", "1800")),
+                             help="seconds for the whole run, after which no row starts")
         command.add_argument("--record", action="store_true")
         command.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "0")),
                              help="rows at once, the number of usable cores when 0")
