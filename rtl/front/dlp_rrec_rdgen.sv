@@ -24,15 +24,26 @@ module dlp_rrec_rdgen
   logic [BEATS_W-1:0] beats_left_q;
   logic cmd_valid_q;
   dlp_rd_cmd_t cmd_q;
+  logic spare_valid_q;
+  dlp_rd_cmd_t spare_q;
 
   logic [BURST_W-1:0] burst_room;
   logic [BURST_W-1:0] burst_beats;
   logic cmd_load;
+  logic cmd_pop;
+  dlp_rd_cmd_t cmd_new;
 
   // bursts stop at the next 512-byte boundary
   assign burst_room = BURST_W'(BURST_BEATS_MAX) - BURST_W'(next_addr_q[BEAT_BYTES_W+:BEAT_LEN_W]);
   assign burst_beats = (beats_left_q < BEATS_W'(burst_room)) ? BURST_W'(beats_left_q) : burst_room;
-  assign cmd_load = issue_en_i && (beats_left_q != '0) && (!cmd_valid_q || cmd_ready_i);
+
+  // Commands pass a two-entry queue and a new one is made whenever the spare entry is free. The
+  // AR grant reaches cmd_ready_i late in the cycle, and here it only moves queue entries, which
+  // keeps it off the address adder.
+  assign cmd_load = issue_en_i && (beats_left_q != '0) && !spare_valid_q;
+  assign cmd_pop = cmd_valid_q && cmd_ready_i;
+  assign cmd_new.addr = next_addr_q;
+  assign cmd_new.len = BEAT_LEN_W'(burst_beats - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -40,6 +51,8 @@ module dlp_rrec_rdgen
       beats_left_q <= '0;
       cmd_valid_q <= 1'b0;
       cmd_q <= '0;
+      spare_valid_q <= 1'b0;
+      spare_q <= '0;
     end else begin
       if (start_i) begin
         next_addr_q  <= {start_addr_i[AXI_ADDR_W-1:BEAT_BYTES_W], {BEAT_BYTES_W{1'b0}}};
@@ -48,17 +61,20 @@ module dlp_rrec_rdgen
         next_addr_q  <= next_addr_q + (AXI_ADDR_W'(burst_beats) << BEAT_BYTES_W);
         beats_left_q <= beats_left_q - BEATS_W'(burst_beats);
       end
-      if (cmd_load) begin
-        cmd_valid_q <= 1'b1;
-        cmd_q.addr  <= next_addr_q;
-        cmd_q.len   <= BEAT_LEN_W'(burst_beats - 1'b1);
-      end else if (cmd_ready_i) begin
-        cmd_valid_q <= 1'b0;
+
+      // queue
+      if (!cmd_valid_q || cmd_pop) begin
+        cmd_valid_q <= spare_valid_q || cmd_load;
+        cmd_q <= spare_valid_q ? spare_q : cmd_new;
+        spare_valid_q <= 1'b0;
+      end else if (cmd_load) begin
+        spare_valid_q <= 1'b1;
+        spare_q <= cmd_new;
       end
     end
   end
 
-  assign busy_o = (beats_left_q != '0) || cmd_valid_q;
+  assign busy_o = (beats_left_q != '0) || cmd_valid_q || spare_valid_q;
   assign cmd_valid_o = cmd_valid_q;
   assign cmd_o = cmd_q;
 
