@@ -304,6 +304,14 @@ def objcache(command):
         output = pathlib.Path(pathlib.Path(args[-1]).name).with_suffix(".o")
     else:
         return subprocess.call(command)
+
+    # A mutant that changes a header recompiles its whole model. That model is compiled
+    # without optimisation, which takes a third of the time, and its test runs slower but
+    # still well within the limit. The precompiled header follows, as its flags must match.
+    base = unmutated_folder()
+    if base is not None and headers != {path.name: path.read_bytes()
+                                        for path in base.glob("*.h")}:
+        command = [("-O0" if arg == "-Os" else arg) for arg in command]
     digest = hashlib.sha256("\0".join(command).encode())
 
     # the sources and every local file they include, which covers grouped .cpp files
@@ -329,14 +337,6 @@ def objcache(command):
             if (entry / path.name).exists():
                 shutil.copyfile(entry / path.name, path)
         return 0
-
-    # A mutant that changes a header recompiles its whole model. That model is compiled
-    # without optimisation, which takes a third of the time, and its test runs slower but
-    # still well within the limit. The precompiled header follows, as its flags must match.
-    base = unmutated_folder()
-    if base is not None and headers != {path.name: path.read_bytes()
-                                        for path in base.glob("*.h")}:
-        command = [("-O0" if arg == "-Os" else arg) for arg in command]
 
     # miss, one compile per slot over every mutant build
     slots = int(os.environ.get("DLP_OBJCACHE_SLOTS", "1"))
@@ -384,7 +384,7 @@ def unmutated_folder():
 def tool_stamp():
     versions = [subprocess.run([tool, "--version"], capture_output=True, text=True).stdout
                 for tool in ("verilator", os.environ.get("CXX", "c++"))]
-    return "key with local includes\n" + "".join(versions)
+    return "cache format 2\n" + "".join(versions)
 
 
 # runs
@@ -397,10 +397,6 @@ TB_BIN = pathlib.Path("build/tb/obj/Vtb_top")
 
 def is_waived(row):
     return row["test"].startswith("waived")
-
-
-def test_target(test):
-    return test if test.startswith("unit-") else f"tb-test-{test}"
 
 
 def memory_slots():
@@ -496,43 +492,45 @@ class Runner:
         shutil.copytree(self.tree, work, symlinks=True)
         return work
 
-    def prepare_baseline(self, tests):
-        """Build and run every named test once without a mutant; each must pass."""
+    def start_baseline(self, tests, pool):
+        """Build and run every named test once without a mutant; returns a future per test
+        that tells whether it passed, which its rows wait for."""
         self.base = self.copy_tree("base")
         logs = self.base / "logs"
         logs.mkdir()
-        tb_tests = [test for test in tests if not test.startswith("unit-")]
-        units = [test for test in tests if test.startswith("unit-")]
 
-        def tb_baseline():
+        def tb_build():
             with self.build_slots:
-                built = self.make(self.base, ["tb-build"], logs / "tb-build.log") == 0
-            return {test: built for test in tb_tests}
+                return self.make(self.base, ["tb-build"], logs / "tb-build.log") == 0
 
         def vectors(test):
             return self.make(self.base, [f"tb-vectors-{test}"], logs / f"vectors-{test}.log") == 0
 
-        def unit_baseline(test):
+        def tb_test(test, built, made):
+            ok = built.result() and made.result() \
+                and self.run_tb(self.base, test, logs / f"{test}.log") == 0
+            return self.report_baseline(test, ok, logs)
+
+        def unit_test(test):
             with self.build_slots:
                 status = self.make(self.base, [test], logs / f"{test}.log")
             text = (logs / f"{test}.log").read_text(errors="replace")
-            return status == 0 and not FAILURE_TEXT.search(text)
+            return self.report_baseline(test, status == 0 and not FAILURE_TEXT.search(text), logs)
 
-        with concurrent.futures.ThreadPoolExecutor(max_workers=self.jobs) as pool:
-            built = pool.submit(tb_baseline) if tb_tests else None
-            made = {test: pool.submit(vectors, test) for test in tb_tests}
-            ran = {test: pool.submit(unit_baseline, test) for test in units}
-            results = {test: future.result() for test, future in ran.items()}
-            ready = built.result() if built else {}
-            runs = {test: pool.submit(self.run_tb, self.base, test, logs / f"{test}.log")
-                    for test in tb_tests if ready[test] and made[test].result()}
-            for test in tb_tests:
-                results[test] = test in runs and runs[test].result() == 0
-        for test, ok in sorted(results.items()):
-            if not ok:
-                print(f"    {test} fails without a mutant (log {logs.relative_to(ROOT)})",
-                      flush=True)
-        self.baseline = results
+        # a task only waits for tasks submitted before it, so the pool cannot stall
+        tb_tests = [test for test in tests if not test.startswith("unit-")]
+        built = pool.submit(tb_build) if tb_tests else None
+        made = {test: pool.submit(vectors, test) for test in tb_tests}
+        self.baseline = {test: pool.submit(unit_test, test)
+                         for test in tests if test.startswith("unit-")}
+        for test in tb_tests:
+            self.baseline[test] = pool.submit(tb_test, test, built, made[test])
+        return self.baseline
+
+    def report_baseline(self, test, ok, logs):
+        if not ok:
+            print(f"    {test} fails without a mutant (log {logs.relative_to(ROOT)})", flush=True)
+        return ok
 
     def apply(self, row, work):
         target = work / row["file"]
@@ -574,7 +572,7 @@ class Runner:
         """Runs the row's tests in order until one fails."""
         if not self.apply(row, work):
             return "line gone", ""
-        unusable = [test for test in tests if not self.baseline.get(test)]
+        unusable = [test for test in tests if not self.baseline[test].result()]
         for test in tests:
             if test in unusable:
                 continue
@@ -631,10 +629,7 @@ def run_rows(rows, args, named_only):
     needed = sorted({test for _, tests in plans for test in tests})
     start = time.monotonic()
     runner.unpack()
-    if needed:
-        runner.prepare_baseline(needed)
-    print(f"    baseline of {len(needed)} tests in {time.monotonic() - start:.0f} s, "
-          f"{runner.jobs} jobs, {runner.builds} builds at once", flush=True)
+    print(f"    {runner.jobs} jobs, {runner.builds} builds at once", flush=True)
 
     def attempt(plan):
         row, tests = plan
@@ -642,16 +637,37 @@ def run_rows(rows, args, named_only):
             return "no test", "", 0.0
         return runner.run_row(row, tests)
 
+    # a row starts once the unmutated runs of its tests are done, so that its build finds
+    # their objects in the cache
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=runner.jobs) as pool:
-        futures = {pool.submit(attempt, plan): plan[0] for plan in plans}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            outcome, test, seconds = future.result()
-            results.append((row, outcome, test, seconds))
-            print(f"{'PASS' if outcome == 'killed' else 'FAIL'} mutants {row['id']} {row['unit']} "
-                  f"{row['file']}:{row['line']} {outcome}{' by ' + test if test else ''} "
-                  f"({seconds:.0f} s)", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=runner.jobs) as setup, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=runner.jobs) as pool:
+        baseline = runner.start_baseline(needed, setup)
+        waiting = list(plans)
+        running = {}
+        reported = False
+        while waiting or running:
+            for plan in [plan for plan in waiting if all(baseline[test].done()
+                                                         for test in plan[1])]:
+                waiting.remove(plan)
+                running[pool.submit(attempt, plan)] = plan[0]
+            if not reported and all(future.done() for future in baseline.values()):
+                print(f"    baseline of {len(needed)} tests in {time.monotonic() - start:.0f} s",
+                      flush=True)
+                reported = True
+            pending = list(running) + [future for future in baseline.values()
+                                       if not future.done()]
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                row = running.pop(future, None)
+                if row is None:
+                    continue
+                outcome, test, seconds = future.result()
+                results.append((row, outcome, test, seconds))
+                print(f"{'PASS' if outcome == 'killed' else 'FAIL'} mutants {row['id']} "
+                      f"{row['unit']} {row['file']}:{row['line']} {outcome}"
+                      f"{' by ' + test if test else ''} ({seconds:.0f} s)", flush=True)
     print(f"    rows took {sum(seconds for *_, seconds in results):.0f} s of build and test time "
           f"in {time.monotonic() - start:.0f} s", flush=True)
     return results
