@@ -26,7 +26,7 @@ export SYNTH_MEMORY_MAX_BITS = 65536
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 export SYNTH_CANONICALIZE_TCL = $(DLP_ROOT)/syn/keep.tcl
-export DLP_KEEP_UNITS ?= dlp_rst_sync dlp_regs dlp_jobq dlp_axi dlp_rrec dlp_harq dlp_llrmem \
+export DLP_KEEP_UNITS ?= dlp_rst_sync dlp_regs dlp_jobq dlp_axi dlp_rrec dlp_rrec_ctb dlp_harq dlp_llrmem \
 	dlp_sched dlp_shift dlp_cnu dlp_cnu_lane dlp_term dlp_out dlp_enc
 
 # timing corners

@@ -8,9 +8,11 @@ import re
 import sys
 
 MACRO = re.compile(r"^fake(ram|regfile)")
-COUNT_LINE = re.compile(r"^\s*(\d+)\s+([\d.]+|-)\s+(\S+)\s*$")
-TOTAL_LINE = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+cells\s*$")
-CELL_LINE = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+(\S+)\s*$")
+NUMBER = r"[\d.]+(?:[Ee][-+]?\d+)?"
+COUNT_LINE = re.compile(rf"^\s*(\d+)\s+({NUMBER}|-)\s+(\S+)\s*$")
+CELL_LINE = re.compile(rf"^\s*(\d+)\s+({NUMBER})\s+(\S+)\s*$")
+TOP_AREA = re.compile(r"Chip area for top module '[^']*':\s*([\d.]+)")
+MODULE_AREA = re.compile(r"Chip area for module '\\?([^']*)':\s*([\d.]+)")
 SLACK_VALUE = re.compile(r"(-?\d+(?:\.\d+)?)\s*$")
 PIN_SUFFIX = re.compile(r"(\$_[A-Z0-9_]+_)?/[A-Z]+$")
 INDEX = re.compile(r"\[\d+\]")
@@ -36,14 +38,17 @@ def section(text, title):
     return body
 
 
-def read_stat(path):
-    """Hierarchical counts and areas per module, and the top module's cell totals."""
+def read_stat(path, top):
+    """Local cell count and area of every kept module, and the totals by cell type.
+
+    In the design hierarchy section of the yosys stat report, the top module carries the totals
+    and every other module its own cells without its submodules."""
     if not path.exists():
         raise ReportError(f"missing {path}")
-    body = section(path.read_text(errors="replace"), "design hierarchy")
+    text = path.read_text(errors="replace")
+    body = section(text, "design hierarchy")
 
-    # first block: module count and area including submodules
-    modules = {}
+    entries = []
     index = 0
     while index < len(body) and not COUNT_LINE.match(body[index]):
         index += 1
@@ -51,65 +56,65 @@ def read_stat(path):
         count, area, name = COUNT_LINE.match(body[index]).groups()
         if area == "-":
             raise ReportError(f"no area for module {name}, a liberty file is missing")
-        modules[name] = (int(count), float(area))
+        entries.append((name, int(count), float(area)))
         index += 1
-    if not modules:
-        raise ReportError("no module counts in the design hierarchy section")
+    if not entries or entries[0][0] != top:
+        raise ReportError(f"the design hierarchy section does not start with {top}")
 
-    # second block: totals by cell type
-    totals = None
+    match = TOP_AREA.search(text)
+    if not match:
+        raise ReportError("no chip area line for the top module")
+    total_area = float(match.group(1))
+    total_count = entries[0][1]
+
     cells = {}
     for line in body[index:]:
-        if TOTAL_LINE.match(line):
-            count, area = TOTAL_LINE.match(line).groups()
-            totals = (int(count), float(area))
-            continue
-        if totals is not None and line.strip().endswith("submodules"):
+        if line.strip().endswith("submodules"):
             break
-        if totals is not None and CELL_LINE.match(line):
+        if CELL_LINE.match(line):
             count, area, name = CELL_LINE.match(line).groups()
             cells[name] = (int(count), float(area))
-    if totals is None or not cells:
+    if not cells:
         raise ReportError("no cell totals in the design hierarchy section")
-    return modules, totals, cells
+
+    # the hierarchy section rounds large areas, the module sections do not
+    areas = {name: float(area) for name, area in MODULE_AREA.findall(text)}
+    missing = [name for name, _, _ in entries[1:] if name not in areas]
+    if missing:
+        raise ReportError(f"no chip area line for module {missing[0]}")
+    local = {name: (count, areas[name]) for name, count, _ in entries[1:]}
+    local[top] = (total_count - sum(count for count, _ in local.values()),
+                  total_area - sum(area for _, area in local.values()))
+    if local[top][0] < 0:
+        raise ReportError("module counts exceed the top total, the section layout has changed")
+    return local, (total_count, total_area), cells
 
 
-def unit_table(modules, top, fold):
-    """Cells and area per kept module, each without the kept modules listed below it.
-
-    Module names carry the instance path after '$'. Modules whose name starts with one of
-    the fold prefixes are counted in their parent instead of getting a row."""
+def unit_table(local, top, fold):
+    """Cells and area per kept module. Modules whose name starts with one of the fold prefixes
+    are counted in the nearest listed module above them. Module names carry the instance path
+    after '$'."""
     paths = {}
-    for name, figures in modules.items():
+    for name, figures in local.items():
         if name == top:
             paths[""] = (top, figures)
-        elif "$" in name:
-            base, _, path = name.partition("$")
-            prefix = f"{top}."
-            if not path.startswith(prefix):
-                raise ReportError(f"module {name} has no instance path below {top}")
-            paths[path[len(prefix):]] = (base, figures)
-        else:
-            raise ReportError(f"module {name} has no instance path")
-    if "" not in paths:
-        raise ReportError(f"top module {top} not in the design hierarchy section")
+            continue
+        base, _, path = name.partition("$")
+        prefix = f"{top}."
+        if not path.startswith(prefix):
+            raise ReportError(f"module {name} has no instance path below {top}")
+        paths[path[len(prefix):]] = (base, figures)
 
     listed = sorted(path for path, (base, _) in paths.items()
                     if path == "" or not base.startswith(fold))
-
-    def parent(path):
-        best = ""
-        for other in listed:
-            if other and other != path and path.startswith(other + "."):
-                best = max(best, other, key=len)
-        return best
-
     rows = {path: list(paths[path][1]) for path in listed}
-    for path in listed:
-        if path:
-            owner = parent(path)
-            rows[owner][0] -= paths[path][1][0]
-            rows[owner][1] -= paths[path][1][1]
+    for path, (base, (count, area)) in paths.items():
+        if path in rows:
+            continue
+        owner = max((other for other in listed if path.startswith(other + ".")),
+                    key=len, default="")
+        rows[owner][0] += count
+        rows[owner][1] += area
     return [(path or top, paths[path][0], rows[path][0], rows[path][1]) for path in listed]
 
 
@@ -208,8 +213,8 @@ def main():
 
     try:
         large_arrays, tables = flop_arrays(args.memories, args.macro_bits)
-        modules, totals, cells = read_stat(args.stat)
-        units = unit_table(modules, args.top, tuple(args.fold.split(",")))
+        local, totals, cells = read_stat(args.stat, args.top)
+        units = unit_table(local, args.top, tuple(args.fold.split(",")))
         wns = read_slack(args.sta / "wns.txt")
         tns = read_slack(args.sta / "tns.txt")
         worst = distinct(read_paths(args.sta / "paths.json"), 10)
@@ -227,7 +232,7 @@ def main():
     macros = {name: figures for name, figures in cells.items() if MACRO.match(name)}
     macro_area = sum(area for _, area in macros.values())
 
-    print("Cells by unit (kept hierarchy, each row without the rows listed below it)")
+    print("Cells by unit (kept modules, each without the units listed below it)")
     print(f"  {'instance':<40} {'module':<16} {'cells':>10} {'area um2':>12}")
     for path, base, count, area in units:
         print(f"  {path:<40} {base:<16} {count:>10} {area:>12.1f}")

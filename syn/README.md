@@ -7,7 +7,7 @@ make synth                      # full instance into build/synth
 make synth SYNTH_BUILD=build/x  # another build folder
 ```
 
-The flow writes into `build/synth/` only (results, logs, reports and objects in the ORFS layout, `sta/` with the timing reports, `summary.txt`, and `synth_time.txt` with the run time and peak memory of the flow).
+The flow writes into `build/synth/` only (results, logs, reports and objects in the ORFS layout, `sta/` with the timing reports, `summary.txt`, and `synth_time.txt` with the run time and peak memory of the flow). The summary lists the cells and area of every unit, the macros by type, WNS and TNS, the number of failing endpoints and the ten worst paths, one per pair of start and end registers with bit and instance indices folded. `report.py` exits with an error when a report or one of its sections is missing or cannot be read.
 
 ## Flow
 
@@ -16,12 +16,16 @@ The flow writes into `build/synth/` only (results, logs, reports and objects in 
 | `config.mk` | ORFS design configuration, shared with the layout flow |
 | `constraints.sdc` | Clock, port delays and false paths |
 | `keep.tcl` | Marks the unit modules to keep their hierarchy |
-| `sta.tcl` | OpenSTA script of the slow-corner timing run |
+| `sta.tcl` | OpenROAD script of the slow-corner timing run |
 | `report.py` | Reads the reports and prints the summary |
 | `sim/` | Simulation models of the register-file macros, to run the testbench over the macro mapping |
 | `elab.tcl` | Structural checks of `make elab` (not part of synthesis) |
 
 The design is read by the slang front end with `SYNTHESIS` and `DLP_RAM_MACROS` defined and without the bound checkers. Synthesis is hierarchical. The units (`dlp_regs`, `dlp_jobq`, `dlp_axi`, `dlp_rrec`, `dlp_harq`, `dlp_llrmem`, `dlp_sched`, `dlp_shift`, `dlp_cnu` with its lanes, `dlp_term`, `dlp_out`, `dlp_enc` once present) and the reset synchronizer keep their own modules, and everything else is flattened into its parent. Yosys runs without its internal ABC pass (`SYNTH_ARGS = -noabc`) and without the platform adder map, so ORFS maps the logic in its own ABC step with the clock period from the SDC. The libraries are those of the WC corner (RVT, SS, 0.63 V, 100 C), which is also the corner of the timing run.
+
+After synthesis, `sta.tcl` loads the netlist into OpenROAD and times it with its OpenSTA engine at the WC corner. Yosys buffers only inside each kept module, so a net that fans out across module ports or into macro pins (an enable into all 384 check-node lanes, a read enable into 240 register files) is left as one gate driving thousands of pins. Before timing, every net with more than 16 loads except the clock and the two reset nets is therefore split into a balanced tree of `BUFx4_ASAP7_75t_R`, at most 16 loads per net. There is no placement, so wires are ideal and the figures are a lower bound on the delays after layout. OpenROAD's own `repair_design` is not used here, because without placement it only resizes cells and its pre-placement mode takes over an hour on this netlist.
+
+Synthesis maps each kept module on its own, so ABC sees every module input as arriving at the clock edge. A path that crosses modules can therefore come out of synthesis slower than its logic depth suggests, which the layout flow's timing repair addresses.
 
 The read-only tables of the schedule and the base graphs are inferred as memories and then mapped to logic. Because the flow's memory check (`SYNTH_MEMORY_MAX_BITS`) counts them as well, its limit is raised, and `report.py` fails the run when an array with a write port above 4,096 bits remains in flops.
 
