@@ -259,7 +259,9 @@ module dlp_jobq_ring
 
   always_comb begin
     for (int unsigned idx = 0; idx < JOBS; idx++) begin
+      // a record granted this cycle has already taken its aborted bit, so its job is not offered
       job_claimable[idx] = job_q[idx].valid && job_q[idx].arrived && !job_q[idx].fetch_err
+          && !(rec_grant_i && done_idx == job_idx_t'(idx))
           && !job_q[idx].claimed && !job_q[idx].rec_issued;
       job_tag[idx] = job_q[idx].tag;
     end
