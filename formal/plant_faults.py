@@ -29,6 +29,10 @@ FAULTS = [
      "if (!found && job_claimable_i[idx] && job_tag_i[idx] == abort_in_tag_q) begin",
      "if (job_claimable_i[idx] && job_tag_i[idx] == abort_in_tag_q) begin",
      "an abort claims every claimable job with its tag"),
+    ("jobq_abort_resolved", "rtl/job/dlp_jobq_ring.sv",
+     "          && !(rec_grant_i && done_idx == job_idx_t'(idx))\n",
+     "",
+     "an abort claims a job in the cycle its record is granted"),
     ("jobq_dispatch", "rtl/job/dlp_jobq_disp.sv",
      "assign start_ok  = (!desc_q.fence || fence_clear_i) && (op_encode ? enc_room_i : dec_room_i);",
      "assign start_ok  = (op_encode ? enc_room_i : dec_room_i);",
@@ -63,7 +67,7 @@ def main():
         target = copy / path
         source = target.read_text()
         if source.count(text) != 1:
-            print(f"faults: {prop:15s} pattern not found in {path}, not run")
+            print(f"faults: {prop:19s} pattern not found in {path}, not run")
             missed += 1
             continue
         target.write_text(source.replace(text, fault))
@@ -75,9 +79,10 @@ def main():
             config = sby.read_text()
             for define in ("-D FV_JOBQ_INV ", "-D FV_SCHED_INV "):
                 config = config.replace(define, "")
-            config = config.replace("kind: mode prove", "kind: mode bmc")
-            config = config.replace("kind: depth 6", f"kind: depth {BOUNDED_DEPTH}")
-            config = config.replace("kind: smtbmc yices", "kind: abc bmc3")
+            for tag, depth in (("kind", 6), ("deep", 12)):
+                config = config.replace(f"{tag}: mode prove", f"{tag}: mode bmc")
+                config = config.replace(f"{tag}: depth {depth}", f"{tag}: depth {BOUNDED_DEPTH}")
+                config = config.replace(f"{tag}: smtbmc yices", f"{tag}: abc bmc3")
             sby.write_text(config)
         result = subprocess.run([sys.executable, str(copy / "formal" / "run_formal.py"),
                                  "--build", str(copy / "out"), "--only", prop],
@@ -89,7 +94,7 @@ def main():
         if not caught:
             missed += 1
         verdict = "caught by " + ", ".join(failed) if caught else "MISSED"
-        print(f"faults: {prop:15s} {what}: {verdict}")
+        print(f"faults: {prop:19s} {what}: {verdict}")
     print(f"faults: {missed} missed")
     return 1 if missed else 0
 
