@@ -58,7 +58,14 @@ module dlp_jobq_chk
     input dlp_job_rec_t                    rec_o,
     input logic           [AXI_ADDR_W-1:0] rec_addr_o,
     input logic                            log_abort_valid_o,
-    input dlp_err_entry_t                  log_abort_o
+    input dlp_err_entry_t                  log_abort_o,
+
+    // aborts not yet resolved
+    input logic                         abort_in_valid_i,
+    input logic [TAG_W-1:0]             abort_in_tag_i,
+    input logic [      3:0][TAG_W+16:0] abort_table_i,
+    input logic [      3:0]             job_claimed_i,
+    input logic [      3:0][ TAG_W-1:0] job_tag_i
 );
 
   // slots complete in order
@@ -276,6 +283,34 @@ module dlp_jobq_chk
       && (!log_abort_valid_o
       || FV_CREDIT_W'(fv_drop_spend) <= fv_abort_credit_q[log_abort_o.tag]));
 
+  // jobq_abort_resolved, every abort is pending, claimed for a record to come, or spent
+  localparam int unsigned FV_POS_W = 16;
+
+  logic [(1<<TAG_W)-1:0][FV_CREDIT_W-1:0] fv_abort_held;
+  logic [FV_JOBS-1:0] fv_job_held;
+
+  // a table entry of dlp_jobq_abort is its valid bit, tag and position, in that order
+  always_comb begin
+    fv_abort_held = '0;
+    fv_abort_held[abort_in_tag_i] = FV_CREDIT_W'(abort_in_valid_i);
+    for (int entry = 0; entry < 4; entry++) begin
+      fv_abort_held[abort_table_i[entry][FV_POS_W+:TAG_W]] =
+          fv_abort_held[abort_table_i[entry][FV_POS_W+:TAG_W]]
+          + FV_CREDIT_W'(abort_table_i[entry][FV_POS_W+TAG_W]);
+    end
+
+    // only the oldest job can have its record issued
+    for (int idx = 0; idx < FV_JOBS; idx++) begin
+      fv_job_held[idx] = job_valid_i[idx] && job_claimed_i[idx]
+          && !(done_rec_issued_i && done_pos_i[FV_JOB_W-1:0] == FV_JOB_W'(idx));
+      fv_abort_held[job_tag_i[idx]] = fv_abort_held[job_tag_i[idx]]
+          + FV_CREDIT_W'(fv_job_held[idx]);
+    end
+  end
+
+  a_abort_resolved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fv_abort_credit_q == fv_abort_held);
+
   // jobq_dispatch, starts in ring order over both engines
   logic fv_started_q;
   logic [15:0] fv_start_pos_q;
@@ -392,5 +427,10 @@ bind dlp_jobq_ring dlp_jobq_chk u_jobq_chk (
     .rec_o             (rec_o),
     .rec_addr_o        (rec_addr_o),
     .log_abort_valid_o (log_abort_valid_o),
-    .log_abort_o       (log_abort_o)
+    .log_abort_o       (log_abort_o),
+    .abort_in_valid_i  (u_abort.abort_in_valid_q),
+    .abort_in_tag_i    (u_abort.abort_in_tag_q),
+    .abort_table_i     (u_abort.abort_q),
+    .job_claimed_i     ({job_q[3].claimed, job_q[2].claimed, job_q[1].claimed, job_q[0].claimed}),
+    .job_tag_i         (job_tag)
 );
