@@ -198,6 +198,22 @@ def count_lines(path):
     return [line for line in path.read_text(errors="replace").splitlines() if line.strip()]
 
 
+FAILING_LINE = re.compile(r"^\S+ \(\S+\)\s+-?[\d.]+\s+-?[\d.]+\s+-[\d.]+ \(VIOLATED\)$")
+FAILING_HEADER = re.compile(r"^(max_delay/setup group \S+|Required\s+Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+)$")
+
+
+def read_failing(path):
+    """Endpoints with negative setup slack, one line each in the end format of report_checks."""
+    failing = []
+    for line in count_lines(path):
+        text = line.strip()
+        if FAILING_LINE.match(text):
+            failing.append(text)
+        elif not FAILING_HEADER.match(text):
+            raise ReportError(f"unparsed line in {path}: {text[:80]}")
+    return failing
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--stat", required=True, type=pathlib.Path)
@@ -218,8 +234,7 @@ def main():
         wns = read_slack(args.sta / "wns.txt")
         tns = read_slack(args.sta / "tns.txt")
         worst = distinct(read_paths(args.sta / "paths.json"), 10)
-        failing = [line for line in count_lines(args.sta / "failing.txt")
-                   if SLACK_VALUE.search(line) and "(VIOLATED)" in line]
+        failing = read_failing(args.sta / "failing.txt")
         setup = args.sta / "check_setup.txt"
         if not setup.exists():
             raise ReportError(f"missing {setup}")
