@@ -387,12 +387,287 @@ def tool_stamp():
     return "cache format 2\n" + "".join(versions)
 
 
+# schemata
+
+SELECT = "dlp_mutant_pkg::sel"
+PACKAGE_FILE = "rtl/pkg/dlp_pkg.sv"
+SELECTOR_PACKAGE = """package dlp_mutant_pkg;
+
+  function automatic int unsigned plusarg();
+    int unsigned value;
+    if (!$value$plusargs("dlp_mutant=%d", value)) begin
+      value = 0;
+    end
+    $display("dlp_mutant %0d", value);
+    return value;
+  endfunction
+
+  int unsigned sel = plusarg();
+
+endpackage
+"""
+ENDS_STATEMENT = re.compile(r"(;|\bbegin(\s*:\s*\w+)?|\bend(\s*:\s*\w+)?|\bendcase|\belse|:"
+                            r"|\balways_comb|\balways_ff\b.*\))$")
+HEADER = re.compile(r"^((end\s+)?(else\s+)?(if|for|foreach|while|repeat)\b"
+                    r"|(unique\s+|priority\s+)?case[zx]?\s*\()")
+LVALUE = r"[A-Za-z_]\w*(?:\s*\[[^\]]*\])*(?:\.\w+(?:\s*\[[^\]]*\])*)*"
+IF_FORM = re.compile(r"^((?:end\s+)?(?:else\s+)?if\s*)\((.*)\)(\s*begin(?:\s*:\s*\w+)?)$")
+ASSIGN_FORM = re.compile(r"^assign\s+([\w.\[\]:+\-\s']+?)\s*=(?!=)\s*(.*);$")
+STATEMENT_FORM = re.compile(rf"^(?:{LVALUE}\s*(?:<=|=)(?!=)|return\b).*;$")
+LABEL_FORM = re.compile(r"^[\w' {},]+$")
+
+
+def code_of(line):
+    position = line.find("//")
+    return (line if position < 0 else line[:position]).strip()
+
+
+def balance(text):
+    """Open minus closed brackets, or None when a bracket closes before it opens."""
+    depth = 0
+    for char in text:
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+            if depth < 0:
+                return None
+    return depth
+
+
+def ends_statement(text):
+    return bool(ENDS_STATEMENT.search(text)) or (
+        bool(HEADER.match(text)) and text.endswith(")") and balance(text) == 0)
+
+
+def statement_span(lines, index):
+    """(first, last) line indices of the statement that holds line index, or None."""
+    first = index
+    while first > 0:
+        previous = code_of(lines[first - 1])
+        if not previous or ends_statement(previous):
+            break
+        first -= 1
+    last = index
+    while last < len(lines) and last - first < 16:
+        text = " ".join(code_of(line) for line in lines[first:last + 1])
+        if balance(text) == 0 and re.search(r"(;|\bbegin(\s*:\s*\w+)?)$", text):
+            return first, last
+        last += 1
+    return None
+
+
+def top_level_colon(text):
+    """Index of the colon that ends a case label, or -1."""
+    depth = 0
+    for position, char in enumerate(text):
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0 and char in "?=":
+            return -1
+        elif depth == 0 and char == ":" and text[position + 1:position + 2] != ":" \
+                and text[position - 1:position] != ":":
+            return position
+    return -1
+
+
+def decompose(text):
+    """The form of one statement: (kind, fixed part, guarded part), or None."""
+    match = IF_FORM.match(text)
+    if match and balance(match.group(2)) == 0:
+        return "if", (match.group(1), match.group(3)), match.group(2).strip()
+    match = ASSIGN_FORM.match(text)
+    if match and balance(match.group(1)) == 0:
+        return "assign", match.group(1).strip(), match.group(2).strip()
+    colon = top_level_colon(text)
+    label, statement = ("", text) if colon < 0 else (text[:colon].strip(),
+                                                       text[colon + 1:].strip())
+    if label and (label == "default" or not LABEL_FORM.match(label)):
+        return None
+    if STATEMENT_FORM.match(statement):
+        return "statement", label, statement
+    return None
+
+
+def signed_names(tree):
+    """Names declared signed anywhere in the RTL, and the names declared with a signed type."""
+    names, types = set(), set()
+    lines = [code_of(line) for path in sorted((tree / "rtl").rglob("*.sv"))
+             for line in path.read_text().splitlines()]
+    for line in lines:
+        for name in re.findall(r"(?<!\$)\bsigned\b\s*(?:\[[^\]]*\]\s*)*([A-Za-z_]\w*)", line):
+            (types if re.match(r"typedef\b", line) else names).add(name)
+    for line in lines:
+        for name in types:
+            names.update(re.findall(rf"\b{re.escape(name)}\s+(?:\[[^\]]*\]\s*)*([A-Za-z_]\w*)",
+                                    line))
+    return names | types
+
+
+def guard(group, lines, signed):
+    """Guarded text of one statement that holds the given rows, or the reason it cannot be."""
+    first, last = group["span"]
+    old_text = " ".join(code_of(line) for line in lines[first:last + 1])
+    old = decompose(old_text)
+    if old is None:
+        return None, "not an assignment, return or if condition"
+    variants = []
+    for row in group["rows"]:
+        changed = list(lines[first:last + 1])
+        changed[row["index"] - first] = row["new"]
+        new = decompose(" ".join(code_of(line) for line in changed))
+        if new is None:
+            return None, "the new text does not keep the statement's form"
+        variants.append((int(row["id"][1:]), new))
+    kind, fixed, body = old
+    if any(new[0] != kind for _, new in variants):
+        return None, "the new text does not keep the statement's form"
+
+    operands = [body] + [new[2] for _, new in variants]
+    if kind == "statement":
+        labels = {new[1] for _, new in variants} | {fixed}
+        bodies = {new[2] for _, new in variants} | {body}
+        if len(labels) > 1 and len(bodies) > 1:
+            return None, "both the case label and its statement change"
+        if len(labels) > 1:
+            kind = "label"
+            operands = [fixed] + [new[1] for _, new in variants]
+    elif any(new[1] != fixed for _, new in variants):
+        return None, "the assigned name or the if keyword changes"
+
+    # a conditional operator is unsigned unless both operands are signed
+    if kind in ("assign", "label"):
+        words = set(re.findall(r"[A-Za-z_$]\w*", " ".join(operands)))
+        if words & signed or "$signed" in words or re.search(r"'s[bodh]", " ".join(operands)):
+            return None, "signed operands, which a conditional operator would make unsigned"
+        if any(operand.startswith("'{") for operand in operands):
+            return None, "an assignment pattern, which has no type inside a conditional operator"
+
+    if kind == "if":
+        chain = "".join(f"({SELECT} == {number}) ? (|({new[2]})) : " for number, new in variants)
+        return f"{fixed[0]}({chain}(|({body}))){fixed[1]}", "if condition"
+    if kind == "assign":
+        chain = "".join(f"({SELECT} == {number}) ? ({new[2]}) : " for number, new in variants)
+        return f"assign {fixed} = {chain}({body});", "continuous assignment"
+    if kind == "label":
+        chain = "".join(f"({SELECT} == {number}) ? ({new[1]}) : " for number, new in variants)
+        return f"({chain}({fixed})): {body}", "case label"
+    chain = "".join(f"if ({SELECT} == {number}) begin {new[2]} end else "
+                    for number, new in variants)
+    label = f"{fixed}: " if fixed else ""
+    return f"{label}{chain}begin {body} end", "procedural statement"
+
+
+class Schemata:
+    """One copy of the tree in which every guarded row is selected at run time by
+    +dlp_mutant=<number>, and is the old text under any other number."""
+
+    def __init__(self, tree, rows):
+        self.tree = tree
+        self.guarded = {}
+        self.own_build = {}
+        self.gone = []
+        self.groups = []
+        self.originals = {}
+        for row in rows:
+            self.place(row)
+        signed = signed_names(tree)
+        for group in self.groups:
+            self.apply(group, signed)
+
+        # the package follows dlp_pkg in its file, so that no line of the file moves
+        package = tree / PACKAGE_FILE
+        package.write_text(package.read_text() + "\n" + SELECTOR_PACKAGE)
+
+    def place(self, row):
+        path = self.tree / row["file"]
+        if path not in self.originals:
+            if not path.exists():
+                self.gone.append(row)
+                return
+            self.originals[path] = path.read_text().splitlines()
+        lines = self.originals[path]
+        number = locate(row, lines)
+        if number is None:
+            self.gone.append(row)
+            return
+        span = statement_span(lines, number - 1)
+        if span is None:
+            self.own_build[row["id"]] = "no statement end found"
+            return
+        entry = dict(row, index=number - 1, new=lines[number - 1][:len(lines[number - 1])
+                     - len(lines[number - 1].lstrip())] + row["new"])
+        for group in self.groups:
+            if group["path"] == path and group["span"] == span:
+                group["rows"].append(entry)
+                return
+        self.groups.append({"path": path, "span": span, "rows": [entry]})
+
+    def apply(self, group, signed):
+        lines = self.originals[group["path"]]
+        text, form = guard(group, lines, signed)
+        if text is None:
+            for row in group["rows"]:
+                self.own_build[row["id"]] = form
+            return
+        group["text"] = text
+        for row in group["rows"]:
+            self.guarded[row["id"]] = form
+        self.write(group["path"])
+
+    def write(self, path):
+        lines = list(self.originals[path])
+        for group in self.groups:
+            if group["path"] != path or "text" not in group:
+                continue
+            first, last = group["span"]
+            indent = lines[first][:len(lines[first]) - len(lines[first].lstrip())]
+            # the guarded statement takes one line, so that every line keeps its number
+            lines[first] = indent + group["text"]
+            for index in range(first + 1, last + 1):
+                lines[index] = ""
+        path.write_text("\n".join(lines) + "\n")
+
+    def check(self):
+        """Elaborate the copy with slang; a row whose guard does not elaborate (a parameter,
+        a generate condition, a constant function) falls back to its own build."""
+        for _ in range(len(self.groups) + 1):
+            result = subprocess.run(["slang", "-q", "-f", "rtl/dlp_top.f", "--top", "dlp_top"],
+                                    cwd=self.tree, capture_output=True, text=True)
+            errors = re.findall(r"^([^\s:]+):(\d+):\d+: error: (.*)$",
+                                result.stdout + result.stderr, re.M)
+            if result.returncode == 0 and not errors:
+                return
+            failed = set()
+            for name, number, message in errors:
+                for group in self.groups:
+                    if "text" in group and group["path"] == (self.tree / name) \
+                            and group["span"][0] == int(number) - 1:
+                        failed.add(id(group))
+                        group["reason"] = f"does not elaborate guarded: {message}"
+            if not failed:
+                sys.exit("mutants: the selector copy does not elaborate with slang:\n"
+                         + (result.stdout + result.stderr)[-3000:])
+            for group in self.groups:
+                if id(group) in failed:
+                    del group["text"]
+                    for row in group["rows"]:
+                        self.guarded.pop(row["id"], None)
+                        self.own_build[row["id"]] = group["reason"]
+                    self.write(group["path"])
+        sys.exit("mutants: the selector copy does not elaborate with slang")
+
+
 # runs
 
 BUILD_ERROR = re.compile(r"%Error: Exiting due to|%Error-|\.(cpp|h):\d+:\d+: error:")
 FAILURE_TEXT = re.compile(r"^\s*FAIL(ED)?\b|%Error|%Fatal|Assertion failed", re.M)
 SOURCES = ("rtl", "dv", "scripts", "syn", "Makefile")
 TB_BIN = pathlib.Path("build/tb/obj/Vtb_top")
+# builds that elaborate the whole 384-lane core, of which the stage runs one at a time
+LARGE_BUILDS = ("tb-build", "unit-dlp_sched")
 
 
 def is_waived(row):
@@ -409,73 +684,97 @@ def memory_slots():
 
 
 class Runner:
-    """Mutant runs on copies of the committed tree, after one unmutated run of every test."""
+    """Mutant runs on the selector copy of the committed tree, after one run of every test
+    with no row selected. Rows that cannot be guarded get a copy and a build of their own."""
 
     def __init__(self, args):
         self.jobs = max(1, args.jobs or len(os.sched_getaffinity(0)))
         self.builds = max(1, min(self.jobs, args.build_jobs or memory_slots()))
         self.build_slots = threading.Semaphore(self.builds)
+        self.large_build = threading.Lock()
+        self.compile_jobs = args.compile_jobs or self.jobs
         self.timeout = args.timeout
         self.deadline = time.monotonic() + args.stage_limit
         self.keep = args.keep
         self.tree = WORK / "tree"
         self.base = WORK / "base"
         self.cache = WORK / "objcache"
+        self.schemata = None
+        self.cached = set()
         self.baseline = {}
-        self.env = dict(os.environ, OBJCACHE=f"{sys.executable} {pathlib.Path(__file__).resolve()}"
-                        " objcache", DLP_OBJCACHE=str(self.cache),
-                        DLP_OBJCACHE_SLOTS=str(self.jobs), TB_JOBS=str(self.jobs),
-                        PATH=f"{WORK / 'bin'}{os.pathsep}{os.environ.get('PATH', '')}")
-        self.env.pop("MAKEFLAGS", None)
-        self.env.pop("MFLAGS", None)
-        self.env.pop("BUILD", None)
+        self.binaries = {}
+        self.env = dict(os.environ)
+        for name in ("MAKEFLAGS", "MFLAGS", "BUILD"):
+            self.env.pop(name, None)
+        self.cache_env = dict(self.env, OBJCACHE=f"{sys.executable} "
+                              f"{pathlib.Path(__file__).resolve()} objcache",
+                              DLP_OBJCACHE=str(self.cache),
+                              DLP_OBJCACHE_SLOTS=str(self.compile_jobs),
+                              PATH=f"{WORK / 'bin'}{os.pathsep}{os.environ.get('PATH', '')}")
 
     def limit(self):
         """Seconds a build or a test may take: its own limit, cut at the end of the stage."""
         return max(1, min(self.timeout, self.deadline - time.monotonic()))
 
-    def make(self, tree, goals, log):
-        command = ["make", "--no-print-directory", "BUILD=build", "VECTOR_DIR=build/vectors",
-                   "SEED=1", f"TB_JOBS={self.jobs}"] + goals
-        env = dict(self.env, DLP_MUTANT_TREE=str(tree), DLP_BASE_TREE=str(self.base))
+    def call(self, command, cwd, log, env):
         limit = self.limit()
         with open(log, "w") as handle:
             try:
-                return subprocess.run(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT,
+                return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                       env=env, timeout=limit).returncode
             except subprocess.TimeoutExpired:
                 handle.write(f"\ntime-out after {limit:.0f} s\n")
                 return None
 
-    def run_tb(self, tree, test, log):
-        vectors = self.base / "build" / "vectors" / f"{test}_s1"
-        scenario = self.base / "build" / "tb" / "cases" / f"{test}_s1" / f"{test}.json"
-        limit = self.limit()
-        with open(log, "w") as handle:
-            try:
-                return subprocess.run(["dv/tb/run_test.sh", str(TB_BIN), test, "1", str(vectors),
-                                       str(scenario)], cwd=tree, stdout=handle,
-                                      stderr=subprocess.STDOUT, env=self.env,
-                                      timeout=limit).returncode
-            except subprocess.TimeoutExpired:
-                handle.write(f"\ntime-out after {limit:.0f} s\n")
-                return None
+    def make(self, tree, goals, log, cached=False, extra=()):
+        command = ["make", "--no-print-directory", "BUILD=build", "VECTOR_DIR=build/vectors",
+                   "SEED=1", f"TB_JOBS={self.compile_jobs}"] + list(extra) + goals
+        env = dict(self.cache_env if cached else self.env, DLP_MUTANT_TREE=str(tree),
+                   DLP_BASE_TREE=str(self.base))
+        return self.call(command, tree, log, env)
 
-    def unpack(self):
+    @contextlib.contextmanager
+    def building(self, goal, waits=None):
+        begin = time.monotonic()
+        with contextlib.ExitStack() as stack:
+            if goal in LARGE_BUILDS:
+                stack.enter_context(self.large_build)
+            stack.enter_context(self.build_slots)
+            if waits is not None:
+                waits.append(time.monotonic() - begin)
+            yield
+
+    def unpack(self, rows, tests):
         shutil.rmtree(self.tree, ignore_errors=True)
         self.tree.mkdir(parents=True)
         archive = subprocess.run(["git", "archive", "--format=tar", "HEAD"] + list(SOURCES),
                                  cwd=ROOT, capture_output=True, check=True)
         subprocess.run(["tar", "-x", "-C", str(self.tree)], input=archive.stdout, check=True)
+        if shutil.which("verilator") is None or shutil.which("slang") is None:
+            sys.exit("mutants: verilator and slang must be on PATH")
 
+        shutil.rmtree(self.base, ignore_errors=True)
+        shutil.copytree(self.tree, self.base, symlinks=True)
+        self.schemata = Schemata(self.base, rows)
+        self.schemata.check()
+        for row in rows:
+            if row["id"] in self.schemata.guarded:
+                print(f"    {row['id']} guarded, {self.schemata.guarded[row['id']]}", flush=True)
+            elif row["id"] in self.schemata.own_build:
+                print(f"    {row['id']} own build: {self.schemata.own_build[row['id']]}",
+                      flush=True)
+        # only the builds that a row of its own rebuilds go through the object cache
+        self.cached = {self.goal(test) for row in rows if row["id"] in self.schemata.own_build
+                       for test in tests[row["id"]]}
+        if self.cached:
+            self.prepare_cache()
+
+    def prepare_cache(self):
         # with -j, Verilator groups its .cpp files into one per job, and a mutant would then
-        # recompile a whole group, so every build runs through a wrapper that turns grouping off
-        real = shutil.which("verilator")
-        if real is None:
-            sys.exit("mutants: verilator is not on PATH")
+        # recompile a whole group, so the cached builds run through a wrapper without grouping
         wrapper = WORK / "bin" / "verilator"
         wrapper.parent.mkdir(parents=True, exist_ok=True)
-        wrapper.write_text(f'#!/bin/sh\nexec "{real}" --output-groups 0 "$@"\n')
+        wrapper.write_text(f'#!/bin/sh\nexec "{shutil.which("verilator")}" --output-groups 0 "$@"\n')
         wrapper.chmod(0o755)
 
         # a new tool version starts a new cache
@@ -486,36 +785,43 @@ class Runner:
             self.cache.mkdir(parents=True)
             stamp_file.write_text(stamp)
 
-    def copy_tree(self, name):
-        work = WORK / name
-        shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(self.tree, work, symlinks=True)
-        return work
+    @staticmethod
+    def goal(test):
+        return test if test.startswith("unit-") else "tb-build"
 
     def start_baseline(self, tests, pool):
-        """Build and run every named test once without a mutant; returns a future per test
-        that tells whether it passed, which its rows wait for."""
-        self.base = self.copy_tree("base")
+        """Build the selector copy and run every named test on it with no row selected;
+        returns a future per test that tells whether it passed, which its rows wait for."""
         logs = self.base / "logs"
-        logs.mkdir()
+        logs.mkdir(exist_ok=True)
 
         def tb_build():
-            with self.build_slots:
-                return self.make(self.base, ["tb-build"], logs / "tb-build.log") == 0
+            with self.building("tb-build"):
+                return self.make(self.base, ["tb-build"], logs / "tb-build.log",
+                                 cached="tb-build" in self.cached) == 0
 
         def vectors(test):
             return self.make(self.base, [f"tb-vectors-{test}"], logs / f"vectors-{test}.log") == 0
 
         def tb_test(test, built, made):
-            ok = built.result() and made.result() \
-                and self.run_tb(self.base, test, logs / f"{test}.log") == 0
-            return self.report_baseline(test, ok, logs)
+            if not built.result():
+                return self.report_baseline(test, "build error", logs / "tb-build.log")
+            if not made.result():
+                return self.report_baseline(test, "no vectors", logs / f"vectors-{test}.log")
+            status = self.run_tb(self.base, TB_BIN, test, logs / f"{test}.log")
+            log = self.base / "build" / "tb" / "logs" / f"{test}_s1.log"
+            return self.report_baseline(test, self.judge(status, log, 0), log)
 
         def unit_test(test):
-            with self.build_slots:
-                status = self.make(self.base, [test], logs / f"{test}.log")
-            text = (logs / f"{test}.log").read_text(errors="replace")
-            return self.report_baseline(test, status == 0 and not FAILURE_TEXT.search(text), logs)
+            log = logs / f"{test}.log"
+            with self.building(test):
+                status = self.make(self.base, [test], log, cached=test in self.cached)
+            outcome = self.judge(status, log, 0, unit=True)
+            if outcome == "passed":
+                self.binaries[test] = self.bench_binaries(test)
+                if not self.binaries[test]:
+                    outcome = "no bench binary found"
+            return self.report_baseline(test, outcome, log)
 
         # a task only waits for tasks submitted before it, so the pool cannot stall
         tb_tests = [test for test in tests if not test.startswith("unit-")]
@@ -527,13 +833,155 @@ class Runner:
             self.baseline[test] = pool.submit(tb_test, test, built, made[test])
         return self.baseline
 
-    def report_baseline(self, test, ok, logs):
-        if not ok:
-            print(f"    {test} fails without a mutant (log {logs.relative_to(ROOT)})", flush=True)
-        return ok
+    def judge(self, status, log, selector, unit=False):
+        """passed, failed, time-out, build error, or the selector not seen in the run."""
+        text = log.read_text(errors="replace") if log.exists() else ""
+        if status is None:
+            return "time-out"
+        if unit and status != 0 and BUILD_ERROR.search(text):
+            return "build error"
+        if not re.search(rf"^dlp_mutant {selector}$", text, re.M):
+            return "selector not seen"
+        if status != 0 or (unit and FAILURE_TEXT.search(text)):
+            return "failed"
+        return "passed"
 
-    def apply(self, row, work):
+    def report_baseline(self, test, outcome, log):
+        if outcome != "passed":
+            print(f"    {test} {outcome} with no row selected (log {log.relative_to(ROOT)})",
+                  flush=True)
+        return outcome == "passed"
+
+    def bench_binaries(self, test):
+        """The simulation binaries that a bench's recipe runs, from a dry run of it."""
+        result = subprocess.run(["make", "-n", "--no-print-directory", "BUILD=build", "SEED=1",
+                                 test], cwd=self.base, capture_output=True, text=True,
+                                env=self.env)
+        binaries = []
+        for line in result.stdout.replace("\\\n", " ").splitlines():
+            words = line.split()
+            if words and (self.base / words[0]).is_file() and os.access(self.base / words[0],
+                                                                         os.X_OK) \
+                    and words[0].startswith("build/"):
+                binaries.append(words[0])
+        return binaries
+
+    def run_tb(self, tree, binary, test, log):
+        vectors = self.base / "build" / "vectors" / f"{test}_s1"
+        scenario = self.base / "build" / "tb" / "cases" / f"{test}_s1" / f"{test}.json"
+        return self.call(["dv/tb/run_test.sh", str(binary), test, "1", str(vectors),
+                          str(scenario)], tree, log, self.env)
+
+    def row_folder(self, row):
+        """A folder that shares the selector copy's sources and binaries, and whose own
+        build folder holds the row's logs and vectors."""
+        work = WORK / row["id"]
+        shutil.rmtree(work, ignore_errors=True)
+        work.mkdir(parents=True)
+        for entry in SOURCES:
+            (work / entry).symlink_to(self.base / entry)
+        return work
+
+    def selector_wrapper(self, work, binary, number):
+        wrapper = work / binary
+        wrapper.parent.mkdir(parents=True, exist_ok=True)
+        wrapper.write_text(f'#!/bin/sh\nexec "{self.base / binary}" +dlp_mutant={number} "$@"\n')
+        wrapper.chmod(0o755)
+
+    def run_row(self, row, tests):
+        """(outcome, test, seconds without the wait for a build slot); the outcome is killed,
+        survived, build error, time-out, line gone or a test that fails without the mutant."""
+        waits = [0.0]
+        start = time.monotonic()
+        if start >= self.deadline:
+            return "not run within the stage limit", "", 0.0
+        if row in self.schemata.gone:
+            return "line gone", "", 0.0
+        try:
+            if row["id"] in self.schemata.guarded:
+                outcome, test = self.attempt_guarded(row, tests)
+            else:
+                outcome, test = self.attempt_own(row, tests, waits)
+            return outcome, test, time.monotonic() - start - sum(waits)
+        finally:
+            work = WORK / row["id"]
+            if not self.keep and (work / "build").exists() and row["id"] in self.schemata.own_build:
+                shutil.rmtree(work / "build", ignore_errors=True)
+
+    def attempt_guarded(self, row, tests):
+        """Runs the row's tests with its selector, in order until one fails."""
+        number = int(row["id"][1:])
+        work = self.row_folder(row)
+        unusable = [test for test in tests if not self.baseline[test].result()]
+        for test in tests:
+            if test in unusable:
+                continue
+            log = work / f"{test}.log"
+            if test.startswith("unit-"):
+                for binary in self.binaries[test]:
+                    self.selector_wrapper(work, binary, number)
+                old = [argument for binary in self.binaries[test] for argument in ("-o", binary)]
+                status = self.make(work, [test], log, extra=old)
+                outcome = self.judge(status, log, number, unit=True)
+            else:
+                self.selector_wrapper(work, TB_BIN, number)
+                status = self.run_tb(work, TB_BIN, test, log)
+                outcome = self.judge(status, work / "build" / "tb" / "logs" / f"{test}_s1.log",
+                                     number)
+            if outcome == "failed":
+                return "killed", test
+            if outcome != "passed":
+                return outcome, test
+        if unusable:
+            return "test fails unmutated", unusable[0]
+        return "survived", ""
+
+    def attempt_own(self, row, tests, waits):
+        """Builds a copy of the selector tree with the row's plain fault and runs its tests,
+        in order until one fails."""
+        work = WORK / row["id"]
+        shutil.rmtree(work, ignore_errors=True)
+        work.mkdir(parents=True)
+        for entry in SOURCES:
+            source = self.base / entry
+            if source.is_dir():
+                shutil.copytree(source, work / entry, symlinks=True)
+            else:
+                shutil.copyfile(source, work / entry)
+        if not self.apply(row, work):
+            return "line gone", ""
+        unusable = [test for test in tests if not self.baseline[test].result()]
+        for test in tests:
+            if test in unusable:
+                continue
+            log = work / f"{test}.log"
+            if test.startswith("unit-"):
+                with self.building(test, waits):
+                    status = self.make(work, [test], log, cached=True)
+                outcome = self.judge(status, log, 0, unit=True)
+            else:
+                if not (work / TB_BIN).exists():
+                    with self.building("tb-build", waits):
+                        status = self.make(work, ["tb-build"], work / "tb-build.log", cached=True)
+                    if status is None:
+                        return "time-out", test
+                    if status != 0:
+                        return "build error", test
+                status = self.run_tb(work, TB_BIN, test, log)
+                outcome = self.judge(status, work / "build" / "tb" / "logs" / f"{test}_s1.log", 0)
+            if outcome == "failed":
+                return "killed", test
+            if outcome != "passed":
+                return outcome, test
+        if unusable:
+            return "test fails unmutated", unusable[0]
+        return "survived", ""
+
+    @staticmethod
+    def apply(row, work):
         target = work / row["file"]
+        if not target.exists():
+            return False
         lines = target.read_text().splitlines(keepends=True)
         number = locate(row, lines)
         if number is None:
@@ -543,66 +991,6 @@ class Runner:
         lines[number - 1] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
         return True
-
-    @contextlib.contextmanager
-    def building(self, waits):
-        begin = time.monotonic()
-        with self.build_slots:
-            waits.append(time.monotonic() - begin)
-            yield
-
-    def run_row(self, row, tests):
-        """(outcome, test, seconds without the wait for a build slot); the outcome is killed,
-        survived, build error, time-out, line gone or a test that fails without the mutant."""
-        waits = [0.0]
-        start = time.monotonic()
-        if start >= self.deadline:
-            return "not run within the stage limit", "", 0.0
-        work = self.copy_tree(row["id"])
-        try:
-            outcome, test = self.attempt(row, tests, work, waits)
-            return outcome, test, time.monotonic() - start - sum(waits)
-        finally:
-            if not self.keep and (work / "build").exists():
-                if (work / "build" / "tb" / "logs").exists():
-                    shutil.copytree(work / "build" / "tb" / "logs", work / "tb-logs")
-                shutil.rmtree(work / "build", ignore_errors=True)
-
-    def attempt(self, row, tests, work, waits):
-        """Runs the row's tests in order until one fails."""
-        if not self.apply(row, work):
-            return "line gone", ""
-        unusable = [test for test in tests if not self.baseline[test].result()]
-        for test in tests:
-            if test in unusable:
-                continue
-            log = work / f"{test}.log"
-            if test.startswith("unit-"):
-                with self.building(waits):
-                    status = self.make(work, [test], log)
-                text = log.read_text(errors="replace")
-                if status is None:
-                    return "time-out", test
-                if status != 0 and BUILD_ERROR.search(text):
-                    return "build error", test
-                if status != 0 or FAILURE_TEXT.search(text):
-                    return "killed", test
-                continue
-            if not (work / TB_BIN).exists():
-                with self.building(waits):
-                    status = self.make(work, ["tb-build"], work / "tb-build.log")
-                if status is None:
-                    return "time-out", test
-                if status != 0:
-                    return "build error", test
-            status = self.run_tb(work, test, log)
-            if status is None:
-                return "time-out", test
-            if status != 0:
-                return "killed", test
-        if unusable:
-            return "test fails unmutated", unusable[0]
-        return "survived", ""
 
 
 def tests_for(row, unit_tests, tb_tests, only=""):
@@ -617,7 +1005,7 @@ def tests_for(row, unit_tests, tb_tests, only=""):
 
 
 def run_rows(rows, args, named_only):
-    """Run the rows in parallel; returns their (row, outcome, test, seconds)."""
+    """Run the rows in parallel; returns their (row, outcome, test, seconds) and the runner."""
     runner = Runner(args)
     plans = []
     for row in rows:
@@ -628,8 +1016,10 @@ def run_rows(rows, args, named_only):
         plans.append((row, tests))
     needed = sorted({test for _, tests in plans for test in tests})
     start = time.monotonic()
-    runner.unpack()
-    print(f"    {runner.jobs} jobs, {runner.builds} builds at once", flush=True)
+    runner.unpack([row for row, _ in plans], {row["id"]: tests for row, tests in plans})
+    print(f"    {len(runner.schemata.guarded)} rows guarded in one copy, "
+          f"{len(runner.schemata.own_build)} with a build of their own; {runner.jobs} jobs, "
+          f"{runner.builds} builds at once, one of them a 384-lane build", flush=True)
 
     def attempt(plan):
         row, tests = plan
@@ -637,8 +1027,7 @@ def run_rows(rows, args, named_only):
             return "no test", "", 0.0
         return runner.run_row(row, tests)
 
-    # a row starts once the unmutated runs of its tests are done, so that its build finds
-    # their objects in the cache
+    # a row starts once the unmutated runs of its tests are done
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=runner.jobs) as setup, \
             concurrent.futures.ThreadPoolExecutor(max_workers=runner.jobs) as pool:
@@ -652,8 +1041,9 @@ def run_rows(rows, args, named_only):
                 waiting.remove(plan)
                 running[pool.submit(attempt, plan)] = plan[0]
             if not reported and all(future.done() for future in baseline.values()):
-                print(f"    baseline of {len(needed)} tests in {time.monotonic() - start:.0f} s",
-                      flush=True)
+                passed = sum(future.result() for future in baseline.values())
+                print(f"    baseline: {passed} of {len(needed)} tests pass with no row selected,"
+                      f" in {time.monotonic() - start:.0f} s", flush=True)
                 reported = True
             pending = list(running) + [future for future in baseline.values()
                                        if not future.done()]
@@ -670,7 +1060,7 @@ def run_rows(rows, args, named_only):
                       f"{' by ' + test if test else ''} ({seconds:.0f} s)", flush=True)
     print(f"    rows took {sum(seconds for *_, seconds in results):.0f} s of build and test time "
           f"in {time.monotonic() - start:.0f} s", flush=True)
-    return results
+    return results, runner
 
 
 def select(rows, args):
@@ -685,12 +1075,13 @@ def cmd_run(args):
         sys.exit("name the unit or the mutants: make mutants UNIT=dlp_shift or IDS=m01,m02")
     rows = read_table()
     chosen = [row for row in select(rows, args) if not is_waived(row)]
-    results = run_rows(chosen, args, named_only=False)
+    results, runner = run_rows(chosen, args, named_only=False)
     killed = sum(outcome == "killed" for _, outcome, _, _ in results)
     if args.record:
         # the table is read again, so that rows edited during the run are kept as they are now
         catching = {row["id"]: test for row, outcome, test, _ in results if outcome == "killed"}
-        broken = {row["id"] for row, outcome, _, _ in results if outcome == "build error"}
+        broken = {row["id"] for row, outcome, _, _ in results if outcome == "build error"
+                  and row["id"] in runner.schemata.own_build}
         for name in sorted(broken):
             print(f"{name} does not build, row removed")
         current = read_table()
@@ -712,7 +1103,7 @@ def cmd_ci(args):
     for row in waived:
         reason = row["test"].partition(":")[2].strip()
         print(f"SKIP mutants {row['id']} ({'waived: ' + reason if reason else 'no reason'})")
-    results = run_rows([row for row in rows if not is_waived(row)], args, named_only=True)
+    results, _ = run_rows([row for row in rows if not is_waived(row)], args, named_only=True)
     passed = sum(outcome == "killed" for _, outcome, _, _ in results)
     failed = len(results) - passed
     if len(waived) > 2:
@@ -761,6 +1152,9 @@ def main():
         command.add_argument("--build-jobs", type=int,
                              default=int(os.environ.get("MUTANT_BUILD_JOBS", "0")),
                              help="builds at once, as many as the free memory holds when 0")
+        command.add_argument("--compile-jobs", type=int,
+                             default=int(os.environ.get("MUTANT_COMPILE_JOBS", "0")),
+                             help="C++ compiles of one build, the number of jobs when 0")
         command.add_argument("--keep", action="store_true", help="keep the object folders")
         command.add_argument("--test", default="")
         command.add_argument("--ids", default="")
