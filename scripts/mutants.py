@@ -408,7 +408,7 @@ endpackage
 """
 ENDS_STATEMENT = re.compile(r"(;|\bbegin(\s*:\s*\w+)?|\bend(\s*:\s*\w+)?|\bendcase|\belse|:"
                             r"|\balways_comb|\balways_ff\b.*\))$")
-HEADER = re.compile(r"^((end\s+)?(else\s+)?(if|for|foreach|while|repeat)\b"
+CONTROL_HEADER = re.compile(r"^((end\s+)?(else\s+)?(if|for|foreach|while|repeat)\b"
                     r"|(unique\s+|priority\s+)?case[zx]?\s*\()")
 LVALUE = r"[A-Za-z_]\w*(?:\s*\[[^\]]*\])*(?:\.\w+(?:\s*\[[^\]]*\])*)*"
 IF_FORM = re.compile(r"^((?:end\s+)?(?:else\s+)?if\s*)\((.*)\)(\s*begin(?:\s*:\s*\w+)?)$")
@@ -437,7 +437,7 @@ def balance(text):
 
 def ends_statement(text):
     return bool(ENDS_STATEMENT.search(text)) or (
-        bool(HEADER.match(text)) and text.endswith(")") and balance(text) == 0)
+        bool(CONTROL_HEADER.match(text)) and text.endswith(")") and balance(text) == 0)
 
 
 def statement_span(lines, index):
