@@ -36,7 +36,7 @@ Testbench
    * - ``dv/tb/dlp_apb_mon.sv``, ``dv/tb/dlp_axi_mon.sv``
      - Port protocol monitors with concurrent assertions
    * - ``dv/tb/dlp_tb_scoreboard.sv``
-     - Expected memory under mask, completion order and job records
+     - Expected memory under mask, completion order and job records, and for every abort candidate whose record says it was not aborted, its complete results from ``unaborted.txt``
    * - ``dv/tb/dlp_tb_watchdog.sv``
      - Cycle limit of a test
    * - ``dv/tb/dlp_tb_irq_mon.sv``
@@ -89,6 +89,14 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``WRITE_AT_B``
      - 0
      - Writes become visible at their B response
+   * - ``tb.w_stall_period``, ``tb.w_stall_len``
+     - ``W_STALL_PERIOD``, ``W_STALL_LEN``
+     - 0, 0
+     - AWREADY and WREADY are held low for the first ``w_stall_len`` cycles of every ``w_stall_period``
+   * - ``tb.b_stall_period``, ``tb.b_stall_len``
+     - ``B_STALL_PERIOD``, ``B_STALL_LEN``
+     - 0, 0
+     - No B response is offered in the first ``b_stall_len`` cycles of every ``b_stall_period``
    * - ``tb.reset_at``, ``tb.reset_hold``
      - ``RESET_AT``, ``RESET_HOLD``
      - none, 4
@@ -114,7 +122,7 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - none
      - Jobs (and with ``memory`` set, the memory-model knobs) drawn from the seed by ``dv/tb/expand_case.py``
 
-The APB programs are text files of one command per line. ``W <offset> <data>`` writes, ``WS <offset> <data> <strb>`` writes with a strobe, ``R <offset> <data> <mask>`` reads and compares under the mask, and each of them can end in ``OK`` or ``ERR`` to require PSLVERR low or high. ``PIN <hi> <lo> <err>`` compares the interrupt outputs with 0, 1 or ``-`` (not compared). ``AT <cycle>`` waits until that cycle after reset, ``WAITDONE <ring> <count>`` polls the ring's completion index, and ``END`` ends the program. The model writes the main program, and a scenario adds the prologue and epilogue. Register values in those are taken from the interface specification. ``+TRACE_APB=1`` logs every command.
+The APB programs are text files of one command per line. ``W <offset> <data>`` writes, ``WS <offset> <data> <strb>`` writes with a strobe, ``R <offset> <data> <mask>`` reads and compares under the mask, and each of them can end in ``OK`` or ``ERR`` to require PSLVERR low or high. ``PIN <hi> <lo> <err>`` compares the interrupt outputs with 0, 1 or ``-`` (not compared). ``AT <cycle>`` waits until that cycle after reset, ``WAITDONE <ring> <count>`` polls the ring's completion index, ``WAITPEND <ring> <count>`` polls until at most that many entries are pending, and ``END`` ends the program. ``MEM <address> <data>`` writes a descriptor into a freed slot. ``ABORTREC <ring> <tag> <offset> <reference> <target>`` writes an abort at the given offset from the cycle at which the target job's record AW is due, taken as the doorbell-to-record-AW time of the reference job added to the target's doorbell, and ``ABORTSPAN <ring> <low> <high>`` fails unless the aborts placed this way hit every offset in that range, measured against the record AW that each target job actually issued. The testbench prints every such abort with its measured offset and its outcome. The model writes the main program, and a scenario adds the prologue and epilogue. Register values in those are taken from the interface specification. ``+TRACE_APB=1`` logs every command.
 
 Without ``tb.timeout`` the cycle limit is twice the sum of the job budgets plus the last doorbell cycle plus 50,000, at most 2,000,000.
 
@@ -152,6 +160,8 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
      - runner
    * - Each test starts with an ``ID`` read whose access phase spans the release of ``rst_ni``, and it must complete with the ID value
      - runner
+   * - An abort without a stated outcome either claims a candidate job, whose record then has ``aborted`` set, or is logged with code 7, never both. A candidate with ``aborted`` set must be claimed by such an abort, and a candidate without it must show its complete unaborted results.
+     - scoreboard
 
 When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid-cycle at that cycle, reloads the initial memory, releases reset and starts an ``ID`` read in the first cycle after the logic leaves reset. It then checks that both completion indices read zero and plays the whole APB program again, so the design must run every job correctly after the reset.
 
@@ -624,6 +634,10 @@ Properties
      - For each tag, the aborted records and the dropped aborts never outnumber the aborts written, so an abort claims at most one job and is never both dropped and claimed.
      - k-induction, unbounded
      - ``a_abort_once``
+   * - ``jobq_abort_resolved``
+     - For each tag, the aborts written equal the aborts still pending, the jobs claimed whose record is still to come, the aborted records and the dropped aborts together. Every abort therefore ends in a claim that its record reports, or in a drop with code 7.
+     - k-induction depth 12, unbounded
+     - ``a_abort_resolved``
    * - ``jobq_dispatch``
      - Jobs start (first code-block task or encode hand-over) in ring order over both engines, only fetched jobs without a fetch error, a fenced job only when every earlier job of its ring has completed, and the later tasks of a decode come before the next start. A task and an encode are never offered together.
      - k-induction, unbounded
@@ -639,12 +653,12 @@ Properties
 
 The k-induction proofs hold invariants that tie the design's positions, job table, dispatcher, abort table, fetch streams, context registers and layer slots to the harness bookkeeping. These are proved with the property and have no twins. ``jobq_progress_reach`` and ``sched_start_reach`` are cover runs that show the bounded proofs are not vacuous: a fifth job completes, back in slot 0, at step 19 of 44, and a high-ring block that waited at least six cycles behind a normal-ring layer starts at step 11 of 60.
 
-``jobq_abort_resolved`` states that every abort either claims a job whose record then reports it aborted, or is dropped. It runs as k-induction of depth 12 with the invariants of ``jobq_abort``, and its base case fails at step 9 when an abort is taken in the cycle in which its job's record is granted, because the abort then claims that job, the record reports the job as not aborted, and the abort is neither passed on to a later job nor dropped with code 7. While that holds it is listed in ``formal/known_failing.txt`` and has no twin.
+``jobq_abort_resolved`` runs with the invariants of ``jobq_abort``. It covers an abort taken in the cycle in which its job's record is granted. The record has then already taken the job's ``aborted`` bit, so ``dlp_jobq_ring`` leaves that job out of the claimable set in that cycle, and the abort goes to a later job of its tag or is dropped. The pending aborts and the claimed jobs are not visible at the ports, so its twin reads them from ``dlp_jobq_abort`` and the job table through the bind.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
-``formal/plant_faults.py`` copies ``rtl`` and ``formal`` into ``build/formal_faults``, plants one fault per property in the copy and runs that property's proof there. For the k-induction proofs the copy runs a bounded check of depth 30 with ``abc bmc3`` and without the invariants, so that the property itself is the one that fails. It takes about a minute and a half.
+``formal/plant_faults.py`` copies ``rtl`` and ``formal`` into ``build/formal_faults``, plants one fault per property in the copy and runs that property's proof there. For the k-induction proofs the copy runs a bounded check of depth 30 with ``abc bmc3`` and without the invariants, so that the property itself is the one that fails. It takes about two minutes.
 
 .. list-table::
    :header-rows: 1
@@ -664,6 +678,9 @@ Planted faults
    * - ``jobq_abort``
      - An abort claims every claimable job with its tag
      - ``a_abort_once``
+   * - ``jobq_abort_resolved``
+     - A job whose record is granted in the cycle of the abort stays claimable
+     - ``a_abort_resolved``, at step 9
    * - ``jobq_dispatch``
      - The fence bit is ignored
      - ``a_dispatch_fence``

@@ -87,7 +87,6 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 | Issue | Reason |
 |---|---|
 | 320 MHz is not met in synthesis | `make synth` synthesizes the whole 384-lane instance (about 1.18 million cells in the first run). That first run timed the netlist before any buffering of high-fanout nets, and its worst slack at 3,125 ps was -9,629 ps, on the valid of the CNU accumulate stage, which drives 2,294 loads unbuffered. The long paths have not been analysed with buffering in place or fixed in the RTL yet, so the clock target is unmeasured and not met. |
-| An abort can be lost against its job's record | `make formal` finds (property `jobq_abort_resolved`, listed in `formal/known_failing.txt`) that an abort taken in the cycle its job's record is granted claims that job while the record reports it not aborted, and the abort is neither dropped nor passed on to a later job. The fix is to leave a job whose record is granted in that cycle out of the claimable set in `dlp_jobq_ring`. It passed the proof but not yet the top-level abort tests, so it is not in this release. |
 | Most mutants run outside CI | `make mutants-ci` runs the rows caught by the unit benches of `dlp_cnu`, `dlp_rrec` and the encoder. The rows caught by top-level tests need a testbench build of the mutated copy each, which took up to 20 minutes per row on a loaded machine, and several timed out, which counts as no kill. The rows caught by `unit-dlp_sched` (m13, m27) fail unmutated in the mutant runner's copy, although the bench passes in `make test`. m20 has no catching test recorded since its line moved. These rows run with `make mutants IDS=<id>`. |
 | `make pnr` does not exist | No layout has been run, so routing, hold and the slow and fast corners after placement are not measured. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
