@@ -145,7 +145,7 @@ def distinct(paths, count):
     return kept[:count]
 
 
-def read_paths(path):
+def read_paths(path, allow_empty=False):
     if not path.exists():
         raise ReportError(f"missing {path}")
     try:
@@ -153,7 +153,7 @@ def read_paths(path):
     except json.JSONDecodeError as error:
         raise ReportError(f"{path} is not valid JSON: {error}") from None
     checks = data.get("checks")
-    if not isinstance(checks, list) or not checks:
+    if not isinstance(checks, list) or not (checks or allow_empty):
         raise ReportError(f"{path} holds no path")
     paths = []
     for check in checks:
@@ -214,6 +214,22 @@ def read_failing(path):
     return failing
 
 
+ELAPSED = re.compile(r"^\s*Elapsed \(wall clock\) time \([^)]*\):\s*(\S+)\s*$", re.M)
+RESIDENT = re.compile(r"^\s*Maximum resident set size \(kbytes\):\s*(\d+)\s*$", re.M)
+
+
+def read_run_time(path):
+    """Wall-clock time and peak memory of the flow from the output of time -v."""
+    if not path.exists():
+        raise ReportError(f"missing {path}")
+    text = path.read_text(errors="replace")
+    elapsed = ELAPSED.search(text)
+    resident = RESIDENT.search(text)
+    if not elapsed or not resident:
+        raise ReportError(f"no elapsed time or peak memory in {path}")
+    return elapsed.group(1), int(resident.group(1))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--stat", required=True, type=pathlib.Path)
@@ -225,6 +241,9 @@ def main():
     parser.add_argument("--memories", required=True, type=pathlib.Path,
                         help="memory dump written by the flow before mapping")
     parser.add_argument("--macro-bits", type=int, default=4096)
+    parser.add_argument("--margin", type=float,
+                        help="also list the endpoints with less slack than this, in ps")
+    parser.add_argument("--run-time", type=pathlib.Path, help="time -v output of the flow")
     args = parser.parse_args()
 
     try:
@@ -234,12 +253,19 @@ def main():
         wns = read_slack(args.sta / "wns.txt")
         tns = read_slack(args.sta / "tns.txt")
         worst = distinct(read_paths(args.sta / "paths.json"), 10)
+        internal = distinct(read_paths(args.sta / "internal.json"), 10)
         failing = read_failing(args.sta / "failing.txt")
         setup = args.sta / "check_setup.txt"
         if not setup.exists():
             raise ReportError(f"missing {setup}")
         setup_issues = [line for line in setup.read_text(errors="replace").splitlines()
                         if line.strip()]
+        near = None
+        if args.margin is not None:
+            near = read_paths(args.sta / "margin.json", allow_empty=True)
+            if any(slack >= args.margin for slack, _, _, _ in near):
+                raise ReportError("margin.json holds a path above the margin, its unit differs")
+        run_time = read_run_time(args.run_time) if args.run_time else None
     except ReportError as error:
         print(f"synth report: {error}", file=sys.stderr)
         return 1
@@ -277,6 +303,21 @@ def main():
     print(f"  {'slack ps':>9} {'arrival ps':>10}  start -> end")
     for slack, start, end, arrival in worst:
         print(f"  {slack:>9.1f} {arrival:>10.1f}  {start} -> {end}")
+    print()
+    print("Ten worst paths from flop to flop")
+    print(f"  {'slack ps':>9} {'arrival ps':>10}  start -> end")
+    for slack, start, end, arrival in internal:
+        print(f"  {slack:>9.1f} {arrival:>10.1f}  {start} -> {end}")
+    if near is not None:
+        pairs = distinct(near, len(near))
+        print()
+        print(f"Endpoints with less than {args.margin:.0f} ps of slack: {len(near)}, "
+              f"in {len(pairs)} pairs of start and end registers")
+        for slack, start, end, arrival in pairs:
+            print(f"  {slack:>9.1f} {arrival:>10.1f}  {start} -> {end}")
+    if run_time:
+        print()
+        print(f"Flow run time {run_time[0]}, peak memory {run_time[1] / 1048576:.1f} GiB")
     if large_arrays:
         print(f"synth report: {len(large_arrays)} arrays above {args.macro_bits} bits are not "
               "on macros", file=sys.stderr)

@@ -77,6 +77,16 @@ report_checks -path_delay max -group_path_count 1000 -endpoint_path_count 1 -for
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format full \
   -fields {fanout} -digits 1 > $reports/paths.txt
 
+# worst endpoints between flops, where the port delays play no part
+report_checks -path_delay max -from [all_registers] -to [all_registers] -group_path_count 1000 \
+  -endpoint_path_count 1 -format json -digits 1 > $reports/internal.json
+
 # failing endpoints
 report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0 \
   -format end -digits 1 > $reports/failing.txt
+
+# endpoints within a margin of the period, which the ideal wires leave optimistic
+if {[info exists ::env(DLP_STA_MARGIN)]} {
+  report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
+    -slack_max $::env(DLP_STA_MARGIN) -format json -digits 1 > $reports/margin.json
+}
