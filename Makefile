@@ -47,15 +47,9 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --record --unit "$(UNIT)" --unit-tests "$(UNIT_TESTS)" \
 		--tb-tests "$(TB_TESTS)" --test "$(TEST)" --ids "$(IDS)"
 
-# the rows caught by a unit bench other than the sequencer's; the rest need a testbench build
-# each and run with make mutants (see the known issues in the README)
-MUTANT_CI_TESTS := unit-dlp_cnu unit-dlp_rrec unit-dlp_enc unit-dlp_enc_code
-
+# every row of the mutant table against its named test
 mutants-ci:
-	mkdir -p $(BUILD)/mutants-ci
-	awk -F'\t' 'BEGIN { split("$(MUTANT_CI_TESTS)", t, " "); for (i in t) keep[t[i]] = 1 } \
-		/^#/ || ($$7 in keep)' dv/mutants/mutants.tsv > $(BUILD)/mutants-ci/rows.tsv
-	$(PYTHON) scripts/mutants.py ci --table $(BUILD)/mutants-ci/rows.tsv
+	BUILD=$(BUILD) $(PYTHON) scripts/mutants.py ci
 
 # generated packages, committed; rerun only when the tables or the pipeline change
 bg-pkg:
