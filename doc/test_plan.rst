@@ -36,7 +36,7 @@ Testbench
    * - ``dv/tb/dlp_apb_mon.sv``, ``dv/tb/dlp_axi_mon.sv``
      - Port protocol monitors with concurrent assertions
    * - ``dv/tb/dlp_tb_scoreboard.sv``
-     - Expected memory under mask, completion order and job records
+     - Expected memory under mask, completion order and job records, and for every abort candidate whose record says it was not aborted, its complete results from ``unaborted.txt``
    * - ``dv/tb/dlp_tb_watchdog.sv``
      - Cycle limit of a test
    * - ``dv/tb/dlp_tb_irq_mon.sv``
@@ -89,6 +89,14 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``WRITE_AT_B``
      - 0
      - Writes become visible at their B response
+   * - ``tb.w_stall_period``, ``tb.w_stall_len``
+     - ``W_STALL_PERIOD``, ``W_STALL_LEN``
+     - 0, 0
+     - AWREADY and WREADY are held low for the first ``w_stall_len`` cycles of every ``w_stall_period``
+   * - ``tb.b_stall_period``, ``tb.b_stall_len``
+     - ``B_STALL_PERIOD``, ``B_STALL_LEN``
+     - 0, 0
+     - No B response is offered in the first ``b_stall_len`` cycles of every ``b_stall_period``
    * - ``tb.reset_at``, ``tb.reset_hold``
      - ``RESET_AT``, ``RESET_HOLD``
      - none, 4
@@ -114,7 +122,7 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - none
      - Jobs (and with ``memory`` set, the memory-model knobs) drawn from the seed by ``dv/tb/expand_case.py``
 
-The APB programs are text files of one command per line. ``W <offset> <data>`` writes, ``WS <offset> <data> <strb>`` writes with a strobe, ``R <offset> <data> <mask>`` reads and compares under the mask, and each of them can end in ``OK`` or ``ERR`` to require PSLVERR low or high. ``PIN <hi> <lo> <err>`` compares the interrupt outputs with 0, 1 or ``-`` (not compared). ``AT <cycle>`` waits until that cycle after reset, ``WAITDONE <ring> <count>`` polls the ring's completion index, and ``END`` ends the program. The model writes the main program, and a scenario adds the prologue and epilogue. Register values in those are taken from the interface specification. ``+TRACE_APB=1`` logs every command.
+The APB programs are text files of one command per line. ``W <offset> <data>`` writes, ``WS <offset> <data> <strb>`` writes with a strobe, ``R <offset> <data> <mask>`` reads and compares under the mask, and each of them can end in ``OK`` or ``ERR`` to require PSLVERR low or high. ``PIN <hi> <lo> <err>`` compares the interrupt outputs with 0, 1 or ``-`` (not compared). ``AT <cycle>`` waits until that cycle after reset, ``WAITDONE <ring> <count>`` polls the ring's completion index, ``WAITPEND <ring> <count>`` polls until at most that many entries are pending, and ``END`` ends the program. ``MEM <address> <data>`` writes a descriptor into a freed slot. ``ABORTREC <ring> <tag> <offset> <reference> <target>`` writes an abort at the given offset from the cycle at which the target job's record AW is due, taken as the doorbell-to-record-AW time of the reference job added to the target's doorbell, and ``ABORTSPAN <ring> <low> <high>`` fails unless the aborts placed this way hit every offset in that range, measured against the record AW that each target job actually issued. The testbench prints every such abort with its measured offset and its outcome. The model writes the main program, and a scenario adds the prologue and epilogue. Register values in those are taken from the interface specification. ``+TRACE_APB=1`` logs every command.
 
 Without ``tb.timeout`` the cycle limit is twice the sum of the job budgets plus the last doorbell cycle plus 50,000, at most 2,000,000.
 
@@ -152,6 +160,8 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
      - runner
    * - Each test starts with an ``ID`` read whose access phase spans the release of ``rst_ni``, and it must complete with the ID value
      - runner
+   * - An abort without a stated outcome either claims a candidate job, whose record then has ``aborted`` set, or is logged with code 7, never both. A candidate with ``aborted`` set must be claimed by such an abort, and a candidate without it must show its complete unaborted results.
+     - scoreboard
 
 When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid-cycle at that cycle, reloads the initial memory, releases reset and starts an ``ID`` read in the first cycle after the logic leaves reset. It then checks that both completion indices read zero and plays the whole APB program again, so the design must run every job correctly after the reset.
 

@@ -102,6 +102,14 @@ module dlp_axi_mem_bfm
   int unsigned                     resp_batch = 0;
   longint unsigned                 hold_b_until = 0;
 
+  // write backpressure windows: the first len cycles of every period
+  int unsigned                     w_stall_period = 0;
+  int unsigned                     w_stall_len = 0;
+  int unsigned                     b_stall_period = 0;
+  int unsigned                     b_stall_len = 0;
+  longint unsigned                 w_stall_cycles = 0;
+  longint unsigned                 b_stall_cycles = 0;
+
   logic            [         31:0] writable_lo            [$];
   logic            [         31:0] writable_hi            [$];
   logic            [         31:0] slverr_rd_lo           [$];
@@ -305,10 +313,20 @@ module dlp_axi_mem_bfm
     return candidates[$urandom%candidates.size()];
   endfunction
 
+  function automatic bit in_stall(input int unsigned period, input int unsigned len);
+    return period != 0 && ((tb_cycle - tb_top.run_start) % 64'(period)) < 64'(len);
+  endfunction
+
   function automatic int pick_b();
     bit seen[logic [3:0]];
     int candidates[$];
     if (tb_cycle < tb_top.run_start + hold_b_until) begin
+      return -1;
+    end
+    if (in_stall(b_stall_period, b_stall_len)) begin
+      if (b_q.size() != 0) begin
+        b_stall_cycles++;
+      end
       return -1;
     end
     foreach (b_q[i]) begin
@@ -506,9 +524,12 @@ module dlp_axi_mem_bfm
       end
 
       // ready signals for the next cycle
+      if (in_stall(w_stall_period, w_stall_len) && (awvalid_i || wvalid_i)) begin
+        w_stall_cycles++;
+      end
       arready_o <= chance(ar_ready_pct);
-      awready_o <= chance(aw_ready_pct);
-      wready_o  <= chance(w_ready_pct);
+      awready_o <= chance(aw_ready_pct) && !in_stall(w_stall_period, w_stall_len);
+      wready_o  <= chance(w_ready_pct) && !in_stall(w_stall_period, w_stall_len);
     end
   end
 

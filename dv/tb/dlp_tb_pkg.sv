@@ -17,6 +17,11 @@ package dlp_tb_pkg;
   localparam logic [11:0] REG_Q_LO_BASE = 12'h140;
   localparam logic [11:0] RING_DB = 12'h008;
   localparam logic [11:0] RING_DONE = 12'h014;
+  localparam logic [11:0] RING_ABORT = 12'h018;
+  localparam logic [11:0] RING_STATUS = 12'h01C;
+
+  // an APB write ends this many cycles after it is started
+  localparam int unsigned APB_WRITE_CYCLES = 2;
   localparam logic [31:0] ID_VALUE = 32'h444C_5043;
 
   int unsigned tb_errors = 0;

@@ -17,10 +17,22 @@ module dlp_tb_scoreboard
     longint unsigned budget;
     int unsigned     cbs;
     int unsigned     cap;
+    bit              exact;
   } job_t;
+
+  // what an abort candidate must have written if its record says it was not aborted
+  typedef struct {
+    bit                   hi;
+    int unsigned          position;
+    logic [31:0]          addr;
+    logic [BEAT_BITS-1:0] data;
+    logic [BEAT_BITS-1:0] mask;
+  } unaborted_beat_t;
 
   expect_beat_t    expect_q             [$];
   job_t            jobs                 [$];
+  unaborted_beat_t unaborted_q          [$];
+  bit              candidate            [2] [int unsigned];
   bit              allow_overrun = 1'b0;
 
   // below a descriptor fetch plus a record write no job can meet its budget
@@ -103,6 +115,7 @@ module dlp_tb_scoreboard
     int    line_no;
     string line;
     string ring;
+    int    exact;
     job_t  job;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -118,13 +131,62 @@ module dlp_tb_scoreboard
         continue;
       end
       if ($sscanf(
-              line, "%s %h %d %d %d %d", ring, job.slot, job.tag, job.budget, job.cbs, job.cap
-          ) != 6 || !(ring == "hi" || ring == "lo")) begin
+              line,
+              "%s %h %d %d %d %d %d",
+              ring,
+              job.slot,
+              job.tag,
+              job.budget,
+              job.cbs,
+              job.cap,
+              exact
+          ) != 7 || !(ring == "hi" || ring == "lo")) begin
         tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
         continue;
       end
       job.hi = (ring == "hi");
+      job.exact = exact != 0;
       jobs.push_back(job);
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  // J <ring> <position> names an abort candidate, B <ring> <position> <addr> <data> <mask> a beat it
+  // writes when it is not aborted
+  function automatic bit load_unaborted(input string path);
+    int              fd;
+    int              line_no;
+    string           line;
+    string           kind;
+    string           ring;
+    unaborted_beat_t beat;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_fail($sformatf("cannot open %s", path));
+      return 1'b0;
+    end
+    line_no = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_no++;
+      if (line.len() < 2 || line[0] == "#") begin
+        continue;
+      end
+      void'($sscanf(line, "%s", kind));
+      if (kind == "J" && $sscanf(
+              line, "%s %s %d", kind, ring, beat.position
+          ) == 3 && (ring == "hi" || ring == "lo")) begin
+        candidate[ring=="hi"][beat.position] = 1'b1;
+      end else if (kind == "B" && $sscanf(
+              line, "%s %s %d %h %h %h", kind, ring, beat.position, beat.addr, beat.data, beat.mask
+          ) == 6 && (ring == "hi" || ring == "lo")) begin
+        beat.hi = ring == "hi";
+        unaborted_q.push_back(beat);
+      end else begin
+        tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
+      end
     end
     $fclose(fd);
     return 1'b1;
@@ -426,21 +488,22 @@ module dlp_tb_scoreboard
 
   // every entry read against the model's items, in any order the items' predecessors allow
   function automatic void check_errlog(input bit overflow);
-    err_item_t       expected  [$];
-    bit              done      [int unsigned];
-    int unsigned     occurrence[logic [31:0]];
-    bit              claimed   [logic [31:0]];
-    int              outcome;
-    int              found;
-    int              waiting;
-    bit              ready;
-    string           why;
-    err_item_t       item;
-    int unsigned     merged;
-    int unsigned     late_count;
-    int unsigned     ontime_count;
-    bit              optional  [int unsigned];
-    bit              passed    [int unsigned];
+    err_item_t   expected     [$];
+    bit          done         [int unsigned];
+    int unsigned occurrence   [logic          [31:0]];
+    bit          claimed      [logic          [31:0]];
+    bit          claimed_log  [int];
+    int          outcome;
+    int          found;
+    int          waiting;
+    bit          ready;
+    string       why;
+    err_item_t   item;
+    int unsigned merged;
+    int unsigned late_count;
+    int unsigned ontime_count;
+    bit          optional     [int unsigned];
+    bit          passed       [int unsigned];
     late_count   = 0;
     ontime_count = 0;
     foreach (err_items[i]) begin
@@ -485,6 +548,7 @@ module dlp_tb_scoreboard
             if (tb_top.u_mem.slot_log[i].addr == slot && tb_top.u_mem.slot_log[i].data[18]) begin
               found = k;
               claimed[slot] = 1'b1;
+              claimed_log[i] = 1'b1;
               break;
             end
           end
@@ -570,6 +634,22 @@ module dlp_tb_scoreboard
       end
     end
 
+    // a candidate's aborted bit is not compared, so an abort must account for it
+    for (int ring = 0; ring < 2; ring++) begin
+      foreach (candidate[ring][position]) begin
+        int index;
+        index = tb_top.record_index(ring, position);
+        if (index >= 0 && tb_top.u_mem.slot_log[index].data[18] && !claimed_log.exists(index)) begin
+          tb_fail($sformatf(
+                  "%s ring job %0d (slot %h): aborted, but no abort of its tag claimed it",
+                  ring == 1 ? "hi" : "lo",
+                  position,
+                  tb_top.u_mem.slot_log[index].addr
+                  ));
+        end
+      end
+    end
+
     // events merged into a later one of their source are lost, and each loss sets the overflow bit
     merged = 0;
     foreach (err_group_min_lost[group]) begin
@@ -635,6 +715,49 @@ module dlp_tb_scoreboard
     tb_info(
         $sformatf(
         "memory: %0d expected beats compared, %0d mismatching bytes", expect_q.size(), mismatches));
+  endfunction
+
+  // an abort candidate whose record says it was not aborted must have the unaborted results
+  function automatic void check_unaborted();
+    int unsigned                 mismatches;
+    int unsigned                 compared;
+    int                          index;
+    logic        [BEAT_BITS-1:0] got;
+    logic        [BEAT_BITS-1:0] diff;
+    bit                          normal     [2][int unsigned];
+    mismatches = 0;
+    foreach (unaborted_q[i]) begin
+      index = tb_top.record_index(32'(unaborted_q[i].hi), unaborted_q[i].position);
+      if (index < 0 || tb_top.u_mem.slot_log[index].data[18]) begin
+        continue;
+      end
+      normal[unaborted_q[i].hi][unaborted_q[i].position] = 1'b1;
+      got = tb_top.u_mem.peek_beat(unaborted_q[i].addr);
+      diff = (got ^ unaborted_q[i].data) & unaborted_q[i].mask;
+      if (diff != '0) begin
+        for (int b = 0; b < BEAT_BYTES; b++) begin
+          if (diff[8*b+:8] != 8'd0 && mismatches++ < MISMATCH_PRINT) begin
+            tb_fail($sformatf(
+                    "%s ring job %0d completed unaborted: memory %h expected %h got %h",
+                    unaborted_q[i].hi ? "hi" : "lo",
+                    unaborted_q[i].position,
+                    unaborted_q[i].addr + b,
+                    unaborted_q[i].data[8*b+:8],
+                    got[8*b+:8]
+                    ));
+          end
+        end
+      end
+    end
+    compared = normal[0].size() + normal[1].size();
+    if (candidate[0].size() + candidate[1].size() != 0) begin
+      tb_info($sformatf(
+              "abort candidates: %0d of %0d completed unaborted and were compared in full, %0d bytes differ",
+              compared,
+              candidate[0].size() + candidate[1].size(),
+              mismatches
+              ));
+    end
   endfunction
 
   // a high-ring job's clock never pauses, so doorbell to record response bounds it

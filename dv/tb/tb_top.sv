@@ -304,6 +304,20 @@ module tb_top;
   string           epilogue      [$];
   bit              trace_apb;
 
+  // doorbells of each ring (0 normal, 1 high) as the cycle their write ended and the entry count
+  longint unsigned doorbell_end  [2] [$];
+  int unsigned     doorbell_count[2] [$];
+
+  // aborts placed against a job's record, with the cycle each was written
+  typedef struct {
+    int unsigned     ring;
+    int unsigned     tag;
+    int unsigned     target;
+    int              planned;
+    longint unsigned written;
+  } record_abort_t;
+  record_abort_t record_aborts[$];
+
   function automatic int unsigned plus_int(input string name, input int unsigned fallback);
     int unsigned value;
     if ($value$plusargs({name, "=%d"}, value)) begin
@@ -335,6 +349,10 @@ module tb_top;
     u_mem.write_at_b = plus_int("WRITE_AT_B", 0) != 0;
     u_mem.resp_batch = plus_int("RESP_BATCH", 0);
     u_mem.hold_b_until = 64'(plus_int("HOLD_B_UNTIL", 0));
+    u_mem.w_stall_period = plus_int("W_STALL_PERIOD", 0);
+    u_mem.w_stall_len = plus_int("W_STALL_LEN", 0);
+    u_mem.b_stall_period = plus_int("B_STALL_PERIOD", 0);
+    u_mem.b_stall_len = plus_int("B_STALL_LEN", 0);
     u_sb.allow_overrun = plus_int("ALLOW_OVERRUN", 0) != 0;
     u_mem.late_steer = plus_int("LATE_STEER", 0) != 0;
     u_mem.late_pct = plus_int("LATE_PCT", 50);
@@ -497,6 +515,11 @@ module tb_top;
     u_mem.slot_log.delete();
     u_sb.hi_doorbell_cycle.delete();
     u_sb.hi_doorbell_count.delete();
+    for (int ring = 0; ring < 2; ring++) begin
+      doorbell_end[ring].delete();
+      doorbell_count[ring].delete();
+    end
+    record_aborts.delete();
     u_sb.err_got.delete();
     u_mem.err_log.delete();
     void'(load_memory({vec_dir, "/mem.hex"}));
@@ -596,27 +619,138 @@ module tb_top;
     return (token == "OK" || token == "ERR") ? token : "";
   endfunction
 
+  function automatic int unsigned ring_block(input int unsigned ring);
+    return ring == 1 ? 32'(REG_Q_HI_BASE) : 32'(REG_Q_LO_BASE);
+  endfunction
+
+  // index into the record log of the ring's job at a position, -1 before its record returned
+  function automatic int record_index(input int unsigned ring, input int unsigned position);
+    bit          member[int unsigned];
+    int unsigned seen;
+    foreach (u_sb.jobs[i]) begin
+      if (u_sb.jobs[i].hi == (ring == 1)) begin
+        member[u_sb.jobs[i].slot] = 1'b1;
+      end
+    end
+    seen = 0;
+    foreach (u_mem.slot_log[i]) begin
+      if (!member.exists(u_mem.slot_log[i].addr)) begin
+        continue;
+      end
+      if (seen == position) begin
+        return i;
+      end
+      seen++;
+    end
+    return -1;
+  endfunction
+
+  // end of the doorbell write that made the ring's job at a position visible, 0 when none did
+  function automatic longint unsigned doorbell_of(input int unsigned ring,
+                                                  input int unsigned position);
+    int unsigned covered;
+    covered = 0;
+    foreach (doorbell_count[ring][i]) begin
+      covered += doorbell_count[ring][i];
+      if (covered > position) begin
+        return doorbell_end[ring][i];
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic longint signed abort_offset(input record_abort_t abort);
+    int index;
+    index = record_index(abort.ring, abort.target);
+    if (index < 0) begin
+      return 0;
+    end
+    return longint'(abort.written) - longint'(u_mem.slot_log[index].issued);
+  endfunction
+
+  // every offset of the span must have been hit by an abort of the ring
+  function automatic void check_abort_span(input int unsigned ring, input int low, input int high);
+    bit hit[int];
+    foreach (record_aborts[i]) begin
+      if (record_aborts[i].ring == ring && record_index(ring, record_aborts[i].target) >= 0) begin
+        hit[int'(abort_offset(record_aborts[i]))] = 1'b1;
+      end
+    end
+    for (int offset = low; offset <= high; offset++) begin
+      if (!hit.exists(offset)) begin
+        tb_fail($sformatf(
+                "ring %0d: no abort was written %0d cycles from its job's record AW", ring, offset
+                ));
+      end
+    end
+  endfunction
+
+  function automatic void report_record_aborts();
+    int index;
+    int unsigned claimed;
+    claimed = 0;
+    foreach (record_aborts[i]) begin
+      index = record_index(record_aborts[i].ring, record_aborts[i].target);
+      if (index < 0) begin
+        tb_fail($sformatf(
+                "abort of tag %0d: job %0d of ring %0d wrote no record",
+                record_aborts[i].tag,
+                record_aborts[i].target,
+                record_aborts[i].ring
+                ));
+        continue;
+      end
+      claimed += u_mem.slot_log[index].data[18] ? 1 : 0;
+      tb_info($sformatf(
+              "abort of tag %0d on ring %0d: planned %0d, written %0d cycles from the record AW of job %0d, %s",
+              record_aborts[i].tag,
+              record_aborts[i].ring,
+              record_aborts[i].planned,
+              abort_offset(
+                  record_aborts[i]
+              ),
+              record_aborts[i].target,
+              u_mem.slot_log[index].data[18] ? "job aborted" : "job completed"
+              ));
+    end
+    if (record_aborts.size() != 0) begin
+      tb_info($sformatf(
+              "aborts against records: %0d written, %0d claimed their job",
+              record_aborts.size(),
+              claimed
+              ));
+    end
+  endfunction
+
   function automatic bit pin_matches(input string level, input logic value);
     return level == "-" || (level == "1" && value) || (level == "0" && !value);
   endfunction
 
   // program interpreter, returns early when a mid-traffic reset falls due
   task automatic run_program(ref string lines[$], input string source, output bit interrupted);
-    string                  op;
-    string                  ring;
-    string                  response;
-    logic            [ 2:0] enable_before;
-    string                  pins          [3];
-    logic            [31:0] addr;
-    logic            [31:0] data;
-    logic            [31:0] mask;
-    logic            [31:0] got;
-    logic            [ 3:0] strb;
-    longint unsigned        at;
-    int unsigned            count;
-    longint unsigned        limit;
-    bit                     err;
-    bit                     popped;
+    string                           op;
+    string                           ring;
+    string                           response;
+    logic            [          2:0] enable_before;
+    string                           pins          [3];
+    logic            [         31:0] addr;
+    logic            [         31:0] data;
+    logic            [         31:0] mask;
+    logic            [         31:0] got;
+    logic            [          3:0] strb;
+    longint unsigned                 at;
+    int unsigned                     count;
+    longint unsigned                 limit;
+    bit                              err;
+    bit                              popped;
+    logic            [BEAT_BITS-1:0] beat;
+    int                              offset;
+    int                              span_high;
+    int unsigned                     reference;
+    int unsigned                     target;
+    int unsigned                     ring_index;
+    int                              ref_record;
+    longint unsigned                 due;
     interrupted = 1'b0;
     foreach (lines[i]) begin
       if (reset_due()) begin
@@ -650,6 +784,12 @@ module tb_top;
           if (addr[11:0] == REG_Q_HI_BASE + RING_DB && !err) begin
             u_sb.hi_doorbell_cycle.push_back(tb_cycle);
             u_sb.hi_doorbell_count.push_back(32'(data[10:0]));
+          end
+          if ((addr[11:0] == REG_Q_HI_BASE + RING_DB || addr[11:0] == REG_Q_LO_BASE + RING_DB)
+              && !err && data[10:0] != 11'd0) begin
+            ring_index = addr[11:0] == REG_Q_HI_BASE + RING_DB ? 1 : 0;
+            doorbell_end[ring_index].push_back(tb_cycle);
+            doorbell_count[ring_index].push_back(32'(data[10:0]));
           end
           if (addr[11:0] == REG_IRQ_ENABLE) begin
             irq_enable = err ? enable_before : data[2:0];
@@ -733,6 +873,80 @@ module tb_top;
             wait_cycles(POLL_INTERVAL);
           end
         end
+        "MEM": begin
+          // software writing a descriptor into a slot it has seen freed
+          if ($sscanf(lines[i], "%s %h %h", op, addr, beat) != 3 || addr[5:0] != 6'd0) begin
+            tb_fail($sformatf("%s: cannot parse '%s'", source, lines[i]));
+            continue;
+          end
+          u_mem.poke_beat(addr, beat);
+        end
+        "WAITPEND": begin
+          if ($sscanf(
+                  lines[i], "%s %s %d", op, ring, count
+              ) != 3 || !(ring == "hi" || ring == "lo")) begin
+            tb_fail($sformatf("%s: cannot parse '%s'", source, lines[i]));
+            continue;
+          end
+          addr  = ring_block(ring == "hi" ? 1 : 0) + 32'(RING_STATUS);
+          limit = tb_cycle + u_watchdog.limit;
+          forever begin
+            u_apb.apb_read(addr[11:0], got, err);
+            if (!err && 32'(got[10:0]) <= count) begin
+              break;
+            end
+            if (reset_due()) begin
+              interrupted = 1'b1;
+              return;
+            end
+            if (tb_cycle > limit) begin
+              tb_fail($sformatf(
+                      "WAITPEND %s %0d: pending entries stuck at %0d", ring, count, got[10:0]));
+              break;
+            end
+            wait_cycles(POLL_INTERVAL);
+          end
+        end
+        "ABORTREC": begin
+          // the reference job ran alone from its doorbell as the target does, so its doorbell to
+          // record time places the abort against the target's record
+          if ($sscanf(
+                  lines[i], "%s %s %h %d %d %d", op, ring, data, offset, reference, target
+              ) != 6 || !(ring == "hi" || ring == "lo")) begin
+            tb_fail($sformatf("%s: cannot parse '%s'", source, lines[i]));
+            continue;
+          end
+          ring_index = ring == "hi" ? 1 : 0;
+          ref_record = record_index(ring_index, reference);
+          if (ref_record < 0 || doorbell_end[ring_index].size() == 0) begin
+            tb_fail($sformatf("'%s': the reference job has no record yet", lines[i]));
+            continue;
+          end
+          due = doorbell_end[ring_index][$] + u_mem.slot_log[ref_record].issued -
+              doorbell_of(ring_index, reference);
+          due = 64'(longint'(due) + longint'(offset));
+          while (tb_cycle + 64'(APB_WRITE_CYCLES) < due) begin
+            if (reset_due()) begin
+              interrupted = 1'b1;
+              return;
+            end
+            @(posedge clk_i);
+          end
+          addr = ring_block(ring_index) + 32'(RING_ABORT);
+          u_apb.apb_write(addr[11:0], data, err);
+          check_slverr("OK", err, lines[i]);
+          record_aborts.push_back('{ring: ring_index, tag: 32'(data[7:0]), target: target,
+                                  planned: offset, written: tb_cycle});
+        end
+        "ABORTSPAN": begin
+          if ($sscanf(
+                  lines[i], "%s %s %d %d", op, ring, offset, span_high
+              ) != 4 || !(ring == "hi" || ring == "lo")) begin
+            tb_fail($sformatf("%s: cannot parse '%s'", source, lines[i]));
+            continue;
+          end
+          check_abort_span(ring == "hi" ? 1 : 0, offset, span_high);
+        end
         "NOTE": begin
           tb_info(lines[i].substr(5, lines[i].len() - 2));
         end
@@ -788,6 +1002,7 @@ module tb_top;
     void'(u_sb.load_expect({vec_dir, "/expect.hex"}));
     void'(u_sb.load_jobs({vec_dir, "/jobs.txt"}));
     void'(u_sb.load_errlog({vec_dir, "/errlog.txt"}));
+    void'(u_sb.load_unaborted({vec_dir, "/unaborted.txt"}));
     void'(load_program({vec_dir, "/apb.txt"}, commands));
     if ($value$plusargs("APB_PRE=%s", path)) begin
       void'(load_program(path, prologue));
@@ -837,7 +1052,16 @@ module tb_top;
       end
     end
     u_sb.check_memory();
+    u_sb.check_unaborted();
     u_sb.check_records();
+    report_record_aborts();
+    if (u_mem.w_stall_period != 0 || u_mem.b_stall_period != 0) begin
+      tb_info($sformatf(
+              "write channel held off for %0d cycles with AW or W waiting, B for %0d",
+              u_mem.w_stall_cycles,
+              u_mem.b_stall_cycles
+              ));
+    end
     u_engine_mon.report();
     u_loopback.report();
     u_write_once.report();

@@ -372,6 +372,7 @@ class Predictor:
         self.done_of = {"hi": {}, "lo": {}}
         self.elapsed = [0]
         self.merge = merge or {}
+        self.waits = {}
 
     def pending_bounds(self, ring, index):
         """Pending entries of a ring at a command, at least and at most.
@@ -494,7 +495,7 @@ class Predictor:
                 longest = APB_CYCLES_MAX * (3 if op == "W" and offset == REG_ERR_POP else 1)
             elif op == "AT":
                 longest = max(int(words[1]) - t_min, 0)
-            elif op == "WAITDONE":
+            elif op in ("WAITDONE", "WAITPEND", "ABORTREC"):
                 longest = FOREVER
             elif op == "ERRLOG":
                 longest = APB_CYCLES_MAX * 3 * (LOG_DEPTH + 2)
@@ -519,7 +520,16 @@ class Predictor:
                 if op == "W" and note and "abort" in note:
                     self.abort(index, note["abort"])
             elif op == "WAITDONE":
+                self.waits[index] = (words[1], int(words[2]))
                 self.waitdone(index, words[1], int(words[2]))
+            elif op == "WAITPEND":
+                # at most n pending means the ring has completed all but n of the jobs rung
+                count = self.rings[words[1]].rung - int(words[2])
+                self.waits[index] = (words[1], count)
+                self.waitdone(index, words[1], count)
+            elif op == "ABORTREC":
+                t_min += APB_CYCLES_MIN
+                self.abort(index, note["abort"])
             elif op == "ERRLOG":
                 t_min += APB_CYCLES_MIN
             elif op == "HAMMER":
@@ -528,7 +538,7 @@ class Predictor:
                 t_min += int(words[3])
             elif op == "PIN":
                 t_min += 1
-            elif op not in ("END", "NOTE", ""):
+            elif op not in ("END", "NOTE", "", "MEM", "ABORTSPAN"):
                 raise ValueError(f"the error-log model does not know the command '{line}'")
 
         tails = {}
@@ -540,7 +550,7 @@ class Predictor:
             item.must = True
 
 
-def simulate(commands, events, jobs):
+def simulate(commands, events, jobs, waits):
     """Log occupancy with every event as early and as late as it can happen.
 
     Returns both states and, per command, the interrupt status bits that are the
@@ -559,9 +569,10 @@ def simulate(commands, events, jobs):
         for item in certain.get(index, []):
             if item.possible_at != index:
                 lazy.push(item)
-        if op == "WAITDONE":
+        if index in waits:
+            ring, count = waits[index]
             for view in jobs:
-                if view.ring == words[1] and view.position < int(words[2]):
+                if view.ring == ring and view.position < count:
                     lazy.complete(view)
         value = mask = 0
         for bit, name in enumerate(("hi", "lo", "err")):
@@ -584,27 +595,32 @@ def simulate(commands, events, jobs):
     return eager, lazy, status_at
 
 
-def predict(commands, jobs, faults, timing, merge=None):
+def predict(commands, jobs, faults, timing, merge=None, contest=False):
     """Error-log plan of a scenario.
 
     commands is the APB program as played, prologue and epilogue included, as
     (line, annotation) pairs, where an annotation names the jobs a doorbell makes
     visible or the abort a write records. jobs holds a JobView per job, timing the
     shortest memory round trip (lat_min), MEM_LATENCY (mem_latency) and whether a
-    round trip can take longer than MEM_LATENCY (slow). Returns the
+    round trip can take longer than MEM_LATENCY (slow). With contest set, an entry
+    whose room in the log depends on timing becomes optional, and the scenario
+    pins the entry count with ERR_STATUS reads. Returns the
     items the log must hold, the final overflow bit ("0", "1", "-" when the run
     decides it, or "M" when it follows the merged events), the interrupt status
     before each command as (value, mask), and the least number of merged events.
     """
     predictor = Predictor(jobs, faults, timing, merge)
     predictor.run(commands)
-    eager, lazy, status_at = simulate(commands, predictor.events, jobs)
+    eager, lazy, status_at = simulate(commands, predictor.events, jobs, predictor.waits)
     for item in predictor.events:
         if item.conditional():
             if not eager.accepted.get(item.ident, True):
                 raise ValueError(f"item {item.ident} (code {item.code}) may arrive at a full log")
         elif eager.accepted.get(item.ident) != lazy.accepted.get(item.ident):
-            raise ValueError(f"whether item {item.ident} (code {item.code}) finds room in the log depends on timing")
+            if not contest:
+                raise ValueError(f"whether item {item.ident} (code {item.code}) finds room in the log depends on "
+                                 "timing")
+            item.kind = "O"
     lost = {item.ident for item in predictor.events if not item.conditional() and not lazy.accepted[item.ident]}
     kept = [item for item in predictor.plan.closed() if item.ident not in lost]
     for item in kept:

@@ -20,6 +20,8 @@ REG_CPI = (0x02C, 0x030)
 REG_IRQ_STATUS = 0x040
 RING_BLOCK = {"hi": 0x100, "lo": 0x140}
 RING_BASE, RING_SIZE, RING_DB, RING_STATUS, RING_ABORT = 0x00, 0x04, 0x08, 0x1C, 0x18
+RING_PROD, RING_FETCH, RING_DONE = 0x0C, 0x10, 0x14
+RING_INDEX_MASK = 0x3FF
 ID_VALUE = 0x444C5043
 
 
@@ -156,7 +158,7 @@ class Ordering:
         if d.opcode == OP_ENCODE:
             start, end = input_ranges(d)[0]
             unordered = any(lo < end and start < hi and not (other == ring and d.fence)
-                            for _, other, _, lo, hi in self.written)
+                            for _, other, _, lo, hi, _ in self.written)
             self.source_unknown = unordered or any(self.doubt.read(start, end - start))
 
     def place_llrs(self, index, job, d, initial, image):
@@ -186,8 +188,10 @@ class Ordering:
             write_mask = np.zeros_like(write_mask)
         if write.writable:
             write_mask = write_mask.copy()
-            for _, other, other_encode, lo, hi in self.written:
-                ordered = other == ring and (other_encode == encode or d.fence)
+            for _, other, other_encode, lo, hi, kind in self.written:
+                # a slot is refilled only after the completion index has passed it
+                ordered = other == ring and (other_encode == encode or d.fence
+                                             or kind == write.kind == "job_record")
                 if (encode or other_encode) and not ordered:
                     first, last = max(lo, write.addr), min(hi, write.addr + len(write.data))
                     if first < last:
@@ -198,7 +202,7 @@ class Ordering:
         encode = d.opcode == OP_ENCODE
         self.touched.add(write.addr, len(write.data))
         if write.writable:
-            self.written.append((index, ring, encode, write.addr, write.addr + len(write.data)))
+            self.written.append((index, ring, encode, write.addr, write.addr + len(write.data), write.kind))
             self.doubt.write(write.addr, (~write_mask & 0xFF).astype(np.uint8).tobytes())
         if encode and write.kind == "output":
             self.outputs[index] = (write.data, write_mask)
@@ -249,7 +253,8 @@ def error_log(scenario, apb, notes, views, faults, mem_latency):
             or any(tb.get(knob) for knob in ("late_steer", "hold_b_until", "resp_batch")))
     timing = {"lat_min": number(tb.get("lat_min", mem_latency // 2)), "mem_latency": mem_latency, "slow": slow}
     merge = scenario.get("errlog_merge")
-    items, overflow, status, min_lost = errlog.predict(commands, views, faults, timing, merge)
+    items, overflow, status, min_lost = errlog.predict(commands, views, faults, timing, merge,
+                                                       scenario.get("errlog_contest", False))
     lines = [item.line() for item in items] + [f"OVERFLOW {overflow}"]
     if merge:
         lines.append(f"GROUP 1 {min_lost}")
@@ -265,15 +270,21 @@ def build(scenario, seed):
     stimulus = Stimulus(seed)
     initial = SparseMemory()
 
-    # descriptors in ring order, one slot each from slot 0
+    # descriptors in ring order from slot 0. A ring with refills reuses each slot once the completion
+    # index has passed it, and the program writes the later descriptors just before their doorbell.
     order = Ordering()
     entries = []
     ring_count = {name: 0 for name in rings}
+    refills = {ring for ring in rings if any(job["ring"] == ring and "after_done" in job for job in scenario["jobs"])}
     for index, job in enumerate(scenario["jobs"]):
         ring = job["ring"]
-        slot = ring_count[ring]
-        if slot >= rings[ring]["size"] - 1:
+        position = ring_count[ring]
+        size = rings[ring]["size"]
+        if ring not in refills and position >= size - 1:
             raise ValueError(f"ring {ring} holds fewer slots than jobs plus one")
+        if position >= job.get("after_done", 0) + size:
+            raise ValueError(f"job {index}: slot {position % size} of ring {ring} is still in use at its doorbell")
+        slot = position % size
         ring_count[ring] += 1
         d = job_descriptor(job)
         budget = job.get("budget", 0)
@@ -284,38 +295,81 @@ def build(scenario, seed):
         else:
             d.budget = number(budget)
         slot_addr = rings[ring]["base"] + 64 * slot
-        initial.write(slot_addr, d.pack())
+        if "after_done" not in job:
+            initial.write(slot_addr, d.pack())
         if descriptor_ok(d):
             place_stimulus(d, job, index, stimulus, initial, order.plan(d))
         entries.append((index, job, ring, slot_addr, d))
+    position_of = {}
+    for index, _, ring, _, _ in entries:
+        position_of[index] = sum(1 for other, _, other_ring, _, _ in entries if other_ring == ring and other < index)
 
-    # doorbells and aborts in time order, doorbells first within a cycle
-    events = []
+    # doorbell groups: jobs of one ring with the same doorbell_at and after_done share one doorbell
+    groups, group_of = [], {}
     for ring in rings:
-        last = None
-        for index, job, job_ring, _, _ in entries:
+        last, rung = None, 0
+        for index, job, job_ring, slot_addr, d in entries:
             if job_ring != ring:
                 continue
-            at = job.get("doorbell_at", 0)
-            if last is not None and at < last[0]:
+            at, after = job.get("doorbell_at", 0), job.get("after_done")
+            if last is not None and at < last["at"]:
                 raise ValueError(f"doorbells of ring {ring} go back in time")
-            if last is not None and last[0] == at:
-                last[2] += 1
-            else:
-                last = [at, ring, 1]
-                events.append(last)
+            if last is None or (last["at"], last["after"]) != (at, after):
+                if after is not None and after > rung:
+                    raise ValueError(f"job {index}: after_done {after} waits for jobs of ring {ring} not yet rung")
+                last = {"at": at, "ring": ring, "after": after, "jobs": [], "rung_before": rung}
+                groups.append(last)
+            last["jobs"].append((index, slot_addr, d))
+            group_of[index] = last
+            rung += 1
+
+    # an abort anchored to a job is written right after that job's doorbell, record_offset cycles from
+    # where the reference job's record came after its own doorbell
     aborts = scenario.get("aborts", [])
-    timeline = [(at, 0, f"W {RING_BLOCK[ring] + RING_DB:03X} {count:08X}", {"doorbell": (ring, count)})
-                for at, ring, count in events]
-    timeline += [(a["at"], 1, f"W {RING_BLOCK[a['ring']] + RING_ABORT:03X} {a['tag']:08X}", {"abort": a})
-                 for a in aborts]
-    timeline += [(item["at"], 2, line, None) for item in scenario.get("apb_at", []) for line in item["cmds"]]
+    anchored = [a for a in aborts if "job" in a]
+    for a in anchored:
+        target, reference = a["job"], a["reference"]
+        if entries[target][2] != a["ring"] or entries[reference][2] != a["ring"] or reference >= target:
+            raise ValueError(f"abort of tag {a['tag']}: its job and reference must be earlier jobs of ring {a['ring']}")
+
+    def group_lines(group):
+        ring, block, size = group["ring"], RING_BLOCK[group["ring"]], rings[group["ring"]]["size"]
+        count = len(group["jobs"])
+        lines = []
+        if group["after"] is not None:
+            lines.append((f"WAITPEND {ring} {group['rung_before'] - group['after']}", None))
+            if scenario.get("refill_drains_log", False):
+                lines.append(("ERRLOG", None))
+            lines += [(f"MEM {slot_addr:08X} {beat_hex(d.pack())}", None) for _, slot_addr, d in group["jobs"]]
+        lines.append((f"W {block + RING_DB:03X} {count:08X}", {"doorbell": (ring, count)}))
+        if ring in refills:
+            prod = (group["rung_before"] + count) % size
+            lines.append((f"R {block + RING_PROD:03X} {prod:08X} {RING_INDEX_MASK:08X}", None))
+        for a in anchored:
+            if group_of[a["job"]] is group:
+                lines.append((f"ABORTREC {ring} {a['tag']:02X} {a['record_offset']} {position_of[a['reference']]} "
+                              f"{position_of[a['job']]}", {"abort": a}))
+        return lines
+
+    # doorbells and aborts in time order, doorbells first within a cycle
+    timeline = [(group["at"], 0, group_lines(group)) for group in groups]
+    timeline += [(a["at"], 1, [(f"W {RING_BLOCK[a['ring']] + RING_ABORT:03X} {a['tag']:08X}", {"abort": a})])
+                 for a in aborts if "job" not in a]
+    timeline += [(item["at"], 2, [(line, None) for line in item["cmds"]]) for item in scenario.get("apb_at", [])]
     timeline.sort(key=lambda item: (item[0], item[1]))
 
     # an abort with a stated outcome claims exactly the job named below, or none
-    def abort_candidate(job, ring):
-        return any(a["ring"] == ring and a["tag"] == job.get("tag", 0) and job.get("doorbell_at", 0) <= a["at"]
-                   for a in aborts if "expect" not in a)
+    def abort_candidate(index, job, ring):
+        for a in aborts:
+            if "expect" in a or a["ring"] != ring or a["tag"] != job.get("tag", 0):
+                continue
+            if "job" in a:
+                group = group_of[a["job"]]
+                if position_of[index] < group["rung_before"] + len(group["jobs"]):
+                    return True
+            elif job.get("doorbell_at", 0) <= a["at"]:
+                return True
+        return False
 
     # an abort marked queued or running claims the oldest matching job it finds unclaimed, which has
     # certainly not started, or is certainly running with its record not yet issued
@@ -340,6 +394,7 @@ def build(scenario, seed):
     job_lines, summaries = [], []
     rejected = []
     views, positions = [], {ring: 0 for ring in rings}
+    normal_writes, all_writes, candidates = [], [], []
     overrun = set() if not scenario.get("slow_memory", False) else {"budget_overrun"}
     for index, job, ring, slot_addr, d in entries:
         order.before(index, job, ring, d, initial, image)
@@ -348,7 +403,7 @@ def build(scenario, seed):
             uncertain = True
         else:
             result = run_job(d, slot_addr, ring == "hi", image, offsets, mem_latency, cpi.get(d.bg, 0), faults)
-            uncertain = abort_candidate(job, ring)
+            uncertain = abort_candidate(index, job, ring)
         if index in running_hits:
             result.record.aborted, result.record.tb_crc_pass = 1, 0
             for write in result.writes:
@@ -356,14 +411,25 @@ def build(scenario, seed):
                     write.data = result.record.pack()
         views.append(errlog.JobView(index, ring, positions[ring], slot_addr, d, job_outcome(
             index, d, slot_addr, result, faults, queued_hits, running_hits), 0, uncertain and index not in queued_hits))
+        position = positions[ring]
         positions[ring] += 1
+        candidate = uncertain and index not in queued_hits and index not in running_hits
+        if candidate:
+            candidates.append(f"J {ring} {position}")
         if result.record.desc_error:
             rejected.append((ring, d.tag))
         for write in result.writes:
             if write.writable:
                 writable.add(write.addr, len(write.data))
+                all_writes.append((index, write.addr, write.addr + len(write.data)))
             expected.write(write.addr, write.data)
             write_mask = np.frombuffer(write.mask, dtype=np.uint8)
+            if candidate:
+                normal = write_mask
+                if write.kind == "job_record":
+                    normal = normal & np.frombuffer(job_record_mask(overrun), dtype=np.uint8)
+                normal = order.adjust(ring, d, write, normal, mask, writable)
+                normal_writes.append((index, ring, position, write.addr, write.data, normal))
             if write.kind == "job_record" and index in queued_hits:
                 write_mask = write_mask & np.frombuffer(job_record_mask(overrun), dtype=np.uint8)
             elif write.kind == "job_record":
@@ -397,16 +463,29 @@ def build(scenario, seed):
         apb.append(f"W {RING_BLOCK[ring] + RING_SIZE:03X} {cfg['size']:08X}")
     current = None
     notes = {}
-    for at, _, line, note in timeline:
+    for at, _, lines in timeline:
         if at != current:
             apb.append(f"AT {at}")
             current = at
-        notes[len(apb)] = note
-        apb.append(line)
+        for line, note in lines:
+            notes[len(apb)] = note
+            apb.append(line)
+    # a ring that wraps is waited on by its pending count, since its completion index repeats
     for ring in rings:
-        if ring_count[ring]:
+        if not ring_count[ring]:
+            continue
+        block = RING_BLOCK[ring]
+        if ring in refills:
+            index = ring_count[ring] % rings[ring]["size"]
+            apb.append(f"WAITPEND {ring} 0")
+            apb.append(f"R {block + RING_DONE:03X} {index:08X} {RING_INDEX_MASK:08X}")
+            apb.append(f"R {block + RING_FETCH:03X} {index:08X} {RING_INDEX_MASK:08X}")
+        else:
             apb.append(f"WAITDONE {ring} {ring_count[ring]}")
-            apb.append(f"R {RING_BLOCK[ring] + RING_STATUS:03X} 00000000 000107FF")
+        apb.append(f"R {block + RING_STATUS:03X} 00000000 000107FF")
+        span = scenario.get("abort_span", {}).get(ring)
+        if span:
+            apb.append(f"ABORTSPAN {ring} {span[0]} {span[1]}")
 
     # interrupt status as far as the run decides it; the testbench reads the error log at the end
     status_line = len(apb)
@@ -416,6 +495,22 @@ def build(scenario, seed):
     irq_value, irq_mask = status[status_line]
     apb[status_line] = f"R {REG_IRQ_STATUS:03X} {irq_value:08X} {irq_mask:08X}"
 
+    # what a candidate left unaborted must show, less the bytes any other job writes
+    unaborted = list(candidates)
+    for index, ring, position, addr, data, normal in normal_writes:
+        normal = normal.copy()
+        end = addr + len(data)
+        for other, low, high in all_writes:
+            if other != index and low < end and addr < high:
+                normal[max(low, addr) - addr:min(high, end) - addr] = 0
+        for beat in range(addr // 64 * 64, end, 64):
+            beat_data, beat_mask = bytearray(64), bytearray(64)
+            for byte in range(max(beat, addr), min(beat + 64, end)):
+                beat_data[byte - beat] = data[byte - addr]
+                beat_mask[byte - beat] = normal[byte - addr]
+            if any(beat_mask):
+                unaborted.append(f"B {ring} {position} {beat:08X} {beat_hex(beat_data)} {beat_hex(beat_mask)}")
+
     files = {
         "mem.hex": [f"{addr:08X} {beat_hex(beat)}" for addr, beat in sorted(initial.beats.items()) if any(beat)],
         "expect.hex": [f"{addr:08X} {beat_hex(expected.beats[addr])} {beat_hex(mask.beats[addr])}"
@@ -423,6 +518,7 @@ def build(scenario, seed):
         "apb.txt": apb,
         "jobs.txt": job_lines,
         "errlog.txt": errlog_lines,
+        "unaborted.txt": unaborted,
         "writable.txt": [f"{start:08X} {end:08X}" for start, end in writable.merged()],
     }
     meta = {"test": scenario.get("name"), "seed": seed, "mem_latency": mem_latency, "oms_offset": list(offsets),
