@@ -7,8 +7,6 @@ Mutants are applied to a copy of the committed tree, never to the working tree.
 import argparse
 import concurrent.futures
 import contextlib
-import fcntl
-import hashlib
 import os
 import pathlib
 import re
@@ -281,110 +279,6 @@ def cmd_prune(_args):
             row["line"] = str(number)
         kept.append(row)
     write_table(kept)
-
-
-# object cache
-
-LOCAL_INCLUDE = re.compile(rb'^\s*#\s*include\s*"([^"]+)"', re.M)
-
-
-def objcache(command):
-    """Compile through a cache keyed by the command, the source and every header beside it.
-
-    Verilator writes all headers of a model into its object folder, so a one-line mutant
-    usually changes one or two .cpp files and reuses every other object of the unmutated
-    build. A changed header misses for every file of that folder, which is always sound.
-    """
-    headers = {path.name: path.read_bytes() for path in pathlib.Path(".").glob("*.h")}
-    cache = pathlib.Path(os.environ["DLP_OBJCACHE"])
-    args = command[1:]
-    if "-o" in args:
-        output = pathlib.Path(args[args.index("-o") + 1])
-    elif "-c" in args:
-        output = pathlib.Path(pathlib.Path(args[-1]).name).with_suffix(".o")
-    else:
-        return subprocess.call(command)
-
-    # A mutant that changes a header recompiles its whole model. That model is compiled
-    # without optimisation, which takes a third of the time, and its test runs slower but
-    # still well within the limit. The precompiled header follows, as its flags must match.
-    base = unmutated_folder()
-    if base is not None and headers != {path.name: path.read_bytes()
-                                        for path in base.glob("*.h")}:
-        command = [("-O0" if arg == "-Os" else arg) for arg in command]
-    digest = hashlib.sha256("\0".join(command).encode())
-
-    # the sources and every local file they include, which covers grouped .cpp files
-    pending = [arg for arg in args if arg.endswith((".cpp", ".cc", ".c", ".h"))]
-    seen = set()
-    while pending:
-        name = pending.pop()
-        if name in seen or not os.path.isfile(name):
-            continue
-        seen.add(name)
-        text = pathlib.Path(name).read_bytes()
-        digest.update(name.encode() + b"\0" + text)
-        pending += [match.decode() for match in LOCAL_INCLUDE.findall(text)]
-    for name in sorted(headers):
-        digest.update(name.encode() + b"\0" + headers[name])
-    key = digest.hexdigest()
-    entry = cache / key[:2] / key
-    outputs = (output, output.with_suffix(".d"))
-
-    # hit
-    if (entry / "done").exists():
-        for path in outputs:
-            if (entry / path.name).exists():
-                shutil.copyfile(entry / path.name, path)
-        return 0
-
-    # miss, one compile per slot over every mutant build
-    slots = int(os.environ.get("DLP_OBJCACHE_SLOTS", "1"))
-    cache.mkdir(parents=True, exist_ok=True)
-    while True:
-        for slot in range(slots):
-            handle = open(cache / f"slot{slot}", "w")
-            try:
-                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
-            except BlockingIOError:
-                handle.close()
-                continue
-            try:
-                result = subprocess.call(command)
-            finally:
-                handle.close()
-            if result == 0:
-                staging = cache / "tmp" / f"{key}.{os.getpid()}"
-                staging.mkdir(parents=True, exist_ok=True)
-                for path in outputs:
-                    if path.exists():
-                        shutil.copyfile(path, staging / path.name)
-                (staging / "done").touch()
-                entry.parent.mkdir(parents=True, exist_ok=True)
-                try:
-                    staging.rename(entry)
-                except OSError:
-                    shutil.rmtree(staging, ignore_errors=True)
-            return result
-        time.sleep(0.2)
-
-
-def unmutated_folder():
-    """The object folder of the unmutated build that matches the current one, if any."""
-    tree, base = os.environ.get("DLP_MUTANT_TREE"), os.environ.get("DLP_BASE_TREE")
-    if not tree or not base:
-        return None
-    try:
-        folder = pathlib.Path(base) / pathlib.Path.cwd().relative_to(tree)
-    except ValueError:
-        return None
-    return folder if folder.is_dir() else None
-
-
-def tool_stamp():
-    versions = [subprocess.run([tool, "--version"], capture_output=True, text=True).stdout
-                for tool in ("verilator", os.environ.get("CXX", "c++"))]
-    return "cache format 2\n" + "".join(versions)
 
 
 # schemata
@@ -666,8 +560,8 @@ BUILD_ERROR = re.compile(r"%Error: Exiting due to|%Error-|\.(cpp|h):\d+:\d+: err
 FAILURE_TEXT = re.compile(r"^\s*FAIL(ED)?\b|%Error|%Fatal|Assertion failed", re.M)
 SOURCES = ("rtl", "dv", "scripts", "syn", "Makefile")
 TB_BIN = pathlib.Path("build/tb/obj/Vtb_top")
-# builds that elaborate the whole 384-lane core, of which the stage runs one at a time
-LARGE_BUILDS = ("tb-build", "unit-dlp_sched")
+# the 384-lane top-level testbench, of which the stage builds one at a time
+LARGE_BUILDS = ("tb-build",)
 
 
 def is_waived(row):
@@ -696,21 +590,13 @@ class Runner:
         self.timeout = args.timeout
         self.deadline = time.monotonic() + args.stage_limit
         self.keep = args.keep
-        self.tree = WORK / "tree"
         self.base = WORK / "base"
-        self.cache = WORK / "objcache"
         self.schemata = None
-        self.cached = set()
         self.baseline = {}
         self.binaries = {}
         self.env = dict(os.environ)
         for name in ("MAKEFLAGS", "MFLAGS", "BUILD"):
             self.env.pop(name, None)
-        self.cache_env = dict(self.env, OBJCACHE=f"{sys.executable} "
-                              f"{pathlib.Path(__file__).resolve()} objcache",
-                              DLP_OBJCACHE=str(self.cache),
-                              DLP_OBJCACHE_SLOTS=str(self.compile_jobs),
-                              PATH=f"{WORK / 'bin'}{os.pathsep}{os.environ.get('PATH', '')}")
 
     def limit(self):
         """Seconds a build or a test may take: its own limit, cut at the end of the stage."""
@@ -726,12 +612,10 @@ class Runner:
                 handle.write(f"\ntime-out after {limit:.0f} s\n")
                 return None
 
-    def make(self, tree, goals, log, cached=False, extra=()):
+    def make(self, tree, goals, log, extra=()):
         command = ["make", "--no-print-directory", "BUILD=build", "VECTOR_DIR=build/vectors",
                    "SEED=1", f"TB_JOBS={self.compile_jobs}"] + list(extra) + goals
-        env = dict(self.cache_env if cached else self.env, DLP_MUTANT_TREE=str(tree),
-                   DLP_BASE_TREE=str(self.base))
-        return self.call(command, tree, log, env)
+        return self.call(command, tree, log, self.env)
 
     @contextlib.contextmanager
     def building(self, goal, waits=None):
@@ -744,17 +628,14 @@ class Runner:
                 waits.append(time.monotonic() - begin)
             yield
 
-    def unpack(self, rows, tests):
-        shutil.rmtree(self.tree, ignore_errors=True)
-        self.tree.mkdir(parents=True)
-        archive = subprocess.run(["git", "archive", "--format=tar", "HEAD"] + list(SOURCES),
-                                 cwd=ROOT, capture_output=True, check=True)
-        subprocess.run(["tar", "-x", "-C", str(self.tree)], input=archive.stdout, check=True)
+    def unpack(self, rows):
         if shutil.which("verilator") is None or shutil.which("slang") is None:
             sys.exit("mutants: verilator and slang must be on PATH")
-
         shutil.rmtree(self.base, ignore_errors=True)
-        shutil.copytree(self.tree, self.base, symlinks=True)
+        self.base.mkdir(parents=True)
+        archive = subprocess.run(["git", "archive", "--format=tar", "HEAD"] + list(SOURCES),
+                                 cwd=ROOT, capture_output=True, check=True)
+        subprocess.run(["tar", "-x", "-C", str(self.base)], input=archive.stdout, check=True)
         self.schemata = Schemata(self.base, rows)
         self.schemata.check()
         for row in rows:
@@ -763,31 +644,6 @@ class Runner:
             elif row["id"] in self.schemata.own_build:
                 print(f"    {row['id']} own build: {self.schemata.own_build[row['id']]}",
                       flush=True)
-        # only the builds that a row of its own rebuilds go through the object cache
-        self.cached = {self.goal(test) for row in rows if row["id"] in self.schemata.own_build
-                       for test in tests[row["id"]]}
-        if self.cached:
-            self.prepare_cache()
-
-    def prepare_cache(self):
-        # with -j, Verilator groups its .cpp files into one per job, and a mutant would then
-        # recompile a whole group, so the cached builds run through a wrapper without grouping
-        wrapper = WORK / "bin" / "verilator"
-        wrapper.parent.mkdir(parents=True, exist_ok=True)
-        wrapper.write_text(f'#!/bin/sh\nexec "{shutil.which("verilator")}" --output-groups 0 "$@"\n')
-        wrapper.chmod(0o755)
-
-        # a new tool version starts a new cache
-        stamp = tool_stamp()
-        stamp_file = self.cache / "stamp"
-        if not stamp_file.exists() or stamp_file.read_text() != stamp:
-            shutil.rmtree(self.cache, ignore_errors=True)
-            self.cache.mkdir(parents=True)
-            stamp_file.write_text(stamp)
-
-    @staticmethod
-    def goal(test):
-        return test if test.startswith("unit-") else "tb-build"
 
     def start_baseline(self, tests, pool):
         """Build the selector copy and run every named test on it with no row selected;
@@ -797,8 +653,7 @@ class Runner:
 
         def tb_build():
             with self.building("tb-build"):
-                return self.make(self.base, ["tb-build"], logs / "tb-build.log",
-                                 cached="tb-build" in self.cached) == 0
+                return self.make(self.base, ["tb-build"], logs / "tb-build.log") == 0
 
         def vectors(test):
             return self.make(self.base, [f"tb-vectors-{test}"], logs / f"vectors-{test}.log") == 0
@@ -815,7 +670,7 @@ class Runner:
         def unit_test(test):
             log = logs / f"{test}.log"
             with self.building(test):
-                status = self.make(self.base, [test], log, cached=test in self.cached)
+                status = self.make(self.base, [test], log)
             outcome = self.judge(status, log, 0, unit=True)
             if outcome == "passed":
                 self.binaries[test] = self.bench_binaries(test)
@@ -957,12 +812,12 @@ class Runner:
             log = work / f"{test}.log"
             if test.startswith("unit-"):
                 with self.building(test, waits):
-                    status = self.make(work, [test], log, cached=True)
+                    status = self.make(work, [test], log)
                 outcome = self.judge(status, log, 0, unit=True)
             else:
                 if not (work / TB_BIN).exists():
                     with self.building("tb-build", waits):
-                        status = self.make(work, ["tb-build"], work / "tb-build.log", cached=True)
+                        status = self.make(work, ["tb-build"], work / "tb-build.log")
                     if status is None:
                         return "time-out", test
                     if status != 0:
@@ -1014,9 +869,11 @@ def run_rows(rows, args, named_only):
         else:
             tests = tests_for(row, args.unit_tests.split(), args.tb_tests.split(), args.test)
         plans.append((row, tests))
-    needed = sorted({test for _, tests in plans for test in tests})
+    # the benches with the most rows are built first
+    needed = sorted({test for _, tests in plans for test in tests},
+                    key=lambda test: (sum(test in tests for _, tests in plans), test), reverse=True)
     start = time.monotonic()
-    runner.unpack([row for row, _ in plans], {row["id"]: tests for row, tests in plans})
+    runner.unpack([row for row, _ in plans])
     print(f"    {len(runner.schemata.guarded)} rows guarded in one copy, "
           f"{len(runner.schemata.own_build)} with a build of their own; {runner.jobs} jobs, "
           f"{runner.builds} builds at once, one of them a 384-lane build", flush=True)
@@ -1126,8 +983,6 @@ def cmd_ci(args):
 
 
 def main():
-    if sys.argv[1:2] == ["objcache"]:
-        sys.exit(objcache(sys.argv[2:]))
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw = sub.add_parser("draw")
