@@ -46,14 +46,14 @@ Dieburg-LDPC is a 3GPP NR (TS 38.212) LDPC codec instance for a 5G base-station 
 
 ## Building and testing
 
-The test command is `bash .ci/run`. It installs the Python packages it uses (NumPy, py3gpp 0.6.0, pytest), then runs `make lint`, `make test`, `make elab`, the mutants caught by unit benches, `make formal` and `make coverage`, and closes with a line `N passed, N failed`. The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, and Python 3.11. `make synth` needs the OpenROAD flow scripts (`FLOW_HOME`) and runs outside CI.
+The test command is `bash .ci/run`. It installs the Python packages it uses (NumPy, py3gpp 0.6.0, pytest), then runs `make lint`, `make test`, `make elab`, `make mutants-ci`, `make formal` and `make coverage`, and closes with a line `N passed, N failed`. The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, and Python 3.11. `make synth` needs the OpenROAD flow scripts (`FLOW_HOME`) and runs outside CI.
 
 | Target | Function |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build, with the waivers in `rtl/lint/waivers.vlt` |
 | `make test` | Model tests, unit benches and every top-level test, spread over the cores; `make test TEST=harq_rv_sweep SEED=7` runs one |
 | `make elab` | Yosys reads the design and fails on latches, combinational loops, undriven or multiply driven nets |
-| `make mutants-ci` | The rows of `dv/mutants/mutants.tsv` caught by unit benches, each on a copy of the tree; `make mutants IDS=m05` runs chosen rows |
+| `make mutants-ci` | Every row of `dv/mutants/mutants.tsv` against its named test, on one copy of the tree in which a run-time selector turns each row on; `make mutants IDS=m05` runs chosen rows |
 | `make formal` | SymbiYosys proofs of the job queue and the sequencer at reduced sizes |
 | `make coverage` | Line and branch coverage of the RTL over every bench and top-level test, and the test plan's cover points |
 | `make efficiency` | Decoder cycles per iteration for every lifting size of both base graphs against the target |
@@ -87,7 +87,6 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 | Issue | Reason |
 |---|---|
 | 320 MHz is not met in synthesis | `make synth` synthesizes the whole 384-lane instance (about 1.18 million cells in the first run). That first run timed the netlist before any buffering of high-fanout nets, and its worst slack at 3,125 ps was -9,629 ps, on the valid of the CNU accumulate stage, which drives 2,294 loads unbuffered. The long paths have not been analysed with buffering in place or fixed in the RTL yet, so the clock target is unmeasured and not met. |
-| Most mutants run outside CI | `make mutants-ci` runs the rows caught by the unit benches of `dlp_cnu`, `dlp_rrec` and the encoder. The rows caught by top-level tests need a testbench build of the mutated copy each, which took up to 20 minutes per row on a loaded machine, and several timed out, which counts as no kill. The rows caught by `unit-dlp_sched` (m13, m27) fail unmutated in the mutant runner's copy, although the bench passes in `make test`. m20 has no catching test recorded since its line moved. These rows run with `make mutants IDS=<id>`. |
 | `make pnr` does not exist | No layout has been run, so routing, hold and the slow and fast corners after placement are not measured. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
