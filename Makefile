@@ -80,6 +80,33 @@ synth:
 		--memories $(SYNTH_RESULTS)/mem.json \
 		| tee $(SYNTH_BUILD)/summary.txt
 
+# one unit at 384 lanes with the same flow, its ports constrained by syn/unit.sdc, for example
+# make synth-unit UNIT=dlp_enc; UNIT_PARAMS takes the unit's parameters as name value pairs
+UNIT_PARAMS ?=
+UNIT_MARGIN ?= 150
+UNIT_BUILD ?= $(BUILD)/synth-unit/$(UNIT)
+UNIT_FLOW = env MAKEFLAGS= TMPDIR=/tmp make -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/$(SYNTH_CONFIG) WORK_HOME=$(CURDIR)/$(UNIT_BUILD) DESIGN_NAME=$(UNIT) \
+	VERILOG_TOP_PARAMS="$(UNIT_PARAMS)" SDC_FILE=$(CURDIR)/syn/unit.sdc
+UNIT_RESULTS = $(UNIT_BUILD)/results/asap7/$(UNIT)/base
+
+.PHONY: synth-unit
+synth-unit:
+	@test -n "$(FLOW_HOME)" || { echo "synth-unit: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(UNIT)" || { echo "synth-unit: UNIT is not set"; exit 1; }
+	mkdir -p $(UNIT_BUILD)
+	/usr/bin/time -v -o $(UNIT_BUILD)/synth_time.txt $(UNIT_FLOW) synth
+	DLP_STA_LIBS="$$($(UNIT_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+		DLP_STA_DB=$(UNIT_RESULTS)/1_synth.odb DLP_STA_SDC=syn/unit.sdc \
+		DLP_STA_REPORTS=$(UNIT_BUILD)/sta DLP_STA_MARGIN=$(UNIT_MARGIN) \
+		openroad -no_splash -exit syn/sta.tcl > $(UNIT_BUILD)/sta.log 2>&1 \
+		|| { tail -20 $(UNIT_BUILD)/sta.log; exit 1; }
+	set -o pipefail; $(PYTHON) syn/report.py --top $(UNIT) --sta $(UNIT_BUILD)/sta \
+		--stat $(UNIT_BUILD)/reports/asap7/$(UNIT)/base/synth_stat.txt \
+		--memories $(UNIT_RESULTS)/mem.json --margin $(UNIT_MARGIN) \
+		--run-time $(UNIT_BUILD)/synth_time.txt \
+		| tee $(UNIT_BUILD)/summary.txt
+
 # line, branch and cover-point coverage of every unit bench and top-level test, built in a
 # private copy of the tree; COVERAGE_REV=<rev> measures a commit instead of the working tree
 COVERAGE_REV ?=
