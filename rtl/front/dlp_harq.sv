@@ -104,16 +104,23 @@ module dlp_harq
     logic [CLAIM_W-1:0] unclaimed_q;
     logic cmd_valid_q;
     dlp_wr_cmd_t cmd_q;
+    logic spare_valid_q;
+    dlp_wr_cmd_t spare_q;
     logic seq_q;
     logic [LEN_W-1:0] tail_q;
     logic [BURST_W-1:0] cmd_beats;
     logic cmd_load;
     logic cmd_fire;
+    dlp_wr_cmd_t cmd_new;
 
+    // Commands pass a two-entry queue like the read commands. The AW grant only moves queue
+    // entries and counts, so it stays off the address adder and the claim subtractor.
     assign cmd_beats = burst_beats(cmd_addr_q[BEAT_BYTES_W+:BEAT_LEN_W], cmd_left_q);
-    assign cmd_load = (cmd_left_q != '0) && (unclaimed_q >= CLAIM_W'(cmd_beats))
-        && (!cmd_valid_q || harq_axi_wr_cmd_ready_i[prio]);
+    assign cmd_load = (cmd_left_q != '0) && (unclaimed_q >= CLAIM_W'(cmd_beats)) && !spare_valid_q;
     assign cmd_fire = cmd_valid_q && harq_axi_wr_cmd_ready_i[prio];
+    assign cmd_new.addr = cmd_addr_q;
+    assign cmd_new.len = BEAT_LEN_W'(cmd_beats - 1'b1);
+    assign cmd_new.seq = seq_q;
 
     // data beats, sent after their command was taken
     logic [AXI_ADDR_W-1:0] w_addr_q;
@@ -148,6 +155,8 @@ module dlp_harq
         unclaimed_q <= '0;
         cmd_valid_q <= 1'b0;
         cmd_q <= '0;
+        spare_valid_q <= 1'b0;
+        spare_q <= '0;
         seq_q <= 1'b0;
         tail_q <= '0;
         w_addr_q <= '0;
@@ -183,17 +192,20 @@ module dlp_harq
         unclaimed_q <= unclaimed_q + CLAIM_W'(rrec_harq_wr_push_i[prio])
             - (cmd_load ? CLAIM_W'(cmd_beats) : '0);
 
-        if (cmd_load) begin
-          cmd_valid_q <= 1'b1;
-          cmd_q.addr  <= cmd_addr_q;
-          cmd_q.len   <= BEAT_LEN_W'(cmd_beats - 1'b1);
-          cmd_q.seq   <= seq_q;
-        end else if (harq_axi_wr_cmd_ready_i[prio]) begin
-          cmd_valid_q <= 1'b0;
+        // queue
+        if (!cmd_valid_q || cmd_fire) begin
+          cmd_valid_q <= spare_valid_q || cmd_load;
+          cmd_q <= spare_valid_q ? spare_q : cmd_new;
+          spare_valid_q <= 1'b0;
+        end else if (cmd_load) begin
+          spare_valid_q <= 1'b1;
+          spare_q <= cmd_new;
         end
 
         w_bursts_q <= w_bursts_q + BURST_W'(cmd_fire) - BURST_W'(w_fire && w_last);
-        outstanding_q <= outstanding_q + OUTSTANDING_W'(cmd_fire)
+        // bursts are counted from their entry into the queue, which keeps the AW grant off
+        // this counter, and the write-back is idle only once the queue is empty as well
+        outstanding_q <= outstanding_q + OUTSTANDING_W'(cmd_load)
             - OUTSTANDING_W'(axi_harq_wr_resp_valid_i[prio]);
       end
     end
