@@ -95,4 +95,3 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 | The merging of error events is only partly checked | The specification does not say which events form one source or how fast the log takes events, so `err_merge` checks only that the latest event of a run is kept and that the overflow bit is set exactly when an event was merged. |
 | The `aborted` flag of a running abort is not compared | Whether an abort finds its job queued or running depends on timing, so the model leaves the flag of such a job uncompared. The logs show it set. |
 | Offsets 1 and 3 were compared only at 400 to 500 frames per point | The accuracy of the default offset 2 was measured with at least 50 frame errors per bracketing point. The comparison that chose it was not repeated at that depth. |
-| The corner turn of `dlp_rrec` is built from flops | Two halves of 4,096 bits with wide multiplexers, where a skewed banked RAM would be smaller. |
