@@ -170,6 +170,8 @@ Tests
 
 The status is that of the current tree under ``make test`` at seed 1, and every test was also run on the vectors of seed 2, the directed tests on those of seeds 3 to 5 and the random regressions at seeds 1 to 36. All of them pass. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. Assertions are switched off over the first clock edge after time zero, because a reset net that starts low sees no falling edge and its flops keep their random value until that edge. They are on for the rest of the reset.
 
+The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait`` and ``abort_at_record`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 44 24 16
@@ -406,6 +408,10 @@ The status is that of the current tree under ``make test`` at seed 1, and every 
      - A normal-ring decode whose front end reads while a normal-ring encode runs beside it, at 192-cycle memory; the engine monitor prints the LLR read rate of each read phase
      - review 17, decode front-end rate
      - passes, seed 1
+   * - ``ring_wrap``
+     - Twenty-five decodes and encodes through a high ring of four slots and a normal ring of five. Each ring is refilled three times as its jobs complete, with doorbells of up to five jobs that cross the end of the ring, one that fills the ring completely and one that fills it from empty, so that the producer, fetch and completion indices wrap several times. The producer index is read after every doorbell, and the fetch and completion indices at the end
+     - ring index wrap, slot reuse
+     - passes, seeds 1 to 3
 
 Measured latency
 ----------------

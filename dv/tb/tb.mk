@@ -65,7 +65,8 @@ TOP_TESTS := \
 	enc_abort \
 	enc_axi_error \
 	enc_budget_edges \
-	enc_fe_rate
+	enc_fe_rate \
+	ring_wrap
 
 TB_TESTS += $(TOP_TESTS)
 

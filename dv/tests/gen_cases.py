@@ -1,0 +1,292 @@
+#!/usr/bin/env python3
+"""Write the scenarios of ring_wrap, err_log_burst, out_backpressure, enc_offer_wait and abort_at_record.
+
+usage: gen_cases.py [case ...]    (all five when none is named)
+
+Each scenario is written to dv/tests/cases/<case>.json with a "generated_by" key naming this script.
+"""
+
+import json
+import sys
+from pathlib import Path
+
+CASES = Path(__file__).resolve().parent / "cases"
+RINGS = {"hi": {"base": "0x80000000", "size": 64}, "lo": {"base": "0x80010000", "size": 64}}
+
+# offsets at which an unmapped APB read started after a doorbell is logged in the same cycle as the
+# doorbell's descriptor rejection (normal ring) or failed fetch (high ring), and how much later an
+# abort dropped at once is logged than a read started in its place, at a memory latency of 64 cycles;
+# measured from where the job entries fell among the entries of back-to-back reads
+REJECT_OFFSET = 104
+FETCH_OFFSET = 75
+DROP_LAG = 4
+SWEEP = 8
+
+
+def address(value):
+    return f"0x{value:08X}"
+
+
+def write(name, case, lists):
+    """One key per line, and one job, abort or command group per line in the lists."""
+    case = {"name": name, "generated_by": "dv/tests/gen_cases.py", **case}
+    lines = ["{"]
+    keys = list(case)
+    for key in keys:
+        last = key == keys[-1]
+        if key in lists:
+            lines.append(f'  "{key}": [')
+            lines.append(",\n".join("    " + json.dumps(item) for item in case[key]))
+            lines.append("  ]" + ("" if last else ","))
+        else:
+            lines.append(f'  "{key}": {json.dumps(case[key])}' + ("" if last else ","))
+    lines.append("}")
+    (CASES / f"{name}.json").write_text("\n".join(lines) + "\n")
+
+
+def small_decode(ring, tag, index, **fields):
+    job = {"ring": ring, "tag": tag, "bg": 2, "z": 96, "tbs": 904, "e": 2400, "rv": index % 4, "qm": 4,
+           "ncb": "full", "max_it": 6, "budget": 60000, "harq_combine": 0, "harq_write": 1,
+           "llr": address(0xA0000000 + index * 0x10000), "harq_in": address(0x90000000 + index * 0x40000),
+           "harq_out": address(0x90000000 + index * 0x40000), "out": address(0xB0000000 + index * 0x2000),
+           "status": address(0xB1000000 + index * 0x100), "snr_db": 2.0}
+    job.update(fields)
+    return job
+
+
+def small_encode(ring, tag, index, **fields):
+    job = {"ring": ring, "op": "enc", "tag": tag, "bg": 2, "z": 96, "tbs": 904, "e": 2400, "rv": index % 4,
+           "qm": 4, "ncb": "full", "budget": 20000, "src": address(0xC0000000 + index * 0x10000),
+           "out": address(0xD0000000 + index * 0x10000)}
+    job.update(fields)
+    return job
+
+
+def ring_wrap():
+    # per ring: doorbell cycle, completions waited for (None for the first doorbell) and the job kinds
+    plan = {
+        "hi": [(0, None, "de"), (100, 1, "ede"), (300, 3, "dd"), (500, 7, "eded")],
+        "lo": [(0, None, "ded"), (200, 1, "ede"), (400, 4, "dde"), (600, 9, "edede")],
+    }
+    jobs = []
+    for ring in ("hi", "lo"):
+        for at, after, kinds in plan[ring]:
+            for kind in kinds:
+                index = len(jobs)
+                fields = {"doorbell_at": at}
+                if after is not None:
+                    fields["after_done"] = after
+                make = small_decode if kind == "d" else small_encode
+                jobs.append(make(ring, (0x40 if ring == "hi" else 0x10) + index, index, **fields))
+    rings = {"hi": {"base": "0x80000000", "size": 4}, "lo": {"base": "0x80010000", "size": 5}}
+    write("ring_wrap", {"mem_latency": 200, "oms_offset": [2, 2], "rings": rings, "jobs": jobs, "aborts": []},
+          ("jobs",))
+
+
+def err_log_burst():
+    jobs, aborts, commands = [], [], []
+    count = {"hi": 0, "lo": 0}
+    fill = "R 0F8 00000000 FFFFFFFF ERR"
+    probe = "R 0FC 00000000 FFFFFFFF ERR"
+
+    def rejected(ring, at):
+        # a failed fetch on the high ring, Qm 3 on the normal ring
+        count[ring] += 1
+        jobs.append({"ring": ring, "tag": 0x10 * (ring == "hi") + count[ring], "bg": 2, "z": 96, "tbs": 904,
+                     "e": 2400, "rv": 0, "qm": 3 if ring == "lo" else 4, "ncb": "full", "max_it": 6,
+                     "budget": 60000, "harq_combine": 0, "harq_write": 0, "llr": "0xA0000000",
+                     "out": "0xB0000000", "status": "0xB1000000", "doorbell_at": at})
+
+    def attempt(start, entries, events, waits):
+        commands.append({"at": start, "cmds": ["ERRLOG", "W 048 00000100 OK", "R 048 00000000 0000011F OK"]
+                         + [fill] * entries})
+        for at, lines in events:
+            commands.append({"at": at, "cmds": lines})
+        commands.append({"at": start + 900, "cmds": [f"WAITDONE {ring} {count[ring]}" for ring in waits]
+                         + ["R 048 00000110 0000011F OK"]})
+
+    start = 1000
+    for ring, offset in (("lo", REJECT_OFFSET), ("hi", FETCH_OFFSET)):
+        for delay in range(offset - SWEEP, offset + SWEEP + 1):
+            rejected(ring, start + 300)
+            attempt(start, 15, [(start + 300 + delay, [probe])], [ring])
+            start += 1500
+
+    # a full log and back-to-back reads, in each phase of the four-cycle read
+    for ring, offset in (("lo", REJECT_OFFSET), ("hi", FETCH_OFFSET)):
+        for phase in range(4):
+            rejected(ring, start + 300)
+            attempt(start, 16, [(start + 300 + offset - 12 + phase, [probe] * 9)], [ring])
+            start += 1500
+
+    for delay in range(REJECT_OFFSET - DROP_LAG - SWEEP, REJECT_OFFSET - DROP_LAG + SWEEP + 1):
+        rejected("lo", start + 300)
+        aborts.append({"ring": "hi", "tag": 0xE0 + (delay & 0x1F), "at": start + 300 + delay, "expect": "dropped"})
+        attempt(start, 15, [], ["lo"])
+        start += 1500
+
+    # the waits come in the other order than the doorbells, so the model leaves either event to win
+    for delay in range(REJECT_OFFSET - FETCH_OFFSET - SWEEP - 4, REJECT_OFFSET - FETCH_OFFSET + SWEEP + 5):
+        rejected("lo", start + 300)
+        rejected("hi", start + 300 + delay)
+        attempt(start, 15, [], ["hi", "lo"])
+        start += 1500
+
+    jobs = [job for job in jobs if job["ring"] == "hi"] + [job for job in jobs if job["ring"] == "lo"]
+    rings = {"hi": {"base": "0x80000000", "size": 128}, "lo": {"base": "0x80010000", "size": 128}}
+    write("err_log_burst", {
+        "mem_latency": 128, "oms_offset": [2, 2], "rings": rings,
+        "tb": {"lat_min": 64, "lat_max": 64, "reorder": 0},
+        "slverr": [{"channel": "read", "start": "0x80000000", "end": "0x80002000"}],
+        "errlog_contest": True, "jobs": jobs, "aborts": aborts, "apb_at": commands}, ("jobs", "aborts", "apb_at"))
+
+
+def out_backpressure():
+    def decode(ring, tag, index, at, large, **fields):
+        if large:
+            job = {"ring": ring, "tag": tag, "bg": 1, "tbs": 25176, "e": 17000, "rv": index % 4, "qm": 8,
+                   "ncb": "full", "max_it": 6, "snr_db": 2.5}
+        else:
+            job = {"ring": ring, "tag": tag, "bg": 2, "z": 96, "tbs": 904, "e": 2400, "rv": index % 4, "qm": 4,
+                   "ncb": "full", "max_it": 6, "snr_db": 2.0}
+        job.update({"budget": 200000, "harq_combine": 0, "harq_write": 1,
+                    "llr": address(0xA0000000 + index * 0x20000 + 5 * index),
+                    "harq_in": address(0x90000000 + index * 0x40000),
+                    "harq_out": address(0x90000000 + index * 0x40000),
+                    "out": address(0xB0000000 + index * 0x2000 + 3 * index),
+                    "status": address(0xB1000000 + index * 0x100), "doorbell_at": at})
+        job.update(fields)
+        return job
+
+    def encode(ring, tag, index, at):
+        return {"ring": ring, "op": "enc", "tag": tag, "bg": 1, "tbs": 25176, "e": 12288, "rv": index % 4, "qm": 8,
+                "ncb": "full", "budget": 200000, "src": address(0xC0000000 + index * 0x10000 + index),
+                "out": address(0xD0000000 + index * 0x10000 + 2 * index), "doorbell_at": at}
+
+    jobs = [
+        decode("lo", 0x21, 0, 0, True),
+        decode("lo", 0x22, 1, 0, False),
+        decode("lo", 0x23, 2, 0, True, harq_combine=1, harq_init="random", harq_in="0x90400000"),
+        decode("lo", 0x24, 3, 0, False),
+        decode("lo", 0x25, 4, 0, True),
+        decode("hi", 0x41, 5, 3000, False),
+        decode("hi", 0x42, 6, 9000, True),
+        decode("hi", 0x43, 7, 16000, False),
+        decode("hi", 0x44, 8, 16000, False),
+        encode("lo", 0x26, 9, 0),
+        decode("lo", 0x27, 10, 0, False),
+        encode("hi", 0x45, 11, 5000),
+        decode("hi", 0x46, 12, 5000, True),
+        encode("hi", 0x47, 13, 12000),
+    ]
+    jobs = [job for job in jobs if job["ring"] == "hi"] + [job for job in jobs if job["ring"] == "lo"]
+    write("out_backpressure", {
+        "mem_latency": 1400, "oms_offset": [2, 2], "rings": RINGS,
+        "tb": {"lat_min": 40, "lat_max": 192, "aw_ready": 60, "w_ready": 70, "w_stall_period": 1000,
+               "w_stall_len": 500, "b_stall_period": 1300, "b_stall_len": 700},
+        "jobs": jobs, "aborts": []}, ("jobs",))
+
+
+def enc_offer_wait():
+    hi, lo, aborts, slverr = [], [], [], []
+    count = [0]
+
+    def encode(ring, at, large=False):
+        index = count[0]
+        count[0] += 1
+        if large:
+            job = {"ring": ring, "op": "enc", "tag": 1 + index % 200, "bg": 1, "tbs": 25176, "e": 12288,
+                   "rv": index % 4, "qm": 8, "ncb": "full", "budget": 30000}
+        else:
+            job = {"ring": ring, "op": "enc", "tag": 1 + index % 200, "bg": 2, "z": 96, "tbs": 904, "e": 2400,
+                   "rv": index % 4, "qm": [2, 4, 6][index % 3], "ncb": "full", "budget": 20000}
+        job.update({"src": address(0xC0000000 + index * 0x10000), "out": address(0xD0000000 + index * 0x10000),
+                    "doorbell_at": at})
+        (hi if ring == "hi" else lo).append(job)
+        return job
+
+    start = 0
+    for delta in range(-24, 25):
+        encode("lo", start + max(0, -delta))
+        encode("hi", start + max(0, delta))
+        start += 2500
+    for _ in range(3):
+        for _ in range(2):
+            encode("lo", start)
+            encode("hi", start)
+        start += 5000
+    for k in range(8):
+        for _ in range(2):
+            encode("lo", start, large=True)
+        encode("hi", start + 1300 + 60 * k)
+        encode("hi", start + 1900 + 60 * k)
+        start += 6000
+    for k in range(4):
+        ring = "lo" if k % 2 == 0 else "hi"
+        first = encode(ring, start, large=True)
+        if k < 2:
+            source = int(first["src"], 16)
+            slverr.append({"channel": "read", "start": address(source + 64), "end": address(source + 128)})
+        else:
+            aborts.append({"ring": ring, "tag": first["tag"], "at": start + 900, "expect": "running"})
+        encode(ring, start)
+        encode(ring, start, large=True)
+        start += 8000
+    rings = {"hi": {"base": "0x80000000", "size": 256}, "lo": {"base": "0x80010000", "size": 256}}
+    write("enc_offer_wait", {
+        "mem_latency": 200, "oms_offset": [2, 2], "rings": rings,
+        "tb": {"lat_min": 96, "lat_max": 96, "reorder": 0}, "slverr": slverr,
+        "jobs": hi + lo, "aborts": aborts}, ("jobs", "aborts"))
+
+
+def abort_at_record():
+    jobs, aborts = [], []
+
+    def job(ring, kind, tag, after):
+        index = len(jobs)
+        if kind == "dec":
+            fields = {"ring": ring, "tag": tag, "bg": 2, "z": 96, "tbs": 904, "e": 2400, "rv": 0, "qm": 4,
+                      "ncb": "full", "max_it": 6, "budget": 60000, "harq_combine": 0, "harq_write": 0,
+                      "tb_id": "dec", "llr": address(0xA0000000 + index * 0x1000),
+                      "out": address(0xB0000000 + index * 0x100), "status": address(0xB1000000 + index * 0x40)}
+        else:
+            fields = {"ring": ring, "op": "enc", "tag": tag, "bg": 2, "z": 96, "tbs": 904, "e": 2400, "rv": 0,
+                      "qm": 4, "ncb": "full", "budget": 20000, "tb_id": "enc",
+                      "src": address(0xC0000000 + index * 0x100), "out": address(0xD0000000 + index * 0x400)}
+        fields.update({"doorbell_at": 2 if ring == "hi" else 0, "after_done": after})
+        jobs.append(fields)
+        return index
+
+    def sweep(ring, kind, offsets, tag):
+        # every doorbell waits for the ring to drain and rings the witness of the previous tag with the target
+        rung = sum(1 for other in jobs if other["ring"] == ring)
+        job(ring, kind, tag, rung)
+        reference = job(ring, kind, tag + 1, rung)
+        previous, rung, tag = tag + 1, rung + 2, tag + 2
+        for offset in offsets:
+            job(ring, kind, previous, rung)
+            target = job(ring, kind, tag, rung)
+            aborts.append({"ring": ring, "tag": tag, "job": target, "reference": reference, "record_offset": offset})
+            previous, rung, tag = tag, rung + 2, tag + 1
+        job(ring, kind, previous, rung)
+        return tag
+
+    offsets = [-1200, -800, -500, -300, -200, -140, -100, -70, -50, -40] + list(range(-30, 11)) + [14, 20, 30, 60, 200]
+    tag = sweep("lo", "dec", offsets, 1)
+    tag = sweep("lo", "enc", offsets, tag)
+    sweep("hi", "dec", [-300, -100] + list(range(-20, 7)) + [40], tag)
+    rings = {"hi": {"base": "0x80000000", "size": 128}, "lo": {"base": "0x80010000", "size": 512}}
+    write("abort_at_record", {
+        "mem_latency": 128, "oms_offset": [2, 2], "rings": rings,
+        "tb": {"lat_min": 64, "lat_max": 64, "reorder": 0},
+        "apb_at": [{"at": 1, "cmds": ["WAITPEND lo 0"]}],
+        "abort_span": {"lo": [-12, 4], "hi": [-12, 4]}, "refill_drains_log": True,
+        "jobs": jobs, "aborts": aborts}, ("jobs", "aborts"))
+
+
+WRITERS = {"ring_wrap": ring_wrap, "err_log_burst": err_log_burst, "out_backpressure": out_backpressure,
+           "enc_offer_wait": enc_offer_wait, "abort_at_record": abort_at_record}
+
+if __name__ == "__main__":
+    for name in sys.argv[1:] or list(WRITERS):
+        WRITERS[name]()
