@@ -66,7 +66,8 @@ TOP_TESTS := \
 	enc_axi_error \
 	enc_budget_edges \
 	enc_fe_rate \
-	ring_wrap
+	ring_wrap \
+	err_log_burst
 
 TB_TESTS += $(TOP_TESTS)
 
