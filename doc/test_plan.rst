@@ -416,6 +416,10 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - Two error events land in one cycle while the log holds 15 or 16 entries: an unmapped APB access against a descriptor rejection on the normal ring and against a failed descriptor fetch on the high ring, an abort dropped at once against a rejection, and a failed fetch against a rejection on the other ring. Memory answers in exactly 64 cycles, and each pair is swept over 17 to 25 cycle offsets around the offset at which the two coincide. With one free entry exactly one of the two is logged and ``ERR_STATUS`` reads 16 entries and overflow. The specification does not say which of two events in one cycle takes the last entry, so either is accepted. With a full log both are lost
      - error log, overflow
      - passes, seeds 1 to 3
+   * - ``out_backpressure``
+     - Three-block BG1 and single-block BG2 decodes with HARQ write-back on both rings, with BG1 encodes beside them, while AWREADY and WREADY are held low for 500 of every 1,000 cycles on top of 60 and 70 % readiness, and B responses for 700 of every 1,300 cycles. ``MEM_LATENCY`` is 1,400, so the budgets still hold. Results byte-exact
+     - output unit under write backpressure
+     - passes, seeds 1 to 3
 
 Measured latency
 ----------------

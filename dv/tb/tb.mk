@@ -67,7 +67,8 @@ TOP_TESTS := \
 	enc_budget_edges \
 	enc_fe_rate \
 	ring_wrap \
-	err_log_burst
+	err_log_burst \
+	out_backpressure
 
 TB_TESTS += $(TOP_TESTS)
 

@@ -179,7 +179,7 @@ def out_backpressure():
         decode("hi", 0x46, 12, 5000, True),
         encode("hi", 0x47, 13, 12000),
     ]
-    jobs = [job for job in jobs if job["ring"] == "hi"] + [job for job in jobs if job["ring"] == "lo"]
+    jobs = sorted(jobs, key=lambda job: (job["ring"] == "lo", job["doorbell_at"]))
     write("out_backpressure", {
         "mem_latency": 1400, "oms_offset": [2, 2], "rings": RINGS,
         "tb": {"lat_min": 40, "lat_max": 192, "aw_ready": 60, "w_ready": 70, "w_stall_period": 1000,
