@@ -420,6 +420,10 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - Three-block BG1 and single-block BG2 decodes with HARQ write-back on both rings, with BG1 encodes beside them, while AWREADY and WREADY are held low for 500 of every 1,000 cycles on top of 60 and 70 % readiness, and B responses for 700 of every 1,300 cycles. ``MEM_LATENCY`` is 1,400, so the budgets still hold. Results byte-exact
      - output unit under write backpressure
      - passes, seeds 1 to 3
+   * - ``enc_offer_wait``
+     - 154 encodes: one small encode per ring with the two doorbells from 24 cycles apart to the same cycle and back, two per ring rung together, long normal-ring encodes back to back with high-ring encodes rung around the hand-over, and an encode queued behind one whose read fails or which is aborted while running
+     - encode dispatch, encoder preemption
+     - passes, seeds 1 to 3
 
 Measured latency
 ----------------

@@ -68,7 +68,8 @@ TOP_TESTS := \
 	enc_fe_rate \
 	ring_wrap \
 	err_log_burst \
-	out_backpressure
+	out_backpressure \
+	enc_offer_wait
 
 TB_TESTS += $(TOP_TESTS)
 
