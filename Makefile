@@ -95,7 +95,11 @@ synth-unit:
 	@test -n "$(FLOW_HOME)" || { echo "synth-unit: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(UNIT)" || { echo "synth-unit: UNIT is not set"; exit 1; }
 	mkdir -p $(UNIT_BUILD)
-	/usr/bin/time -v -o $(UNIT_BUILD)/synth_time.txt $(UNIT_FLOW) synth
+	/usr/bin/time -v -o $(UNIT_BUILD)/flow_time.txt $(UNIT_FLOW) synth
+	# a rerun that finds the netlist up to date keeps the time of the run that wrote it
+	if [ ! -e $(UNIT_BUILD)/synth_time.txt ] || \
+		[ $(UNIT_RESULTS)/1_synth.odb -nt $(UNIT_BUILD)/synth_time.txt ]; then \
+		cp $(UNIT_BUILD)/flow_time.txt $(UNIT_BUILD)/synth_time.txt; fi
 	DLP_STA_LIBS="$$($(UNIT_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 		DLP_STA_DB=$(UNIT_RESULTS)/1_synth.odb DLP_STA_SDC=syn/unit.sdc \
 		DLP_STA_REPORTS=$(UNIT_BUILD)/sta DLP_STA_MARGIN=$(UNIT_MARGIN) \

@@ -205,7 +205,11 @@ FAILING_HEADER = re.compile(r"^(max_delay/setup group \S+|Required\s+Actual|Endp
 def read_failing(path):
     """Endpoints with negative setup slack, one line each in the end format of report_checks."""
     failing = []
-    for line in count_lines(path):
+    lines = count_lines(path)
+    # report_checks writes only this line when every endpoint meets its setup time
+    if [line.strip() for line in lines] == ["No paths found."]:
+        return failing
+    for line in lines:
         text = line.strip()
         if FAILING_LINE.match(text):
             failing.append(text)

@@ -42,6 +42,31 @@ The read-only tables of the schedule and the base graphs are inferred as memorie
 
 The ports keep 40 % of the period (1,250 ps) for the logic between a port and the first or last flop inside the instance. The reset net is unbuffered before placement, so its recovery and removal checks are left to the layout flow, and only data pins are timed here.
 
+## Unit runs
+
+`make synth-unit UNIT=<module>` runs the same flow, timing script and report on one unit at 384 lanes. The unit becomes the top of the run and is read from the shipped file list with `DLP_RAM_MACROS`. Its parameters keep their defaults, which are the values `dlp_top` uses, and `UNIT_PARAMS` passes others as name and value pairs. The units of `DLP_KEEP_UNITS` below it keep their own modules as in the full run (in `dlp_enc` this is the 1-bit `dlp_shift`). The run writes into `build/synth-unit/<module>/` in the layout of `make synth`, and the summary adds every endpoint with less than 150 ps of slack (`UNIT_MARGIN`) and the run time and peak memory of the flow. Because the flow depends on every file of the list, a change in any RTL file starts the unit's synthesis again.
+
+```
+make synth-unit UNIT=dlp_enc                   # into build/synth-unit/dlp_enc
+make synth-unit UNIT=dlp_shift UNIT_PARAMS="WIDTH 1"   # the 1-bit shifter of dlp_out and dlp_enc
+```
+
+| Item (`unit.sdc`) | Value |
+|---|---|
+| Clock `clk` on `clk_i` | 3,125 ps, ideal, no uncertainty |
+| Input delay, every input except `clk_i` | 937.5 ps (30 % of the period) |
+| Output delay, every output | 937.5 ps (30 % of the period) |
+| Input driver and output load | `BUFx2_ASAP7_75t_R` and 4 fF |
+| False path | from `rst_ni` |
+
+A unit port faces another unit of the instance, which usually drives the port from a flop or registers it after a few gates. The 30 % covers its clock-to-output or setup time, those gates and the fanout buffers between the units, and the unit keeps 70 % (2,187.5 ps) between a port and its own flops. A path with deep logic on both sides of a unit boundary is not checked by this split, so the full run remains the reference for it. The period is written as a literal in `unit.sdc`, because the flow passes to ABC only a period it finds as a number on a `set clk_period` or `-period` line.
+
+| Unit | Cells | Area | Macros | Worst slack | Endpoints below 150 ps | Flow run time | Measured by |
+|---|---|---|---|---|---|---|---|
+| `dlp_enc` | 524,429 | 82,370 um2 | 18 `fakeregfile_128x64`, 26 `fakeregfile_32x46` | +1,040 ps from port to port, +1,743 ps from flop to flop | none | 33 min, 1.6 GiB | `make synth-unit UNIT=dlp_enc` |
+
+The timing run after the flow took another 16 minutes and 2.8 GiB on the `dlp_enc` netlist.
+
 ## RAM macros
 
 Every array that sits behind `dlp_ram_1r1w` or `dlp_ram_1rw` and holds more than 4,096 bits is built from platform macros when `DLP_RAM_MACROS` is defined. Smaller arrays stay in flops. The wrapper tiles the array in width and depth and picks the macro shape with the smallest total area. Depth tiles share the address bits below the tile depth, the upper bits select the tile, and a registered tile select picks the read data, so a read still returns its word one cycle after the request.
