@@ -424,6 +424,10 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - 154 encodes: one small encode per ring with the two doorbells from 24 cycles apart to the same cycle and back, two per ring rung together, long normal-ring encodes back to back with high-ring encodes rung around the hand-over, and an encode queued behind one whose read fails or which is aborted while running
      - encode dispatch, encoder preemption
      - passes, seeds 1 to 3
+   * - ``abort_at_record``
+     - Aborts written from 1,200 cycles before to 200 cycles after the record AW of their job, and at every cycle from 30 before to 10 after, over 56 decodes and 56 encodes on the normal ring and 30 decodes on the high ring. Each target is rung alone behind a job that carries the tag of the previous target, and the testbench places the abort against the record time of a reference job of the same kind. For every abort either the job's record says aborted, or the job completed with its complete results and the abort was logged with code 7. The job rung after the abort with the same tag must complete normally, and every offset from 12 cycles before to 4 after the record AW must be hit. On a copy of the tree with ``dlp_jobq_ring`` and ``dlp_jobq_chk`` as they were before the job whose record is granted was left out of the abort search, the three aborts written 2 cycles before the record AW (a decode and an encode on the normal ring, a decode on the high ring) are neither claimed nor logged, and the test fails on the missing code 7 entries
+     - review 10, abort against the completion of the same job
+     - passes, seeds 1 to 3
 
 Measured latency
 ----------------

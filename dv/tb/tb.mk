@@ -69,7 +69,8 @@ TOP_TESTS := \
 	ring_wrap \
 	err_log_burst \
 	out_backpressure \
-	enc_offer_wait
+	enc_offer_wait \
+	abort_at_record
 
 TB_TESTS += $(TOP_TESTS)
 
