@@ -718,6 +718,296 @@ Not proved
 
 The proofs cover one ring, so the fetch and record arbitration between the rings in ``dlp_jobq`` is not part of them, and neither are ring clears, tags above 1 or jobs of more than two code blocks. ``sched_resume`` does not check the rotation amounts, which are data, or that the writes of each context go to its own bank, and it does not state that a preempted decode resumes at all. That is left to the top-level tests, whose results would differ. ``sched_start`` is bounded, so it covers the normal-ring positions reached within 60 cycles of reset.
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds the mutant table. Every row is a deliberate test bug: a one-line fault in the unit RTL, given as the line's old and new text, and the test that must fail with it. ``scripts/mutants.py draw`` draws the lines with ``shuf`` from the mutable lines of ``rtl/core``, ``rtl/front``, ``rtl/job``, ``rtl/out`` and ``rtl/enc`` as committed, with ``dv/mutants/random_source.bin`` as the random source, and takes half of each draw from control logic. ``scripts/mutants.py prune`` follows a line that has moved by its text, also into another file of the same unit, and removes a row only when its line is gone. The faults are applied to copies of the committed tree, never to the working tree.
+
+.. code-block:: text
+
+    make mutants-ci                    # every row against its named test, as in CI
+    make mutants IDS=m05,m20           # chosen rows
+    python3 scripts/mutants.py prune   # follow moved lines
+
+A row is killed when its test fails on a check, an assertion or the testbench's cycle watchdog. A build error, a wall-clock time-out or a run that does not report the row's selector is not a kill. ``make mutants-ci`` fails on every row that is not killed. At most two rows may be waived, each with its reason in the test column. No row is waived.
+
+Selector copy
+~~~~~~~~~~~~~
+
+The runner unpacks the committed tree into ``build/mutants/base`` and rewrites there the statement of every row, so that one build of each bench serves all rows. A rewritten statement is the row's new text when ``dlp_mutant_pkg::sel`` equals the row's number and its old text otherwise. The package exists only in the copy, appended to ``rtl/pkg/dlp_pkg.sv``. Its variable is set from the plusarg ``+dlp_mutant=<n>``, or to 0 without it, and the simulation prints it as ``dlp_mutant <n>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Statement
+     - Rewritten form
+     - Example
+   * - Procedural assignment or ``return``
+     - ``if (dlp_mutant_pkg::sel == n) begin <new> end else begin <old> end``
+     - m21
+   * - Continuous assignment
+     - ``assign <name> = (dlp_mutant_pkg::sel == n) ? (<new>) : (<old>);``
+     - m03
+   * - ``if`` or ``else if`` condition
+     - ``if ((dlp_mutant_pkg::sel == n) ? (|(<new>)) : (|(<old>))) begin``
+     - m12
+   * - Case label
+     - ``((dlp_mutant_pkg::sel == n) ? (<new>) : (<old>)): <statement>``
+     - m19
+
+Each form is exactly the old statement under any other number and exactly the new one under the row's number, for the following reasons.
+
+* The whole statement is rewritten, from the line after the previous statement's end to its own ``;`` or ``begin``. The new statement is the old one with the row's line replaced, so a fault on a continuation line (m20, m29) changes the expression as the plain fault does, precedence included. Rows on one statement are chained (m07 with m18, m23 with m34).
+* The rewritten statement is placed on the statement's first line and its other lines are left empty, so every line keeps its number in messages.
+* In the procedural form each branch is the old or the new statement unchanged.
+* The operands of a conditional operator take the width of the assignment, as the right-hand side did before. No operator of the draw makes an expression wider, so neither side is evaluated wider than alone. A conditional operator is unsigned unless both operands are signed, so a continuous assignment or case label that names a signed variable, ``$signed`` or a signed literal is not rewritten.
+* An ``if`` condition is self-determined, so each side is reduced with ``|`` before the selection and neither is widened by the other.
+* slang elaborates the copy. A rewritten statement that does not elaborate, because it is a generate condition, a parameter or part of a function evaluated as a constant, is put back to its old text and its row gets a build of its own.
+* Every named test must pass on the copy with no row selected and print ``dlp_mutant 0`` before its rows run, and each row's run must print its own number.
+
+A row with a build of its own gets a copy of the selector tree with its plain fault, in which its bench is built and run by its make target. In the current table these are m35, a generate condition in ``dlp_enc_rate``, and m42, a function of ``dlp_enc_parity_pkg`` that builds a constant program.
+
+Runs
+~~~~
+
+The runner builds the top-level testbench and every unit bench that the table names in the selector copy, makes the vectors of the named top-level tests once and runs each named test there with no row selected. A row starts as soon as its test has passed that run. It runs in a folder of its own that links to the copy's sources and whose bench binaries are wrappers adding ``+dlp_mutant=<n>``. A top-level row runs ``dv/tb/run_test.sh``, and a unit-bench row runs the bench's make target with its binaries marked old, so that make does not rebuild them. Rows run one per core. Only one build of the 384-lane top-level testbench runs at a time, because its Verilator run alone takes 1.1 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``MUTANT_JOBS``
+     - usable cores
+     - Rows at once
+   * - ``MUTANT_BUILD_JOBS``
+     - free memory less 6 GB, in steps of 1.5 GB
+     - Builds at once (3 in CI)
+   * - ``MUTANT_COMPILE_JOBS``
+     - ``MUTANT_JOBS``
+     - C++ compile jobs of one build (4 in CI)
+   * - ``MUTANT_STAGE_LIMIT``
+     - 1800
+     - Seconds after which no row starts
+
+In a fresh clone on the shared machine of eight cores, while other work kept the load average between 20 and 40, ``MUTANT_BUILD_JOBS=3 MUTANT_COMPILE_JOBS=4 make mutants-ci`` took 19.9 minutes and used 31 CPU-minutes, 1.6 cores on average. The build of the top-level testbench took 15 minutes of it. The stage has not been timed on an otherwise idle machine or beside ``make test``.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Form
+     - Test
+     - Result in that run
+   * - m01
+     - ``dlp_jobq_ring.sv:548``
+     - procedural
+     - ``err_late``
+     - killed, error log compare
+   * - m03
+     - ``dlp_jobq.sv:265``
+     - continuous
+     - ``example_hi``
+     - killed, assertion ``a_record_in_order``
+   * - m05
+     - ``dlp_out_queue.sv:96``
+     - continuous
+     - ``example_hi``
+     - killed, write outside the expected ranges
+   * - m06
+     - ``dlp_jobq_setup.sv:140``
+     - continuous
+     - ``example_hi``
+     - killed, register read compare
+   * - m07
+     - ``dlp_term.sv:113``
+     - if condition
+     - ``z_sweep``
+     - killed, output compare
+   * - m08
+     - ``dlp_axi_wr.sv:123``
+     - continuous
+     - ``example_hi``
+     - killed, assertion ``a_w_after_aw``
+   * - m09
+     - ``dlp_rrec_fetch.sv:119``
+     - if condition
+     - ``unit-dlp_rrec``
+     - killed, watchdog
+   * - m10
+     - ``dlp_jobq_ring.sv:526``
+     - procedural
+     - ``desc_check``
+     - killed, register read compare
+   * - m11
+     - ``dlp_jobq.sv:232``
+     - continuous
+     - ``example_hi``
+     - killed, watchdog
+   * - m12
+     - ``dlp_axi_resp.sv:99``
+     - if condition
+     - ``example_hi``
+     - killed, watchdog
+   * - m13
+     - ``dlp_sched.sv:383``
+     - if condition
+     - ``unit-dlp_sched``
+     - killed, assertion ``a_resume_cnu_tag``
+   * - m14
+     - ``dlp_out_place.sv:268``
+     - continuous
+     - ``example_hi``
+     - killed, assertion ``a_beat_last``
+   * - m15
+     - ``dlp_axi_resp.sv:151``
+     - if condition
+     - ``example_hi``
+     - killed, watchdog
+   * - m16
+     - ``dlp_llrmem.sv:137``
+     - procedural
+     - ``example_hi``
+     - killed, assertion ``a_high_load_idle``
+   * - m18
+     - ``dlp_term.sv:114``
+     - if condition
+     - ``z_sweep``
+     - killed, output compare
+   * - m19
+     - ``dlp_jobq_setup.sv:66``
+     - case label
+     - ``qm_sweep``
+     - killed, register read compare
+   * - m20
+     - ``dlp_jobq_ring.sv:265``
+     - procedural
+     - ``err_abort``
+     - killed, assertion ``a_abort_resolved``
+   * - m21
+     - ``dlp_jobq_ring.sv:410``
+     - procedural
+     - ``example_hi``
+     - killed, watchdog
+   * - m22
+     - ``dlp_axi_rd.sv:363``
+     - procedural
+     - ``example_hi``
+     - killed, register read compare
+   * - m23
+     - ``dlp_out_queue.sv:233``
+     - continuous
+     - ``example_hi``
+     - killed, assertion ``a_reserved_bound``
+   * - m24
+     - ``dlp_rrec.sv:211``
+     - procedural
+     - ``unit-dlp_rrec``
+     - killed, bench compare
+   * - m26
+     - ``dlp_cnu_lane.sv:44``
+     - procedural
+     - ``unit-dlp_cnu``
+     - killed, bench compare
+   * - m27
+     - ``dlp_term.sv:105``
+     - if condition
+     - ``unit-dlp_sched``
+     - killed, bench compare
+   * - m28
+     - ``dlp_harq.sv:116``
+     - continuous
+     - ``harq_rv_sweep``
+     - killed, assertion ``a_valid_held``
+   * - m29
+     - ``dlp_llrmem.sv:328``
+     - procedural
+     - ``example_hi``
+     - killed, assertion ``a_one_event``
+   * - m30
+     - ``dlp_jobq_setup.sv:90``
+     - procedural
+     - ``harq_rv_sweep``
+     - killed, output compare
+   * - m31
+     - ``dlp_jobq_log.sv:44``
+     - procedural
+     - ``axi_error_write``
+     - killed, register read compare
+   * - m32
+     - ``dlp_axi_rd.sv:424``
+     - continuous
+     - ``err_axi_read``
+     - killed, error log compare
+   * - m33
+     - ``dlp_jobq_ring.sv:330``
+     - continuous
+     - ``example_hi``
+     - killed, assertion ``a_order_record``
+   * - m34
+     - ``dlp_out_queue.sv:232``
+     - continuous
+     - ``example_hi``
+     - killed, assertion ``a_reserved_bound``
+   * - m35
+     - ``dlp_enc_rate.sv:89``
+     - own build
+     - ``unit-dlp_enc``
+     - killed, watchdog
+   * - m36
+     - ``dlp_enc_intake_app.sv:173``
+     - if condition
+     - ``unit-dlp_enc``
+     - killed, bench compare
+   * - m37
+     - ``dlp_enc_parity.sv:318``
+     - continuous
+     - ``unit-dlp_enc``
+     - killed, bench compare
+   * - m38
+     - ``dlp_enc_rm.sv:168``
+     - procedural
+     - ``unit-dlp_enc``
+     - killed, bench compare
+   * - m39
+     - ``dlp_enc_copy.sv:380``
+     - if condition
+     - ``unit-dlp_enc``
+     - killed, assertion ``a_write_filling``
+   * - m40
+     - ``dlp_enc_rm.sv:111``
+     - case label
+     - ``unit-dlp_enc``
+     - killed, bench compare
+   * - m41
+     - ``dlp_enc_intake_beat.sv:64``
+     - continuous
+     - ``unit-dlp_enc``
+     - killed, assertion ``a_launch_streams_empty``
+   * - m42
+     - ``dlp_enc_parity_pkg.sv:218``
+     - own build
+     - ``unit-dlp_enc``
+     - killed, bench compare
+   * - m43
+     - ``dlp_enc_rm_setup.sv:121``
+     - procedural
+     - ``unit-dlp_enc``
+     - killed, bench compare
+   * - m44
+     - ``dlp_enc_intake.sv:78``
+     - procedural
+     - ``unit-dlp_enc``
+     - killed, bench compare
+
+
+All 40 rows are killed. m20 moved when lines were inserted above it in ``dlp_jobq_ring``, and ``prune`` followed it by its text. m13 and m27 name ``unit-dlp_sched``. When every row built its own copy of the tree, that bench was reported as failing without a mutant. The report did not tell a failing test from a time-out or a failed build of the unmutated bench, and the cause was not found. In the selector copy the bench is built once, passes with no row selected and kills both rows, and the runner now reports the reason of a failing unmutated run. No top-level test catches m27: ``example_hi``, ``z_sweep``, ``qm_sweep``, ``harq_rv_sweep``, ``multi_cb``, ``back_to_back``, ``preempt_storm``, ``preempt_sweep``, ``example_hi_loaded``, ``budget_edges``, ``random_jobs`` and ``random_memory`` pass with it selected.
+
 Not covered
 -----------
 
