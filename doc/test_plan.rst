@@ -800,207 +800,207 @@ Results
    :header-rows: 1
 
    * - Row
-     - Line
+     - File
      - Form
      - Test
      - Result in that run
    * - m01
-     - ``dlp_jobq_ring.sv:548``
+     - ``dlp_jobq_ring.sv``
      - procedural
      - ``err_late``
      - killed, error log compare
    * - m03
-     - ``dlp_jobq.sv:265``
+     - ``dlp_jobq.sv``
      - continuous
      - ``example_hi``
      - killed, assertion ``a_record_in_order``
    * - m05
-     - ``dlp_out_queue.sv:96``
+     - ``dlp_out_queue.sv``
      - continuous
      - ``example_hi``
      - killed, write outside the expected ranges
    * - m06
-     - ``dlp_jobq_setup.sv:140``
+     - ``dlp_jobq_setup.sv``
      - continuous
      - ``example_hi``
      - killed, register read compare
    * - m07
-     - ``dlp_term.sv:113``
+     - ``dlp_term.sv``
      - if condition
      - ``z_sweep``
      - killed, output compare
    * - m08
-     - ``dlp_axi_wr.sv:123``
+     - ``dlp_axi_wr.sv``
      - continuous
      - ``example_hi``
      - killed, assertion ``a_w_after_aw``
    * - m09
-     - ``dlp_rrec_fetch.sv:119``
+     - ``dlp_rrec_fetch.sv``
      - if condition
      - ``unit-dlp_rrec``
      - killed, watchdog
    * - m10
-     - ``dlp_jobq_ring.sv:526``
+     - ``dlp_jobq_ring.sv``
      - procedural
      - ``desc_check``
      - killed, register read compare
    * - m11
-     - ``dlp_jobq.sv:232``
+     - ``dlp_jobq.sv``
      - continuous
      - ``example_hi``
      - killed, watchdog
    * - m12
-     - ``dlp_axi_resp.sv:99``
+     - ``dlp_axi_resp.sv``
      - if condition
      - ``example_hi``
      - killed, watchdog
    * - m13
-     - ``dlp_sched.sv:383``
+     - ``dlp_sched.sv``
      - if condition
      - ``unit-dlp_sched``
      - killed, assertion ``a_resume_cnu_tag``
    * - m14
-     - ``dlp_out_place.sv:268``
+     - ``dlp_out_place.sv``
      - continuous
      - ``example_hi``
      - killed, assertion ``a_beat_last``
    * - m15
-     - ``dlp_axi_resp.sv:151``
+     - ``dlp_axi_resp.sv``
      - if condition
      - ``example_hi``
      - killed, watchdog
    * - m16
-     - ``dlp_llrmem.sv:137``
+     - ``dlp_llrmem.sv``
      - procedural
      - ``example_hi``
      - killed, assertion ``a_high_load_idle``
    * - m18
-     - ``dlp_term.sv:114``
+     - ``dlp_term.sv``
      - if condition
      - ``z_sweep``
      - killed, output compare
    * - m19
-     - ``dlp_jobq_setup.sv:66``
+     - ``dlp_jobq_setup.sv``
      - case label
      - ``qm_sweep``
      - killed, register read compare
    * - m20
-     - ``dlp_jobq_ring.sv:265``
+     - ``dlp_jobq_ring.sv``
      - procedural
      - ``err_abort``
      - killed, assertion ``a_abort_resolved``
    * - m21
-     - ``dlp_jobq_ring.sv:410``
+     - ``dlp_jobq_ring.sv``
      - procedural
      - ``example_hi``
      - killed, watchdog
    * - m22
-     - ``dlp_axi_rd.sv:363``
+     - ``dlp_axi_rd.sv``
      - procedural
      - ``example_hi``
      - killed, register read compare
    * - m23
-     - ``dlp_out_queue.sv:233``
+     - ``dlp_out_queue.sv``
      - continuous
      - ``example_hi``
      - killed, assertion ``a_reserved_bound``
    * - m24
-     - ``dlp_rrec.sv:211``
+     - ``dlp_rrec.sv``
      - procedural
      - ``unit-dlp_rrec``
      - killed, bench compare
    * - m26
-     - ``dlp_cnu_lane.sv:44``
+     - ``dlp_cnu_lane.sv``
      - procedural
      - ``unit-dlp_cnu``
      - killed, bench compare
    * - m27
-     - ``dlp_term.sv:105``
+     - ``dlp_term.sv``
      - if condition
      - ``unit-dlp_sched``
      - killed, bench compare
    * - m28
-     - ``dlp_harq.sv:116``
+     - ``dlp_harq.sv``
      - continuous
      - ``harq_rv_sweep``
      - killed, assertion ``a_valid_held``
    * - m29
-     - ``dlp_llrmem.sv:328``
+     - ``dlp_llrmem.sv``
      - procedural
      - ``example_hi``
      - killed, assertion ``a_one_event``
    * - m30
-     - ``dlp_jobq_setup.sv:90``
+     - ``dlp_jobq_setup.sv``
      - procedural
      - ``harq_rv_sweep``
      - killed, output compare
    * - m31
-     - ``dlp_jobq_log.sv:44``
+     - ``dlp_jobq_log.sv``
      - procedural
      - ``axi_error_write``
      - killed, register read compare
    * - m32
-     - ``dlp_axi_rd.sv:424``
+     - ``dlp_axi_rd.sv``
      - continuous
      - ``err_axi_read``
      - killed, error log compare
    * - m33
-     - ``dlp_jobq_ring.sv:330``
+     - ``dlp_jobq_ring.sv``
      - continuous
      - ``example_hi``
      - killed, assertion ``a_order_record``
    * - m34
-     - ``dlp_out_queue.sv:232``
+     - ``dlp_out_queue.sv``
      - continuous
      - ``example_hi``
      - killed, assertion ``a_reserved_bound``
    * - m35
-     - ``dlp_enc_rate.sv:89``
+     - ``dlp_enc_rate.sv``
      - own build
      - ``unit-dlp_enc``
      - killed, watchdog
    * - m36
-     - ``dlp_enc_intake_app.sv:173``
+     - ``dlp_enc_intake_app.sv``
      - if condition
      - ``unit-dlp_enc``
      - killed, bench compare
    * - m37
-     - ``dlp_enc_parity.sv:318``
+     - ``dlp_enc_parity.sv``
      - continuous
      - ``unit-dlp_enc``
      - killed, bench compare
    * - m38
-     - ``dlp_enc_rm.sv:168``
+     - ``dlp_enc_rm.sv``
      - procedural
      - ``unit-dlp_enc``
      - killed, bench compare
    * - m39
-     - ``dlp_enc_copy.sv:380``
+     - ``dlp_enc_copy.sv``
      - if condition
      - ``unit-dlp_enc``
      - killed, assertion ``a_write_filling``
    * - m40
-     - ``dlp_enc_rm.sv:111``
+     - ``dlp_enc_rm.sv``
      - case label
      - ``unit-dlp_enc``
      - killed, bench compare
    * - m41
-     - ``dlp_enc_intake_beat.sv:64``
+     - ``dlp_enc_intake_beat.sv``
      - continuous
      - ``unit-dlp_enc``
      - killed, assertion ``a_launch_streams_empty``
    * - m42
-     - ``dlp_enc_parity_pkg.sv:218``
+     - ``dlp_enc_parity_pkg.sv``
      - own build
      - ``unit-dlp_enc``
      - killed, bench compare
    * - m43
-     - ``dlp_enc_rm_setup.sv:121``
+     - ``dlp_enc_rm_setup.sv``
      - procedural
      - ``unit-dlp_enc``
      - killed, bench compare
    * - m44
-     - ``dlp_enc_intake.sv:78``
+     - ``dlp_enc_intake.sv``
      - procedural
      - ``unit-dlp_enc``
      - killed, bench compare
