@@ -467,13 +467,16 @@ class Schemata:
         self.originals = {}
         for row in rows:
             self.place(row)
-        signed = signed_names(tree)
-        for group in self.groups:
-            self.apply(group, signed)
 
         # the package follows dlp_pkg in its file, so that no line of the file moves
         package = tree / PACKAGE_FILE
-        package.write_text(package.read_text() + "\n" + SELECTOR_PACKAGE)
+        self.originals.setdefault(package, package.read_text().splitlines())
+        self.originals[package] += [""] + SELECTOR_PACKAGE.splitlines()
+        self.write(package)
+
+        signed = signed_names(tree)
+        for group in self.groups:
+            self.apply(group, signed)
 
     def place(self, row):
         path = self.tree / row["file"]
