@@ -91,7 +91,7 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |
-| Coverage holes | A code-block record request of `dlp_out` never waits for its handshake, although `out_backpressure` holds the write channel off long enough that the output flushes before it wait. The encoder never refuses an encode offer, although `enc_offer_wait` offers encodes of both rings in the same cycle, back to back, around preemption and behind failed and aborted encodes. Both arms may be unreachable from the ports. The copy stage of the encoder waiting for its grant, a non-zero shift of the core parity and the out-of-range arm of a parity table lookup are not reached either. Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 30 such arms count as missed although they run. |
+| Coverage holes | A code-block record request of `dlp_out` never waits for its handshake, although `out_backpressure` holds the write channel off so long that the flush requests ahead of it wait. The encoder never refuses an encode offer, although `enc_offer_wait` offers encodes of both rings in the same cycle, back to back, around preemption and behind failed and aborted encodes. Both arms may be unreachable from the ports. The copy stage of the encoder waiting for its grant, a non-zero shift of the core parity and the out-of-range arm of a parity table lookup are not reached either. Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 30 such arms count as missed although they run. |
 | The merging of error events is only partly checked | The specification does not say which events form one source or how fast the log takes events, so `err_merge` checks only that the latest event of a run is kept and that the overflow bit is set exactly when an event was merged. |
 | The `aborted` flag of a running abort is not compared | Whether an abort finds its job queued or running depends on timing, so the model leaves the flag of such a job uncompared. The logs show it set. |
 | Offsets 1 and 3 were compared only at 400 to 500 frames per point | The accuracy of the default offset 2 was measured with at least 50 frame errors per bracketing point. The comparison that chose it was not repeated at that depth. |
