@@ -11,6 +11,7 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -597,6 +598,7 @@ class Runner:
         self.schemata = None
         self.baseline = {}
         self.binaries = {}
+        self.processes = set()
         self.env = dict(os.environ)
         for name in ("MAKEFLAGS", "MFLAGS", "BUILD"):
             self.env.pop(name, None)
@@ -608,12 +610,27 @@ class Runner:
     def call(self, command, cwd, log, env):
         limit = self.limit()
         with open(log, "w") as handle:
+            # a time-out ends the whole process group, so that no simulation of make or of a
+            # script outlives it and keeps writing the log
+            process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                       env=env, start_new_session=True)
+            self.processes.add(process)
             try:
-                return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                      env=env, timeout=limit).returncode
+                return process.wait(timeout=limit)
             except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
                 handle.write(f"\ntime-out after {limit:.0f} s\n")
                 return None
+            finally:
+                self.processes.discard(process)
+
+    def stop(self):
+        """Ends every build and run still going, when the runner itself is stopped."""
+        self.deadline = 0
+        for process in list(self.processes):
+            with contextlib.suppress(ProcessLookupError):
+                os.killpg(process.pid, signal.SIGKILL)
 
     def make(self, tree, goals, log, extra=()):
         command = ["make", "--no-print-directory", "BUILD=build", "VECTOR_DIR=build/vectors",
@@ -890,7 +907,9 @@ def run_rows(rows, args, named_only):
     # a row starts once the unmutated runs of its tests are done
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=runner.jobs) as setup, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=runner.jobs) as pool:
+            concurrent.futures.ThreadPoolExecutor(max_workers=runner.jobs) as pool, \
+            contextlib.ExitStack() as cleanup:
+        cleanup.callback(runner.stop)
         baseline = runner.start_baseline(needed, setup)
         waiting = list(plans)
         running = {}
@@ -999,7 +1018,7 @@ def main():
         command.add_argument("--unit", default="")
         command.add_argument("--unit-tests", default="")
         command.add_argument("--tb-tests", default="")
-        command.add_argument("--timeout", type=int, default=1200,
+        command.add_argument("--timeout", type=int, default=1800,
                              help="seconds for one build or one test")
         command.add_argument("--stage-limit", type=int,
                              default=int(os.environ.get("MUTANT_STAGE_LIMIT", "1800")),
