@@ -791,7 +791,7 @@ The runner builds the top-level testbench and every unit bench that the table na
      - 1800
      - Seconds after which no row starts
 
-In a fresh clone on the shared machine of eight cores, while other work kept the load average between 20 and 40, ``MUTANT_BUILD_JOBS=3 MUTANT_COMPILE_JOBS=4 make mutants-ci`` took 19.9 minutes and used 31 CPU-minutes, 1.6 cores on average. The build of the top-level testbench took 15 minutes of it. The stage has not been timed on an otherwise idle machine or beside ``make test``.
+In a fresh clone on the shared machine of eight cores, ``MUTANT_BUILD_JOBS=3 MUTANT_COMPILE_JOBS=4 make mutants-ci`` took 6.3 minutes while other work kept the load average between 7 and 14, and 19.9 minutes while it kept it between 20 and 40. Each time the stage used 29 to 31 CPU-minutes, and the build of the top-level testbench took 4.6 and 15 minutes of it. The stage has not been timed beside ``make test``.
 
 Results
 ~~~~~~~
@@ -803,7 +803,7 @@ Results
      - File
      - Form
      - Test
-     - Result in that run
+     - Result in the 6.3-minute run
    * - m01
      - ``dlp_jobq_ring.sv``
      - procedural
@@ -1005,8 +1005,7 @@ Results
      - ``unit-dlp_enc``
      - killed, bench compare
 
-
-All 40 rows are killed. m20 moved when lines were inserted above it in ``dlp_jobq_ring``, and ``prune`` followed it by its text. m13 and m27 name ``unit-dlp_sched``. When every row built its own copy of the tree, that bench was reported as failing without a mutant. The report did not tell a failing test from a time-out or a failed build of the unmutated bench, and the cause was not found. In the selector copy the bench is built once, passes with no row selected and kills both rows, and the runner now reports the reason of a failing unmutated run. No top-level test catches m27: ``example_hi``, ``z_sweep``, ``qm_sweep``, ``harq_rv_sweep``, ``multi_cb``, ``back_to_back``, ``preempt_storm``, ``preempt_sweep``, ``example_hi_loaded``, ``budget_edges``, ``random_jobs`` and ``random_memory`` pass with it selected.
+All 40 rows are killed. m20 moved when lines were inserted above it in ``dlp_jobq_ring``, and ``prune`` followed it by its text. m13 and m27 name ``unit-dlp_sched``, which the runner used to report as failing without a mutant. On the loaded machine the bench's make target, two builds and two simulations, can take longer than the 1,200 seconds that one step was given, and the runner reported such a time-out in the same words as a failing test. One run of the stage on that machine reported ``unit-dlp_sched time-out with no row selected``. One step may now take 1,800 seconds, a time-out ends the step's whole process group, and the runner names the reason why a run with no row selected failed. In the selector copy the bench is built once, passes with no row selected and kills both rows. No top-level test catches m27: ``example_hi``, ``z_sweep``, ``qm_sweep``, ``harq_rv_sweep``, ``multi_cb``, ``back_to_back``, ``preempt_storm``, ``preempt_sweep``, ``example_hi_loaded``, ``budget_edges``, ``random_jobs`` and ``random_memory`` pass with it selected.
 
 Not covered
 -----------
