@@ -63,9 +63,9 @@ A unit port faces another unit of the instance, which usually drives the port fr
 
 | Unit | Cells | Area | Macros | Worst slack | Endpoints below 150 ps | Flow run time | Measured by |
 |---|---|---|---|---|---|---|---|
-| `dlp_enc` | 524,429 | 82,370 um2 | 18 `fakeregfile_128x64`, 26 `fakeregfile_32x46` | +1,040 ps from port to port, +1,743 ps from flop to flop | none | 33 min, 1.6 GiB | `make synth-unit UNIT=dlp_enc` |
+| `dlp_enc` | 524,429 | 82,370 um2 | 18 `fakeregfile_128x64`, 26 `fakeregfile_32x46` | +1,040 ps from port to port, +1,743 ps from flop to flop | none | 33 to 45 min, 1.6 GiB | `make synth-unit UNIT=dlp_enc` |
 
-The timing run after the flow took another 16 minutes and 2.8 GiB on the `dlp_enc` netlist.
+Two runs of the flow on the same sources took 33 and 45 minutes on a shared machine. The timing run after the flow took another 16 minutes and 2.8 GiB on the `dlp_enc` netlist.
 
 ## RAM macros
 
