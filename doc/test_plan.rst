@@ -548,7 +548,7 @@ The cover points are covergroups in ``dv/tb/dlp_tb_cover.sv``, which is bound in
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` at seed 1 over six unit benches and 57 top-level tests. Three runs failed in that tree, so their data is missing. The code-stage bench ``unit-dlp_enc_code`` did not compile, and ``enc_abort`` and ``enc_axi_error`` stopped on the handshake assertion ``a_valid_held`` at the CRC output of the encoder intake. Five encode cover points were missed for that reason: the abort of a queued and of a running encode, an encode with an AXI error, and SLVERR on an encoder read and write.
+The figures below were measured by ``make coverage`` at seed 1 over six unit benches and 62 top-level tests, with every run passing.
 
 .. list-table::
    :header-rows: 1
@@ -558,15 +558,15 @@ The figures below were measured by ``make coverage`` at seed 1 over six unit ben
      - Measured
    * - Lines of the RTL
      - 90 %
-     - 99.2 % (4,025 of 4,059)
+     - 99.2 % (4,044 of 4,076)
    * - Branches of the RTL
      - 90 %
-     - 97.3 % (1,666 of 1,712)
+     - 97.9 % (1,686 of 1,722)
    * - Cover points
      - every bin
-     - 190 of 195
+     - 195 of 195
 
-Of the 46 missed branches, 30 are arms that leave their function by ``return``. They sit in the lookup functions of ``dlp_sched_lookup_pkg``, the Qm check and multiplier ladder of ``dlp_jobq_setup``, the saturation functions of ``dlp_cnu_lane`` and ``dlp_rrec_acc``, the clamp of ``dlp_rrec_fin`` and the program lookup of ``dlp_enc_parity``. The other holes and the scenarios that would reach them are listed below.
+Of the 36 missed branches, 30 are arms that leave their function by ``return``. They sit in the lookup functions of ``dlp_sched_lookup_pkg``, the Qm check and multiplier ladder of ``dlp_jobq_setup``, the saturation functions of ``dlp_cnu_lane`` and ``dlp_rrec_acc``, the clamp of ``dlp_rrec_fin`` and the program lookup of ``dlp_enc_parity``. The other holes are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -575,21 +575,17 @@ Of the 46 missed branches, 30 are arms that leave their function by ``return``. 
    * - File
      - Missed
      - Scenario
-   * - ``dlp_jobq_ring.sv``, ``dlp_regs.sv``
-     - Fetch, completion and producer indices wrapping at the ring size
-     - More jobs than ring slots. The vector writer places every descriptor before the run and needs a ring larger than its job count, so no scenario can do this yet.
-   * - ``dlp_regs.sv``
-     - Two error-log pushes in one cycle with fewer than two free entries
-     - An APB error and a job error in the same cycle while the log holds 15 entries
+   * - ``dlp_out.sv``
+     - A code-block record request that waits for its handshake
+     - ``out_backpressure`` holds the write channel off long enough that the flush requests ahead of the record wait, but the record request itself never does. It may not be reachable from the ports.
    * - ``dlp_jobq_disp.sv``
      - An encode offer that the encoder does not take in its first cycle
-     - None of the encode scenarios stalls it. The offer starts only once the ring's previous encode has left the encoder, so this arm may not be reachable.
-   * - ``dlp_out.sv``
-     - A flush or record request that waits for its handshake
-     - Write backpressure that stalls the output stage
-   * - ``dlp_enc_intake_app.sv``, ``dlp_enc_copy.sv``, ``dlp_enc_parity.sv``
-     - An intake output stall, a copy that waits for its grant, a non-zero shift of the core parity, and the out-of-range arm of two table lookups
-     - The code-stage bench, which did not compile in that tree. The out-of-range arms guard indices that the schedule never produces.
+     - ``enc_offer_wait`` offers encodes of both rings in the same cycle, back to back, around preemption and behind failed and aborted encodes, and the offer is always taken at once. The offer starts only once the ring's previous encode has left the encoder, so this arm may not be reachable.
+   * - ``dlp_enc_copy.sv``, ``dlp_enc_parity.sv``
+     - A copy that waits for its grant, a non-zero shift of the core parity, and the out-of-range arm of a table lookup
+     - The out-of-range arm guards indices that the schedule never produces. No scenario has been found for the other two.
+
+The ring index wrap, two error-log pushes in one cycle with fewer than two free entries and a ``dlp_out`` flush request that waits were reached by ``ring_wrap``, ``err_log_burst`` and ``out_backpressure``.
 
 On a shared machine of eight cores, with one C++ build at a time (``COVERAGE_BUILDS=1``, ``TB_JOBS=2``) and three runs at once, a run from an empty build folder took 20 minutes with the 45 top-level tests of the time. The top-level build took 8.5 minutes of it, and the tests about 10 CPU-minutes together. The run above rebuilt only the top-level testbench and took 11 minutes.
 

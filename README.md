@@ -76,7 +76,7 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | Decode front-end rate with a normal-ring encode beside it, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.4 LLRs per cycle (0.896 beats per cycle over 1,598 beats in six read phases), against 64.0 in the same scenario without the encoder | `make test TEST=enc_fe_rate` |
 | Encode per code block, example job (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 2 ceil64(K) = 264, parity NNZ + 64 = 380, copy n_col - 2 = 66, output ceil64(E) + 2 Qm = 208 cycles | intake 123 to 129, parity 315 to 321 (one circulant per cycle), copy 72, output 201 with 192 span reads (61.1 bits per cycle), and 1,777 cycles from the job to its done | `make test TEST=unit-dlp_enc` |
 | Encode per code block, small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200), 200-cycle memory | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
-| Line and branch coverage of the RTL, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines, 97.3 % of branches, 190 of 195 cover points (before the encoder intake fix, with two encode tests failing) | `make coverage` |
+| Line and branch coverage of the RTL, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,044 of 4,076), 97.9 % of branches (1,686 of 1,722), 195 of 195 cover points | `make coverage` |
 
 The encode figures are taken at the encoder's ports and its code-block handoff. Intake spans the source beats of a code block at the read client, and parity runs from the later of its last source beat and the previous handoff to its own handoff. The copy takes one cycle per column, skips filler columns and adds six cycles of codeword-buffer latency and pipeline, which the per-block overhead of the encode budget covers. At small Z the intake writes one column per cycle, so it takes up to 25 cycles where the intake term allows fewer (12 at BG1 Z = 16), while intake and parity together stay below I + P, which is what the budget uses. The decode front end reads at 0.896 beats per cycle beside an encode, which the floor(R / 4) term of the static cap covers down to 0.8.
 
