@@ -12,6 +12,8 @@ export VERILOG_DEFINES = -D DLP_RAM_MACROS
 export SDC_FILE = $(DLP_ROOT)/syn/constraints.sdc
 
 # front end and mapping
+# the flow passes this period to ABC and does not read it from the SDC
+export ABC_CLOCK_PERIOD_IN_PS = 3125
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =

@@ -21,7 +21,7 @@ The flow writes into `build/synth/` only (results, logs, reports and objects in 
 | `sim/` | Simulation models of the register-file macros, to run the testbench over the macro mapping |
 | `elab.tcl` | Structural checks of `make elab` (not part of synthesis) |
 
-The design is read by the slang front end with `SYNTHESIS` and `DLP_RAM_MACROS` defined and without the bound checkers. Synthesis is hierarchical. The units (`dlp_regs`, `dlp_jobq`, `dlp_axi`, `dlp_rrec`, `dlp_harq`, `dlp_llrmem`, `dlp_sched`, `dlp_shift`, `dlp_cnu` with its lanes, `dlp_term`, `dlp_out`, `dlp_enc` once present) and the reset synchronizer keep their own modules, and everything else is flattened into its parent. Yosys runs without its internal ABC pass (`SYNTH_ARGS = -noabc`) and without the platform adder map, so ORFS maps the logic in its own ABC step with the clock period from the SDC. The libraries are those of the WC corner (RVT, SS, 0.63 V, 100 C), which is also the corner of the timing run.
+The design is read by the slang front end with `SYNTHESIS` and `DLP_RAM_MACROS` defined and without the bound checkers. Synthesis is hierarchical. The units (`dlp_regs`, `dlp_jobq`, `dlp_axi`, `dlp_rrec`, `dlp_harq`, `dlp_llrmem`, `dlp_sched`, `dlp_shift`, `dlp_cnu` with its lanes, `dlp_term`, `dlp_out`, `dlp_enc` once present) and the reset synchronizer keep their own modules, and everything else is flattened into its parent. Yosys runs without its internal ABC pass (`SYNTH_ARGS = -noabc`) and without the platform adder map, so ORFS maps the logic in its own ABC step. The flow gives ABC a target period only from `ABC_CLOCK_PERIOD_IN_PS` or from a literal period in the SDC, so `config.mk` sets it to 3,125 ps. The full run reported in the top-level README predates that setting, and its ABC step mapped without a target period. The libraries are those of the WC corner (RVT, SS, 0.63 V, 100 C), which is also the corner of the timing run.
 
 After synthesis, `sta.tcl` loads the netlist into OpenROAD and times it with its OpenSTA engine at the WC corner. Yosys buffers only inside each kept module, so a net that fans out across module ports or into macro pins (an enable into all 384 check-node lanes, a read enable into 240 register files) is left as one gate driving thousands of pins. Before timing, every net with more than 16 loads except the clock and the two reset nets is therefore split into a balanced tree of `BUFx4_ASAP7_75t_R`, at most 16 loads per net. There is no placement, so wires are ideal and the figures are a lower bound on the delays after layout. OpenROAD's own `repair_design` is not used here, because without placement it only resizes cells and its pre-placement mode takes over an hour on this netlist.
 
