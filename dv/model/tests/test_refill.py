@@ -45,19 +45,12 @@ def test_refill_descriptor_matches_the_job():
     assert d.tag == 5 and d.src_addr == 0xA0004000
 
 
-def test_refill_that_overfills_the_ring_is_refused():
+@pytest.mark.parametrize("after_done, reason", [(0, "still in use"), (4, "not yet rung")])
+def test_refill_out_of_order_is_refused(after_done, reason):
     scenario = wrapping_scenario()
     for job in scenario["jobs"][3:]:
-        job["after_done"] = 0
-    with pytest.raises(ValueError, match="still in use"):
-        vectors.build(scenario, 1)
-
-
-def test_refill_waiting_for_jobs_not_yet_rung_is_refused():
-    scenario = wrapping_scenario()
-    for job in scenario["jobs"][3:]:
-        job["after_done"] = 4
-    with pytest.raises(ValueError, match="not yet rung"):
+        job["after_done"] = after_done
+    with pytest.raises(ValueError, match=reason):
         vectors.build(scenario, 1)
 
 
