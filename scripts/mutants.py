@@ -783,26 +783,13 @@ class Runner:
             if not self.keep and (work / "build").exists() and row["id"] in self.schemata.own_build:
                 shutil.rmtree(work / "build", ignore_errors=True)
 
-    def attempt_guarded(self, row, tests):
-        """Runs the row's tests with its selector, in order until one fails."""
-        number = int(row["id"][1:])
-        work = self.row_folder(row)
+    def first_failure(self, work, tests, run):
+        """Runs the tests in order until one fails; run(test, log) gives a test's outcome."""
         unusable = [test for test in tests if not self.baseline[test].result()]
         for test in tests:
             if test in unusable:
                 continue
-            log = work / f"{test}.log"
-            if test.startswith("unit-"):
-                for binary in self.binaries[test]:
-                    self.selector_wrapper(work, binary, number)
-                old = [argument for binary in self.binaries[test] for argument in ("-o", binary)]
-                status = self.make(work, [test], log, extra=old)
-                outcome = self.judge(status, log, number, unit=True)
-            else:
-                self.selector_wrapper(work, TB_BIN, number)
-                status = self.run_tb(work, TB_BIN, test, log)
-                outcome = self.judge(status, work / "build" / "tb" / "logs" / f"{test}_s1.log",
-                                     number)
+            outcome = run(test, work / f"{test}.log")
             if outcome == "failed":
                 return "killed", test
             if outcome != "passed":
@@ -810,6 +797,24 @@ class Runner:
         if unusable:
             return "test fails unmutated", unusable[0]
         return "survived", ""
+
+    def attempt_guarded(self, row, tests):
+        """Runs the row's tests with its selector, in order until one fails."""
+        number = int(row["id"][1:])
+        work = self.row_folder(row)
+
+        def run(test, log):
+            if test.startswith("unit-"):
+                for binary in self.binaries[test]:
+                    self.selector_wrapper(work, binary, number)
+                old = [argument for binary in self.binaries[test] for argument in ("-o", binary)]
+                status = self.make(work, [test], log, extra=old)
+                return self.judge(status, log, number, unit=True)
+            self.selector_wrapper(work, TB_BIN, number)
+            status = self.run_tb(work, TB_BIN, test, log)
+            return self.judge(status, work / "build" / "tb" / "logs" / f"{test}_s1.log", number)
+
+        return self.first_failure(work, tests, run)
 
     def attempt_own(self, row, tests, waits):
         """Builds a copy of the selector tree with the row's plain fault and runs its tests,
@@ -825,32 +830,23 @@ class Runner:
                 shutil.copyfile(source, work / entry)
         if not self.apply(row, work):
             return "line gone", ""
-        unusable = [test for test in tests if not self.baseline[test].result()]
-        for test in tests:
-            if test in unusable:
-                continue
-            log = work / f"{test}.log"
+
+        def run(test, log):
             if test.startswith("unit-"):
                 with self.building(test, waits):
                     status = self.make(work, [test], log)
-                outcome = self.judge(status, log, 0, unit=True)
-            else:
-                if not (work / TB_BIN).exists():
-                    with self.building("tb-build", waits):
-                        status = self.make(work, ["tb-build"], work / "tb-build.log")
-                    if status is None:
-                        return "time-out", test
-                    if status != 0:
-                        return "build error", test
-                status = self.run_tb(work, TB_BIN, test, log)
-                outcome = self.judge(status, work / "build" / "tb" / "logs" / f"{test}_s1.log", 0)
-            if outcome == "failed":
-                return "killed", test
-            if outcome != "passed":
-                return outcome, test
-        if unusable:
-            return "test fails unmutated", unusable[0]
-        return "survived", ""
+                return self.judge(status, log, 0, unit=True)
+            if not (work / TB_BIN).exists():
+                with self.building("tb-build", waits):
+                    status = self.make(work, ["tb-build"], work / "tb-build.log")
+                if status is None:
+                    return "time-out"
+                if status != 0:
+                    return "build error"
+            status = self.run_tb(work, TB_BIN, test, log)
+            return self.judge(status, work / "build" / "tb" / "logs" / f"{test}_s1.log", 0)
+
+        return self.first_failure(work, tests, run)
 
     @staticmethod
     def apply(row, work):
