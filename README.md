@@ -70,13 +70,18 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | High-ring start latency under a saturated normal ring | 59 cycles | never exceeded: the checker assertion `a_high_ring_start` holds in every top-level run | `make test TEST=example_hi_loaded` |
 | End-to-end latency of the example job under a saturated normal ring (BG1, Z = 384, 20 iterations), memory latency up to 200 cycles | within its 3,200-cycle budget | 2,437 cycles, doorbell to completion, seed 1 | `make test TEST=example_hi_loaded` |
 | Jobs completing past their budget in the random regressions, encodes included | none | none in `random_jobs` and `random_memory` at seeds 1 to 8 | `make test TEST=random_jobs SEED=<n>` |
-| Accuracy, BG1 Z = 384, QPSK, 8 iterations, offset 2 | within 0.3 dB of layered sum-product at FER 1e-2 | 0.15 dB (3.50 and 3.65 dB), at least 50 frame errors at every bracketing point | `python3 scripts/accuracy.py --frames 2000 --min-errors 50 --offsets 2 --codes bg1_z384 --snr 3.45 3.5 3.6 3.65` |
-| Accuracy, BG2 Z = 96, QPSK, 8 iterations, offset 2 | within 0.3 dB | 0.25 dB (-0.58 and -0.32 dB), at least 50 frame errors at every bracketing point | `python3 scripts/accuracy.py --frames 2000 --min-errors 50 --offsets 2 --codes bg2_z96 --snr -0.65 -0.6 -0.55 -0.5 -0.4 -0.35 -0.3` |
+| Accuracy, BG1 Z = 384, QPSK, 8 iterations, offset 2 | within 0.3 dB of layered sum-product at FER 1e-2 | 0.15 dB (3.50 and 3.65 dB), at least 50 frame errors at every bracketing point | `python3 scripts/accuracy.py --frames 2000 --batch 100 --min-errors 50 --max-frames 10000 --offsets 2 --codes bg1_z384 --snr 3.45 3.5 3.6 3.65 --jobs 4` |
+| Accuracy, BG2 Z = 96, QPSK, 8 iterations, offset 2 | within 0.3 dB | 0.25 dB (-0.58 and -0.32 dB), at least 50 frame errors at every bracketing point | `python3 scripts/accuracy.py --frames 2000 --batch 200 --min-errors 50 --max-frames 12000 --offsets 2 --codes bg2_z96 --snr -0.65 -0.6 -0.55 -0.5 -0.4 -0.35 -0.3 --jobs 7` |
+| Accuracy, BG1 Z = 384, QPSK, 8 iterations, offset 1 | no target, compared with offset 2 | 0.32 dB (3.50 and 3.82 dB), at least 50 frame errors at every bracketing point | `python3 scripts/accuracy.py --frames 2000 --batch 100 --min-errors 50 --offsets 1 --codes bg1_z384 --snr 3.45 3.5 3.75 3.8 3.85 3.9 --jobs 2` |
+| Accuracy, BG1 Z = 384, QPSK, 8 iterations, offset 3 | no target, compared with offset 2 | 0.21 dB (3.50 and 3.71 dB), at least 50 frame errors at every bracketing point | `python3 scripts/accuracy.py --frames 2000 --batch 100 --min-errors 50 --offsets 3 --codes bg1_z384 --snr 3.45 3.5 3.65 3.7 3.75 --jobs 1` |
+| Accuracy, BG2 Z = 96, QPSK, 8 iterations, offsets 1 and 3 | no target, compared with offset 2 | 0.47 dB for offset 1 (-0.58 and -0.10 dB) and 0.42 dB for offset 3 (-0.58 and -0.16 dB), at least 50 frame errors at every bracketing point | `python3 scripts/accuracy.py --frames 2000 --batch 200 --min-errors 50 --offsets 1 3 --codes bg2_z96 --snr -0.65 -0.6 -0.55 -0.2 -0.15 -0.1 -0.05 0.0 --jobs 1` |
 | Rate recovery throughput, 200-cycle memory | 64 LLRs per cycle | 63.8 LLRs per cycle (BG1 Z = 384 Qm 8, BG2 Z = 384 Qm 2) | `make test TEST=unit-dlp_rrec` |
 | Decode front-end rate with a normal-ring encode beside it, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.4 LLRs per cycle (0.896 beats per cycle over 1,598 beats in six read phases), against 64.0 in the same scenario without the encoder | `make test TEST=enc_fe_rate` |
 | Encode per code block, example job (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 2 ceil64(K) = 264, parity NNZ + 64 = 380, copy n_col - 2 = 66, output ceil64(E) + 2 Qm = 208 cycles | intake 123 to 129, parity 315 to 321 (one circulant per cycle), copy 72, output 201 with 192 span reads (61.1 bits per cycle), and 1,777 cycles from the job to its done | `make test TEST=unit-dlp_enc` |
 | Encode per code block, small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200), 200-cycle memory | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
 | Line and branch coverage of the RTL, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,044 of 4,076), 97.9 % of branches (1,686 of 1,722), 195 of 195 cover points | `make coverage` |
+
+Offset 2 has the smallest gap to sum-product of the offsets 1, 2 and 3 for both base graphs. Frames are drawn per grid position, so the sum-product points at the head of every grid of a code decode the same frames in all its runs and give the same crossing.
 
 The encode figures are taken at the encoder's ports and its code-block handoff. Intake spans the source beats of a code block at the read client, and parity runs from the later of its last source beat and the previous handoff to its own handoff. The copy takes one cycle per column, skips filler columns and adds six cycles of codeword-buffer latency and pipeline, which the per-block overhead of the encode budget covers. At small Z the intake writes one column per cycle, so it takes up to 25 cycles where the intake term allows fewer (12 at BG1 Z = 16), while intake and parity together stay below I + P, which is what the budget uses. The decode front end reads at 0.896 beats per cycle beside an encode, which the floor(R / 4) term of the static cap covers down to 0.8.
 
@@ -94,4 +99,3 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 | Coverage holes | A code-block record request of `dlp_out` never waits for its handshake, although `out_backpressure` holds the write channel off so long that the flush requests ahead of it wait. The encoder never refuses an encode offer, although `enc_offer_wait` offers encodes of both rings in the same cycle, back to back, around preemption and behind failed and aborted encodes. Both arms may be unreachable from the ports. The copy stage of the encoder waiting for its grant, a non-zero shift of the core parity and the out-of-range arm of a parity table lookup are not reached either. Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 30 such arms count as missed although they run. |
 | The merging of error events is only partly checked | The specification does not say which events form one source or how fast the log takes events, so `err_merge` checks only that the latest event of a run is kept and that the overflow bit is set exactly when an event was merged. |
 | The `aborted` flag of a running abort is not compared | Whether an abort finds its job queued or running depends on timing, so the model leaves the flag of such a job uncompared. The logs show it set. |
-| Offsets 1 and 3 were compared only at 400 to 500 frames per point | The accuracy of the default offset 2 was measured with at least 50 frame errors per bracketing point. The comparison that chose it was not repeated at that depth. |
