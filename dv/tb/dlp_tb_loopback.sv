@@ -39,23 +39,17 @@ module dlp_tb_loopback
   endfunction
 
   function automatic void load(input string path);
-    int    fd;
+    string lines[$];
+    int    line_numbers[$];
     int    line_no;
     string line;
     loop_t entry;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      tb_fail($sformatf("cannot open %s", path));
+    if (!read_vector_lines(path, lines, line_numbers)) begin
       return;
     end
-    line_no = 0;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_no++;
-      if (line.len() < 2 || line[0] == "#") begin
-        continue;
-      end
+    foreach (lines[i]) begin
+      line    = lines[i];
+      line_no = line_numbers[i];
       if ($sscanf(
               line, "%h %h %d %h %d", entry.slot, entry.out, entry.bits, entry.llr, entry.magnitude
           ) != 5 || entry.magnitude == 0 || entry.magnitude > 127) begin
@@ -67,7 +61,6 @@ module dlp_tb_loopback
       entry.differ = 0;
       loops.push_back(entry);
     end
-    $fclose(fd);
   endfunction
 
   initial begin

@@ -41,6 +41,32 @@ package dlp_tb_pkg;
     $display("TB_INFO cycle %0d: %s", tb_cycle, msg);
   endfunction
 
+  // vector file lines with their numbers
+  function automatic bit read_vector_lines(input string path, ref string lines[$],
+                                           ref int line_numbers[$]);
+    int    fd;
+    int    line_no;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_fail($sformatf("cannot open %s", path));
+      return 1'b0;
+    end
+    line_no = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_no++;
+      if (line.len() < 2 || line[0] == "#") begin
+        continue;
+      end
+      lines.push_back(line);
+      line_numbers.push_back(line_no);
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
   // strobe bits to a bit mask
   function automatic logic [BEAT_BITS-1:0] strb_to_mask(input logic [BEAT_BYTES-1:0] strb);
     logic [BEAT_BITS-1:0] mask;

@@ -83,53 +83,40 @@ module dlp_tb_scoreboard
   localparam int unsigned CLOCK_SLACK = 1;
 
   function automatic bit load_expect(input string path);
-    int           fd;
+    string        lines[$];
+    int           line_numbers[$];
     int           line_no;
     string        line;
     expect_beat_t beat;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      tb_fail($sformatf("cannot open %s", path));
+    if (!read_vector_lines(path, lines, line_numbers)) begin
       return 1'b0;
     end
-    line_no = 0;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_no++;
-      if (line.len() < 2 || line[0] == "#") begin
-        continue;
-      end
+    foreach (lines[i]) begin
+      line    = lines[i];
+      line_no = line_numbers[i];
       if ($sscanf(line, "%h %h %h", beat.addr, beat.data, beat.mask) != 3) begin
         tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
         continue;
       end
       expect_q.push_back(beat);
     end
-    $fclose(fd);
     return 1'b1;
   endfunction
 
   function automatic bit load_jobs(input string path);
-    int    fd;
+    string lines[$];
+    int    line_numbers[$];
     int    line_no;
     string line;
     string ring;
     int    exact;
     job_t  job;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      tb_fail($sformatf("cannot open %s", path));
+    if (!read_vector_lines(path, lines, line_numbers)) begin
       return 1'b0;
     end
-    line_no = 0;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_no++;
-      if (line.len() < 2 || line[0] == "#") begin
-        continue;
-      end
+    foreach (lines[i]) begin
+      line    = lines[i];
+      line_no = line_numbers[i];
       if ($sscanf(
               line,
               "%s %h %d %d %d %d %d",
@@ -148,32 +135,25 @@ module dlp_tb_scoreboard
       job.exact = exact != 0;
       jobs.push_back(job);
     end
-    $fclose(fd);
     return 1'b1;
   endfunction
 
   // J <ring> <position> names an abort candidate, B <ring> <position> <addr> <data> <mask> a beat it
   // writes when it is not aborted
   function automatic bit load_unaborted(input string path);
-    int              fd;
+    string           lines[$];
+    int              line_numbers[$];
     int              line_no;
     string           line;
     string           kind;
     string           ring;
     unaborted_beat_t beat;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      tb_fail($sformatf("cannot open %s", path));
+    if (!read_vector_lines(path, lines, line_numbers)) begin
       return 1'b0;
     end
-    line_no = 0;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_no++;
-      if (line.len() < 2 || line[0] == "#") begin
-        continue;
-      end
+    foreach (lines[i]) begin
+      line    = lines[i];
+      line_no = line_numbers[i];
       void'($sscanf(line, "%s", kind));
       if (kind == "J" && $sscanf(
               line, "%s %s %d", kind, ring, beat.position
@@ -188,7 +168,6 @@ module dlp_tb_scoreboard
         tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
       end
     end
-    $fclose(fd);
     return 1'b1;
   endfunction
 
@@ -206,7 +185,8 @@ module dlp_tb_scoreboard
   endfunction
 
   function automatic bit load_errlog(input string path);
-    int        fd;
+    string     lines[$];
+    int        line_numbers[$];
     int        line_no;
     string     line;
     string     kind;
@@ -214,19 +194,12 @@ module dlp_tb_scoreboard
     string     slots;
     int        ring;
     err_item_t item;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      tb_fail($sformatf("cannot open %s", path));
+    if (!read_vector_lines(path, lines, line_numbers)) begin
       return 1'b0;
     end
-    line_no = 0;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_no++;
-      if (line.len() < 2 || line[0] == "#") begin
-        continue;
-      end
+    foreach (lines[i]) begin
+      line    = lines[i];
+      line_no = line_numbers[i];
       void'($sscanf(line, "%s", kind));
       item = '{kind: kind, default: 0};
       if (kind == "OVERFLOW") begin
@@ -329,7 +302,6 @@ module dlp_tb_scoreboard
       add_list(after, err_after, item.after_first, item.after_count, path, line_no);
       err_items.push_back(item);
     end
-    $fclose(fd);
     return 1'b1;
   endfunction
 
