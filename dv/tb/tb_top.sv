@@ -385,53 +385,40 @@ module tb_top;
 
   // vector files
   function automatic bit load_memory(input string path);
-    int                    fd;
+    string                 lines[$];
+    int                    line_numbers[$];
     int                    line_no;
     string                 line;
     logic  [         31:0] addr;
     logic  [BEAT_BITS-1:0] data;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      tb_fail($sformatf("cannot open %s", path));
+    if (!read_vector_lines(path, lines, line_numbers)) begin
       return 1'b0;
     end
-    line_no = 0;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_no++;
-      if (line.len() < 2 || line[0] == "#") begin
-        continue;
-      end
+    foreach (lines[i]) begin
+      line    = lines[i];
+      line_no = line_numbers[i];
       if ($sscanf(line, "%h %h", addr, data) != 2 || addr[5:0] != 6'd0) begin
         tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
         continue;
       end
       u_mem.poke_beat(addr, data);
     end
-    $fclose(fd);
     return 1'b1;
   endfunction
 
   function automatic bit load_writable(input string path);
-    int           fd;
+    string        lines[$];
+    int           line_numbers[$];
     int           line_no;
     string        line;
     logic  [31:0] low;
     logic  [31:0] high;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      tb_fail($sformatf("cannot open %s", path));
+    if (!read_vector_lines(path, lines, line_numbers)) begin
       return 1'b0;
     end
-    line_no = 0;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_no++;
-      if (line.len() < 2 || line[0] == "#") begin
-        continue;
-      end
+    foreach (lines[i]) begin
+      line    = lines[i];
+      line_no = line_numbers[i];
       if ($sscanf(line, "%h %h", low, high) != 2) begin
         tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
         continue;
@@ -439,28 +426,12 @@ module tb_top;
       u_mem.writable_lo.push_back(low);
       u_mem.writable_hi.push_back(high);
     end
-    $fclose(fd);
     return 1'b1;
   endfunction
 
   function automatic bit load_program(input string path, ref string lines[$]);
-    int    fd;
-    string line;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      tb_fail($sformatf("cannot open %s", path));
-      return 1'b0;
-    end
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      if (line.len() < 2 || line[0] == "#") begin
-        continue;
-      end
-      lines.push_back(line);
-    end
-    $fclose(fd);
-    return 1'b1;
+    int line_numbers[$];
+    return read_vector_lines(path, lines, line_numbers);
   endfunction
 
   function automatic longint unsigned run_cycle();
@@ -726,6 +697,49 @@ module tb_top;
     return level == "-" || (level == "1" && value) || (level == "0" && !value);
   endfunction
 
+  // WAITDONE and WAITPEND polls
+  task automatic wait_ring(input string op, input string ring, input int unsigned count,
+                           output bit interrupted);
+    logic            [31:0] addr;
+    logic            [31:0] got;
+    bit                     err;
+    bit                     reached;
+    longint unsigned        limit;
+    interrupted = 1'b0;
+    if (op == "WAITDONE") begin
+      addr = {20'd0, (ring == "hi" ? REG_Q_HI_BASE : REG_Q_LO_BASE) + RING_DONE};
+    end else begin
+      addr = ring_block(ring == "hi" ? 1 : 0) + 32'(RING_STATUS);
+    end
+    limit = tb_cycle + u_watchdog.limit;
+    forever begin
+      u_apb.apb_read(addr[11:0], got, err);
+      if (op == "WAITDONE") begin
+        reached = got[9:0] == count[9:0];
+      end else begin
+        reached = !err && 32'(got[10:0]) <= count;
+      end
+      if (reached) begin
+        break;
+      end
+      if (reset_due()) begin
+        interrupted = 1'b1;
+        return;
+      end
+      if (tb_cycle > limit) begin
+        if (op == "WAITDONE") begin
+          tb_fail($sformatf(
+                  "WAITDONE %s %0d: completion index stuck at %0d", ring, count, got[9:0]));
+        end else begin
+          tb_fail($sformatf(
+                  "WAITPEND %s %0d: pending entries stuck at %0d", ring, count, got[10:0]));
+        end
+        break;
+      end
+      wait_cycles(POLL_INTERVAL);
+    end
+  endtask
+
   // program interpreter, returns early when a mid-traffic reset falls due
   task automatic run_program(ref string lines[$], input string source, output bit interrupted);
     string                           op;
@@ -847,30 +861,16 @@ module tb_top;
             @(posedge clk_i);
           end
         end
-        "WAITDONE": begin
+        "WAITDONE", "WAITPEND": begin
           if ($sscanf(
                   lines[i], "%s %s %d", op, ring, count
               ) != 3 || !(ring == "hi" || ring == "lo")) begin
             tb_fail($sformatf("%s: cannot parse '%s'", source, lines[i]));
             continue;
           end
-          addr  = {20'd0, (ring == "hi" ? REG_Q_HI_BASE : REG_Q_LO_BASE) + RING_DONE};
-          limit = tb_cycle + u_watchdog.limit;
-          forever begin
-            u_apb.apb_read(addr[11:0], got, err);
-            if (got[9:0] == count[9:0]) begin
-              break;
-            end
-            if (reset_due()) begin
-              interrupted = 1'b1;
-              return;
-            end
-            if (tb_cycle > limit) begin
-              tb_fail($sformatf(
-                      "WAITDONE %s %0d: completion index stuck at %0d", ring, count, got[9:0]));
-              break;
-            end
-            wait_cycles(POLL_INTERVAL);
+          wait_ring(op, ring, count, interrupted);
+          if (interrupted) begin
+            return;
           end
         end
         "MEM": begin
@@ -880,32 +880,6 @@ module tb_top;
             continue;
           end
           u_mem.poke_beat(addr, beat);
-        end
-        "WAITPEND": begin
-          if ($sscanf(
-                  lines[i], "%s %s %d", op, ring, count
-              ) != 3 || !(ring == "hi" || ring == "lo")) begin
-            tb_fail($sformatf("%s: cannot parse '%s'", source, lines[i]));
-            continue;
-          end
-          addr  = ring_block(ring == "hi" ? 1 : 0) + 32'(RING_STATUS);
-          limit = tb_cycle + u_watchdog.limit;
-          forever begin
-            u_apb.apb_read(addr[11:0], got, err);
-            if (!err && 32'(got[10:0]) <= count) begin
-              break;
-            end
-            if (reset_due()) begin
-              interrupted = 1'b1;
-              return;
-            end
-            if (tb_cycle > limit) begin
-              tb_fail($sformatf(
-                      "WAITPEND %s %0d: pending entries stuck at %0d", ring, count, got[10:0]));
-              break;
-            end
-            wait_cycles(POLL_INTERVAL);
-          end
         end
         "ABORTREC": begin
           // the reference job ran alone from its doorbell as the target does, so its doorbell to
