@@ -99,4 +99,4 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 | Coverage holes | A code-block record request of `dlp_out` never waits for its handshake, although `out_backpressure` holds the write channel off so long that the flush requests ahead of it wait. The encoder never refuses an encode offer, although `enc_offer_wait` offers encodes of both rings in the same cycle, back to back, around preemption and behind failed and aborted encodes. Both arms may be unreachable from the ports. The copy stage of the encoder waiting for its grant, a non-zero shift of the core parity and the out-of-range arm of a parity table lookup are not reached either. Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 30 such arms count as missed although they run. |
 | The merging of error events is only partly checked | The specification does not say which events form one source or how fast the log takes events, so `err_merge` checks only that the latest event of a run is kept and that the overflow bit is set exactly when an event was merged. |
 | The error-log model orders an abort drop before a later APB error | The model assumes that an abort dropped at once is logged before an APB access that starts right after the abort write. On the instance, an unmapped read started three cycles after the abort write was logged first. No test in the suite produces this order, so the model is stricter than the specification there and has not been changed. |
-| The `aborted` flag of a running abort is not compared | Whether an abort finds its job queued or running depends on timing, so the model leaves the flag of such a job uncompared. The logs show it set. |
+| The `aborted` flag of a running abort is not predicted | Whether an abort finds its job queued or running depends on timing, so the model does not predict the flag of such a job. The testbench checks that a record marked aborted belongs to a job that an abort claimed, and compares a candidate that was not aborted in full against its normal result. |
