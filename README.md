@@ -55,7 +55,10 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | `make elab` | Yosys reads the design and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make mutants-ci` | Every row of `dv/mutants/mutants.tsv` against its named test, on one copy of the tree in which a run-time selector turns each row on; `make mutants IDS=m05` runs chosen rows |
 | `make formal` | SymbiYosys proofs of the job queue and the sequencer at reduced sizes |
-| `make coverage` | Line and branch coverage of the RTL over every bench and top-level test, and the test plan's cover points |
+| `make coverage` | Clock of the whole 384-lane instance at the slow corner (ASAP7 RVT SS, 0.63 V, 100 C), ideal wires, nets above 16 loads buffered | 3,125 ps (320 MHz) | worst slack -475.6 ps, total -5,952 ps, on 27 endpoints, all from `m_axi_arready_i` through the AXI arbiter into the next-address register of the encoder intake's read generator; every other endpoint meets, the next worst at +24.0 ps on the same read generator. 1,676,878 cells and 454,695 um2 in total | `make synth`, tree before the HARQ write-back command queue, ABC without a target period (about 4 h 13 min, 5.9 GB peak) |
+| Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +1,040 ps from port to port, +1,743 ps from flop to flop, no failing endpoint; 524,429 cells, 82,370 um2 | `make synth-unit UNIT=dlp_enc` |
+| Rate recovery and HARQ alone, ports constrained to 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, AXI ready inputs of `dlp_harq` +1,896 ps and more after its write commands were queued | `make synth-unit UNIT=<unit>` |
+| Line and branch coverage of the RTL over every bench and top-level test, and the test plan's cover points |
 | `make efficiency` | Decoder cycles per iteration for every lifting size of both base graphs against the target |
 | `make synth` | ORFS synthesis of the 384-lane instance and its timing at the slow corner |
 | `make model-vectors TEST=<t> SEED=<s>` | Writes one vector set into `build/vectors` |
@@ -91,7 +94,7 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 
 | Issue | Reason |
 |---|---|
-| 320 MHz is not met in synthesis | `make synth` synthesizes the whole 384-lane instance (about 1.18 million cells in the first run). That first run timed the netlist before any buffering of high-fanout nets, and its worst slack at 3,125 ps was -9,629 ps, on the valid of the CNU accumulate stage, which drives 2,294 loads unbuffered. The long paths have not been analysed with buffering in place or fixed in the RTL yet, so the clock target is unmeasured and not met. |
+| 320 MHz is not met in synthesis | `make synth` of the whole instance fails on one path, the AXI read-address ready into the next-address register of the encoder intake's read generator (-475.6 ps, 27 endpoints). The ready passes the AXI arbiter and then gates the intake's address adder in the same cycle. The same path of the rate-recovery read generator (-365.7 ps in an earlier run) and its HARQ twins were fixed by queuing read and write commands two deep so that the ready no longer reaches the adder, and the encoder intake needs the same change, which has not been made. The measured run also mapped the logic without a target period, because the flow does not read the period from the constraints (set in `syn/config.mk` since). The timing is taken with ideal wires before placement, so it is a lower bound on the delays after layout. |
 | `make pnr` does not exist | No layout has been run, so routing, hold and the slow and fast corners after placement are not measured. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
