@@ -57,7 +57,7 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | `make formal` | SymbiYosys proofs of the job queue and the sequencer at reduced sizes |
 | `make coverage` | Clock of the whole 384-lane instance at the slow corner (ASAP7 RVT SS, 0.63 V, 100 C), ideal wires, nets above 16 loads buffered | 3,125 ps (320 MHz) | worst slack -475.6 ps, total -5,952 ps, on 27 endpoints, all from `m_axi_arready_i` through the AXI arbiter into the next-address register of the encoder intake's read generator; every other endpoint meets, the next worst at +24.0 ps on the same read generator. 1,676,878 cells and 454,695 um2 in total | `make synth`, tree before the HARQ write-back command queue, ABC without a target period (about 4 h 13 min, 5.9 GB peak) |
 | Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +1,040 ps from port to port, +1,743 ps from flop to flop, no failing endpoint; 524,429 cells, 82,370 um2 | `make synth-unit UNIT=dlp_enc` |
-| Rate recovery and HARQ alone, ports constrained to 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, AXI ready inputs of `dlp_harq` +1,896 ps and more after its write commands were queued | `make synth-unit UNIT=<unit>` |
+| Rate recovery and HARQ alone, ports constrained to 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, `dlp_harq` at least +1,346 ps on its AXI ready inputs after its write commands were queued | `make synth-unit UNIT=<unit>` |
 | Line and branch coverage of the RTL over every bench and top-level test, and the test plan's cover points |
 | `make efficiency` | Decoder cycles per iteration for every lifting size of both base graphs against the target |
 | `make synth` | ORFS synthesis of the 384-lane instance and its timing at the slow corner |
