@@ -95,6 +95,7 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 | Issue | Reason |
 |---|---|
 | 320 MHz is not met in synthesis | `make synth` of the whole instance fails on one path, the AXI read-address ready into the next-address register of the encoder intake's read generator (-475.6 ps, 27 endpoints). The ready passes the AXI arbiter and then gates the intake's address adder in the same cycle. The same path of the rate-recovery read generator (-365.7 ps in an earlier run) and its HARQ twins were fixed by queuing read and write commands two deep so that the ready no longer reaches the adder, and the encoder intake needs the same change, which has not been made. The measured run also mapped the logic without a target period, because the flow does not read the period from the constraints (set in `syn/config.mk` since). The timing is taken with ideal wires before placement, so it is a lower bound on the delays after layout. |
+| The test command takes longer than ten minutes | A clean clone's `bash .ci/run` took about 24 minutes on eight cores shared with other work. The coverage and mutant stages each build their own testbench, and coverage runs every test again with instrumentation. |
 | `make pnr` does not exist | No layout has been run, so routing, hold and the slow and fast corners after placement are not measured. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
