@@ -14,7 +14,7 @@ rtl/core/dlp_term.sv
 rtl/core/dlp_core.sv
 rtl/front/dlp_rrec_fifo.sv
 rtl/front/dlp_rrec_ram_fifo.sv
-rtl/front/dlp_rrec_rdgen.sv
+rtl/common/dlp_rdgen.sv
 rtl/front/dlp_rrec_fetch.sv
 rtl/front/dlp_rrec_ctx.sv
 rtl/front/dlp_rrec_ctb.sv

@@ -11,6 +11,7 @@ rtl/enc/dlp_enc_intake_app.sv
 rtl/enc/dlp_enc_intake_beat.sv
 rtl/enc/dlp_enc_intake_seg.sv
 rtl/enc/dlp_enc_intake_col.sv
+rtl/common/dlp_rdgen.sv
 rtl/enc/dlp_enc_intake_rd.sv
 rtl/enc/dlp_enc_intake.sv
 rtl/enc/dlp_enc_parity.sv

@@ -2,7 +2,7 @@ rtl/pkg/dlp_pkg.sv
 rtl/common/dlp_ram_1r1w.sv
 rtl/front/dlp_rrec_fifo.sv
 rtl/front/dlp_rrec_ram_fifo.sv
-rtl/front/dlp_rrec_rdgen.sv
+rtl/common/dlp_rdgen.sv
 rtl/front/dlp_rrec_fetch.sv
 rtl/front/dlp_rrec_ctx.sv
 rtl/front/dlp_rrec_ctb.sv

@@ -58,8 +58,9 @@ module dlp_harq
 
     // base reads
     logic rd_busy;
+    logic unused_rd_load;
 
-    dlp_rrec_rdgen #(
+    dlp_rdgen #(
         .BEATS_W(ROWS_W)
     ) u_rdgen (
         .clk_i        (clk_i),
@@ -69,6 +70,7 @@ module dlp_harq
         .start_beats_i(rrec_harq_rd_beats_i[prio]),
         .issue_en_i   (rrec_harq_rd_issue_en_i[prio]),
         .busy_o       (rd_busy),
+        .load_o       (unused_rd_load),
         .cmd_valid_o  (harq_axi_rd_cmd_valid_o[prio]),
         .cmd_ready_i  (harq_axi_rd_cmd_ready_i[prio]),
         .cmd_o        (harq_axi_rd_cmd_o[prio])

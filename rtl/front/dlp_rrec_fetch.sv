@@ -53,12 +53,13 @@ module dlp_rrec_fetch
   logic [FE_LANES-1:0][LLR_W-1:0] shifted;
   logic [E_W:0] raw_bytes;
   logic rd_busy;
+  logic unused_rd_load;
 
   // read the whole byte span, starting at the beat that holds the first LLR
   assign raw_bytes = (E_W + 1)'(start_llr_addr_i[BYTE_OFFSET_W-1:0]) + (E_W + 1)'(start_e_i)
       + (E_W + 1)'(FE_LANES - 1);
 
-  dlp_rrec_rdgen #(
+  dlp_rdgen #(
       .BEATS_W(BEATS_W)
   ) u_rdgen (
       .clk_i        (clk_i),
@@ -68,6 +69,7 @@ module dlp_rrec_fetch
       .start_beats_i(BEATS_W'(raw_bytes >> BYTE_OFFSET_W)),
       .issue_en_i   (issue_en_i),
       .busy_o       (rd_busy),
+      .load_o       (unused_rd_load),
       .cmd_valid_o  (llr_cmd_valid_o),
       .cmd_ready_i  (llr_cmd_ready_i),
       .cmd_o        (llr_cmd_o)

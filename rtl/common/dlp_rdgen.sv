@@ -1,4 +1,4 @@
-module dlp_rrec_rdgen
+module dlp_rdgen
   import dlp_pkg::*;
 #(
     parameter int unsigned BEATS_W = 19
@@ -11,6 +11,7 @@ module dlp_rrec_rdgen
     input  logic [   BEATS_W-1:0] start_beats_i,
     input  logic                  issue_en_i,
     output logic                  busy_o,
+    output logic                  load_o,
 
     output logic        cmd_valid_o,
     input  logic        cmd_ready_i,
@@ -75,6 +76,7 @@ module dlp_rrec_rdgen
   end
 
   assign busy_o = (beats_left_q != '0) || cmd_valid_q || spare_valid_q;
+  assign load_o = cmd_load;
   assign cmd_valid_o = cmd_valid_q;
   assign cmd_o = cmd_q;
 
