@@ -55,10 +55,7 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | `make elab` | Yosys reads the design and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make mutants-ci` | Every row of `dv/mutants/mutants.tsv` against its named test, on one copy of the tree in which a run-time selector turns each row on; `make mutants IDS=m05` runs chosen rows |
 | `make formal` | SymbiYosys proofs of the job queue and the sequencer at reduced sizes |
-| `make coverage` | Clock of the whole 384-lane instance at the slow corner (ASAP7 RVT SS, 0.63 V, 100 C), ideal wires, nets above 16 loads buffered | 3,125 ps (320 MHz) | worst slack -475.6 ps, total -5,952 ps, on 27 endpoints, all from `m_axi_arready_i` through the AXI arbiter into the next-address register of the encoder intake's read generator; every other endpoint meets, the next worst at +24.0 ps on the same read generator. 1,676,878 cells and 454,695 um2 in total | `make synth`, tree before the HARQ write-back command queue, ABC without a target period (about 4 h 13 min, 5.9 GB peak) |
-| Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +1,040 ps from port to port, +1,743 ps from flop to flop, no failing endpoint; 524,429 cells, 82,370 um2 | `make synth-unit UNIT=dlp_enc` |
-| Rate recovery and HARQ alone, ports constrained to 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, `dlp_harq` at least +1,346 ps on its AXI ready inputs after its write commands were queued | `make synth-unit UNIT=<unit>` |
-| Line and branch coverage of the RTL over every bench and top-level test, and the test plan's cover points |
+| `make coverage` | Line and branch coverage of the RTL over every bench and top-level test, and the test plan's cover points |
 | `make efficiency` | Decoder cycles per iteration for every lifting size of both base graphs against the target |
 | `make synth` | ORFS synthesis of the 384-lane instance and its timing at the slow corner |
 | `make model-vectors TEST=<t> SEED=<s>` | Writes one vector set into `build/vectors` |
@@ -83,6 +80,9 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | Encode per code block, example job (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 2 ceil64(K) = 264, parity NNZ + 64 = 380, copy n_col - 2 = 66, output ceil64(E) + 2 Qm = 208 cycles | intake 123 to 129, parity 315 to 321 (one circulant per cycle), copy 72, output 201 with 192 span reads (61.1 bits per cycle), and 1,777 cycles from the job to its done | `make test TEST=unit-dlp_enc` |
 | Encode per code block, small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200), 200-cycle memory | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
 | Line and branch coverage of the RTL, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,044 of 4,076), 97.9 % of branches (1,686 of 1,722), 195 of 195 cover points | `make coverage` |
+| Clock of the whole 384-lane instance at the slow corner (ASAP7 RVT SS, 0.63 V, 100 C), ideal wires, nets above 16 loads buffered | 3,125 ps (320 MHz) | worst slack -475.6 ps, total -5,952 ps, on 27 endpoints, all from `m_axi_arready_i` through the AXI arbiter into the next-address register of the encoder intake's read generator; every other endpoint meets, the next worst at +24.0 ps on the same read generator. 1,676,878 cells and 454,695 um2 in total | `make synth`, tree before the HARQ write-back command queue, ABC without a target period (about 4 h 13 min, 5.9 GB peak) |
+| Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +1,040 ps from port to port, +1,743 ps from flop to flop, no failing endpoint; 524,429 cells, 82,370 um2 | `make synth-unit UNIT=dlp_enc` |
+| Rate recovery and HARQ alone, ports constrained to 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, `dlp_harq` at least +1,346 ps on its AXI ready inputs after its write commands were queued | `make synth-unit UNIT=<unit>` |
 
 Offset 2 has the smallest gap to sum-product of the offsets 1, 2 and 3 for both base graphs. Frames are drawn per grid position, so the sum-product points at the head of every grid of a code decode the same frames in all its runs and give the same crossing.
 
