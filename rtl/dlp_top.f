@@ -14,6 +14,7 @@ rtl/core/dlp_term.sv
 rtl/core/dlp_core.sv
 rtl/front/dlp_rrec_fifo.sv
 rtl/front/dlp_rrec_ram_fifo.sv
+rtl/common/dlp_cmd_queue.sv
 rtl/common/dlp_rdgen.sv
 rtl/front/dlp_rrec_fetch.sv
 rtl/front/dlp_rrec_ctx.sv
@@ -66,6 +67,7 @@ rtl/enc/dlp_enc_rate.sv
 rtl/enc/dlp_enc.sv
 rtl/dlp_top.sv
 rtl/checkers/dlp_hs_chk.sv
+rtl/checkers/dlp_cmd_queue_chk.sv
 rtl/checkers/dlp_apb_chk.sv
 rtl/checkers/dlp_axi_chk.sv
 rtl/checkers/dlp_cnu_chk.sv

@@ -23,26 +23,19 @@ module dlp_rdgen
 
   logic [AXI_ADDR_W-1:0] next_addr_q;
   logic [BEATS_W-1:0] beats_left_q;
-  logic cmd_valid_q;
-  dlp_rd_cmd_t cmd_q;
-  logic spare_valid_q;
-  dlp_rd_cmd_t spare_q;
 
   logic [BURST_W-1:0] burst_room;
   logic [BURST_W-1:0] burst_beats;
   logic cmd_load;
-  logic cmd_pop;
+  logic queue_full;
   dlp_rd_cmd_t cmd_new;
 
   // bursts stop at the next 512-byte boundary
   assign burst_room = BURST_W'(BURST_BEATS_MAX) - BURST_W'(next_addr_q[BEAT_BYTES_W+:BEAT_LEN_W]);
   assign burst_beats = (beats_left_q < BEATS_W'(burst_room)) ? BURST_W'(beats_left_q) : burst_room;
 
-  // Commands pass a two-entry queue and a new one is made whenever the spare entry is free. The
-  // AR grant reaches cmd_ready_i late in the cycle, and here it only moves queue entries, which
-  // keeps it off the address adder.
-  assign cmd_load = issue_en_i && (beats_left_q != '0) && !spare_valid_q;
-  assign cmd_pop = cmd_valid_q && cmd_ready_i;
+  // commands wait in a two-entry queue that the AR ready never reaches past
+  assign cmd_load = issue_en_i && (beats_left_q != '0) && !queue_full;
   assign cmd_new.addr = next_addr_q;
   assign cmd_new.len = BEAT_LEN_W'(burst_beats - 1'b1);
 
@@ -50,35 +43,30 @@ module dlp_rdgen
     if (!rst_ni) begin
       next_addr_q <= '0;
       beats_left_q <= '0;
-      cmd_valid_q <= 1'b0;
-      cmd_q <= '0;
-      spare_valid_q <= 1'b0;
-      spare_q <= '0;
-    end else begin
-      if (start_i) begin
-        next_addr_q  <= {start_addr_i[AXI_ADDR_W-1:BEAT_BYTES_W], {BEAT_BYTES_W{1'b0}}};
-        beats_left_q <= start_beats_i;
-      end else if (cmd_load) begin
-        next_addr_q  <= next_addr_q + (AXI_ADDR_W'(burst_beats) << BEAT_BYTES_W);
-        beats_left_q <= beats_left_q - BEATS_W'(burst_beats);
-      end
-
-      // queue
-      if (!cmd_valid_q || cmd_pop) begin
-        cmd_valid_q <= spare_valid_q || cmd_load;
-        cmd_q <= spare_valid_q ? spare_q : cmd_new;
-        spare_valid_q <= 1'b0;
-      end else if (cmd_load) begin
-        spare_valid_q <= 1'b1;
-        spare_q <= cmd_new;
-      end
+    end else if (start_i) begin
+      next_addr_q  <= {start_addr_i[AXI_ADDR_W-1:BEAT_BYTES_W], {BEAT_BYTES_W{1'b0}}};
+      beats_left_q <= start_beats_i;
+    end else if (cmd_load) begin
+      next_addr_q  <= next_addr_q + (AXI_ADDR_W'(burst_beats) << BEAT_BYTES_W);
+      beats_left_q <= beats_left_q - BEATS_W'(burst_beats);
     end
   end
 
-  assign busy_o = (beats_left_q != '0) || cmd_valid_q || spare_valid_q;
+  dlp_cmd_queue #(
+      .cmd_t(dlp_rd_cmd_t)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (cmd_load),
+      .cmd_i  (cmd_new),
+      .full_o (queue_full),
+      .valid_o(cmd_valid_o),
+      .ready_i(cmd_ready_i),
+      .cmd_o  (cmd_o)
+  );
+
+  assign busy_o = (beats_left_q != '0) || cmd_valid_o;
   assign load_o = cmd_load;
-  assign cmd_valid_o = cmd_valid_q;
-  assign cmd_o = cmd_q;
 
   logic unused_addr;
   assign unused_addr = ^start_addr_i[BEAT_BYTES_W-1:0];

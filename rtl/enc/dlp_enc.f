@@ -11,6 +11,7 @@ rtl/enc/dlp_enc_intake_app.sv
 rtl/enc/dlp_enc_intake_beat.sv
 rtl/enc/dlp_enc_intake_seg.sv
 rtl/enc/dlp_enc_intake_col.sv
+rtl/common/dlp_cmd_queue.sv
 rtl/common/dlp_rdgen.sv
 rtl/enc/dlp_enc_intake_rd.sv
 rtl/enc/dlp_enc_intake.sv
@@ -26,5 +27,6 @@ rtl/enc/dlp_enc_wr_fifo.sv
 rtl/enc/dlp_enc_wr.sv
 rtl/enc/dlp_enc_rate.sv
 rtl/enc/dlp_enc.sv
+rtl/checkers/dlp_cmd_queue_chk.sv
 rtl/checkers/dlp_enc_code_chk.sv
 rtl/checkers/dlp_enc_chk.sv

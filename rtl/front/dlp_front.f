@@ -2,6 +2,7 @@ rtl/pkg/dlp_pkg.sv
 rtl/common/dlp_ram_1r1w.sv
 rtl/front/dlp_rrec_fifo.sv
 rtl/front/dlp_rrec_ram_fifo.sv
+rtl/common/dlp_cmd_queue.sv
 rtl/common/dlp_rdgen.sv
 rtl/front/dlp_rrec_fetch.sv
 rtl/front/dlp_rrec_ctx.sv
@@ -13,5 +14,6 @@ rtl/front/dlp_rrec.sv
 rtl/front/dlp_harq.sv
 rtl/front/dlp_front.sv
 rtl/checkers/dlp_hs_chk.sv
+rtl/checkers/dlp_cmd_queue_chk.sv
 rtl/checkers/dlp_rrec_chk.sv
 rtl/checkers/dlp_harq_chk.sv

@@ -104,10 +104,8 @@ module dlp_harq
     logic [AXI_ADDR_W-1:0] cmd_addr_q;
     logic [ROWS_W-1:0] cmd_left_q;
     logic [CLAIM_W-1:0] unclaimed_q;
-    logic cmd_valid_q;
-    dlp_wr_cmd_t cmd_q;
-    logic spare_valid_q;
-    dlp_wr_cmd_t spare_q;
+    logic cmd_valid;
+    logic queue_full;
     logic seq_q;
     logic [LEN_W-1:0] tail_q;
     logic [BURST_W-1:0] cmd_beats;
@@ -118,8 +116,8 @@ module dlp_harq
     // Commands pass a two-entry queue like the read commands. The AW grant only moves queue
     // entries and counts, so it stays off the address adder and the claim subtractor.
     assign cmd_beats = burst_beats(cmd_addr_q[BEAT_BYTES_W+:BEAT_LEN_W], cmd_left_q);
-    assign cmd_load = (cmd_left_q != '0) && (unclaimed_q >= CLAIM_W'(cmd_beats)) && !spare_valid_q;
-    assign cmd_fire = cmd_valid_q && harq_axi_wr_cmd_ready_i[prio];
+    assign cmd_load = (cmd_left_q != '0) && (unclaimed_q >= CLAIM_W'(cmd_beats)) && !queue_full;
+    assign cmd_fire = cmd_valid && harq_axi_wr_cmd_ready_i[prio];
     assign cmd_new.addr = cmd_addr_q;
     assign cmd_new.len = BEAT_LEN_W'(cmd_beats - 1'b1);
     assign cmd_new.seq = seq_q;
@@ -155,10 +153,6 @@ module dlp_harq
         cmd_addr_q <= '0;
         cmd_left_q <= '0;
         unclaimed_q <= '0;
-        cmd_valid_q <= 1'b0;
-        cmd_q <= '0;
-        spare_valid_q <= 1'b0;
-        spare_q <= '0;
         seq_q <= 1'b0;
         tail_q <= '0;
         w_addr_q <= '0;
@@ -194,16 +188,6 @@ module dlp_harq
         unclaimed_q <= unclaimed_q + CLAIM_W'(rrec_harq_wr_push_i[prio])
             - (cmd_load ? CLAIM_W'(cmd_beats) : '0);
 
-        // queue
-        if (!cmd_valid_q || cmd_fire) begin
-          cmd_valid_q <= spare_valid_q || cmd_load;
-          cmd_q <= spare_valid_q ? spare_q : cmd_new;
-          spare_valid_q <= 1'b0;
-        end else if (cmd_load) begin
-          spare_valid_q <= 1'b1;
-          spare_q <= cmd_new;
-        end
-
         w_bursts_q <= w_bursts_q + BURST_W'(cmd_fire) - BURST_W'(w_fire && w_last);
         // bursts are counted from their entry into the queue, which keeps the AW grant off
         // this counter, and the write-back is idle only once the queue is empty as well
@@ -212,10 +196,22 @@ module dlp_harq
       end
     end
 
-    assign harq_axi_wr_cmd_valid_o[prio] = cmd_valid_q;
-    assign harq_axi_wr_cmd_o[prio] = cmd_q;
-    assign harq_rrec_wr_free_o[prio] = (cmd_left_q == '0) && !cmd_valid_q && (w_left_q == '0);
-    assign harq_rrec_wr_idle_o[prio] = (cmd_left_q == '0) && !cmd_valid_q && (w_left_q == '0)
+    dlp_cmd_queue #(
+        .cmd_t(dlp_wr_cmd_t)
+    ) u_queue (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .load_i (cmd_load),
+        .cmd_i  (cmd_new),
+        .full_o (queue_full),
+        .valid_o(cmd_valid),
+        .ready_i(harq_axi_wr_cmd_ready_i[prio]),
+        .cmd_o  (harq_axi_wr_cmd_o[prio])
+    );
+
+    assign harq_axi_wr_cmd_valid_o[prio] = cmd_valid;
+    assign harq_rrec_wr_free_o[prio] = (cmd_left_q == '0) && !cmd_valid && (w_left_q == '0);
+    assign harq_rrec_wr_idle_o[prio] = (cmd_left_q == '0) && !cmd_valid && (w_left_q == '0)
         && (outstanding_q == '0) && !rrec_harq_wr_start_i[prio];
   end
 
