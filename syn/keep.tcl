@@ -4,3 +4,11 @@
 foreach unit $::env(DLP_KEEP_UNITS) {
   setattr -mod -set keep_hierarchy 1 "$unit\$*"
 }
+
+# Give every black-boxed unit a zero gate cost. The keep estimate of the hierarchical flow stops
+# on a black box without one, and the unit is synthesized in its own run anyway.
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach unit $::env(SYNTH_BLACKBOXES) {
+    setattr -mod -set gate_cost_equivalent 0 "=$unit"
+  }
+}
