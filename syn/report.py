@@ -234,26 +234,115 @@ def read_run_time(path):
     return elapsed.group(1), int(resident.group(1))
 
 
+BOX_LINE = re.compile(r"^\s*(\d+)\s+-\s+(\S+)\s*$")
+
+
+def read_unit_stat(path, module, blackboxes):
+    """Cell count, area and cells by type of a netlist of one module, without its black boxes."""
+    if not path.exists():
+        raise ReportError(f"missing {path}")
+    text = path.read_text(errors="replace")
+    body = section(text, module)
+    index = next((i for i, line in enumerate(body) if re.match(rf"^\s*\d+\s+\S+\s+cells$", line)),
+                 None)
+    if index is None:
+        raise ReportError(f"no cell count for {module} in {path}")
+    total = int(body[index].split()[0])
+    cells, boxes = {}, {}
+    for line in body[index + 1:]:
+        if not line.strip():
+            break
+        if CELL_LINE.match(line):
+            count, area, name = CELL_LINE.match(line).groups()
+            cells[name] = (int(count), float(area))
+        elif BOX_LINE.match(line):
+            count, name = BOX_LINE.match(line).groups()
+            boxes[name] = int(count)
+        else:
+            raise ReportError(f"unparsed cell line in {path}: {line.strip()[:80]}")
+    if boxes != blackboxes:
+        raise ReportError(f"{path}: cells without area {boxes}, expected the black boxes "
+                          f"{blackboxes}")
+    count = total - sum(boxes.values())
+    if sum(number for number, _ in cells.values()) != count:
+        raise ReportError(f"{path}: the cell types do not add up to the cell count")
+    areas = dict(MODULE_AREA.findall(text))
+    if module not in areas:
+        raise ReportError(f"no chip area line for {module} in {path}")
+    return count, float(areas[module]), cells
+
+
+def read_stitched(link_path, linked_cells, macro_bits):
+    """Figures of every run of a linked design, and its totals with each run counted once per
+    instance. The totals by cell type must equal the cells of the linked netlist."""
+    if not link_path.exists():
+        raise ReportError(f"missing {link_path}")
+    link = json.loads(link_path.read_text())
+    rows, cells, large_arrays = [], {}, []
+    tables = 0
+    for name, run in link["runs"].items():
+        count, area, run_cells = read_unit_stat(pathlib.Path(run["stat"]), run["module"],
+                                                run["blackboxes"])
+        run_arrays, run_tables = flop_arrays(pathlib.Path(run["memories"]), macro_bits)
+        large_arrays += [f"{name}: {array}" for array in run_arrays]
+        tables += run_tables * run["instances"]
+        for cell, (number, cell_area) in run_cells.items():
+            old = cells.get(cell, (0, 0.0))
+            cells[cell] = (old[0] + number * run["instances"],
+                           old[1] + cell_area * run["instances"])
+        rows.append((name, run["instances"], count, area,
+                     read_run_time(pathlib.Path(run["time"]))))
+    totals = (sum(row[1] * row[2] for row in rows), sum(row[1] * row[3] for row in rows))
+
+    if not linked_cells.exists():
+        raise ReportError(f"missing {linked_cells}")
+    linked = {}
+    for line in linked_cells.read_text().splitlines():
+        words = line.split()
+        if len(words) != 2 or not words[1].isdigit():
+            raise ReportError(f"unparsed line in {linked_cells}: {line[:80]}")
+        linked[words[0]] = int(words[1])
+    expected = {cell: number for cell, (number, _) in cells.items()}
+    if linked != expected:
+        differ = sorted(set(linked) | set(expected),
+                        key=lambda cell: -abs(linked.get(cell, 0) - expected.get(cell, 0)))[0]
+        raise ReportError(f"the linked design has {linked.get(differ, 0)} {differ}, the unit "
+                          f"netlists give {expected.get(differ, 0)}")
+    return rows, totals, cells, large_arrays, tables
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--stat", required=True, type=pathlib.Path)
+    parser.add_argument("--stat", type=pathlib.Path, help="stat report of a single run")
     parser.add_argument("--sta", required=True, type=pathlib.Path)
     parser.add_argument("--top", default="dlp_top")
     parser.add_argument("--fold", default="dlp_cnu_lane",
                         help="module prefixes counted in their parent")
     parser.add_argument("--period", type=float, default=3125.0)
-    parser.add_argument("--memories", required=True, type=pathlib.Path,
+    parser.add_argument("--memories", type=pathlib.Path,
                         help="memory dump written by the flow before mapping")
+    parser.add_argument("--link", type=pathlib.Path,
+                        help="runs of a design linked from unit netlists, instead of --stat")
+    parser.add_argument("--linked-cells", type=pathlib.Path,
+                        help="cells by type of the linked design as loaded for timing")
+    parser.add_argument("--sta-time", type=pathlib.Path, help="time -v output of the timing run")
     parser.add_argument("--macro-bits", type=int, default=4096)
     parser.add_argument("--margin", type=float,
                         help="also list the endpoints with less slack than this, in ps")
     parser.add_argument("--run-time", type=pathlib.Path, help="time -v output of the flow")
     args = parser.parse_args()
 
+    if not (args.link and args.linked_cells) and not (args.stat and args.memories):
+        parser.error("give --stat and --memories, or --link and --linked-cells")
+
     try:
-        large_arrays, tables = flop_arrays(args.memories, args.macro_bits)
-        local, totals, cells = read_stat(args.stat, args.top)
-        units = unit_table(local, args.top, tuple(args.fold.split(",")))
+        if args.link:
+            runs, totals, cells, large_arrays, tables = read_stitched(
+                args.link, args.linked_cells, args.macro_bits)
+        else:
+            large_arrays, tables = flop_arrays(args.memories, args.macro_bits)
+            local, totals, cells = read_stat(args.stat, args.top)
+            units = unit_table(local, args.top, tuple(args.fold.split(",")))
         wns = read_slack(args.sta / "wns.txt")
         tns = read_slack(args.sta / "tns.txt")
         worst = distinct(read_paths(args.sta / "paths.json"), 10)
@@ -270,6 +359,7 @@ def main():
             if any(slack >= args.margin for slack, _, _, _ in near):
                 raise ReportError("margin.json holds a path above the margin, its unit differs")
         run_time = read_run_time(args.run_time) if args.run_time else None
+        sta_time = read_run_time(args.sta_time) if args.sta_time else None
     except ReportError as error:
         print(f"synth report: {error}", file=sys.stderr)
         return 1
@@ -277,11 +367,22 @@ def main():
     macros = {name: figures for name, figures in cells.items() if MACRO.match(name)}
     macro_area = sum(area for _, area in macros.values())
 
-    print("Cells by unit (kept modules, each without the units listed below it)")
-    print(f"  {'instance':<40} {'module':<16} {'cells':>10} {'area um2':>12}")
-    for path, base, count, area in units:
-        print(f"  {path:<40} {base:<16} {count:>10} {area:>12.1f}")
-    print(f"  {'total':<40} {'':<16} {totals[0]:>10} {totals[1]:>12.1f}")
+    if args.link:
+        print("Cells by unit netlist, each without the units it instantiates")
+        print(f"  {'netlist':<20} {'instances':>9} {'cells each':>10} {'um2 each':>10} "
+              f"{'cells':>10} {'area um2':>11}  {'flow time':>10} {'peak GiB':>8}")
+        for name, instances, count, area, (elapsed, resident) in runs:
+            print(f"  {name:<20} {instances:>9} {count:>10} {area:>10.1f} "
+                  f"{instances * count:>10} {instances * area:>11.1f}  {elapsed:>10} "
+                  f"{resident / 1048576:>8.1f}")
+        print(f"  {'total':<20} {'':>9} {'':>10} {'':>10} {totals[0]:>10} {totals[1]:>11.1f}")
+        print(f"  the linked design holds the same {totals[0]} cells, type by type")
+    else:
+        print("Cells by unit (kept modules, each without the units listed below it)")
+        print(f"  {'instance':<40} {'module':<16} {'cells':>10} {'area um2':>12}")
+        for path, base, count, area in units:
+            print(f"  {path:<40} {base:<16} {count:>10} {area:>12.1f}")
+        print(f"  {'total':<40} {'':<16} {totals[0]:>10} {totals[1]:>12.1f}")
     print()
     print(f"Area: {totals[1]:.1f} um2, of which macros {macro_area:.1f} um2 and standard "
           f"cells {totals[1] - macro_area:.1f} um2")
@@ -322,6 +423,9 @@ def main():
     if run_time:
         print()
         print(f"Flow run time {run_time[0]}, peak memory {run_time[1] / 1048576:.1f} GiB")
+    if sta_time:
+        print()
+        print(f"Timing run time {sta_time[0]}, peak memory {sta_time[1] / 1048576:.1f} GiB")
     if large_arrays:
         print(f"synth report: {len(large_arrays)} arrays above {args.macro_bits} bits are not "
               "on macros", file=sys.stderr)
