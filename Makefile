@@ -58,7 +58,22 @@ bg-pkg:
 sched:
 	$(PYTHON) scripts/gen_sched.py
 
-# synthesis of the full instance and its timing at the slow corner, not part of CI
+# synthesis of the full instance and its timing at the slow corner, not part of CI; make synth
+# synthesizes the kept units in runs of their own and times the linked netlists, make synth-flat
+# runs the whole instance in one flow
+SYNTH_UNITS_BUILD ?= $(BUILD)/synth-units
+SYNTH_JOBS ?= 4
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(SYNTH_UNITS_BUILD)
+	/usr/bin/time -v -o $(SYNTH_UNITS_BUILD)/synth_time.txt $(MAKE) -f syn/stitch.mk \
+		STITCH_BUILD=$(SYNTH_UNITS_BUILD) SYNTH_CONFIG=$(SYNTH_CONFIG) SYNTH_JOBS=$(SYNTH_JOBS) \
+		PYTHON=$(PYTHON) all
+	awk -F': ' '/Elapsed \(wall clock\)/ {time = $$2} /Maximum resident/ {peak = $$2} \
+		END {printf "make synth wall time %s, largest process %.1f GiB\n", time, peak / 1048576}' \
+		$(SYNTH_UNITS_BUILD)/synth_time.txt | tee -a $(SYNTH_UNITS_BUILD)/summary.txt
+
 SYNTH_BUILD ?= $(BUILD)/synth
 SYNTH_CONFIG ?= syn/config.mk
 SYNTH_TOP ?= dlp_top
@@ -66,8 +81,9 @@ SYNTH_FLOW = env MAKEFLAGS= TMPDIR=/tmp make -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/$(SYNTH_CONFIG) WORK_HOME=$(CURDIR)/$(SYNTH_BUILD)
 SYNTH_RESULTS = $(SYNTH_BUILD)/results/asap7/$(SYNTH_TOP)/base
 
-synth:
-	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+.PHONY: synth-flat
+synth-flat:
+	@test -n "$(FLOW_HOME)" || { echo "synth-flat: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(SYNTH_BUILD)
 	/usr/bin/time -v -o $(SYNTH_BUILD)/synth_time.txt $(SYNTH_FLOW) synth
 	DLP_STA_LIBS="$$($(SYNTH_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
