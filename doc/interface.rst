@@ -243,7 +243,7 @@ Error log
 
 The error log is a FIFO of 16 entries. A push into a full log is lost, sets the overflow bit and still sets the error status bit. Error events of one source that follow each other faster than the log takes them are merged into the latest, and the lost one sets the overflow bit and the error status bit in the same way. A pop and a push in the same cycle both take effect. ``ERR_HEAD0`` holds the oldest entry and reads as zero when the log is empty. ``ERR_HEAD1`` holds the address of that entry: the address of the failing burst for codes 1 to 3, the APB offset of the access for codes 4 to 6, the descriptor slot for codes 8 and 9, and zero for code 7.
 
-An AXI error entry is made once per failing burst, however many of its beats fail. The tag of a code 7 entry is the tag of the dropped abort. A write of a size above 1024 while the ring holds pending entries is logged with code 5. A slot whose descriptor fetch failed is never reported as a late completion.
+An AXI error entry is made once per failing burst, however many of its beats fail. The tag of a code 7 entry is the tag of the dropped abort. A code 7 entry can come after the entries of events in the eight cycles after the drop, for example after that of an unlisted offset read right after an abort write that is dropped at once. A write of a size above 1024 while the ring holds pending entries is logged with code 5. A slot whose descriptor fetch failed is never reported as a late completion.
 
 .. list-table::
    :header-rows: 1

@@ -3,10 +3,11 @@
 The model lists every entry the instance must log, with the predecessors the
 specification fixes for it, and entries that depend on the run (late
 completions, aborts without a stated outcome, merged events) as candidates that
-the testbench resolves from the records it saw. The specification names the
-address only for AXI errors. For the other codes the model expects the APB
-offset of the access (codes 4 to 6), the descriptor slot (codes 8 and 9) and
-zero (code 7).
+the testbench resolves from the records it saw. A dropped abort can be logged
+after the entries of events in the DROP_WINDOW cycles after its drop, so no
+such entry is ordered behind it. The specification names the address only for
+AXI errors. For the other codes the model expects the APB offset of the access
+(codes 4 to 6), the descriptor slot (codes 8 and 9) and zero (code 7).
 """
 
 from dataclasses import dataclass, field
@@ -52,6 +53,9 @@ RING_REGS = {0x00: "base", 0x04: "size", 0x08: "doorbell", 0x0C: "ro", 0x10: "ro
 APB_CYCLES_MIN = 3
 APB_CYCLES_MAX = 4
 FOREVER = float("inf")
+
+# cycles after a drop in which other events can still be logged ahead of its code 7 entry
+DROP_WINDOW = 8
 
 
 @dataclass
@@ -373,6 +377,9 @@ class Predictor:
         self.elapsed = [0]
         self.merge = merge or {}
         self.waits = {}
+        self.latest = []
+        self.steps = []
+        self.swaps = []
 
     def pending_bounds(self, ring, index):
         """Pending entries of a ring at a command, at least and at most.
@@ -391,15 +398,48 @@ class Predictor:
         item.possible_at, item.certain_at = possible, certain
         self.events.append(item)
 
+    def least_gap(self, first, last):
+        """Fewest cycles from the start of command first to the start of command last."""
+        least = 0
+        for shortest, at in self.steps[first:last]:
+            least = least + shortest if at is None else max(least, at - self.latest[first])
+        return least
+
+    def trails(self, drop, index, delay):
+        """Whether a drop can be logged after an event delay cycles into command index.
+
+        Where the gap depends on timing the drop is let trail, which never fails a
+        run that keeps the window.
+        """
+        first, lead = drop.dropped_from
+        return lead + self.least_gap(first, index) + delay <= DROP_WINDOW
+
+    def follow(self, items, index, delay=0):
+        """Predecessors of an event, and the drops it may overtake, which stay for later events."""
+        after, kept = {}, {}
+        for item in items:
+            if item.code == ABORT_DROPPED and self.trails(item, index, delay):
+                before, passed = self.follow([self.plan.items[i - 1] for i in item.after], index, delay)
+                after.update(before)
+                kept[item.ident] = item
+                kept.update(passed)
+            else:
+                after[item.ident] = item
+        return after, kept
+
     def apb_entry(self, index, code, ring="", tag=0, addr=0):
-        item = self.plan.add("E", code, self.apb_last, ring=ring, tag=tag, addr_lo=addr, addr_hi=addr)
+        after, kept = self.follow(self.apb_last, index)
+        item = self.plan.add("E", code, after.values(), ring=ring, tag=tag, addr_lo=addr, addr_hi=addr)
         self.event(item, index, index)
-        self.apb_last = [item]
+        self.swaps += [(drop, item) for drop in kept.values()]
+        self.apb_last = [item] + list(kept.values())
 
     def doorbell(self, index, ring, views):
+        # a descriptor fetch answers one round trip after the doorbell at the earliest
+        after, _ = self.follow(self.apb_last, index, self.lat_min)
         for view in views:
             first = len(self.plan.items)
-            fetch_after = self.fetch_last[ring] + self.apb_last
+            fetch_after = self.fetch_last[ring] + list(after.values())
             fetch, data, done = job_errors(self.plan, view, self.faults, fetch_after, self.slow, self.mem_latency)
             for item in done:
                 item.after |= {i.ident for i in self.done_of[ring].get(view.position - 1, [])}
@@ -415,15 +455,12 @@ class Predictor:
                     item.kind = "O"
                 self.event(item, index, None)
 
-    def abort(self, index, abort):
+    def abort(self, index, abort, timed=True):
         ring, tag, outcome = abort["ring"], abort["tag"], abort.get("expect")
         state = self.rings[ring]
-        if outcome == "rejected":
-            self.apb_entry(index, ABORT_DROPPED, ring=ring, tag=tag)
-            return
         if outcome in ("queued", "running"):
             return
-        if outcome == "dropped":
+        if outcome in ("rejected", "dropped"):
             item = self.plan.add("E", ABORT_DROPPED, self.apb_last, ring=ring, tag=tag)
         elif outcome is None:
             slots = tuple(v.slot for v in self.by_ring[ring][:state.rung] if v.d.tag == tag)
@@ -431,8 +468,11 @@ class Predictor:
         else:
             raise ValueError(f"abort outcome '{outcome}' is not known")
         item.abort_ring, item.abort_p = ring, state.rung
-        # with every job up to P completed the fetch index has passed P, so the abort is dropped at once
-        if state.waited >= state.rung and item.kind == "E":
+        # an ABORTREC write comes at the end of its command
+        item.dropped_from = (index, 0) if timed else (index + 1, APB_CYCLES_MIN)
+        # a fifth unresolved abort is dropped at once, and so is one with every job up to P completed,
+        # since the fetch index has then passed P
+        if outcome == "rejected" or (state.waited >= state.rung and item.kind == "E"):
             self.event(item, index, index)
             self.apb_last = [item]
         else:
@@ -479,6 +519,10 @@ class Predictor:
                 item.certain_at = index
             else:
                 continue
+            if item.code == ABORT_DROPPED:
+                # dropped at the latest when the fetch index reached P, a round trip before the last
+                # of its jobs completed
+                item.dropped_from = (index + 1, self.lat_min)
             if item.code != RECORD_WRITE:
                 self.apb_last = self.apb_last + [item]
 
@@ -486,24 +530,34 @@ class Predictor:
         """One pass over the commands, with the earliest cycle each can start and the
         longest it can take."""
         t_min = 0
+        latest = 0
         for index, (line, note) in enumerate(commands):
             words, _ = parse_command(line)
             op = words[0] if words else ""
-            longest = 0
+            longest = shortest = 0
+            at = None
             if op in ("W", "WS", "R"):
                 offset = int(words[1], 16) & 0xFFF
                 longest = APB_CYCLES_MAX * (3 if op == "W" and offset == REG_ERR_POP else 1)
+                shortest = APB_CYCLES_MIN
             elif op == "AT":
                 longest = max(int(words[1]) - t_min, 0)
+                at = int(words[1])
             elif op in ("WAITDONE", "WAITPEND", "ABORTREC"):
                 longest = FOREVER
+                shortest = APB_CYCLES_MIN
             elif op == "ERRLOG":
                 longest = APB_CYCLES_MAX * 3 * (LOG_DEPTH + 2)
+                shortest = APB_CYCLES_MIN
             elif op == "HAMMER":
                 longest = int(words[3]) + APB_CYCLES_MAX
+                shortest = int(words[3])
             elif op == "PIN":
-                longest = 1
+                longest = shortest = 1
             self.elapsed.append(self.elapsed[-1] + longest)
+            self.latest.append(latest)
+            self.steps.append((shortest, at))
+            latest = latest + longest if at is None else max(latest, at)
 
             if op == "AT":
                 t_min = max(t_min, int(words[1]))
@@ -529,7 +583,7 @@ class Predictor:
                 self.waitdone(index, words[1], count)
             elif op == "ABORTREC":
                 t_min += APB_CYCLES_MIN
-                self.abort(index, note["abort"])
+                self.abort(index, note["abort"], timed=False)
             elif op == "ERRLOG":
                 t_min += APB_CYCLES_MIN
             elif op == "HAMMER":
@@ -621,6 +675,15 @@ def predict(commands, jobs, faults, timing, merge=None, contest=False):
                 raise ValueError(f"whether item {item.ident} (code {item.code}) finds room in the log depends on "
                                  "timing")
             item.kind = "O"
+    # a drop and an entry that may overtake it take the last free entry in either order
+    for drop, item in predictor.swaps:
+        if drop.conditional() or item.conditional():
+            continue
+        if any(state.accepted.get(drop.ident) != state.accepted.get(item.ident) for state in (eager, lazy)):
+            if not contest:
+                raise ValueError(f"whether item {item.ident} (code {item.code}) or the dropped abort {drop.ident} "
+                                 "finds room in the log depends on their order")
+            drop.kind = item.kind = "O"
     lost = {item.ident for item in predictor.events if not item.conditional() and not lazy.accepted[item.ident]}
     kept = [item for item in predictor.plan.closed() if item.ident not in lost]
     for item in kept:

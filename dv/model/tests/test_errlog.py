@@ -140,6 +140,53 @@ def test_abort_outcomes():
     assert drops[0].ident not in drops[1].after
 
 
+def abort_then_read(idle, expect="dropped", fill=0):
+    lines = ["W 104 00000010 OK"] + ["R 0F4 00000000 FFFFFFFF ERR"] * fill + [
+        "AT 500", "W 118 00000009 OK", f"AT {503 + idle}", "R 0F8 00000000 FFFFFFFF ERR", "AT 600",
+        "R 0F0 00000000 FFFFFFFF ERR", "END"]
+    return program(lines, {fill + 2: {"abort": {"ring": "hi", "tag": 9, "expect": expect}}})
+
+
+@pytest.mark.parametrize("idle", range(11))
+def test_drop_at_once_can_trail_an_access_in_its_window(idle):
+    items, *_ = predict(abort_then_read(idle), [], Faults(), NORMAL)
+    drop, read, later = [i for i in items if i.kind == "E"]
+    assert (drop.code, read.addr_lo, later.addr_lo) == (7, 0xF8, 0xF0)
+    assert (drop.ident in read.after) == (3 + idle > errlog.DROP_WINDOW)
+    assert drop.ident in later.after and read.ident in later.after
+
+
+def test_fifth_abort_can_trail_an_access_in_its_window():
+    items, *_ = predict(abort_then_read(2, "rejected"), [], Faults(), NORMAL)
+    drop, read, _ = [i for i in items if i.kind == "E"]
+    assert drop.ident not in read.after
+
+
+def test_access_before_an_abort_stays_ahead_of_its_drop():
+    lines = ["W 104 00000010 OK", "AT 500", "R 0F8 00000000 FFFFFFFF ERR", "AT 503", "W 118 00000009 OK", "END"]
+    items, *_ = predict(program(lines, {4: {"abort": {"ring": "hi", "tag": 9, "expect": "dropped"}}}), [],
+                        Faults(), NORMAL)
+    read, drop = [i for i in items if i.kind == "E"]
+    assert read.ident in drop.after
+
+
+def test_drop_made_certain_by_a_wait_leads_later_accesses():
+    job = view(0, "lo", 0, cmd=1, tag=3)
+    notes = {1: {"doorbell": ("lo", [job])}, 2: {"abort": {"ring": "lo", "tag": 9, "expect": "dropped"}}}
+    lines = ["W 144 00000010 OK", "W 148 00000001 OK", "W 158 00000009 OK", "R 0F8 00000000 FFFFFFFF ERR",
+             "WAITDONE lo 1", "R 0F4 00000000 FFFFFFFF ERR", "END"]
+    items, *_ = predict(program(lines, notes), [job], Faults(), NORMAL)
+    drop, first, second = [i for i in items if i.kind == "E"]
+    assert drop.code == 7 and drop.ident not in first.after and drop.ident in second.after
+
+
+def test_drop_and_access_at_the_last_free_entry_depend_on_their_order():
+    with pytest.raises(ValueError, match="depends on their order"):
+        predict(abort_then_read(0, fill=15), [], Faults(), NORMAL)
+    items, *_ = predict(abort_then_read(0, fill=15), [], Faults(), NORMAL, contest=True)
+    assert [(i.kind, i.code) for i in items if i.addr_lo != 0xF4] == [("O", 7), ("O", 6)]
+
+
 def test_full_log_loses_job_entries():
     jobs = [view(0, "lo", 0, "rejected", cmd=17)]
     lines = ["R 0F8 00000000 FFFFFFFF ERR"] * 16 + ["W 144 00000010 OK", "W 148 00000001 OK", "WAITDONE lo 1",
