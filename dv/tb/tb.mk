@@ -70,7 +70,8 @@ TOP_TESTS := \
 	err_log_burst \
 	out_backpressure \
 	enc_offer_wait \
-	abort_at_record
+	abort_at_record \
+	err_abort_apb
 
 TB_TESTS += $(TOP_TESTS)
 
