@@ -30,6 +30,8 @@ PROPERTIES = [
     ("jobq_abort", "dlp_jobq.sby", "abort", "smtbmc yices", "prove"),
     ("jobq_abort_resolved", "dlp_jobq.sby", "abort_resolved", "smtbmc yices", "prove"),
     ("jobq_dispatch", "dlp_jobq.sby", "dispatch", "smtbmc yices", "prove"),
+    ("enc_offer", "dlp_enc.sby", "offer", "smtbmc yices", "prove"),
+    ("enc_offer_reach", "dlp_enc.sby", "offer_cover", "smtbmc yices", "cover"),
 ]
 
 # a generous bound on one task, on top of the timeout in its .sby file
