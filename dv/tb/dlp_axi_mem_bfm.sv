@@ -110,6 +110,19 @@ module dlp_axi_mem_bfm
   longint unsigned                 w_stall_cycles = 0;
   longint unsigned                 b_stall_cycles = 0;
 
+  // read address backpressure: the first len cycles of every period, the scenario's windows in
+  // cycles after reset, and a window opened at a random delay after a descriptor fetch
+  int unsigned                     ar_stall_period = 0;
+  int unsigned                     ar_stall_len = 0;
+  int unsigned                     ar_fetch_stall_len = 0;
+  int unsigned                     ar_fetch_stall_delay = 0;
+  longint unsigned                 ar_stall_from          [$];
+  longint unsigned                 ar_stall_to            [$];
+  longint unsigned                 ar_fetch_from = 0;
+  longint unsigned                 ar_fetch_to = 0;
+  longint unsigned                 ar_fetch_stalls = 0;
+  longint unsigned                 ar_stall_cycles = 0;
+
   logic            [         31:0] writable_lo            [$];
   logic            [         31:0] writable_hi            [$];
   logic            [         31:0] slverr_rd_lo           [$];
@@ -317,6 +330,33 @@ module dlp_axi_mem_bfm
     return period != 0 && ((tb_cycle - tb_top.run_start) % 64'(period)) < 64'(len);
   endfunction
 
+  function automatic bit ar_held();
+    longint unsigned now;
+    now = tb_cycle - tb_top.run_start;
+    if (in_stall(ar_stall_period, ar_stall_len)) begin
+      return 1'b1;
+    end
+    foreach (ar_stall_from[i]) begin
+      if (now >= ar_stall_from[i] && now < ar_stall_to[i]) begin
+        return 1'b1;
+      end
+    end
+    return now >= ar_fetch_from && now < ar_fetch_to;
+  endfunction
+
+  // a fetch opens a window only once the last one has been closed for as long as it lasted
+  function automatic void open_fetch_stall();
+    longint unsigned now;
+    now = tb_cycle - tb_top.run_start;
+    if (ar_fetch_stall_len == 0 || (ar_fetch_stalls != 0 && now < 2 * ar_fetch_to - ar_fetch_from))
+    begin
+      return;
+    end
+    ar_fetch_from = now + 1 + 64'(urand_range(0, ar_fetch_stall_delay));
+    ar_fetch_to = ar_fetch_from + 64'(urand_range(ar_fetch_stall_len / 2, ar_fetch_stall_len));
+    ar_fetch_stalls++;
+  endfunction
+
   function automatic int pick_b();
     bit seen[logic [3:0]];
     int candidates[$];
@@ -418,6 +458,9 @@ module dlp_axi_mem_bfm
         end
         rd_q.push_back(burst);
         rd_bursts++;
+        if (arid_i == 4'd0) begin
+          open_fetch_stall();
+        end
       end
 
       // read data
@@ -527,7 +570,10 @@ module dlp_axi_mem_bfm
       if (in_stall(w_stall_period, w_stall_len) && (awvalid_i || wvalid_i)) begin
         w_stall_cycles++;
       end
-      arready_o <= chance(ar_ready_pct);
+      if (ar_held() && arvalid_i) begin
+        ar_stall_cycles++;
+      end
+      arready_o <= chance(ar_ready_pct) && !ar_held();
       awready_o <= chance(aw_ready_pct) && !in_stall(w_stall_period, w_stall_len);
       wready_o  <= chance(w_ready_pct) && !in_stall(w_stall_period, w_stall_len);
     end

@@ -7,6 +7,7 @@ dv/tb/dlp_tb_scoreboard.sv
 dv/tb/dlp_tb_watchdog.sv
 dv/tb/dlp_tb_irq_mon.sv
 dv/tb/dlp_tb_engine_mon.sv
+dv/tb/dlp_tb_ar_mon.sv
 dv/tb/dlp_tb_loopback.sv
 dv/tb/dlp_tb_write_once.sv
 dv/tb/dlp_tb_cover.sv

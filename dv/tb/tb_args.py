@@ -23,6 +23,11 @@ KNOBS = {
     "w_stall_len": "W_STALL_LEN",
     "b_stall_period": "B_STALL_PERIOD",
     "b_stall_len": "B_STALL_LEN",
+    "ar_stall_period": "AR_STALL_PERIOD",
+    "ar_stall_len": "AR_STALL_LEN",
+    "ar_fetch_stall_len": "AR_FETCH_STALL_LEN",
+    "ar_fetch_stall_delay": "AR_FETCH_STALL_DELAY",
+    "ar_mon": "AR_MON",
     "late_steer": "LATE_STEER",
     "irq_phases": "IRQ_PHASES",
     "late_pct": "LATE_PCT",
@@ -48,7 +53,7 @@ def job_budget(job):
 def plusargs(scenario, folder):
     latency = number(scenario.get("mem_latency", 200))
     tb = scenario.get("tb", {})
-    unknown = sorted(set(tb) - set(KNOBS) - {"no_access"})
+    unknown = sorted(set(tb) - set(KNOBS) - {"no_access", "ar_stalls"})
     if unknown:
         raise SystemExit(f"unknown testbench knobs: {', '.join(unknown)}")
 
@@ -80,6 +85,11 @@ def plusargs(scenario, folder):
         counts[channel] += 1
     for index, entry in enumerate(tb.get("no_access", [])):
         args.append(f"+NOACCESS{index}={number(entry['start']):08x}:{number(entry['end']):08x}")
+    # windows of cycles after reset in which ARREADY stays low, as many as the runner reads
+    if len(tb.get("ar_stalls", [])) > 32:
+        raise SystemExit("at most 32 AR stall windows")
+    for index, (start, end) in enumerate(tb.get("ar_stalls", [])):
+        args.append(f"+AR_STALL{index}={number(start)}:{number(end)}")
     if (folder / "loopback.txt").exists():
         args.append(f"+LOOPBACK={folder / 'loopback.txt'}")
     for key, name, plusarg in (("apb_prologue", "apb_pre.txt", "APB_PRE"),

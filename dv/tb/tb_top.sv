@@ -4,6 +4,7 @@ module tb_top;
   localparam int unsigned POLL_INTERVAL = 64;
   localparam int unsigned DRAIN_QUIET = 256;
   localparam int unsigned MAX_SLVERR_RANGES = 8;
+  localparam int unsigned MAX_AR_STALLS = 32;
 
   logic         clk_i = 1'b0;
   logic         rst_ni = 1'b1;
@@ -255,6 +256,39 @@ module tb_top;
       .wready_i (wready)
   );
 
+  dlp_tb_ar_mon u_ar_mon (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .paddr_i  (paddr),
+      .psel_i   (psel),
+      .penable_i(penable),
+      .pwrite_i (pwrite),
+      .pwdata_i (pwdata),
+      .pready_i (pready),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arvalid_i(arvalid),
+      .arready_i(arready),
+      .rid_i    (rid),
+      .rdata_i  (rdata),
+      .rresp_i  (rresp),
+      .rlast_i  (rlast),
+      .rvalid_i (rvalid),
+      .rready_i (rready),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awvalid_i(awvalid),
+      .awready_i(awready),
+      .wdata_i  (wdata),
+      .wvalid_i (wvalid),
+      .wready_i (wready),
+      .bid_i    (bid),
+      .bvalid_i (bvalid),
+      .bready_i (bready)
+  );
+
   dlp_tb_scoreboard u_sb ();
 
   dlp_tb_watchdog u_watchdog (.clk_i(clk_i));
@@ -353,6 +387,24 @@ module tb_top;
     u_mem.w_stall_len = plus_int("W_STALL_LEN", 0);
     u_mem.b_stall_period = plus_int("B_STALL_PERIOD", 0);
     u_mem.b_stall_len = plus_int("B_STALL_LEN", 0);
+    u_mem.ar_stall_period = plus_int("AR_STALL_PERIOD", 0);
+    u_mem.ar_stall_len = plus_int("AR_STALL_LEN", 0);
+    u_mem.ar_fetch_stall_len = plus_int("AR_FETCH_STALL_LEN", 0);
+    u_mem.ar_fetch_stall_delay = plus_int("AR_FETCH_STALL_DELAY", 0);
+    for (int i = 0; i < MAX_AR_STALLS; i++) begin
+      if ($value$plusargs($sformatf("AR_STALL%0d=%%s", i), range)) begin
+        longint unsigned window_start;
+        longint unsigned window_end;
+        if ($sscanf(
+                range, "%d:%d", window_start, window_end
+            ) == 2 && window_start < window_end) begin
+          u_mem.ar_stall_from.push_back(window_start);
+          u_mem.ar_stall_to.push_back(window_end);
+        end else begin
+          tb_fail($sformatf("bad +AR_STALL%0d window %s", i, range));
+        end
+      end
+    end
     u_sb.allow_overrun = plus_int("ALLOW_OVERRUN", 0) != 0;
     u_mem.late_steer = plus_int("LATE_STEER", 0) != 0;
     u_mem.late_pct = plus_int("LATE_PCT", 50);
@@ -1036,7 +1088,16 @@ module tb_top;
               u_mem.b_stall_cycles
               ));
     end
+    if (u_mem.ar_stall_period != 0 || u_mem.ar_stall_from.size() != 0
+        || u_mem.ar_fetch_stall_len != 0) begin
+      tb_info($sformatf(
+              "read address channel held off for %0d cycles with AR waiting, %0d windows opened by descriptor fetches",
+              u_mem.ar_stall_cycles,
+              u_mem.ar_fetch_stalls
+              ));
+    end
     u_engine_mon.report();
+    u_ar_mon.report();
     u_loopback.report();
     u_write_once.report();
     tb_info($sformatf(
