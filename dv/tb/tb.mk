@@ -71,6 +71,7 @@ TOP_TESTS := \
 	out_backpressure \
 	enc_offer_wait \
 	abort_at_record \
+	ar_backpressure \
 	err_abort_apb
 
 TB_TESTS += $(TOP_TESTS)

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Write the scenarios of ring_wrap, err_log_burst, out_backpressure, enc_offer_wait and abort_at_record.
+"""Write the scenarios of ring_wrap, err_log_burst, out_backpressure, enc_offer_wait, abort_at_record and
+ar_backpressure.
 
-usage: gen_cases.py [case ...]    (all five when none is named)
+usage: gen_cases.py [case ...]    (all six when none is named)
 
 Each scenario is written to dv/tests/cases/<case>.json with a "generated_by" key naming this script.
 """
@@ -284,8 +285,84 @@ def abort_at_record():
         "jobs": jobs, "aborts": aborts}, ("jobs", "aborts"))
 
 
+def ar_backpressure():
+    jobs, aborts, stalls = [], [], []
+
+    def decode(ring, tag, at, bg, tbs, e, qm, **fields):
+        index = len(jobs)
+        job = {"ring": ring, "tag": tag, "bg": bg, "tbs": tbs, "e": e, "rv": index % 4, "qm": qm, "ncb": "full",
+               "max_it": 6, "budget": 100000, "harq_combine": 0, "harq_write": 1,
+               "llr": address(0xA0000000 + index * 0x20000 + 5 * index),
+               "harq_in": address(0x90000000 + index * 0x40000),
+               "harq_out": address(0x90020000 + index * 0x40000),
+               "out": address(0xB0000000 + index * 0x4000 + 3 * index),
+               "status": address(0xB1000000 + index * 0x100), "snr_db": 1.5, "doorbell_at": at}
+        job.update(fields)
+        jobs.append(job)
+        return job
+
+    def encode(ring, tag, at, bg, tbs, e, qm, abort_after=None, **fields):
+        index = len(jobs)
+        job = {"ring": ring, "op": "enc", "tag": tag, "bg": bg, "tbs": tbs, "e": e, "rv": index % 4, "qm": qm,
+               "ncb": "full", "budget": 60000, "src": address(0xC0000000 + index * 0x10000 + 7 * index),
+               "out": address(0xD0000000 + index * 0x10000 + 3 * index), "doorbell_at": at}
+        job.update(fields)
+        jobs.append(job)
+        if abort_after is not None:
+            aborts.append({"ring": ring, "tag": tag, "at": at + abort_after})
+        return job
+
+    # the normal ring starts with two encodes aborted while they read, because a decode ahead of an
+    # encode holds back its fetch until the decode has issued every code block
+    encode("lo", 0x12, 0, 1, 84216, 12000, 8, abort_after=1500)
+    encode("lo", 0x14, 0, 1, 84216, 6000, 2, abort_after=4800)
+    first = decode("lo", 0x11, 0, 1, 25176, 17000, 8, tb_id="lo_tb")
+    encode("lo", 0x13, 0, 1, 25248, 12288, 8)
+    decode("lo", 0x15, 0, 2, 8976, 9000, 4, harq_combine=1, harq_init="random")
+    decode("lo", 0x16, 0, 1, 25176, 17000, 8, tb_id="lo_tb", rv=2, harq_combine=1, harq_init="keep",
+           harq_in=first["harq_out"])
+    encode("lo", 0x17, 0, 2, 4584, 3604, 4)
+    decode("lo", 0x18, 0, 2, 904, 2400, 4, z=96)
+    encode("lo", 0x19, 0, 2, 904, 2400, 4, z=96)
+    decode("lo", 0x1A, 0, 1, 9000, 4800, 2, harq_write=0)
+
+    # the high ring preempts both engines, and one encode and one decode are aborted while running
+    decode("hi", 0x41, 1200, 2, 904, 2400, 4, z=96, harq_combine=1, harq_init="random")
+    encode("hi", 0x42, 2000, 1, 25248, 12288, 8)
+    encode("hi", 0x43, 5000, 1, 84216, 12000, 6, abort_after=2000)
+    retransmitted = decode("hi", 0x44, 6000, 1, 9000, 4800, 2, tb_id="hi_tb")
+    decode("hi", 0x45, 9000, 1, 9000, 4800, 2, tb_id="hi_tb", rv=3, harq_combine=1, harq_init="keep",
+           harq_in=retransmitted["harq_out"])
+    encode("hi", 0x46, 12000, 2, 8976, 20000, 4)
+    decode("hi", 0x47, 13000, 1, 84216, 12000, 8, snr_db=-1.0)
+    aborts.append({"ring": "hi", "tag": 0x47, "at": 14800})
+    encode("hi", 0x48, 14000, 2, 904, 2400, 4, z=96)
+    decode("hi", 0x49, 17000, 2, 904, 2400, 4, z=96)
+
+    # once the port is quiet, a normal-ring decode whose first read waits, and one more aborted encode
+    # per ring, so that its own AR is the one waiting at the abort
+    encode("hi", 0x4A, 46000, 1, 84216, 12000, 8, abort_after=1500)
+    decode("lo", 0x1C, 50000, 2, 904, 2400, 4, z=96, harq_combine=1, harq_init="random")
+    encode("lo", 0x1B, 52000, 1, 84216, 12000, 8, abort_after=1500)
+
+    # ARREADY low from after the descriptor fetch of each job rung after the start until its first
+    # commands have waited, and around every abort
+    for job in jobs:
+        if job["doorbell_at"] > 0:
+            stalls.append([job["doorbell_at"] + 120, job["doorbell_at"] + 520])
+    for abort in aborts:
+        stalls.append([abort["at"] - 500, abort["at"] + 200])
+    stalls.sort()
+    jobs = [job for job in jobs if job["ring"] == "hi"] + [job for job in jobs if job["ring"] == "lo"]
+    write("ar_backpressure", {
+        "mem_latency": 200, "oms_offset": [2, 2], "rings": RINGS,
+        "tb": {"ar_ready": 70, "ar_stall_period": 3000, "ar_stall_len": 350, "ar_fetch_stall_len": 400,
+               "ar_fetch_stall_delay": 100, "ar_stalls": stalls, "ar_mon": 1},
+        "jobs": jobs, "aborts": sorted(aborts, key=lambda abort: abort["at"])}, ("jobs", "aborts"))
+
+
 WRITERS = {"ring_wrap": ring_wrap, "err_log_burst": err_log_burst, "out_backpressure": out_backpressure,
-           "enc_offer_wait": enc_offer_wait, "abort_at_record": abort_at_record}
+           "enc_offer_wait": enc_offer_wait, "abort_at_record": abort_at_record, "ar_backpressure": ar_backpressure}
 
 if __name__ == "__main__":
     for name in sys.argv[1:] or list(WRITERS):
