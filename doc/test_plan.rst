@@ -43,6 +43,8 @@ Testbench
      - Interrupt lines against their status and enable: a raise needs an event or a new enable, a line stays up until cleared or disabled, and an enabled completion or logged error raises its line within 24 or 64 cycles (bounds of the testbench, not of the specification)
    * - ``dv/tb/dlp_tb_engine_mon.sv``
      - Per ring, the cycles in which the encoder (AXI IDs 5 and 6) and the decoder have bursts outstanding, the LLR read rate of each read phase, and bursts into ranges a scenario marks as not to be accessed
+   * - ``dv/tb/dlp_tb_ar_mon.sv``
+     - Read bursts at the ports, when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0 and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block
    * - ``dv/tb/dlp_tb_loopback.sv``
      - Turns an encode's output into LLRs once its record has returned, for ``enc_loopback``
    * - ``dv/tb/dlp_tb_write_once.sv``
@@ -97,6 +99,22 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``B_STALL_PERIOD``, ``B_STALL_LEN``
      - 0, 0
      - No B response is offered in the first ``b_stall_len`` cycles of every ``b_stall_period``
+   * - ``tb.ar_stall_period``, ``tb.ar_stall_len``
+     - ``AR_STALL_PERIOD``, ``AR_STALL_LEN``
+     - 0, 0
+     - ARREADY is held low for the first ``ar_stall_len`` cycles of every ``ar_stall_period``
+   * - ``tb.ar_fetch_stall_len``, ``tb.ar_fetch_stall_delay``
+     - ``AR_FETCH_STALL_LEN``, ``AR_FETCH_STALL_DELAY``
+     - 0, 0
+     - An accepted descriptor fetch holds ARREADY low for ``ar_fetch_stall_len`` / 2 to ``ar_fetch_stall_len`` cycles, starting 1 to ``ar_fetch_stall_delay`` + 1 cycles later. A fetch opens no window until the last one has been over for as long as it lasted
+   * - ``tb.ar_stalls``
+     - ``AR_STALL<n>``
+     - none
+     - Up to 32 windows ``[start, end]`` of cycles after reset in which ARREADY is held low
+   * - ``tb.ar_mon``
+     - ``AR_MON``
+     - 0
+     - Turns on the checks of ``dlp_tb_ar_mon``
    * - ``tb.reset_at``, ``tb.reset_hold``
      - ``RESET_AT``, ``RESET_HOLD``
      - none, 4
@@ -168,9 +186,9 @@ When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid
 Tests
 -----
 
-The status is that of the current tree under ``make test`` at seed 1, and every test was also run on the vectors of seed 2, the directed tests on those of seeds 3 to 5 and the random regressions at seeds 1 to 36. All of them pass. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. Assertions are switched off over the first clock edge after time zero, because a reset net that starts low sees no falling edge and its flops keep their random value until that edge. They are on for the rest of the reset.
+The status is that of the current tree under ``make test`` at seed 1, and every test was also run on the vectors of seed 2, the directed tests on those of seeds 3 to 5 and the random regressions at seeds 1 to 36. All of them pass except those listed in ``dv/known_failing.txt``. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. Assertions are switched off over the first clock edge after time zero, because a reset net that starts low sees no falling edge and its flops keep their random value until that edge. They are on for the rest of the reset.
 
-The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait`` and ``abort_at_record`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``.
+The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record`` and ``ar_backpressure`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``.
 
 .. list-table::
    :header-rows: 1
@@ -432,6 +450,10 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - Aborts written from 1,200 cycles before to 200 cycles after the record AW of their job, and at every cycle from 30 before to 10 after, over 56 decodes and 56 encodes on the normal ring and 30 decodes on the high ring. Each target is rung alone behind a job that carries the tag of the previous target, and the testbench places the abort against the record time of a reference job of the same kind. For every abort either the job's record says aborted, or the job completed with its complete results and the abort was logged with code 7. The job rung after the abort with the same tag must complete normally, and every offset from 12 cycles before to 4 after the record AW must be hit. On a copy of the tree with ``dlp_jobq_ring`` and ``dlp_jobq_chk`` as they were before the job whose record is granted was left out of the abort search, the three aborts written 2 cycles before the record AW (a decode and an encode on the normal ring, a decode on the high ring) are neither claimed nor logged, and the test fails on the missing code 7 entries
      - review 10, abort against the completion of the same job
      - passes, seeds 1 to 3
+   * - ``ar_backpressure``
+     - Eleven decodes (HARQ combining from a random base, two retransmissions, one to ten code blocks) and eleven encodes (up to ten code blocks) on both rings at the default memory latency, while ARREADY is high in 70 % of cycles and is held low for 350 of every 3,000 cycles, for 200 to 400 cycles from 1 to 101 cycles after a descriptor fetch (16 to 18 such windows per run), from 120 to 520 cycles after each doorbell rung after the start and from 500 cycles before to 200 cycles after each abort. Three normal-ring encodes, two high-ring encodes and a ten-block high-ring decode are aborted while they read, the last encode of each ring on a quiet port so that its own AR waits across the abort write. ``dlp_tb_ar_mon`` checks the read-burst limits, the job of every read and the reads of each aborted job. The run must also contain an AR that waited 200 cycles, a decode and an encode of each ring whose first read waited 64 cycles, a high-ring job whose first read waited beside a normal-ring job of its engine, and an aborted encode of each ring whose AR was waiting at the abort write. Results, records and the error log are compared with the model. At seeds 1 to 8 at most 31 bursts were outstanding, 28 of IDs 1, 3 and 5, four of each encoder ID and 24 of IDs 1 and 3 beside the normal-ring encoder, and an AR waited up to 1,315 cycles. At every seed an aborted encode issues one to four reads after the abort for a code block that it had not started, and every other check holds
+     - AXI read-address backpressure, read-burst limits, abort of an encode with reads queued
+     - fails at seeds 1 to 8, listed in ``dv/known_failing.txt``
 
 Measured latency
 ----------------
