@@ -32,6 +32,7 @@ PROPERTIES = [
     ("jobq_dispatch", "dlp_jobq.sby", "dispatch", "smtbmc yices", "prove"),
     ("enc_offer", "dlp_enc.sby", "offer", "smtbmc yices", "prove"),
     ("enc_offer_reach", "dlp_enc.sby", "offer_cover", "smtbmc yices", "cover"),
+    ("enc_parity", "dlp_enc.sby", "parity", "smtbmc yices", "prove"),
 ]
 
 # a generous bound on one task, on top of the timeout in its .sby file
