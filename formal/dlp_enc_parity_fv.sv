@@ -7,12 +7,12 @@ module dlp_enc_parity_fv
     input logic clk_i,
 
     // free choices of the environment
-    input logic         [1:0]            load_valid_i,
-    input dlp_enc_blk_t [1:0]            load_blk_i,
-    input logic         [1:0]            load_bg_i,
-    input logic         [1:0][  Z_W-1:0] load_z_i,
-    input logic         [1:0][ILS_W-1:0] load_ils_i,
-    input logic         [LANES-1:0]      rd_data_i
+    input logic         [      1:0]            load_valid_i,
+    input dlp_enc_blk_t [      1:0]            load_blk_i,
+    input logic         [      1:0]            load_bg_i,
+    input logic         [      1:0][  Z_W-1:0] load_z_i,
+    input logic         [      1:0][ILS_W-1:0] load_ils_i,
+    input logic         [LANES-1:0]            rd_data_i
 );
 
   localparam int unsigned ODD_BG1 = tbl_find(1'b0, core_odd_row(1'b0), tbl_sys(1'b0));
