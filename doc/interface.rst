@@ -793,4 +793,4 @@ The encoder works in stages (intake, parity, copy into the circular buffer, outp
 Abort and errors
 ~~~~~~~~~~~~~~~~
 
-Abort and AXI errors follow Abort and Errors. An encode that has not started completes with ``aborted`` set and no traffic besides its descriptor fetch and record. A running encode starts no further code block, finishes the code blocks it has started, waits for the responses of its writes and completes with ``aborted`` set. Its output contents are then undefined. An error response on an encode's read or write sets ``axi_error`` and is logged with code 1 or 2 and the encoder's AXI ID. The encode then starts no further code block, finishes the code blocks it has started and completes with ``axi_error`` set and ``aborted`` clear, and its output contents are undefined. An encode writes no code-block records.
+Abort and AXI errors follow Abort and Errors. An encode that has not started completes with ``aborted`` set and no traffic besides its descriptor fetch and record. A running encode starts no further code block, finishes the code blocks it has started, waits for the responses of its writes and completes with ``aborted`` set. Its output contents are then undefined. An error response on an encode's read or write sets ``axi_error`` and is logged with code 1 or 2 and the encoder's AXI ID. The encode then starts no further code block, finishes the code blocks it has started and completes with ``axi_error`` set and ``aborted`` clear, and its output contents are undefined. An encode writes no code-block records. The encoder reads a transport block up to four bursts ahead of the code block it fills. Once an encode stops on an abort or an error, it makes no read command whose first beat lies past the end of its running code block's data, and only the at most two commands it had made before the stop can still be issued.

@@ -12,6 +12,7 @@ module dlp_rdgen
     input  logic                  issue_en_i,
     output logic                  busy_o,
     output logic                  load_o,
+    output logic [AXI_ADDR_W-1:0] next_addr_o,
 
     output logic        cmd_valid_o,
     input  logic        cmd_ready_i,
@@ -67,6 +68,7 @@ module dlp_rdgen
 
   assign busy_o = (beats_left_q != '0) || cmd_valid_o;
   assign load_o = cmd_load;
+  assign next_addr_o = next_addr_q;
 
   logic unused_addr;
   assign unused_addr = ^start_addr_i[BEAT_BYTES_W-1:0];

@@ -177,10 +177,22 @@ module dlp_enc_intake
     end
   end
 
-  // reads: no new burst for a job that stops before its next code block
+  // reads: no new burst for a job that stops before its next code block, and none past the
+  // running code block once the job is stopping
   logic issue_en;
+  logic limit_en;
+  logic [AXI_ADDR_W-1:0] read_limit_q;
 
   assign issue_en = (state_q == IN_RUN) || ((state_q == IN_WAIT) && !abort_i && !job_err_q);
+  assign limit_en = (state_q == IN_RUN) && (abort_i || job_err_q);
+
+  always_ff @(posedge clk_i) begin
+    if (launch) begin
+      read_limit_q <= job_i.src_addr;
+    end else if (block_start) begin
+      read_limit_q <= read_limit_q + AXI_ADDR_W'(block_bytes_q);
+    end
+  end
 
   dlp_enc_intake_rd u_rd (
       .clk_i        (clk_i),
@@ -189,6 +201,8 @@ module dlp_enc_intake
       .start_addr_i (job_i.src_addr),
       .start_beats_i(TB_BEAT_W'(span_bytes_q >> BEAT_POS_W)),
       .issue_en_i   (issue_en),
+      .limit_en_i   (limit_en),
+      .limit_addr_i (read_limit_q),
       .burst_end_i  (burst_end),
       .drained_o    (drained),
       .cmd_valid_o  (rd_cmd_valid_o),

@@ -9,6 +9,8 @@ module dlp_enc_intake_rd
     input  logic [AXI_ADDR_W-1:0] start_addr_i,
     input  logic [ TB_BEAT_W-1:0] start_beats_i,
     input  logic                  issue_en_i,
+    input  logic                  limit_en_i,
+    input  logic [AXI_ADDR_W-1:0] limit_addr_i,
     input  logic                  burst_end_i,
     output logic                  drained_o,
 
@@ -19,9 +21,15 @@ module dlp_enc_intake_rd
 
   localparam int unsigned BURSTS_W = $clog2(ENC_READ_SLOTS + 1);
 
-  logic [BURSTS_W-1:0] bursts_q;
-  logic                cmd_load;
-  logic                unused_busy;
+  logic [  BURSTS_W-1:0] bursts_q;
+  logic                  cmd_load;
+  logic                  unused_busy;
+  logic [AXI_ADDR_W-1:0] next_addr;
+  logic                  past_limit;
+
+  // A stopping job reads no further than the end of its running code block. The burst that
+  // holds that end is still read whole.
+  assign past_limit = limit_en_i && (next_addr >= limit_addr_i);
 
   // Bursts stop at the next 512-byte boundary, and at most ENC_READ_SLOTS are open, counted
   // from the command's entry into the generator's two-entry queue until its last beat is taken.
@@ -34,9 +42,10 @@ module dlp_enc_intake_rd
       .start_i      (start_i),
       .start_addr_i (start_addr_i),
       .start_beats_i(start_beats_i),
-      .issue_en_i   (issue_en_i && (bursts_q < BURSTS_W'(ENC_READ_SLOTS))),
+      .issue_en_i   (issue_en_i && !past_limit && (bursts_q < BURSTS_W'(ENC_READ_SLOTS))),
       .busy_o       (unused_busy),
       .load_o       (cmd_load),
+      .next_addr_o  (next_addr),
       .cmd_valid_o  (cmd_valid_o),
       .cmd_ready_i  (cmd_ready_i),
       .cmd_o        (cmd_o)

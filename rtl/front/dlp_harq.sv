@@ -59,6 +59,7 @@ module dlp_harq
     // base reads
     logic rd_busy;
     logic unused_rd_load;
+    logic [AXI_ADDR_W-1:0] unused_rd_addr;
 
     dlp_rdgen #(
         .BEATS_W(ROWS_W)
@@ -71,6 +72,7 @@ module dlp_harq
         .issue_en_i   (rrec_harq_rd_issue_en_i[prio]),
         .busy_o       (rd_busy),
         .load_o       (unused_rd_load),
+        .next_addr_o  (unused_rd_addr),
         .cmd_valid_o  (harq_axi_rd_cmd_valid_o[prio]),
         .cmd_ready_i  (harq_axi_rd_cmd_ready_i[prio]),
         .cmd_o        (harq_axi_rd_cmd_o[prio])

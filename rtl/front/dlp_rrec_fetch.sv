@@ -54,6 +54,7 @@ module dlp_rrec_fetch
   logic [E_W:0] raw_bytes;
   logic rd_busy;
   logic unused_rd_load;
+  logic [AXI_ADDR_W-1:0] unused_rd_addr;
 
   // read the whole byte span, starting at the beat that holds the first LLR
   assign raw_bytes = (E_W + 1)'(start_llr_addr_i[BYTE_OFFSET_W-1:0]) + (E_W + 1)'(start_e_i)
@@ -70,6 +71,7 @@ module dlp_rrec_fetch
       .issue_en_i   (issue_en_i),
       .busy_o       (rd_busy),
       .load_o       (unused_rd_load),
+      .next_addr_o  (unused_rd_addr),
       .cmd_valid_o  (llr_cmd_valid_o),
       .cmd_ready_i  (llr_cmd_ready_i),
       .cmd_o        (llr_cmd_o)
