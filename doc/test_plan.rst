@@ -451,9 +451,13 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - review 10, abort against the completion of the same job
      - passes, seeds 1 to 3
    * - ``ar_backpressure``
-     - Eleven decodes (HARQ combining from a random base, two retransmissions, one to ten code blocks) and eleven encodes (up to ten code blocks) on both rings at the default memory latency, while ARREADY is high in 70 % of cycles and is held low for 350 of every 3,000 cycles, for 200 to 400 cycles from 1 to 101 cycles after a descriptor fetch (16 to 18 such windows per run), from 120 to 520 cycles after each doorbell rung after the start and from 500 cycles before to 200 cycles after each abort. Three normal-ring encodes, two high-ring encodes and a ten-block high-ring decode are aborted while they read, the last encode of each ring on a quiet port so that its own AR waits across the abort write. ``dlp_tb_ar_mon`` checks the read-burst limits, the job of every read and the reads of each aborted job. The run must also contain an AR that waited 200 cycles, a decode and an encode of each ring whose first read waited 64 cycles, a high-ring job whose first read waited beside a normal-ring job of its engine, and an aborted encode of each ring whose AR was waiting at the abort write. Results, records and the error log are compared with the model. At seeds 1 to 8 at most 31 bursts were outstanding, 28 of IDs 1, 3 and 5, four of each encoder ID and 24 of IDs 1 and 3 beside the normal-ring encoder, and an AR waited up to 1,315 cycles. At every seed an aborted encode issues one to four reads after the abort for a code block that it had not started, and every other check holds
+     - Eleven decodes (HARQ combining from a random base, two retransmissions, one to ten code blocks) and eleven encodes (up to ten code blocks) on both rings at the default memory latency, while ARREADY is high in 70 % of cycles and is held low for 350 of every 3,000 cycles, for 200 to 400 cycles from 1 to 101 cycles after a descriptor fetch (16 to 18 such windows per run), from 120 to 520 cycles after each doorbell rung after the start and from 500 cycles before to 200 cycles after each abort. Three normal-ring encodes, two high-ring encodes and a ten-block high-ring decode are aborted while they read, the last encode of each ring on a quiet port so that its own AR waits across the abort write. ``dlp_tb_ar_mon`` checks the read-burst limits, the job of every read and the reads of each aborted job. The run must also contain an AR that waited 200 cycles, a decode and an encode of each ring whose first read waited 64 cycles, a high-ring job whose first read waited beside a normal-ring job of its engine, and an aborted encode of each ring whose AR was waiting at the abort write. Results, records and the error log are compared with the model. At seeds 1 to 8 at most 31 bursts were outstanding, 28 of IDs 1, 3 and 5, four of each encoder ID and 24 of IDs 1 and 3 beside the normal-ring encoder, and an AR waited up to 1,315 cycles. Before the encoder stopped its reads at the end of its running code block, an aborted encode issued one to four reads after the abort for a code block that it had not started, at every seed
      - AXI read-address backpressure, read-burst limits, abort of an encode with reads queued
-     - fails at seeds 1 to 8, listed in ``dv/known_failing.txt``
+     - passes, seeds 1 to 8
+   * - ``out_record_wait``
+     - A normal-ring block of exactly 16 output beats with no flush claim and a high-ring block of 15 beats with a claiming flush, while the write channel is held off from cycle 0 for 10,000 of every 16,000 cycles, so that the code-block record request of ``dlp_out`` waits for its beat slot on each ring. Results byte-exact
+     - output unit, record request against a full beat queue
+     - passes, seeds 1, 2, 3 and 7
 
 Measured latency
 ----------------
@@ -601,17 +605,13 @@ Of the 36 missed branches, 30 are arms that leave their function by ``return``. 
    * - File
      - Missed
      - Scenario
-   * - ``dlp_out.sv``
-     - A code-block record request that waits for its handshake
-     - ``out_backpressure`` holds the write channel off long enough that the flush requests ahead of the record wait, but the record request itself never does. It may not be reachable from the ports.
-   * - ``dlp_jobq_disp.sv``
-     - An encode offer that the encoder does not take in its first cycle
-     - ``enc_offer_wait`` offers encodes of both rings in the same cycle, back to back, around preemption and behind failed and aborted encodes, and the offer is always taken at once. The offer starts only once the ring's previous encode has left the encoder, so this arm may not be reachable.
-   * - ``dlp_enc_copy.sv``, ``dlp_enc_parity.sv``
-     - A copy that waits for its grant, a non-zero shift of the core parity, and the out-of-range arm of a table lookup
-     - The out-of-range arm guards indices that the schedule never produces. No scenario has been found for the other two.
+   * - ``dlp_enc_copy.sv``
+     - A normal-ring copy that waits for its grant in its wait and extension phases
+     - It waits only when a high-ring code block is handed to the copy stage in the cycle of its last column. No top-level test aligns that, and the cover ``enc_copy_wait_reach`` of ``make formal`` reaches both waits at the copy stage.
 
-The ring index wrap, two error-log pushes in one cycle with fewer than two free entries and a ``dlp_out`` flush request that waits were reached by ``ring_wrap``, ``err_log_burst`` and ``out_backpressure``.
+Branch arms are excluded by arm exclusions in ``dv/coverage/exclusions.txt`` because a proof of ``make formal`` shows them unreachable: an encode offer that the encoder does not take at once (``enc_offer``), and the out-of-range arms of the parity program and shift-table lookups and a non-zero shift of a core op with a = 1 (``enc_parity``).
+
+The ring index wrap, two error-log pushes in one cycle with fewer than two free entries, a ``dlp_out`` flush request that waits and a ``dlp_out`` record request that waits were reached by ``ring_wrap``, ``err_log_burst``, ``out_backpressure`` and ``out_record_wait``.
 
 On a shared machine of eight cores, with one C++ build at a time (``COVERAGE_BUILDS=1``, ``TB_JOBS=2``) and three runs at once, a run from an empty build folder took 20 minutes with the 45 top-level tests of the time. The top-level build took 8.5 minutes of it, and the tests about 10 CPU-minutes together. The run above rebuilt only the top-level testbench and took 11 minutes.
 
@@ -626,7 +626,7 @@ Formal proofs
     python3 formal/run_formal.py --only jobq_abort,sched_start # chosen properties
     python3 formal/plant_faults.py                             # the planted faults below
 
-Each proof reads the RTL of the tree together with a harness module that drives the block's ports from free inputs, constrains them by assumptions and holds the assertions. Yosys reads a property only as a clocked ``assert property`` of one expression, so the harnesses keep their own bookkeeping. Every proved property except ``jobq_progress`` is also written as concurrent SVA in the bound checker of its block, and these twins run in every simulation that contains the block.
+Each proof reads the RTL of the tree together with a harness module that drives the block's ports from free inputs, constrains them by assumptions and holds the assertions. Yosys reads a property only as a clocked ``assert property`` of one expression, so the harnesses keep their own bookkeeping. Every proved property except ``jobq_progress``, ``enc_offer`` and ``enc_parity`` is also written as concurrent SVA in the bound checker of its block, and these twins run in every simulation that contains the block.
 
 .. list-table::
    :header-rows: 1
@@ -641,6 +641,8 @@ Each proof reads the RTL of the tree together with a harness module that drives 
      - Harness and tasks of ``dlp_sched`` with both ``dlp_sched_fetch`` streams
    * - ``formal/pkg/dlp_bg_pkg.sv``, ``formal/pkg/dlp_sched_pkg.sv``
      - Reduced base graphs and their schedules, written by hand in the layout of the generated packages
+   * - ``formal/dlp_enc_fv.sv``, ``formal/dlp_enc_parity_fv.sv``, ``formal/dlp_enc_copy_fv.sv``, ``formal/dlp_enc.sby``
+     - Harnesses and tasks of ``dlp_enc`` with its data stages cut, of ``dlp_enc_parity`` and of ``dlp_enc_copy``
    * - ``formal/known_failing.txt``
      - Properties that fail and are reported without failing ``make formal``
 
@@ -694,8 +696,16 @@ Properties
      - A high-ring block starts in the cycle it is loaded and issues its first read within one layer plus 40 cycles, which is 44 cycles for the reduced graphs.
      - BMC, depth 60
      - ``a_high_ring_start`` (59 cycles at the product sizes), ``a_high_start_on_load``
+   * - ``enc_offer``
+     - The encoder is ready for every encode offer made while its ring has no encode in it, and sends a done only for a job it holds. Its one assumption, that a ring offers only then, is ``a_inv_disp_offer`` of the job-queue proofs. The intake sub-stages, codeword buffer, rate matching and stream writers are cut to free outputs.
+     - k-induction, unbounded
+     - none
+   * - ``enc_parity``
+     - The parity program counter is below the program length at every fetch, every op reads a shift-table entry of its own base graph, and a core op with a = 1 always has shift 0.
+     - k-induction, unbounded
+     - none
 
-The k-induction proofs hold invariants that tie the design's positions, job table, dispatcher, abort table, fetch streams, context registers and layer slots to the harness bookkeeping. These are proved with the property and have no twins. ``jobq_progress_reach`` and ``sched_start_reach`` are cover runs that show the bounded proofs are not vacuous: a fifth job completes, back in slot 0, at step 19 of 44, and a high-ring block that waited at least six cycles behind a normal-ring layer starts at step 11 of 60.
+The k-induction proofs hold invariants that tie the design's positions, job table, dispatcher, abort table, fetch streams, context registers and layer slots to the harness bookkeeping. These are proved with the property and have no twins. ``jobq_progress_reach`` and ``sched_start_reach`` are cover runs that show the bounded proofs are not vacuous: a fifth job completes, back in slot 0, at step 19 of 44, and a high-ring block that waited at least six cycles behind a normal-ring layer starts at step 11 of 60. ``enc_offer_reach`` shows a second job taken by the encoder on each ring at step 11, and ``enc_copy_wait_reach`` reaches a normal-ring copy held in its wait and extension phases by a high-ring copy at steps 7 and 8.
 
 ``jobq_abort_resolved`` runs with the invariants of ``jobq_abort``. It covers an abort taken in the cycle in which its job's record is granted. The record has then already taken the job's ``aborted`` bit, so ``dlp_jobq_ring`` leaves that job out of the claimable set in that cycle, and the abort goes to a later job of its tag or is dropped. The pending aborts and the claimed jobs are not visible at the ports, so its twin reads them from ``dlp_jobq_abort`` and the job table through the bind.
 

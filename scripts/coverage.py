@@ -321,7 +321,10 @@ class Exclusion:
     def __init__(self, number, pattern, selector, reason):
         self.number = number
         self.pattern = pattern
-        self.selector = selector
+        # a trailing arm name narrows the lines to that arm of their branch points
+        match = re.fullmatch(r"(.*\S)\s+(if|elsif|else|case|cond_then|cond_else)", selector)
+        self.arm = match.group(2) if match else None
+        self.selector = match.group(1) if match else selector
         self.reason = reason
         self.used = False
         self.ran = []
@@ -381,11 +384,13 @@ class FileResult:
         self.branches = {}
         self.arm_lines = {}
         self.excluded_lines = set()
+        self.excluded_arms = set()
         self.whole = None
 
     def counts(self):
         lines = {k: v for k, v in self.lines.items() if k not in self.excluded_lines}
-        branches = {k: v for k, v in self.branches.items() if k[0] not in self.excluded_lines}
+        branches = {k: v for k, v in self.branches.items()
+                    if k[0] not in self.excluded_lines and k not in self.excluded_arms}
         return (sum(1 for v in lines.values() if v), len(lines),
                 sum(1 for v in branches.values() if v), len(branches))
 
@@ -427,6 +432,15 @@ def analyse(points, rtl_files, exclusions):
                 result.whole = exclusion
                 exclusion.used = True
                 continue
+            if exclusion.arm is not None:
+                arms = {k for k in result.branches if k[0] in chosen and k[2] == exclusion.arm}
+                if arms:
+                    exclusion.used = True
+                    result.excluded_arms |= arms
+                ran = sorted(k[0] for k in arms if result.branches[k])
+                if ran:
+                    exclusion.ran.append(f"{result.name}:{ran[0]}")
+                continue
             hit = chosen & (set(result.lines) | {k[0] for k in result.branches})
             if hit:
                 exclusion.used = True
@@ -462,7 +476,8 @@ def write_holes(files, path):
             source = (sources() / result.name).read_text(errors="replace").splitlines()
             lines = [k for k, v in result.lines.items() if not v and k not in result.excluded_lines]
             branches = sorted(k for k, v in result.branches.items()
-                              if not v and k[0] not in result.excluded_lines)
+                              if not v and k[0] not in result.excluded_lines
+                              and k not in result.excluded_arms)
             if not lines and not branches:
                 continue
             handle.write(f"{result.name}\n")
@@ -530,6 +545,9 @@ def report(_args, failures):
     partial = sum(len(r.excluded_lines & set(r.lines)) for r in files.values() if r.whole is None)
     if partial:
         out.append(f"excluded {partial} lines by the line exclusions of {EXCLUSIONS}")
+    arms = sum(len(r.excluded_arms) for r in files.values() if r.whole is None)
+    if arms:
+        out.append(f"excluded {arms} branch arms by the arm exclusions of {EXCLUSIONS}")
     stale = [e for e in exclusions if not e.used]
     for exclusion in stale:
         out.append(f"stale exclusion, line {exclusion.number} of {EXCLUSIONS} matches no point: "

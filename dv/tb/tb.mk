@@ -72,7 +72,8 @@ TOP_TESTS := \
 	enc_offer_wait \
 	abort_at_record \
 	ar_backpressure \
-	err_abort_apb
+	err_abort_apb \
+	out_record_wait
 
 TB_TESTS += $(TOP_TESTS)
 
