@@ -1,13 +1,15 @@
 # Synthesis
 
-The instance is synthesized for the ASAP7 PDK with the OpenROAD flow scripts (ORFS) and timed with OpenSTA at the slow corner against the 320 MHz target. `make synth` runs the flow on `dlp_top` at 384 lanes, times the netlist and prints a summary. It needs `FLOW_HOME` to point at the ORFS `flow` directory and is not part of CI.
+The instance is synthesized for the ASAP7 PDK with the OpenROAD flow scripts (ORFS) and timed with OpenSTA at the slow corner against the 320 MHz target. The whole 384-lane `dlp_top` in one flow took 4 h 13 min (`make synth-flat`), which is more than the two hours allowed for `make synth`. `make synth` therefore synthesizes every kept unit in a flow run of its own, synthesizes `dlp_top` with the units as black boxes, links the netlists into one design and times that design. Both targets need `FLOW_HOME` to point at the ORFS `flow` directory and are not part of CI.
 
 ```
-make synth                      # full instance into build/synth
-make synth SYNTH_BUILD=build/x  # another build folder
+make synth                                  # unit by unit into build/synth-units
+make synth SYNTH_JOBS=2                     # at most two unit runs at once (default 4)
+make synth-flat                             # the whole instance in one flow into build/synth
+make synth-flat SYNTH_BUILD=build/x         # another build folder
 ```
 
-The flow writes into `build/synth/` only (results, logs, reports and objects in the ORFS layout, `sta/` with the timing reports, `summary.txt`, and `synth_time.txt` with the run time and peak memory of the flow). The summary lists the cells and area of every unit, the macros by type, WNS and TNS, the number of failing endpoints and the ten worst paths, one per pair of start and end registers with bit and instance indices folded. `report.py` exits with an error when a report or one of its sections is missing or cannot be read.
+Both print the same summary: the cells and area of every unit, the macros by type, WNS and TNS, the number of failing endpoints and the ten worst paths, one per pair of start and end registers with bit and instance indices folded. `report.py` exits with an error when a report or one of its sections is missing or cannot be read.
 
 ## Flow
 
@@ -15,19 +17,68 @@ The flow writes into `build/synth/` only (results, logs, reports and objects in 
 |---|---|
 | `config.mk` | ORFS design configuration, shared with the layout flow |
 | `constraints.sdc` | Clock, port delays and false paths |
-| `keep.tcl` | Marks the unit modules to keep their hierarchy |
+| `keep.tcl` | Marks the unit modules to keep their hierarchy, and gives black-boxed units a gate cost |
+| `stitch.mk` | Steps of `make synth`, run by the top-level `Makefile` |
+| `plan.py` | Finds the unit runs and the instances of every unit |
+| `link.py` | Links the top netlist with the unit netlists |
+| `link.tcl` | OpenROAD script that loads the linked netlist and counts its cells |
 | `sta.tcl` | OpenROAD script of the slow-corner timing run |
 | `report.py` | Reads the reports and prints the summary |
 | `sim/` | Simulation models of the register-file macros, to run the testbench over the macro mapping |
 | `elab.tcl` | Structural checks of `make elab` (not part of synthesis) |
 
-The design is read by the slang front end with `SYNTHESIS` and `DLP_RAM_MACROS` defined and without the bound checkers. Synthesis is hierarchical. The units (`dlp_regs`, `dlp_jobq`, `dlp_axi`, `dlp_rrec`, `dlp_harq`, `dlp_llrmem`, `dlp_sched`, `dlp_shift`, `dlp_cnu` with its lanes, `dlp_term`, `dlp_out`, `dlp_enc` once present) and the reset synchronizer keep their own modules, and everything else is flattened into its parent. Yosys runs without its internal ABC pass (`SYNTH_ARGS = -noabc`) and without the platform adder map, so ORFS maps the logic in its own ABC step. The flow gives ABC a target period only from `ABC_CLOCK_PERIOD_IN_PS` or from a literal period in the SDC, so `config.mk` sets it to 3,125 ps. The full run reported in the top-level README predates that setting, and its ABC step mapped without a target period. The libraries are those of the WC corner (RVT, SS, 0.63 V, 100 C), which is also the corner of the timing run.
+The design is read by the slang front end with `SYNTHESIS` and `DLP_RAM_MACROS` defined and without the bound checkers. Synthesis is hierarchical. The units (`dlp_regs`, `dlp_jobq`, `dlp_axi`, `dlp_rrec` with `dlp_rrec_ctb`, `dlp_harq`, `dlp_llrmem`, `dlp_sched`, `dlp_shift`, `dlp_cnu` with its lanes, `dlp_term`, `dlp_out`, `dlp_enc`) and the reset synchronizer keep their own modules, and everything else is flattened into its parent. Yosys runs without its internal ABC pass (`SYNTH_ARGS = -noabc`) and without the platform adder map, so ORFS maps the logic in its own ABC step. The flow gives ABC a target period only from `ABC_CLOCK_PERIOD_IN_PS` or from a literal period in the SDC, so `config.mk` sets it to 3,125 ps. The libraries are those of the WC corner (RVT, SS, 0.63 V, 100 C), which is also the corner of the timing run.
 
-After synthesis, `sta.tcl` loads the netlist into OpenROAD and times it with its OpenSTA engine at the WC corner. Yosys buffers only inside each kept module, so a net that fans out across module ports or into macro pins (an enable into all 384 check-node lanes, a read enable into 240 register files) is left as one gate driving thousands of pins. Before timing, every net with more than 16 loads except the clock and the two reset nets is therefore split into a balanced tree of `BUFx4_ASAP7_75t_R`, at most 16 loads per net. There is no placement, so wires are ideal and the figures are a lower bound on the delays after layout. OpenROAD's own `repair_design` is not used here, because without placement it only resizes cells and its pre-placement mode takes over an hour on this netlist.
+### Unit by unit
 
-Synthesis maps each kept module on its own, so ABC sees every module input as arriving at the clock edge. A path that crosses modules can therefore come out of synthesis slower than its logic depth suggests, which the layout flow's timing repair addresses.
+`make synth` runs these steps, each writing into `build/synth-units/`:
+
+| Step | Script | Output |
+|---|---|---|
+| Plan | `plan.py` | `plan.json`, `plan.mk`, `flow.mk` with the flow variables |
+| Synthesis, at most `SYNTH_JOBS` runs at once, largest first | ORFS up to the Yosys netlist | `<run>/` in the ORFS layout, `<run>/synth_time.txt` |
+| Link | `link.py`, `link.tcl` | `link/dlp_top.v`, `link/dlp_top.odb`, `link/cells.txt` |
+| Timing | `sta.tcl` | `sta/`, `sta_time.txt` |
+| Summary | `report.py` | `summary.txt`, and `synth_time.txt` with the run time of the whole target |
+
+`plan.py` elaborates `dlp_top` with every kept unit black-boxed and reads the parameters of each unit instance from the black-box cells. It then elaborates each unit the same way, with those parameters, to find the units inside it. Every distinct pair of unit and header parameters becomes one run. A unit module with more than one parameter set gets one run per set, named after the parameters that differ: `dlp_shift_WIDTH10` is the shifter of the core, and `dlp_shift_WIDTH1` serves the two 1-bit shifters of `dlp_out` and `dlp_enc`. A run synthesizes its module as `DESIGN_NAME` with its parameters in `VERILOG_TOP_PARAMS` and the units directly below it in `SYNTH_BLACKBOXES`, so `dlp_cnu_lane` is synthesized once and `dlp_cnu` contains 384 black boxes of it. The top run is given `constraints.sdc` and the unit runs `unit.sdc`. The flow only copies them, because the period for ABC comes from `config.mk`.
+
+The slang front end declares a black-boxed module once per run, with the ports of the instance it meets first, and Yosys resizes the connections of any other instance to those ports. `plan.py` therefore fails when a black box of a run has ports that differ from the elaborated unit, and `link.py` fails on any `Resizing cell port` line in the log of a run. The keep estimate of the hierarchical flow stops at a black box without a gate cost, so `keep.tcl` gives every black-boxed unit a cost of zero.
+
+Yosys writes each black box as an instance of the unit module with its parameters. `link.py` checks that every run netlist holds its module alone, renames the module after the run and points every black-box instance at the run of its parameter set. The parameters are dropped on the way, because the Verilog reader of OpenSTA does not accept them. The link fails on a missing netlist, on a black box that was not planned or not found, on parameters that differ from the plan and on a connection to a port that the unit netlist does not have. `link.tcl` reads the platform LEF and liberty files and the linked netlist, and `link_design` fails on any instance whose module is still missing. It writes the cells of the linked design by type, and `report.py` fails unless these equal the cells of the run netlists, each counted once per instance.
+
+### Timing
+
+`sta.tcl` loads the netlist into OpenROAD and times it with its OpenSTA engine at the WC corner, against `constraints.sdc`. In `make synth` the netlist is the linked design, so paths that cross units are timed from flop to flop as in `make synth-flat`. Yosys buffers only inside each module, so a net that fans out across module ports or into macro pins (an enable into all 384 check-node lanes, a read enable into 240 register files) is left as one gate driving thousands of pins. Before timing, every net with more than 16 loads except the clock and the two reset nets is therefore split into a balanced tree of `BUFx4_ASAP7_75t_R`, at most 16 loads per net. There is no placement, so wires are ideal and the figures are a lower bound on the delays after layout. OpenROAD's own `repair_design` is not used here, because without placement it only resizes cells and its pre-placement mode takes over an hour on this netlist.
+
+Each kept module is mapped on its own in both targets, so ABC sees every module input as arriving at the clock edge and every output as unconstrained. A path that crosses modules can therefore come out of synthesis slower than its logic depth suggests, which the layout flow's timing repair addresses. `make synth` adds no approximation to this, because a unit run maps the same module as the single flow. It also leaves the logic behind a unit port that its parent ties to a constant, as the single flow does, since no optimization crosses a kept boundary in either.
 
 The read-only tables of the schedule and the base graphs are inferred as memories and then mapped to logic. Because the flow's memory check (`SYNTH_MEMORY_MAX_BITS`) counts them as well, its limit is raised, and `report.py` fails the run when an array with a write port above 4,096 bits remains in flops.
+
+### Results
+
+| Figure | Split (`make synth`) | Single flow (`make synth-flat`) |
+|---|---|---|
+| Tree | 7aaf786 | 2c48288, ABC without a target period |
+| Cells | 1,692,169 | 1,676,878 |
+| Area | 456,062 um2 | 454,695 um2 |
+| Macros | 281 `fakeregfile_128x64`, 546 `fakeregfile_64x64`, 410 `fakeregfile_32x46` | the same |
+| Worst slack | +77.6 ps, `m_axi_arready_i` into the spare command register of the rate-recovery read generator | -475.6 ps, `m_axi_arready_i` into the next-address register of the encoder intake's read generator |
+| Failing endpoints | none | 27 |
+| Worst slack from flop to flop | +701.4 ps, the rate-recovery fetch into the AXI read slot bookkeeping | not reported by that run |
+| Run time | 55 min 56 s, of which 17 min 39 s timing | 4 h 13 min for synthesis alone |
+| Peak memory | 9.0 GiB in the timing run, 2.6 GiB in the largest unit run (`dlp_llrmem`) | 5.6 GiB |
+
+The two runs differ in the RTL of the encoder intake and the HARQ read queue and in the ABC target period, so their cell counts agree only within 1 %. The macros, which depend on the RAM wrappers alone, are the same.
+
+| Run | Instances | Cells each | Flow run time | Peak memory |
+|---|---|---|---|---|
+| `dlp_enc` | 1 | 501,392 | 35 min 45 s | 1.6 GiB |
+| `dlp_llrmem` | 1 | 304,350 | 30 min 6 s | 2.6 GiB |
+| `dlp_shift_WIDTH10` | 1 | 149,404 | 13 min 35 s | 0.6 GiB |
+| `dlp_rrec` | 1 | 123,671 | 11 min 1 s | 0.8 GiB |
+| `dlp_cnu_lane` | 384 | 849 | 16 s | 0.2 GiB |
+| 12 further runs | 13 | 1 to 49,708 | at most 5 min 49 s | at most 0.5 GiB |
 
 ## Constraints
 
