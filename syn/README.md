@@ -69,7 +69,7 @@ The read-only tables of the schedule and the base graphs are inferred as memorie
 | Run time | 55 min 56 s, of which 17 min 39 s timing | 4 h 13 min for synthesis alone |
 | Peak memory | 9.0 GiB in the timing run, 2.6 GiB in the largest unit run (`dlp_llrmem`) | 5.6 GiB |
 
-The two runs differ in the RTL of the encoder intake and the HARQ read queue and in the ABC target period, so their cell counts agree only within 1 %. The macros, which depend on the RAM wrappers alone, are the same.
+The two runs differ in the RTL of the encoder intake, the HARQ write-back, the job-queue ring and the rate-recovery fetch, and in the ABC target period, so their cell counts agree only within 1 %. The macros, which depend on the RAM wrappers alone, are the same.
 
 | Run | Instances | Cells each | Flow run time | Peak memory |
 |---|---|---|---|---|
