@@ -122,7 +122,7 @@ class Planner:
             if name == module:
                 path = ""
             else:
-                base, _, path = name.partition("$")
+                _, _, path = name.partition("$")
                 if not path.startswith(module + "."):
                     raise PlanError(f"module {name} has no instance path below {module}")
                 path = path[len(module) + 1:] + "."
