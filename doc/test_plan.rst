@@ -609,7 +609,7 @@ Of the 36 missed branches, 30 are arms that leave their function by ``return``. 
      - A normal-ring copy that waits for its grant in its wait and extension phases
      - It waits only when a high-ring code block is handed to the copy stage in the cycle of its last column. No top-level test aligns that, and the cover ``enc_copy_wait_reach`` of ``make formal`` reaches both waits at the copy stage.
 
-Branch arms are excluded by arm exclusions in ``dv/coverage/exclusions.txt`` because a proof of ``make formal`` shows them unreachable: an encode offer that the encoder does not take at once (``enc_offer``), and the out-of-range arms of the parity program and shift-table lookups and a non-zero shift of a core op with a = 1 (``enc_parity``).
+Branch arms are excluded by arm exclusions in ``dv/coverage/exclusions.txt`` because a proof of ``make formal`` shows them unreachable: an encode offer that the encoder does not take at once (``enc_offer``), the out-of-range arms of the parity program lookup and of the base graph 1 shift-table lookup, and a non-zero shift of a core op with a = 1 (``enc_parity``). The proof covers the base graph 2 lookup as well, but its out-of-range arm is counted once in the simulations, so it is not excluded.
 
 The ring index wrap, two error-log pushes in one cycle with fewer than two free entries, a ``dlp_out`` flush request that waits and a ``dlp_out`` record request that waits were reached by ``ring_wrap``, ``err_log_burst``, ``out_backpressure`` and ``out_record_wait``.
 
