@@ -42,7 +42,7 @@ Dieburg-LDPC is a 3GPP NR (TS 38.212) LDPC codec instance for a 5G base-station 
 | `doc/` | Interface specification, architecture, design review, test plan |
 | `sw/include/dlp_regs.h` | Register and descriptor layout for software |
 | `scripts/` | Table and schedule generators, check runner, mutant runner, efficiency and accuracy studies |
-| `syn/` | Yosys elaboration script, and the OpenROAD flow configuration, constraints and report script of `make synth` |
+| `syn/` | Yosys elaboration script, and the OpenROAD flow configuration, constraints, unit planner, netlist linker and report script of `make synth` |
 
 ## Building and testing
 
@@ -57,7 +57,9 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | `make formal` | SymbiYosys proofs of the job queue and the sequencer at reduced sizes |
 | `make coverage` | Line and branch coverage of the RTL over every bench and top-level test, and the test plan's cover points |
 | `make efficiency` | Decoder cycles per iteration for every lifting size of both base graphs against the target |
-| `make synth` | ORFS synthesis of the 384-lane instance and its timing at the slow corner |
+| `make synth` | ORFS synthesis of the 384-lane instance unit by unit, the unit netlists linked into one and timed at the slow corner |
+| `make synth-flat` | The same instance synthesized in one ORFS run, the reference for paths across units |
+| `make synth-unit UNIT=<unit>` | One unit alone, its ports constrained to 30 % of the period each |
 | `make model-vectors TEST=<t> SEED=<s>` | Writes one vector set into `build/vectors` |
 
 ## Measured results
@@ -79,9 +81,9 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | Decode front-end rate with a normal-ring encode beside it, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.4 LLRs per cycle (0.896 beats per cycle over 1,598 beats in six read phases), against 64.0 in the same scenario without the encoder | `make test TEST=enc_fe_rate` |
 | Encode per code block, example job (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 2 ceil64(K) = 264, parity NNZ + 64 = 380, copy n_col - 2 = 66, output ceil64(E) + 2 Qm = 208 cycles | intake 123 to 129, parity 315 to 321 (one circulant per cycle), copy 72, output 201 with 192 span reads (61.1 bits per cycle), and 1,777 cycles from the job to its done | `make test TEST=unit-dlp_enc` |
 | Encode per code block, small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200), 200-cycle memory | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
-| Line and branch coverage of the RTL, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,044 of 4,076), 97.9 % of branches (1,686 of 1,722), 195 of 195 cover points | `make coverage` |
-| Clock of the whole 384-lane instance at the slow corner (ASAP7 RVT SS, 0.63 V, 100 C), ideal wires, nets above 16 loads buffered | 3,125 ps (320 MHz) | worst slack -475.6 ps, total -5,952 ps, on 27 endpoints, all from `m_axi_arready_i` through the AXI arbiter into the next-address register of the encoder intake's read generator; every other endpoint meets, the next worst at +24.0 ps on the same read generator. 1,676,878 cells and 454,695 um2 in total | `make synth`, tree before the HARQ write-back command queue, ABC without a target period (about 4 h 13 min, 5.9 GB peak) |
-| Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +1,040 ps from port to port, +1,743 ps from flop to flop, no failing endpoint; 524,429 cells, 82,370 um2 | `make synth-unit UNIT=dlp_enc` |
+| Line and branch coverage of the RTL, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,021 of 4,053), 98.2 % of branches (1,677 of 1,707), 195 of 195 cover points | `make coverage` |
+| Clock of the whole 384-lane instance at the slow corner (ASAP7 RVT SS, 0.63 V, 100 C), ideal wires, nets above 16 loads buffered | 3,125 ps (320 MHz) | met: worst slack +77.6 ps, no failing endpoint. The ten worst paths run from `m_axi_arready_i` through the AXI arbiter into the two-entry command queues of the read generators and from `paddr_i` into the register block. Worst slack from flop to flop +701.4 ps. 1,692,169 cells and 456,062 um2, of which 1,237 macros (546 `fakeregfile_64x64`, 410 `fakeregfile_32x46`, 281 `fakeregfile_128x64`) take 236,040 um2 | `make synth` at tree 7aaf786 (56 min, 9.0 GiB peak) |
+| Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +1,036 ps from port to port, +1,816 ps from flop to flop, no failing endpoint; 529,578 cells, 83,066 um2 | `make synth-unit UNIT=dlp_enc` at tree 7aaf786 |
 | Rate recovery and HARQ alone, ports constrained to 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, `dlp_harq` at least +1,346 ps on its AXI ready inputs after its write commands were queued | `make synth-unit UNIT=<unit>` |
 
 Offset 2 has the smallest gap to sum-product of the offsets 1, 2 and 3 for both base graphs. Frames are drawn per grid position, so the sum-product points at the head of every grid of a code decode the same frames in all its runs and give the same crossing.
@@ -94,13 +96,11 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 
 | Issue | Reason |
 |---|---|
-| 320 MHz is not met in synthesis | `make synth` of the whole instance fails on one path, the AXI read-address ready into the next-address register of the encoder intake's read generator (-475.6 ps, 27 endpoints). The ready passes the AXI arbiter and then gates the intake's address adder in the same cycle. The same path of the rate-recovery read generator (-365.7 ps in an earlier run) and its HARQ twins were fixed by queuing read and write commands two deep so that the ready no longer reaches the adder, and the encoder intake needs the same change, which has not been made. The measured run also mapped the logic without a target period, because the flow does not read the period from the constraints (set in `syn/config.mk` since). The timing is taken with ideal wires before placement, so it is a lower bound on the delays after layout. |
-| The test command takes longer than ten minutes | A clean clone's `bash .ci/run` took about 24 minutes on eight cores shared with other work. The coverage and mutant stages each build their own testbench, and coverage runs every test again with instrumentation. |
-| `make pnr` does not exist | No layout has been run, so routing, hold and the slow and fast corners after placement are not measured. |
+| The test command takes longer than ten minutes | A clean clone's `bash .ci/run` took about 25 minutes on eight cores shared with other work. The coverage and mutant stages each build their own testbench, and coverage runs every test again with instrumentation. |
+| `make pnr` does not exist | No layout has been run, so routing, hold and the slow and fast corners after placement are not measured. `make synth` times the netlist with ideal wires, so its +77.6 ps on the AXI read-address ready is a lower bound on the delays after layout. Each unit is mapped with its ports taken as ideal, so a path that crosses units can come out of synthesis slower than its logic depth suggests. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |
-| Coverage holes | A code-block record request of `dlp_out` never waits for its handshake, although `out_backpressure` holds the write channel off so long that the flush requests ahead of it wait. The encoder never refuses an encode offer, although `enc_offer_wait` offers encodes of both rings in the same cycle, back to back, around preemption and behind failed and aborted encodes. Both arms may be unreachable from the ports. The copy stage of the encoder waiting for its grant, a non-zero shift of the core parity and the out-of-range arm of a parity table lookup are not reached either. Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 30 such arms count as missed although they run. |
+| Coverage holes | No top-level test hands a high-ring code block to the encoder's copy stage in the cycle in which a normal-ring copy issues its last column, so the normal-ring copy never waits for its grant in its wait and extension phases. The cover `enc_copy_wait_reach` of `make formal` reaches both waits at the copy stage. Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. The arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded by name in `dv/coverage/exclusions.txt`. |
 | The merging of error events is only partly checked | The specification does not say which events form one source or how fast the log takes events, so `err_merge` checks only that the latest event of a run is kept and that the overflow bit is set exactly when an event was merged. |
-| The error-log model orders an abort drop before a later APB error | The model assumes that an abort dropped at once is logged before an APB access that starts right after the abort write. On the instance, an unmapped read started three cycles after the abort write was logged first. No test in the suite produces this order, so the model is stricter than the specification there and has not been changed. |
 | The `aborted` flag of a running abort is not predicted | Whether an abort finds its job queued or running depends on timing, so the model does not predict the flag of such a job. The testbench checks that a record marked aborted belongs to a job that an abort claimed, and compares a candidate that was not aborted in full against its normal result. |
