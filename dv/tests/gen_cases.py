@@ -28,9 +28,9 @@ def address(value):
     return f"0x{value:08X}"
 
 
-def write(name, case, lists):
+def write(name, case, lists, generator="dv/tests/gen_cases.py"):
     """One key per line, and one job, abort or command group per line in the lists."""
-    case = {"name": name, "generated_by": "dv/tests/gen_cases.py", **case}
+    case = {"name": name, "generated_by": generator, **case}
     lines = ["{"]
     keys = list(case)
     for key in keys:

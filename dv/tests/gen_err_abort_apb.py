@@ -6,10 +6,8 @@ usage: gen_err_abort_apb.py
 The scenario carries a "generated_by" key naming this script.
 """
 
-import json
-from pathlib import Path
+from gen_cases import write
 
-CASES = Path(__file__).resolve().parent / "cases"
 RINGS = {"hi": {"base": "0x80000000", "size": 64}, "lo": {"base": "0x80010000", "size": 64}}
 BLOCK = {"hi": 0x100, "lo": 0x140}
 
@@ -150,21 +148,8 @@ def build():
             "oms_offset": [2, 2], "rings": RINGS, "jobs": jobs, "aborts": aborts, "apb_at": scenario.commands}
 
 
-def write(case, lists):
-    """One key per line, and one job, abort or command group per line in the lists."""
-    lines = ["{"]
-    keys = list(case)
-    for key in keys:
-        last = key == keys[-1]
-        if key in lists:
-            lines.append(f'  "{key}": [')
-            lines.append(",\n".join("    " + json.dumps(item) for item in case[key]))
-            lines.append("  ]" + ("" if last else ","))
-        else:
-            lines.append(f'  "{key}": {json.dumps(case[key])}' + ("" if last else ","))
-    lines.append("}")
-    (CASES / f"{case['name']}.json").write_text("\n".join(lines) + "\n")
-
-
 if __name__ == "__main__":
-    write(build(), ("jobs", "aborts", "apb_at"))
+    case = build()
+    name = case.pop("name")
+    generator = case.pop("generated_by")
+    write(name, case, ("jobs", "aborts", "apb_at"), generator)
