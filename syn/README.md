@@ -1,6 +1,6 @@
 # Synthesis
 
-The instance is synthesized for the ASAP7 PDK with the OpenROAD flow scripts (ORFS) and timed with OpenSTA at the slow corner against the 320 MHz target. The whole 384-lane `dlp_top` in one flow took 4 h 13 min (`make synth-flat`), which is more than the two hours allowed for `make synth`. `make synth` therefore synthesizes every kept unit in a flow run of its own, synthesizes `dlp_top` with the units as black boxes, links the netlists into one design and times that design. Both targets need `FLOW_HOME` to point at the ORFS `flow` directory and are not part of CI.
+The instance is synthesized for the ASAP7 PDK with the OpenROAD flow scripts (ORFS) and timed with OpenSTA at the slow corner against the 320 MHz target. The whole 384-lane `dlp_top` in one flow took between 2 h 31 min and 4 h 13 min in two runs (`make synth-flat`), which is more than the two hours allowed for `make synth`. `make synth` therefore synthesizes every kept unit in a flow run of its own, synthesizes `dlp_top` with the units as black boxes, links the netlists into one design and times that design. Both targets need `FLOW_HOME` to point at the ORFS `flow` directory and are not part of CI.
 
 ```
 make synth                                  # unit by unit into build/synth-units
@@ -51,25 +51,28 @@ Yosys writes each black box as an instance of the unit module with its parameter
 
 `sta.tcl` loads the netlist into OpenROAD and times it with its OpenSTA engine at the WC corner, against `constraints.sdc`. In `make synth` the netlist is the linked design, so paths that cross units are timed from flop to flop as in `make synth-flat`. Yosys buffers only inside each module, so a net that fans out across module ports or into macro pins (an enable into all 384 check-node lanes, a read enable into 240 register files) is left as one gate driving thousands of pins. Before timing, every net with more than 16 loads except the clock and the two reset nets is therefore split into a balanced tree of `BUFx4_ASAP7_75t_R`, at most 16 loads per net. There is no placement, so wires are ideal and the figures are a lower bound on the delays after layout. OpenROAD's own `repair_design` is not used here, because without placement it only resizes cells and its pre-placement mode takes over an hour on this netlist.
 
-Each kept module is mapped on its own in both targets, so ABC sees every module input as arriving at the clock edge and every output as unconstrained. A path that crosses modules can therefore come out of synthesis slower than its logic depth suggests, which the layout flow's timing repair addresses. `make synth` adds no approximation to this, because a unit run maps the same module as the single flow. It also leaves the logic behind a unit port that its parent ties to a constant, as the single flow does, since no optimization crosses a kept boundary in either.
+Each kept module is mapped on its own in both targets, so ABC sees every module input as arriving at the clock edge and every output as unconstrained. A path that crosses modules can therefore come out of synthesis slower than its logic depth suggests, which the layout flow's timing repair addresses. No optimization crosses a kept boundary in either target, so the logic behind a unit port that its parent ties to a constant is kept in both.
+
+A unit run maps the same elaborated module as the single flow, but the mapping of a module depends on the design it is mapped in. The check-node lane, whose elaborated module is the same in both targets, maps to 849 cells alone, to 815 inside `dlp_cnu` and to 799 inside the whole instance. The cells of a unit therefore differ between the two targets by up to 6.3 %, and the totals by less than 1 %.
 
 The read-only tables of the schedule and the base graphs are inferred as memories and then mapped to logic. Because the flow's memory check (`SYNTH_MEMORY_MAX_BITS`) counts them as well, its limit is raised, and `report.py` fails the run when an array with a write port above 4,096 bits remains in flops.
 
 ### Results
 
-| Figure | Split (`make synth`) | Single flow (`make synth-flat`) |
-|---|---|---|
-| Tree | 7aaf786 | 2c48288, ABC without a target period |
-| Cells | 1,692,169 | 1,676,878 |
-| Area | 456,062 um2 | 454,695 um2 |
-| Macros | 281 `fakeregfile_128x64`, 546 `fakeregfile_64x64`, 410 `fakeregfile_32x46` | the same |
-| Worst slack | +77.6 ps, `m_axi_arready_i` into the spare command register of the rate-recovery read generator | -475.6 ps, `m_axi_arready_i` into the next-address register of the encoder intake's read generator |
-| Failing endpoints | none | 27 |
-| Worst slack from flop to flop | +701.4 ps, the rate-recovery fetch into the AXI read slot bookkeeping | not reported by that run |
-| Run time | 55 min 56 s, of which 17 min 39 s timing | 4 h 13 min for synthesis alone |
-| Peak memory | 9.0 GiB in the timing run, 2.6 GiB in the largest unit run (`dlp_llrmem`) | 5.6 GiB |
+Both targets were run on the same tree (7aaf786).
 
-The two runs differ in the RTL of the encoder intake, the HARQ write-back, the job-queue ring and the rate-recovery fetch, and in the ABC target period, so their cell counts agree only within 1 %. The macros, which depend on the RAM wrappers alone, are the same.
+| Figure | `make synth` | `make synth-flat` |
+|---|---|---|
+| Cells | 1,692,169 | 1,680,911 |
+| Area | 456,062 um2 | 455,004 um2 |
+| Macros | 281 `fakeregfile_128x64`, 546 `fakeregfile_64x64`, 410 `fakeregfile_32x46` | the same |
+| Worst slack | +77.6 ps, `m_axi_arready_i` into the spare command register of the rate-recovery read generator | +75.1 ps, `paddr_i` into the ring-pending register of `dlp_regs` |
+| Failing endpoints | none | none |
+| Worst slack from flop to flop | +701.4 ps, the rate-recovery fetch into the AXI read bookkeeping | +645.8 ps, from the same register into the same bookkeeping |
+| Run time | 55 min 56 s, of which 17 min 39 s timing | 2 h 31 min for synthesis alone |
+| Peak memory | 9.0 GiB in the timing run, 2.6 GiB in the largest unit run (`dlp_llrmem`) | 5.6 GiB in synthesis |
+
+The split run is accepted when its cell total lies within 1 % and its area within 0.5 % of the single flow on the same tree, and its macros are the same in number and type. It had 0.67 % more cells and 0.23 % more area. The ten worst paths of both runs start at the APB address or the AXI read-address ready and end in `dlp_regs`, in the three read generators or, once, in the AXI read queue, with slack between 75 ps and 200 ps.
 
 | Run | Instances | Cells each | Flow run time | Peak memory |
 |---|---|---|---|---|
