@@ -98,7 +98,7 @@ The ports keep 40 % of the period (1,250 ps) for the logic between a port and th
 
 ## Unit runs
 
-`make synth-unit UNIT=<module>` runs the same flow, timing script and report on one unit at 384 lanes. The unit becomes the top of the run and is read from the shipped file list with `DLP_RAM_MACROS`. Its parameters keep their defaults, which are the values `dlp_top` uses, and `UNIT_PARAMS` passes others as name and value pairs. The units of `DLP_KEEP_UNITS` below it keep their own modules as in the full run (in `dlp_enc` this is the 1-bit `dlp_shift`). The run writes into `build/synth-unit/<module>/` in the layout of `make synth`, and the summary adds every endpoint with less than 150 ps of slack (`UNIT_MARGIN`) and the run time and peak memory of the flow. Because the flow depends on every file of the list, a change in any RTL file starts the unit's synthesis again.
+`make synth-unit UNIT=<module>` runs the flow of `make synth-flat`, its timing script and report on one unit at 384 lanes, with the unit's ports constrained, to check a unit on its own. The unit becomes the top of the run and is read from the shipped file list with `DLP_RAM_MACROS`. Its parameters keep their defaults, which are the values `dlp_top` uses, and `UNIT_PARAMS` passes others as name and value pairs. The units of `DLP_KEEP_UNITS` below it keep their own modules as in `make synth-flat` (in `dlp_enc` this is the 1-bit `dlp_shift`). The run writes into `build/synth-unit/<module>/` in the layout of `make synth-flat`, and the summary adds every endpoint with less than 150 ps of slack (`UNIT_MARGIN`) and the run time and peak memory of the flow. Because the flow depends on every file of the list, a change in any RTL file starts the unit's synthesis again.
 
 ```
 make synth-unit UNIT=dlp_enc                   # into build/synth-unit/dlp_enc
