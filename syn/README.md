@@ -53,7 +53,7 @@ Yosys writes each black box as an instance of the unit module with its parameter
 
 Each kept module is mapped on its own in both targets, so ABC sees every module input as arriving at the clock edge and every output as unconstrained. A path that crosses modules can therefore come out of synthesis slower than its logic depth suggests, which the layout flow's timing repair addresses. No optimization crosses a kept boundary in either target, so the logic behind a unit port that its parent ties to a constant is kept in both.
 
-A unit run maps the same elaborated module as the single flow, but the mapping of a module depends on the design it is mapped in. The check-node lane, whose elaborated module is the same in both targets, maps to 849 cells alone, to 815 inside `dlp_cnu` and to 799 inside the whole instance. The cells of a unit therefore differ between the two targets by up to 6.3 %, and the totals by less than 1 %.
+A unit run maps the same elaborated module as the single flow, but the mapping of a module also depends on the rest of the design it is mapped with. The check-node lane, whose elaborated module is the same in both targets, maps to 849 cells in `make synth` and to 799 in `make synth-flat`. The cells of a unit therefore differ between the two targets by up to 6.3 %, and the totals by less than 1 %.
 
 The read-only tables of the schedule and the base graphs are inferred as memories and then mapped to logic. Because the flow's memory check (`SYNTH_MEMORY_MAX_BITS`) counts them as well, its limit is raised, and `report.py` fails the run when an array with a write port above 4,096 bits remains in flops.
 
