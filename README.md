@@ -58,7 +58,7 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | `make coverage` | Line and branch coverage of the RTL over every bench and top-level test, and the test plan's cover points |
 | `make efficiency` | Decoder cycles per iteration for every lifting size of both base graphs against the target |
 | `make synth` | ORFS synthesis of the 384-lane instance unit by unit, the unit netlists linked into one and timed at the slow corner |
-| `make synth-flat` | The same instance synthesized in one ORFS run, the reference for paths across units |
+| `make synth-flat` | The same instance synthesized in one ORFS run, the reference for the mapping of each unit |
 | `make synth-unit UNIT=<unit>` | One unit alone, its ports constrained to 30 % of the period each |
 | `make model-vectors TEST=<t> SEED=<s>` | Writes one vector set into `build/vectors` |
 
@@ -82,7 +82,8 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | Encode per code block, example job (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 2 ceil64(K) = 264, parity NNZ + 64 = 380, copy n_col - 2 = 66, output ceil64(E) + 2 Qm = 208 cycles | intake 123 to 129, parity 315 to 321 (one circulant per cycle), copy 72, output 201 with 192 span reads (61.1 bits per cycle), and 1,777 cycles from the job to its done | `make test TEST=unit-dlp_enc` |
 | Encode per code block, small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200), 200-cycle memory | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
 | Line and branch coverage of the RTL, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,021 of 4,053), 98.2 % of branches (1,677 of 1,707), 195 of 195 cover points | `make coverage` |
-| Clock of the whole 384-lane instance at the slow corner (ASAP7 RVT SS, 0.63 V, 100 C), ideal wires, nets above 16 loads buffered | 3,125 ps (320 MHz) | met: worst slack +77.6 ps, no failing endpoint. The ten worst paths run from `m_axi_arready_i` through the AXI arbiter into the two-entry command queues of the read generators and from `paddr_i` into the register block. Worst slack from flop to flop +701.4 ps. 1,692,169 cells and 456,062 um2, of which 1,237 macros (546 `fakeregfile_64x64`, 410 `fakeregfile_32x46`, 281 `fakeregfile_128x64`) take 236,040 um2 | `make synth` at tree 7aaf786 (56 min, 9.0 GiB peak) |
+| Clock of the whole 384-lane instance at the slow corner (ASAP7 RVT SS, 0.63 V, 100 C), ideal wires, nets above 16 loads buffered | 3,125 ps (320 MHz) | met: worst slack +98.8 ps, no failing endpoint. The ten worst paths run from `m_axi_arready_i` through the AXI arbiter into the two-entry command queues of the read generators and from `paddr_i` into the register block. Worst slack from flop to flop +707.2 ps. 1,691,552 cells and 455,896 um2, of which 1,237 macros (546 `fakeregfile_64x64`, 410 `fakeregfile_32x46`, 281 `fakeregfile_128x64`) take 236,040 um2 | `make synth`, unit by unit, at tree 1861d45 (54 min, 9.0 GiB peak in the timing run) |
+| The same clock, the instance synthesized in one run | 3,125 ps (320 MHz) | met: worst slack +75.1 ps from `paddr_i` into the register block, then +170.3 ps from `m_axi_arready_i` into the encoder intake's command queue; flop to flop +645.8 ps. 1,680,911 cells, 455,004 um2, the same 1,237 macros | `make synth-flat` at tree 7aaf786, which has the same read generators without the shared queue module and without the encoder's read stop (2 h 31 min of synthesis, 5.6 GiB) |
 | Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +1,036 ps from port to port, +1,816 ps from flop to flop, no failing endpoint; 529,578 cells, 83,066 um2 | `make synth-unit UNIT=dlp_enc` at tree 7aaf786 |
 | Rate recovery and HARQ alone, ports constrained to 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, `dlp_harq` at least +1,346 ps on its AXI ready inputs after its write commands were queued | `make synth-unit UNIT=<unit>` |
 
@@ -97,7 +98,7 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 | Issue | Reason |
 |---|---|
 | The test command takes longer than ten minutes | A clean clone's `bash .ci/run` took about 25 minutes on eight cores shared with other work. The coverage and mutant stages each build their own testbench, and coverage runs every test again with instrumentation. |
-| `make pnr` does not exist | No layout has been run, so routing, hold and the slow and fast corners after placement are not measured. `make synth` times the netlist with ideal wires, so its +77.6 ps on the AXI read-address ready is a lower bound on the delays after layout. Each unit is mapped with its ports taken as ideal, so a path that crosses units can come out of synthesis slower than its logic depth suggests. |
+| `make pnr` does not exist | No layout has been run, so routing, hold and the slow and fast corners after placement are not measured. `make synth` times the netlist with ideal wires, so its +98.8 ps on the AXI read-address ready is a lower bound on the delays after layout. Each unit is mapped with its ports taken as ideal, so a path that crosses units can come out of synthesis slower than its logic depth suggests. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |
