@@ -44,3 +44,11 @@ export ADDITIONAL_LEFS = $(foreach macro,$(DLP_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(DLP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# layout of one unit (make pnr), with the same sources, macros and corners
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.60
+export TNS_END_PERCENT ?= 100
+export SKIP_LAST_GASP ?= 1

@@ -1,0 +1,22 @@
+# the flow passes this period to ABC from the first line of this form, so it stays a literal
+set clk_period 3125
+
+# share of the period taken outside the unit on a port, at most by the neighbouring unit's
+# logic and at least by its fastest clock-to-output
+set external_share 0.3
+set external_max [expr {$clk_period * $external_share}]
+set external_min 20
+
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# ports, the reset included, because it leaves a synchronizer flop in the instance
+set input_ports [all_inputs -no_clocks]
+set output_ports [all_outputs]
+set_input_delay -max $external_max -clock clk $input_ports
+set_input_delay -min $external_min -clock clk $input_ports
+set_output_delay -max $external_max -clock clk $output_ports
+set_output_delay -min [expr {-$external_min}] -clock clk $output_ports
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $input_ports
+set_load 4.0 $output_ports
