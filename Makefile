@@ -127,6 +127,21 @@ synth-unit:
 		--run-time $(UNIT_BUILD)/synth_time.txt \
 		| tee $(UNIT_BUILD)/summary.txt
 
+# layout of the kept units that fit one run, one after another, or of one planned run with
+# make pnr UNIT=<run>; not part of CI
+PNR_BUILD ?= $(BUILD)/pnr
+PNR_UNITS ?= dlp_regs dlp_axi dlp_harq dlp_cnu_lane dlp_shift_WIDTH1 dlp_jobq dlp_sched dlp_term \
+	dlp_out dlp_rrec_ctb
+PNR_RUNS = $(or $(UNIT),$(PNR_UNITS))
+
+.PHONY: pnr
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	$(MAKE) -f syn/stitch.mk STITCH_BUILD=$(PNR_BUILD) PYTHON=$(PYTHON) plan
+	$(MAKE) -f syn/stitch.mk STITCH_BUILD=$(PNR_BUILD) $(addprefix layout-,$(PNR_RUNS))
+	set -o pipefail; $(PYTHON) syn/layout.py $(addprefix $(PNR_BUILD)/,$(PNR_RUNS)) \
+		| tee $(PNR_BUILD)/summary$(if $(UNIT),_$(UNIT)).txt
+
 # line, branch and cover-point coverage of every unit bench and top-level test, built in a
 # private copy of the tree; COVERAGE_REV=<rev> measures a commit instead of the working tree
 COVERAGE_REV ?=

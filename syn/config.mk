@@ -52,3 +52,5 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT ?= 100
 export SKIP_LAST_GASP ?= 1
+export PRE_CTS_TCL = $(DLP_ROOT)/syn/pnr_cts.tcl
+export POST_FINAL_REPORT_TCL = $(DLP_ROOT)/syn/pnr_report.tcl

@@ -11,7 +11,7 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
-# ports, the reset included, because it leaves a synchronizer flop in the instance
+# ports, the reset included
 set input_ports [all_inputs -no_clocks]
 set output_ports [all_outputs]
 set_input_delay -max $external_max -clock clk $input_ports
@@ -20,3 +20,11 @@ set_output_delay -max $external_max -clock clk $output_ports
 set_output_delay -min [expr {-$external_min}] -clock clk $output_ports
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $input_ports
 set_load 4.0 $output_ports
+
+# reset
+# The reset is cut until the clock tree is built, because its recovery and removal checks mean
+# little against an ideal clock. syn/pnr_cts.tcl removes the cut before CTS.
+set reset_ports [get_ports -quiet rst_ni]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}

@@ -2,40 +2,21 @@
 """Summarize a synthesis run: cells by unit, area, macros, slow-corner timing."""
 
 import argparse
-import json
 import pathlib
 import re
 import sys
 
-MACRO = re.compile(r"^fake(ram|regfile)")
-NUMBER = r"[\d.]+(?:[Ee][-+]?\d+)?"
+from reports import (CELL_LINE, MACRO, NUMBER, ReportError, read_endpoints, read_json,
+                     read_paths, read_run_time, read_slack, read_text, section)
+
 COUNT_LINE = re.compile(rf"^\s*(\d+)\s+({NUMBER}|-)\s+(\S+)\s*$")
-CELL_LINE = re.compile(rf"^\s*(\d+)\s+({NUMBER})\s+(\S+)\s*$")
 TOP_AREA = re.compile(r"Chip area for top module '[^']*':\s*([\d.]+)")
 MODULE_AREA = re.compile(r"Chip area for module '\\?([^']*)':\s*([\d.]+)")
-SLACK_VALUE = re.compile(r"(-?\d+(?:\.\d+)?)\s*$")
 PIN_SUFFIX = re.compile(r"(\$_[A-Z0-9_]+_)?/[A-Z]+$")
 INDEX = re.compile(r"\[\d+\]")
-
-
-class ReportError(Exception):
-    pass
-
-
-def section(text, title):
-    """Lines of one '=== title ===' section of a yosys stat report."""
-    lines = text.splitlines()
-    marker = f"=== {title} ==="
-    try:
-        start = next(i for i, line in enumerate(lines) if line.strip() == marker)
-    except StopIteration:
-        raise ReportError(f"stat report has no '{marker}' section") from None
-    body = []
-    for line in lines[start + 1:]:
-        if line.strip().startswith("=== "):
-            break
-        body.append(line)
-    return body
+FOLD = ("dlp_cnu_lane",)
+MACRO_BITS = 4096
+PERIOD = 3125
 
 
 def read_stat(path, top):
@@ -43,9 +24,11 @@ def read_stat(path, top):
 
     In the design hierarchy section of the yosys stat report, the top module carries the totals
     and every other module its own cells without its submodules."""
-    if not path.exists():
-        raise ReportError(f"missing {path}")
-    text = path.read_text(errors="replace")
+    text = read_text(path)
+    # a module without kept units below it has no hierarchy section
+    if "=== design hierarchy ===" not in text:
+        count, area, cells = read_unit_stat(path, top, {})
+        return {top: (count, area)}, (count, area), cells
     body = section(text, "design hierarchy")
 
     entries = []
@@ -118,16 +101,6 @@ def unit_table(local, top, fold):
     return [(path or top, paths[path][0], rows[path][0], rows[path][1]) for path in listed]
 
 
-def read_slack(path):
-    if not path.exists():
-        raise ReportError(f"missing {path}")
-    text = path.read_text(errors="replace").strip()
-    match = SLACK_VALUE.search(text)
-    if not match:
-        raise ReportError(f"cannot read a value from {path}: {text[:80]!r}")
-    return float(match.group(1))
-
-
 def register(pin):
     """A path end without its pin, the flop type suffix and any bit or instance index."""
     return INDEX.sub("[*]", PIN_SUFFIX.sub("", pin))
@@ -145,34 +118,9 @@ def distinct(paths, count):
     return kept[:count]
 
 
-def read_paths(path, allow_empty=False):
-    if not path.exists():
-        raise ReportError(f"missing {path}")
-    try:
-        data = json.loads(path.read_text(errors="replace"))
-    except json.JSONDecodeError as error:
-        raise ReportError(f"{path} is not valid JSON: {error}") from None
-    checks = data.get("checks")
-    if not isinstance(checks, list) or not (checks or allow_empty):
-        raise ReportError(f"{path} holds no path")
-    paths = []
-    for check in checks:
-        try:
-            paths.append((float(check["slack"]) * 1e12, check["startpoint"], check["endpoint"],
-                          float(check["data_arrival_time"]) * 1e12))
-        except (KeyError, TypeError, ValueError):
-            raise ReportError(f"unexpected path record in {path}: {str(check)[:120]}") from None
-    return paths
-
-
 def flop_arrays(path, limit):
     """Arrays with a write port above the macro limit, which must sit on macros instead."""
-    if not path.exists():
-        raise ReportError(f"missing {path}")
-    try:
-        data = json.loads(path.read_text(errors="replace"))
-    except json.JSONDecodeError as error:
-        raise ReportError(f"{path} is not valid JSON: {error}") from None
+    data = read_json(path)
     found = []
     tables = 0
     for module, info in data.get("modules", {}).items():
@@ -192,56 +140,12 @@ def flop_arrays(path, limit):
     return found, tables
 
 
-def count_lines(path):
-    if not path.exists():
-        raise ReportError(f"missing {path}")
-    return [line for line in path.read_text(errors="replace").splitlines() if line.strip()]
-
-
-FAILING_LINE = re.compile(r"^\S+ \(\S+\)\s+-?[\d.]+\s+-?[\d.]+\s+-[\d.]+ \(VIOLATED\)$")
-FAILING_HEADER = re.compile(r"^(max_delay/setup group \S+|Required\s+Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+)$")
-
-
-def read_failing(path):
-    """Endpoints with negative setup slack, one line each in the end format of report_checks."""
-    failing = []
-    lines = count_lines(path)
-    # report_checks writes only this line when every endpoint meets its setup time
-    if [line.strip() for line in lines] == ["No paths found."]:
-        return failing
-    for line in lines:
-        text = line.strip()
-        if FAILING_LINE.match(text):
-            failing.append(text)
-        elif not FAILING_HEADER.match(text):
-            raise ReportError(f"unparsed line in {path}: {text[:80]}")
-    return failing
-
-
-ELAPSED = re.compile(r"^\s*Elapsed \(wall clock\) time \([^)]*\):\s*(\S+)\s*$", re.M)
-RESIDENT = re.compile(r"^\s*Maximum resident set size \(kbytes\):\s*(\d+)\s*$", re.M)
-
-
-def read_run_time(path):
-    """Wall-clock time and peak memory of the flow from the output of time -v."""
-    if not path.exists():
-        raise ReportError(f"missing {path}")
-    text = path.read_text(errors="replace")
-    elapsed = ELAPSED.search(text)
-    resident = RESIDENT.search(text)
-    if not elapsed or not resident:
-        raise ReportError(f"no elapsed time or peak memory in {path}")
-    return elapsed.group(1), int(resident.group(1))
-
-
 BOX_LINE = re.compile(r"^\s*(\d+)\s+-\s+(\S+)\s*$")
 
 
 def read_unit_stat(path, module, blackboxes):
     """Cell count, area and cells by type of a netlist of one module, without its black boxes."""
-    if not path.exists():
-        raise ReportError(f"missing {path}")
-    text = path.read_text(errors="replace")
+    text = read_text(path)
     body = section(text, module)
     index = next((i for i, line in enumerate(body) if re.match(rf"^\s*\d+\s+\S+\s+cells$", line)),
                  None)
@@ -275,9 +179,7 @@ def read_unit_stat(path, module, blackboxes):
 def read_stitched(link_path, linked_cells, macro_bits):
     """Figures of every run of a linked design, and its totals with each run counted once per
     instance. The totals by cell type must equal the cells of the linked netlist."""
-    if not link_path.exists():
-        raise ReportError(f"missing {link_path}")
-    link = json.loads(link_path.read_text())
+    link = read_json(link_path)
     rows, cells, large_arrays = [], {}, []
     tables = 0
     for name, run in link["runs"].items():
@@ -291,13 +193,11 @@ def read_stitched(link_path, linked_cells, macro_bits):
             cells[cell] = (old[0] + number * run["instances"],
                            old[1] + cell_area * run["instances"])
         rows.append((name, run["instances"], count, area,
-                     read_run_time(pathlib.Path(run["time"]))))
+                     read_run_time(pathlib.Path(run["time"]))[:2]))
     totals = (sum(row[1] * row[2] for row in rows), sum(row[1] * row[3] for row in rows))
 
-    if not linked_cells.exists():
-        raise ReportError(f"missing {linked_cells}")
     linked = {}
-    for line in linked_cells.read_text().splitlines():
+    for line in read_text(linked_cells).splitlines():
         words = line.split()
         if len(words) != 2 or not words[1].isdigit():
             raise ReportError(f"unparsed line in {linked_cells}: {line[:80]}")
@@ -316,9 +216,6 @@ def main():
     parser.add_argument("--stat", type=pathlib.Path, help="stat report of a single run")
     parser.add_argument("--sta", required=True, type=pathlib.Path)
     parser.add_argument("--top", default="dlp_top")
-    parser.add_argument("--fold", default="dlp_cnu_lane",
-                        help="module prefixes counted in their parent")
-    parser.add_argument("--period", type=float, default=3125.0)
     parser.add_argument("--memories", type=pathlib.Path,
                         help="memory dump written by the flow before mapping")
     parser.add_argument("--link", type=pathlib.Path,
@@ -326,7 +223,6 @@ def main():
     parser.add_argument("--linked-cells", type=pathlib.Path,
                         help="cells by type of the linked design as loaded for timing")
     parser.add_argument("--sta-time", type=pathlib.Path, help="time -v output of the timing run")
-    parser.add_argument("--macro-bits", type=int, default=4096)
     parser.add_argument("--margin", type=float,
                         help="also list the endpoints with less slack than this, in ps")
     parser.add_argument("--run-time", type=pathlib.Path, help="time -v output of the flow")
@@ -338,28 +234,25 @@ def main():
     try:
         if args.link:
             runs, totals, cells, large_arrays, tables = read_stitched(
-                args.link, args.linked_cells, args.macro_bits)
+                args.link, args.linked_cells, MACRO_BITS)
         else:
-            large_arrays, tables = flop_arrays(args.memories, args.macro_bits)
+            large_arrays, tables = flop_arrays(args.memories, MACRO_BITS)
             local, totals, cells = read_stat(args.stat, args.top)
-            units = unit_table(local, args.top, tuple(args.fold.split(",")))
+            units = unit_table(local, args.top, FOLD)
         wns = read_slack(args.sta / "wns.txt")
         tns = read_slack(args.sta / "tns.txt")
         worst = distinct(read_paths(args.sta / "paths.json"), 10)
         internal = distinct(read_paths(args.sta / "internal.json"), 10)
-        failing = read_failing(args.sta / "failing.txt")
+        failing = [end for end in read_endpoints(args.sta / "failing.txt") if end[2]]
         setup = args.sta / "check_setup.txt"
-        if not setup.exists():
-            raise ReportError(f"missing {setup}")
-        setup_issues = [line for line in setup.read_text(errors="replace").splitlines()
-                        if line.strip()]
+        setup_issues = [line for line in read_text(setup).splitlines() if line.strip()]
         near = None
         if args.margin is not None:
             near = read_paths(args.sta / "margin.json", allow_empty=True)
             if any(slack >= args.margin for slack, _, _, _ in near):
                 raise ReportError("margin.json holds a path above the margin, its unit differs")
-        run_time = read_run_time(args.run_time) if args.run_time else None
-        sta_time = read_run_time(args.sta_time) if args.sta_time else None
+        run_time = read_run_time(args.run_time)[:2] if args.run_time else None
+        sta_time = read_run_time(args.sta_time)[:2] if args.sta_time else None
     except ReportError as error:
         print(f"synth report: {error}", file=sys.stderr)
         return 1
@@ -393,7 +286,7 @@ def main():
     for name, (count, area) in sorted(macros.items()):
         print(f"  {name:<24} {count:>6} {area:>12.1f} um2")
     print()
-    print(f"Slow corner, clock period {args.period:.0f} ps")
+    print(f"Slow corner, clock period {PERIOD} ps")
     print(f"  WNS {wns:.1f} ps")
     print(f"  TNS {tns:.1f} ps")
     print(f"  failing endpoints {len(failing)}")
@@ -402,7 +295,7 @@ def main():
     print()
     print(f"Read-only tables mapped to logic: {tables}")
     for array in large_arrays:
-        print(f"  array with a write port above {args.macro_bits} bits kept in flops: {array}")
+        print(f"  array with a write port above {MACRO_BITS} bits kept in flops: {array}")
     print()
     print("Ten worst paths, one per pair of start and end registers (indices shown as [*])")
     print(f"  {'slack ps':>9} {'arrival ps':>10}  start -> end")
@@ -427,7 +320,7 @@ def main():
         print()
         print(f"Timing run time {sta_time[0]}, peak memory {sta_time[1] / 1048576:.1f} GiB")
     if large_arrays:
-        print(f"synth report: {len(large_arrays)} arrays above {args.macro_bits} bits are not "
+        print(f"synth report: {len(large_arrays)} arrays above {MACRO_BITS} bits are not "
               "on macros", file=sys.stderr)
         return 1
     return 0

@@ -1,11 +1,14 @@
 # make synth: every kept unit synthesized once per parameter set, the top with the units as black
-# boxes, then the netlists linked, timed and summarized as one design
+# boxes, then the netlists linked, timed and summarized as one design; make pnr: the layout of
+# one planned run, its units included
 SHELL := /bin/bash
 PYTHON ?= python3
 STITCH_BUILD ?= build/synth-units
 SYNTH_CONFIG ?= syn/config.mk
 SYNTH_JOBS ?= 4
 STITCH_SDC ?= syn/constraints.sdc
+PNR_CORES ?= 4
+PNR_TIMEOUT ?= 3h
 
 FLOW = env MAKEFLAGS= TMPDIR=/tmp make -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath $(SYNTH_CONFIG))
@@ -18,7 +21,7 @@ OUT := $(abspath $(STITCH_BUILD))
 results = $(OUT)/$(1)/results/asap7/$($(1)_MODULE)/base
 LINK = $(OUT)/link
 
-.PHONY: all plan report sta link $(STITCH_RUNS)
+.PHONY: all plan report sta link $(STITCH_RUNS) $(addprefix layout-,$(STITCH_RUNS))
 
 all:
 	$(MAKE) -f syn/stitch.mk plan
@@ -63,3 +66,16 @@ report: sta
 	set -o pipefail; $(PYTHON) syn/report.py --top $(STITCH_TOP) --sta $(OUT)/sta \
 		--link $(LINK)/link.json --linked-cells $(LINK)/cells.txt \
 		--sta-time $(OUT)/sta_time.txt | tee $(OUT)/summary.txt
+
+# the whole flow on one run; a failed or timed-out flow is left to syn/layout.py to report
+$(addprefix layout-,$(STITCH_RUNS)): layout-%:
+	mkdir -p $(OUT)/$*
+	echo "$$(git rev-parse --short HEAD)$$(git status --porcelain -- rtl syn | grep -q . && \
+		echo ' with local changes')" > $(OUT)/$*/flow_tree.txt
+	/usr/bin/time -v -o $(OUT)/$*/flow_time.txt timeout $(PNR_TIMEOUT) $(FLOW) \
+		WORK_HOME=$(OUT)/$* DESIGN_NAME=$($*_MODULE) VERILOG_TOP_PARAMS="$($*_PARAMS)" \
+		SDC_FILE=$(abspath syn/pnr.sdc) NUM_CORES=$(PNR_CORES) > $(OUT)/$*/flow.log 2>&1 || true
+	# a rerun that finds the layout up to date keeps the time and tree of the run that made it
+	final=$(OUT)/$*/results/asap7/$($*_MODULE)/base/6_final.odb; \
+	if [ ! -e $$final ] || [ ! -e $(OUT)/$*/time.txt ] || [ $$final -nt $(OUT)/$*/time.txt ]; then \
+		cp $(OUT)/$*/flow_time.txt $(OUT)/$*/time.txt; cp $(OUT)/$*/flow_tree.txt $(OUT)/$*/tree.txt; fi

@@ -42,11 +42,11 @@ Dieburg-LDPC is a 3GPP NR (TS 38.212) LDPC codec instance for a 5G base-station 
 | `doc/` | Interface specification, architecture, design review, test plan |
 | `sw/include/dlp_regs.h` | Register and descriptor layout for software |
 | `scripts/` | Table and schedule generators, check runner, mutant runner, efficiency and accuracy studies |
-| `syn/` | Yosys elaboration script, and the OpenROAD flow configuration, constraints, unit planner, netlist linker and report script of `make synth` |
+| `syn/` | Yosys elaboration script, and the OpenROAD flow configuration, constraints, unit planner, netlist linker and report scripts of `make synth` and `make pnr` |
 
 ## Building and testing
 
-The test command is `bash .ci/run`. It installs the Python packages it uses (NumPy, py3gpp 0.6.0, pytest), then runs `make lint`, `make test`, `make elab`, `make mutants-ci`, `make formal` and `make coverage`, and closes with a line `N passed, N failed`. The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, and Python 3.11. `make synth` needs the OpenROAD flow scripts (`FLOW_HOME`) and runs outside CI.
+The test command is `bash .ci/run`. It installs the Python packages it uses (NumPy, py3gpp 0.6.0, pytest), then runs `make lint`, `make test`, `make elab`, `make mutants-ci`, `make formal` and `make coverage`, and closes with a line `N passed, N failed`. The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, and Python 3.11. `make synth` and `make pnr` need the OpenROAD flow scripts (`FLOW_HOME`) and run outside CI.
 
 | Target | Function |
 |---|---|
@@ -60,6 +60,7 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | `make synth` | ORFS synthesis of the 384-lane instance unit by unit, the unit netlists linked into one and timed at the slow corner |
 | `make synth-flat` | The same instance synthesized in one ORFS run, the reference for the mapping of each unit |
 | `make synth-unit UNIT=<unit>` | One unit alone, its ports constrained to 30 % of the period each |
+| `make pnr UNIT=<run>` | Layout of one unit in ASAP7 through detailed routing, timed after routing at both corners; `make pnr` lays out every unit that fits one run, one after another |
 | `make model-vectors TEST=<t> SEED=<s>` | Writes one vector set into `build/vectors` |
 
 ## Measured results

@@ -23,7 +23,12 @@ Both print the same summary: the cells and area of every unit, the macros by typ
 | `link.py` | Links the top netlist with the unit netlists |
 | `link.tcl` | OpenROAD script that loads the linked netlist and counts its cells |
 | `sta.tcl` | OpenROAD script of the slow-corner timing run |
-| `report.py` | Reads the reports and prints the summary |
+| `report.py` | Reads the synthesis and timing reports and prints the summary of `make synth` |
+| `reports.py` | Readers of the flow's reports, shared by `report.py` and `layout.py` |
+| `pnr.sdc` | Clock, port delays and reset of `make pnr` |
+| `pnr_cts.tcl` | Flow hook before CTS that starts timing the reset |
+| `pnr_report.tcl` | Flow hook after the final report that writes the endpoint, area and cell reports of `make pnr` |
+| `layout.py` | Reads the layout reports and prints the summary of `make pnr` |
 | `sim/` | Simulation models of the register-file macros, to run the testbench over the macro mapping |
 | `elab.tcl` | Structural checks of `make elab` (not part of synthesis) |
 
@@ -120,6 +125,45 @@ A unit port faces another unit of the instance, which usually drives the port fr
 | `dlp_enc` | 524,429 | 82,370 um2 | 18 `fakeregfile_128x64`, 26 `fakeregfile_32x46` | +1,040 ps from port to port, +1,743 ps from flop to flop | none | 33 to 45 min, 1.6 GiB | `make synth-unit UNIT=dlp_enc` |
 
 Two runs of the flow on the same sources took 33 and 45 minutes on a shared machine. The timing run after the flow took another 16 minutes and 2.8 GiB on the `dlp_enc` netlist.
+
+## Layout
+
+`make pnr UNIT=<run>` takes one run of the plan of `make synth` through the whole ORFS flow on the ASAP7 platform: synthesis, floorplan, macro placement, placement, CTS, global and detailed routing, and the final report on parasitics extracted by OpenRCX. The run names and parameters are those of `plan.py` (`dlp_shift_WIDTH1` is the 1-bit shifter), but nothing is black-boxed, so a run holds every unit below it. `make pnr` without `UNIT` lays out the runs of `PNR_UNITS` one after another and prints one summary of all of them. A run writes into `build/pnr/<run>/` in the ORFS layout, with the flow log, the output of `time -v` and the commit of the tree beside it. The target needs `FLOW_HOME` and is not part of CI.
+
+```
+make pnr UNIT=dlp_axi                                 # into build/pnr/dlp_axi
+make pnr                                              # every run of PNR_UNITS, one at a time
+make pnr UNIT=dlp_harq PNR_CORES=2 PNR_TIMEOUT=2h
+```
+
+The flow takes about 18 GB for 60,000 cells, so `PNR_UNITS` holds the kept units below that size. The larger ones are listed with their reasons under the results.
+
+| Setting (layout block of `config.mk`) | Value |
+|---|---|
+| Core | 40 % utilization, aspect ratio 1, 2 um margin |
+| Placement density | 0.60 |
+| Macros | placed by the flow with a 2 um halo, their M4 power pins tied to the M5 stripes by the platform's macro grid |
+| Timing repair | every failing endpoint after CTS and after global routing (`TNS_END_PERCENT` 100), no last-gasp pass |
+| Corners | WC (RVT SS, 0.63 V, 100 C) and BC (RVT FF, 0.77 V, 0 C), both seen by every repair |
+| Threads and time limit | 4 (`PNR_CORES`) and 3 h (`PNR_TIMEOUT`) |
+| Hooks | `pnr_cts.tcl` before CTS, `pnr_report.tcl` after the final report |
+
+### Constraints
+
+| Item (`pnr.sdc`) | Value |
+|---|---|
+| Clock `clk` on `clk_i` | 3,125 ps, ideal until CTS and propagated from then on |
+| Clock uncertainty | 50 ps for setup, 20 ps for hold |
+| Input delay, every input and `rst_ni` | 937.5 ps maximum (30 % of the period), 20 ps minimum |
+| Output delay, every output | 937.5 ps maximum, -20 ps minimum |
+| Input driver and output load | `BUFx2_ASAP7_75t_R` and 4 fF |
+| Reset `rst_ni` | false path until CTS, then timed, with recovery and removal checks at the flops |
+
+The maximum port delays are those of `unit.sdc`. The minimum input delay is the earliest a neighbouring flop can change its output, and the minimum output delay makes the unit hold its outputs 20 ps past the edge for a neighbour that registers them without logic in between. Before CTS the placement repair buffers the reset net for slew but does not time it, because recovery and removal against an ideal clock mean little. `pnr_cts.tcl` removes the false path before CTS, so the repairs at CTS and after global routing see these checks, and the summary counts the reset pins among the setup and hold endpoints.
+
+### Summary
+
+`pnr_report.tcl` runs in the flow's final step, after extraction, and writes into `reports/asap7/<module>/base/layout/` every setup endpoint at WC and every hold endpoint at BC in the end format of `report_checks`, the five worst paths of each, and the die and core area, utilization, cells and macros by type. `layout.py` reads these reports, the router's violation report (checked against the router's last count in the route log), the antenna check after routing, `time.txt` and `tree.txt`. It prints for every run the setup WNS and TNS at WC, the hold WNS and TNS at BC, the failing endpoints, the DRC and antenna counts, the areas, cells and macros, the run time and the peak memory, and closes with one line per run. A run fails when a report or one of its figures is missing, when a line cannot be read, or when the flow exited with an error or ran past `PNR_TIMEOUT`.
 
 ## RAM macros
 
