@@ -99,7 +99,9 @@ def read_run(run):
     return {"tree": tree, "elapsed": elapsed, "peak": resident / 1048576, "drc": drc,
             "antenna": antenna, "figures": figures, "macros": macros,
             "setup": timing(reports / "layout" / "setup_WC.txt"),
-            "hold": timing(reports / "layout" / "hold_BC.txt")}
+            "hold": timing(reports / "layout" / "hold_BC.txt"),
+            "setup_fast": timing(reports / "layout" / "setup_BC.txt"),
+            "hold_slow": timing(reports / "layout" / "hold_WC.txt")}
 
 
 def slack_pair(check):
@@ -109,7 +111,8 @@ def slack_pair(check):
 def print_run(name, run):
     figures = run["figures"]
     print(f"{name}, tree {run['tree']}")
-    for label, check in (("setup at WC", run["setup"]), ("hold at BC", run["hold"])):
+    for label, check in (("setup at WC", run["setup"]), ("hold at BC", run["hold"]),
+                         ("setup at BC", run["setup_fast"]), ("hold at WC", run["hold_slow"])):
         print(f"  {label}: WNS {check['wns']:+.1f} ps, TNS {check['tns']:.1f} ps, "
               f"{check['failing']} of {check['endpoints']} endpoints failing")
     print(f"  DRC violations {run['drc']}, antenna violations {run['antenna']['net']} nets "

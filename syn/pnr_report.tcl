@@ -1,11 +1,13 @@
 set reports $::env(REPORTS_DIR)/layout
 file mkdir $reports
 
-# every endpoint, setup at the slow corner and hold at the fast one
-report_checks -path_delay max -scenes WC -group_path_count 1000000 -endpoint_path_count 1 \
-  -format end -digits 1 -no_line_splits > $reports/setup_WC.txt
-report_checks -path_delay min -scenes BC -group_path_count 1000000 -endpoint_path_count 1 \
-  -format end -digits 1 -no_line_splits > $reports/hold_BC.txt
+# every endpoint at both corners
+foreach {check delay} {setup max hold min} {
+  foreach corner {WC BC} {
+    report_checks -path_delay $delay -scenes $corner -group_path_count 1000000 \
+      -endpoint_path_count 1 -format end -digits 1 -no_line_splits > $reports/${check}_$corner.txt
+  }
+}
 report_checks -path_delay max -scenes WC -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout} -digits 1 > $reports/setup_WC_paths.txt
 report_checks -path_delay min -scenes BC -group_path_count 5 -endpoint_path_count 1 \

@@ -163,7 +163,7 @@ The maximum port delays are those of `unit.sdc`. The minimum input delay is the 
 
 ### Summary
 
-`pnr_report.tcl` runs in the flow's final step, after extraction, and writes into `reports/asap7/<module>/base/layout/` every setup endpoint at WC and every hold endpoint at BC in the end format of `report_checks`, the five worst paths of each, and the die and core area, utilization, cells and macros by type. `layout.py` reads these reports, the router's violation report (checked against the router's last count in the route log), the antenna check after routing, `time.txt` and `tree.txt`. It prints for every run the setup WNS and TNS at WC, the hold WNS and TNS at BC, the failing endpoints, the DRC and antenna counts, the areas, cells and macros, the run time and the peak memory, and closes with one line per run. A run fails when a report or one of its figures is missing, when a line cannot be read, or when the flow exited with an error or ran past `PNR_TIMEOUT`.
+`pnr_report.tcl` runs in the flow's final step, after extraction, and writes into `reports/asap7/<module>/base/layout/` every setup and hold endpoint at both corners in the end format of `report_checks`, the five worst paths of setup at WC and hold at BC, and the die and core area, utilization, cells and macros by type. `layout.py` reads these reports, the router's violation report (checked against the router's last count in the route log), the antenna check after routing, `time.txt` and `tree.txt`. It prints for every run the setup WNS and TNS at WC, the hold WNS and TNS at BC, the same figures for the other two checks, the failing endpoints, the DRC and antenna counts, the areas, cells and macros, the run time and the peak memory, and closes with one line per run. A run fails when a report or one of its figures is missing, when a line cannot be read, or when the flow exited with an error or ran past `PNR_TIMEOUT`.
 
 ## RAM macros
 
