@@ -4,7 +4,7 @@ TB_BIN := $(TB_BUILD)/obj/Vtb_top
 TB_CASES := dv/tests/cases
 TB_LIST := rtl/dlp_top.f
 TB_JOBS ?= 4
-VECTOR_DIR ?= build/vectors
+VECTOR_DIR ?= $(BUILD)/vectors
 TB_MODEL_SOURCES := $(wildcard dv/model/dlp_model/*.py)
 
 # top-level tests in the order of bring-up

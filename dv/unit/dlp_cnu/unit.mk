@@ -1,6 +1,6 @@
 UNIT_TESTS += unit-dlp_cnu
 
-CNU_BUILD := build/core/unit/dlp_cnu
+CNU_BUILD := $(BUILD)/core/unit/dlp_cnu
 CNU_SEED ?= $(or $(SEED),1)
 CNU_SOURCES := rtl/pkg/dlp_pkg.sv rtl/core/dlp_cnu_lane.sv rtl/core/dlp_cnu.sv \
 	rtl/checkers/dlp_cnu_chk.sv dv/unit/dlp_cnu/dlp_cnu_tb.sv

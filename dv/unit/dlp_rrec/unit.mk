@@ -1,6 +1,6 @@
 UNIT_TESTS += unit-dlp_rrec
 
-RREC_BUILD := build/front/unit/dlp_rrec
+RREC_BUILD := $(BUILD)/front/unit/dlp_rrec
 RREC_SEED ?= $(or $(SEED),1)
 RREC_SOURCES := $(shell cat rtl/front/dlp_front.f) dv/unit/dlp_rrec/dlp_rrec_tb.sv
 RREC_VFLAGS := --binary --timing --assert -j 3 -Wno-fatal --x-assign unique --x-initial unique \

@@ -1,7 +1,7 @@
 UNIT_TESTS += unit-dlp_sched
 EFFICIENCY_TARGETS += efficiency-dlp_sched
 
-SCHED_BUILD := build/core/unit/dlp_sched
+SCHED_BUILD := $(BUILD)/core/unit/dlp_sched
 SCHED_SEED ?= $(or $(SEED),1)
 SCHED_SOURCES := $(shell cat rtl/core/dlp_core.f) dv/unit/dlp_sched/dlp_sched_tb.sv
 SCHED_VFLAGS := --binary --timing --assert -j 3 -Wno-fatal --x-assign unique --x-initial unique \

@@ -1,6 +1,6 @@
 UNIT_TESTS += unit-dlp_shift
 
-SHIFT_BUILD := build/core/unit/dlp_shift
+SHIFT_BUILD := $(BUILD)/core/unit/dlp_shift
 SHIFT_SEED ?= $(or $(SEED),1)
 SHIFT_VFLAGS := --binary --timing --assert -j 4 -Wno-fatal --x-assign unique --x-initial unique \
 	--top-module dlp_shift_tb -f rtl/core/dlp_shift.f dv/unit/dlp_shift/dlp_shift_tb.sv
