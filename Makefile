@@ -142,13 +142,11 @@ pnr:
 	set -o pipefail; $(PYTHON) syn/layout.py $(addprefix $(PNR_BUILD)/,$(PNR_RUNS)) \
 		| tee $(PNR_BUILD)/summary$(if $(UNIT),_$(UNIT)).txt
 
-# line, branch and cover-point coverage of every unit bench and top-level test, built in a
-# private copy of the tree; COVERAGE_REV=<rev> measures a commit instead of the working tree
-COVERAGE_REV ?=
-
+# the checks of make test on builds with line and user coverage in $(BUILD)/coverage, and the
+# coverage of the RTL and the cover points over them
 .PHONY: coverage
 coverage:
-	$(PYTHON) scripts/coverage.py run --seed "$(SEED)" --rev "$(COVERAGE_REV)"
+	$(PYTHON) scripts/coverage.py --units "$(UNIT_TESTS)" --tb-tests "$(TB_TESTS)" --seed "$(SEED)"
 
 # SymbiYosys proofs of the job queue and the sequencer at reduced sizes, one line per property
 .PHONY: formal

@@ -204,6 +204,6 @@ A code review of the landed decode path found the following.
    * - 27
      - The checks ran one after another and took 18 minutes.
      - minor
-     - ``make test`` spreads its checks over the usable cores, and the mutants run beside it.
+     - CI starts its stages together, and the runs of ``make coverage`` are its test stage, so no test runs twice.
      - ``bash .ci/run``
      - see the README

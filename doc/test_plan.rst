@@ -17,6 +17,8 @@ The testbench is built once into ``build/tb`` and selects the test at run time, 
 
 ``make test`` runs every test in ``TOP_TESTS`` (``dv/tb/tb.mk``) at ``SEED`` (default 1). A test listed in ``dv/known_failing.txt`` is still run and reported as a known failure, and it does not fail the target. The vectors of a test are made again whenever its scenario or the model changes. Each run writes its log to ``build/tb/logs/<test>_s<seed>.log``, and a failing run appends its first errors to ``build/failures_tb.txt``.
 
+The checks run as many at a time as there are usable cores, each with its log in ``build/test``. The top-level testbench is built first, with ``TB_JOBS`` compile jobs (the number of usable cores unless it is set), and the vectors of every test are made while it compiles. The unit benches build beside it, as many at once as the free memory holds at 1.5 GB each. A build or run that takes longer than an hour fails as a time-out.
+
 The simulation starts from random state (``--x-assign unique --x-initial unique`` at build, ``+verilator+rand+reset+2`` at run) with assertions enabled. A test passes when the log ends with ``TEST PASSED`` and no check has failed.
 
 Testbench
@@ -487,32 +489,7 @@ The scoreboard reports, for every high-ring job, the cycles from its doorbell (o
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL and the cover points of the test plan over every unit bench and every top-level test that ``make test`` runs. It copies the tree into ``build/coverage/tree`` and builds every bench there with ``--coverage-line --coverage-user``, through a ``verilator`` wrapper that also gives each run its own data file. The runs use ``SEED`` as ``make test`` does. ``verilator_coverage`` merges the data files into ``build/coverage/merged.dat``, and ``scripts/coverage.py`` reports every file of ``rtl/dlp_top.f`` and the totals. The missed lines and arms are written with their source to ``build/coverage/holes.txt``, and the report itself to ``build/coverage/report.txt``.
-
-.. code-block:: text
-
-    make coverage                        # the working tree
-    make coverage COVERAGE_REV=HEAD      # a commit, unpacked with git archive
-    python3 scripts/coverage.py report   # the report again from the data in place
-
-.. list-table::
-   :header-rows: 1
-
-   * - Variable
-     - Default
-     - Meaning
-   * - ``COVERAGE_REV``
-     - none
-     - Git revision to measure instead of the working tree
-   * - ``COVERAGE_BUILDS``
-     - cores / 4
-     - C++ builds that run at once
-   * - ``TB_JOBS``
-     - that of each bench
-     - Compile jobs of every build
-   * - ``CHECK_JOBS``
-     - cores
-     - Runs at once
+``make coverage`` runs every check of ``make test`` again on builds with ``--coverage-line --coverage-user`` in ``build/coverage``, and measures line and branch coverage of the RTL and the cover points of the test plan over the unit benches and top-level tests. A ``verilator`` wrapper adds the two options and gives each run of a bench its own data file. The runs use ``SEED`` and report their results as ``make test`` does, and in CI they are the test stage, so that no test runs twice. ``verilator_coverage`` merges the data files into ``build/coverage/merged.dat``, and ``scripts/coverage.py`` reports every file of ``rtl/dlp_top.f`` and the totals. The missed lines and arms are written with their source to ``build/coverage/holes.txt``, and the report itself to ``build/coverage/report.txt``.
 
 A line is any source line in a block that Verilator instruments, and it is hit when its block ran. A branch is one arm of an ``if`` (including the implicit ``else``), of a ``case`` or of a ``?:``. The target is 90 % of the lines and 90 % of the branches in total. ``make coverage`` fails when a total is below the target, when a cover point is missed, when a run fails or leaves no data file, and when an exclusion matches nothing or covers code that ran. A test listed in ``dv/known_failing.txt`` is reported as a known failure, and whatever data it wrote is merged.
 
@@ -613,7 +590,7 @@ Branch arms are excluded by arm exclusions in ``dv/coverage/exclusions.txt`` bec
 
 The ring index wrap, two error-log pushes in one cycle with fewer than two free entries, a ``dlp_out`` flush request that waits and a ``dlp_out`` record request that waits were reached by ``ring_wrap``, ``err_log_burst``, ``out_backpressure`` and ``out_record_wait``.
 
-On a shared machine of eight cores, with one C++ build at a time (``COVERAGE_BUILDS=1``, ``TB_JOBS=2``) and three runs at once, a run from an empty build folder took 20 minutes with the 45 top-level tests of the time. The top-level build took 8.5 minutes of it, and the tests about 10 CPU-minutes together. The run above rebuilt only the top-level testbench and took 11 minutes.
+``TB_JOBS=3 taskset -c 5,6,7 make coverage`` took 17 minutes from an empty build folder, on three cores that other work kept busy at a load average of about 30 on the eight cores of the machine. It used 37 CPU-minutes. The top-level build took 12.8 minutes of it, ``unit-dlp_sched`` with its two models 10 minutes, and the 65 top-level tests 2 to 16 seconds each.
 
 Formal proofs
 -------------

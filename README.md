@@ -46,7 +46,7 @@ Dieburg-LDPC is a 3GPP NR (TS 38.212) LDPC codec instance for a 5G base-station 
 
 ## Building and testing
 
-The test command is `bash .ci/run`. It installs the Python packages it uses (NumPy, py3gpp 0.6.0, pytest), then runs `make lint`, `make test`, `make elab`, `make mutants-ci`, `make formal` and `make coverage`, and closes with a line `N passed, N failed`. The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, and Python 3.11. `make synth` and `make pnr` need the OpenROAD flow scripts (`FLOW_HOME`) and run outside CI.
+The test command is `bash .ci/run`. It installs the Python packages it uses (NumPy, py3gpp 0.6.0, pytest) and starts `make lint`, `make elab`, `make formal`, `make coverage` and `make mutants-ci` together, each with its own log. It prints the logs in turn and closes with a line `N passed, N failed`. In CI the runs of `make coverage` are also the test stage. It runs every check of `make test` on builds with coverage and counts their results as `make test` does, so no test runs twice. On fewer than six cores the mutants start once coverage is done. The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, and Python 3.11. `make synth` and `make pnr` need the OpenROAD flow scripts (`FLOW_HOME`) and run outside CI.
 
 | Target | Function |
 |---|---|
@@ -55,7 +55,7 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | `make elab` | Yosys reads the design and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make mutants-ci` | Every row of `dv/mutants/mutants.tsv` against its named test, on one copy of the tree in which a run-time selector turns each row on; `make mutants IDS=m05` runs chosen rows |
 | `make formal` | SymbiYosys proofs of the job queue and the sequencer at reduced sizes |
-| `make coverage` | Line and branch coverage of the RTL over every bench and top-level test, and the test plan's cover points |
+| `make coverage` | The checks of `make test` on builds with coverage, the line and branch coverage of the RTL over them, and the test plan's cover points |
 | `make efficiency` | Decoder cycles per iteration for every lifting size of both base graphs against the target |
 | `make synth` | ORFS synthesis of the 384-lane instance unit by unit, the unit netlists linked into one and timed at the slow corner |
 | `make synth-flat` | The same instance synthesized in one ORFS run, the reference for the mapping of each unit |
@@ -98,7 +98,7 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 
 | Issue | Reason |
 |---|---|
-| The test command takes longer than ten minutes | A clean clone's `bash .ci/run` took about 25 minutes on eight cores shared with other work. The coverage and mutant stages each build their own testbench, and coverage runs every test again with instrumentation. |
+| The test command takes longer than ten minutes | Most of the time goes into the two builds of the 384-lane testbench, one with coverage for the tests and one with the mutant selectors, and into the mutant runs beside them. No test runs twice. |
 | `make pnr` does not exist | No layout has been run, so routing, hold and the slow and fast corners after placement are not measured. `make synth` times the netlist with ideal wires, so its +98.8 ps on the AXI read-address ready is a lower bound on the delays after layout. Each unit is mapped with its ports taken as ideal, so a path that crosses units can come out of synthesis slower than its logic depth suggests. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
