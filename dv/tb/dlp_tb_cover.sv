@@ -47,6 +47,23 @@ module dlp_tb_cover
   } reg_event_e;
 
   typedef enum int {
+    CORNER_RV3_WRAP,
+    CORNER_FILLER_SPAN,
+    CORNER_E_OVER_NCB,
+    CORNER_HARQ_SATURATED,
+    CORNER_PREEMPT_LAST_LAYER
+  } corner_e;
+
+  localparam int unsigned CORNERS = 5;
+  localparam string CORNER_NAME[CORNERS] = '{
+      "rv3_wrap",
+      "filler_in_span",
+      "e_over_ncb",
+      "harq_saturated_fourth",
+      "preempt_last_layer"
+  };
+
+  typedef enum int {
     CHECK_Z,
     CHECK_QM,
     CHECK_MAX_IT,
@@ -172,6 +189,26 @@ module dlp_tb_cover
   assign decide_valid = tb_top.u_dut.u_core.term_sched_decide_valid;
   assign decide_ctx = tb_top.u_dut.u_core.term_sched_decide_ctx;
 
+  // first read of every layer, as the termination unit sees it
+  logic layer_read_valid;
+  logic layer_read_first;
+  logic layer_read_ctx;
+
+  assign layer_read_valid = tb_top.u_dut.u_core.sched_term_rd_valid_s3;
+  assign layer_read_first = tb_top.u_dut.u_core.sched_term_rd_first_s3;
+  assign layer_read_ctx   = tb_top.u_dut.u_core.sched_term_rd_ctx_s3;
+
+  // copy stage of the encoder, with the phase encoding of its formal harness (2 wait, 3 extension)
+  logic [1:0]      copy_start;
+  logic [1:0]      copy_busy;
+  logic [1:0][1:0] copy_phase;
+  logic [1:0]      copy_ready;
+
+  assign copy_start = tb_top.u_dut.u_enc.u_rate.u_copy.start_valid_i;
+  assign copy_busy  = tb_top.u_dut.u_enc.u_rate.u_copy.busy_o;
+  assign copy_phase = tb_top.u_dut.u_enc.u_rate.u_copy.phase_q;
+  assign copy_ready = tb_top.u_dut.u_enc.u_rate.u_copy.ctx_ready;
+
   covergroup cg_code with function sample (
       bit bg,
       int unsigned ils,
@@ -215,6 +252,18 @@ module dlp_tb_cover
       bins k0_in_span = {1}; bins span_from_below = {2}; bins span_after_wrap = {3};
     }
     x_repeat_combine: cross cp_repeat, cp_combine;
+  endgroup
+
+  covergroup cg_corner with function sample (bit bg, corner_e corner);
+    cp_bg: coverpoint bg {bins bg1 = {0}; bins bg2 = {1};}
+    cp_corner: coverpoint corner {
+      bins rv3_wrap = {CORNER_RV3_WRAP};
+      bins filler_in_span = {CORNER_FILLER_SPAN};
+      bins e_over_ncb = {CORNER_E_OVER_NCB};
+      bins harq_saturated_fourth = {CORNER_HARQ_SATURATED};
+      bins preempt_last_layer = {CORNER_PREEMPT_LAST_LAYER};
+    }
+    x_bg_corner: cross cp_bg, cp_corner;
   endgroup
 
   covergroup cg_result with function sample (
@@ -281,6 +330,18 @@ module dlp_tb_cover
     x_rv_ncb: cross cp_rv, cp_ncb;
   endgroup
 
+  covergroup cg_enc_rate with function sample (
+      bit bg, int unsigned rv, bit limited, int unsigned qm
+  );
+    cp_bg: coverpoint bg {bins bg1 = {0}; bins bg2 = {1};}
+    cp_rv: coverpoint rv {bins rv[] = {[0 : 3]};}
+    cp_ncb: coverpoint limited {bins full = {0}; bins limited = {1};}
+    cp_qm: coverpoint qm {
+      bins qm1 = {1}; bins qm2 = {2}; bins qm4 = {4}; bins qm6 = {6}; bins qm8 = {8};
+    }
+    x_bg_rv_ncb_qm: cross cp_bg, cp_rv, cp_ncb, cp_qm;
+  endgroup
+
   covergroup cg_enc_job with function sample (
       bit done_ok, bit not_covered, int unsigned abort_class, bit axi_error
   );
@@ -295,6 +356,8 @@ module dlp_tb_cover
       bins hi_beside_lo_encode = {0};
       bins lo_decode_beside_encode = {1};
       bins hi_decode_beside_encode = {2};
+      bins lo_copy_wait_held = {3};
+      bins lo_copy_extension_held = {4};
     }
   endgroup
 
@@ -364,10 +427,12 @@ module dlp_tb_cover
 
   cg_code                 cov_code = new();
   cg_rate                 cov_rate = new();
+  cg_corner               cov_corner = new();
   cg_result               cov_result = new();
   cg_job                  cov_job = new();
   cg_check                cov_check = new();
   cg_enc                  cov_enc = new();
+  cg_enc_rate             cov_enc_rate = new();
   cg_enc_job              cov_enc_job = new();
   cg_enc_flow             cov_enc_flow = new();
   cg_preempt              cov_preempt = new();
@@ -377,9 +442,9 @@ module dlp_tb_cover
   cg_errlog               cov_errlog = new();
 
   // transfers in flight and what they carried
-  burst_t                 rd_q                 [  IDS]                     [$];
-  burst_t                 wr_q                 [    $];
-  int unsigned            rd_beat              [  IDS];
+  burst_t                 rd_q                 [    IDS]                   [$];
+  burst_t                 wr_q                 [      $];
+  int unsigned            rd_beat              [    IDS];
   int unsigned            wr_beat;
   longint unsigned        rd_order;
   bit                     rd_waiting           [longint unsigned];
@@ -387,14 +452,15 @@ module dlp_tb_cover
   bit                     r_open;
   dlp_desc_t              desc_at              [logic              [31:0]];
   bit                     fetch_failed         [logic              [31:0]];
-  bit                     harq_written         [logic              [31:0]];
+  int unsigned            harq_written         [logic              [31:0]];
+  bit                     harq_bg              [logic              [31:0]];
   bit                     started              [logic              [31:0]];
-  int unsigned            enc_open             [RINGS];
+  int unsigned            enc_open             [  RINGS];
 
   // ring registers as written over APB
-  logic            [31:0] ring_base            [RINGS];
-  int unsigned            ring_size            [RINGS];
-  int unsigned            pending              [RINGS];
+  logic            [31:0] ring_base            [  RINGS];
+  int unsigned            ring_size            [  RINGS];
+  int unsigned            pending              [  RINGS];
   bit                     released;
   logic            [ 2:0] irq_q;
 
@@ -402,12 +468,25 @@ module dlp_tb_cover
   bit                     lo_active;
   int unsigned            lo_iterations;
   int unsigned            lo_cap;
+  int unsigned            lo_layers;
+  int unsigned            lo_rows;
+  bit                     lo_bg;
+
+  // hits of the corner cases and of the held copy, printed at the end
+  int unsigned            corner_hits          [CORNERS]                   [2];
+  int unsigned            copy_held            [      2];
+  bit                     trace;
 
   initial begin
     rd_order = 0;
     released = 1'b0;
     irq_q = '0;
     lo_active = 1'b0;
+    trace = $test$plusargs("TRACE_COVER");
+    copy_held = '{0, 0};
+    for (int corner = 0; corner < CORNERS; corner++) begin
+      corner_hits[corner] = '{0, 0};
+    end
     for (int ring = 0; ring < RINGS; ring++) begin
       ring_base[ring] = '0;
       ring_size[ring] = 0;
@@ -423,6 +502,14 @@ module dlp_tb_cover
       end
     end
     return -1;
+  endfunction
+
+  function automatic void sample_corner(input bit bg, input corner_e corner);
+    cov_corner.sample(bg, corner);
+    corner_hits[corner][bg]++;
+    if (trace) begin
+      $display("TB_INFO cover %0t %s bg%0d", $time, CORNER_NAME[corner], int'(bg) + 1);
+    end
   endfunction
 
   // code-block quantities of the specification
@@ -525,6 +612,21 @@ module dlp_tb_cover
     end
   endfunction
 
+  // positions a span from k0 takes before it wraps at Ncb, fillers skipped
+  function automatic int unsigned before_wrap(input dlp_desc_t desc, input int unsigned k0);
+    int unsigned ncb;
+    int unsigned first;
+    int unsigned last;
+    int unsigned low;
+    int unsigned high;
+    ncb   = buffer_bits(desc);
+    first = int'(desc.kp) - 2 * int'(desc.z);
+    last  = info_bits(desc) - 2 * int'(desc.z);
+    low   = k0 > first ? k0 : first;
+    high  = ncb < last ? ncb : last;
+    return ncb - k0 - (high > low ? high - low : 0);
+  endfunction
+
   // parameters of a decode that ran, per job and per code block
   function automatic void sample_code(input dlp_desc_t desc);
     int unsigned k0;
@@ -562,6 +664,15 @@ module dlp_tb_cover
         end
       end
       cov_rate.sample(repeat_class, desc.harq_combine, filler_class);
+      if (desc.rv == 2'd3 && desc.ncb != '0 && e > before_wrap(desc, k0)) begin
+        sample_corner(desc.bg, CORNER_RV3_WRAP);
+      end
+      if (filler_class != 0) begin
+        sample_corner(desc.bg, CORNER_FILLER_SPAN);
+      end
+      if (e > ncb) begin
+        sample_corner(desc.bg, CORNER_E_OVER_NCB);
+      end
     end
   endfunction
 
@@ -585,6 +696,14 @@ module dlp_tb_cover
     cov_enc.sample(desc.bg, set_index(int'(desc.z)), int'(desc.qm), int'(desc.rv), desc.ncb != '0,
                    int'(desc.c), crc, repeats(desc), first != last && k0 >= first && k0 < last,
                    desc.src_addr[5:0] != '0, desc.out_addr[5:0] != '0, desc.fence, ring == 1);
+    cov_enc_rate.sample(desc.bg, int'(desc.rv), desc.ncb != '0, int'(desc.qm));
+  endfunction
+
+  function automatic int unsigned task_ncb(input dlp_cb_task_t cb_task);
+    if (cb_task.ncb != '0) begin
+      return int'(cb_task.ncb);
+    end
+    return cb_task.bg ? 50 * int'(cb_task.z) : 66 * int'(cb_task.z);
   endfunction
 
   function automatic void sample_record(input logic [31:0] slot, input dlp_job_rec_t rec);
@@ -718,7 +837,17 @@ module dlp_tb_cover
         if (wr_q[0].id == ID_REC) begin
           sample_record(addr, dlp_job_rec_t'(wdata));
         end else if (wr_q[0].id == ID_HARQ_WR[0] || wr_q[0].id == ID_HARQ_WR[1]) begin
-          harq_written[addr] = 1'b1;
+          if (harq_written.exists(addr) && harq_written[addr] >= 3 && harq_bg.exists(addr)) begin
+            bit saturated;
+            saturated = 1'b0;
+            for (int b = 0; b < BEAT_BYTES; b++) begin
+              saturated |= wdata[8*b+:8] inside {8'h7F, 8'h80, 8'h81};
+            end
+            if (saturated) begin
+              sample_corner(harq_bg[addr], CORNER_HARQ_SATURATED);
+            end
+          end
+          harq_written[addr] = harq_written.exists(addr) ? harq_written[addr] + 1 : 1;
         end
         wr_beat++;
         if (wr_beat == wr_q[0].beats) begin
@@ -750,6 +879,11 @@ module dlp_tb_cover
       for (int ring = 0; ring < RINGS; ring++) begin
         if (task_valid[ring] && task_ready[ring]) begin
           started[ring_base[ring]+32'(int'(task_info[ring].slot)*BEAT_BYTES)] = 1'b1;
+          if (task_info[ring].harq_write) begin
+            for (int unsigned beat = 0; beat * BEAT_BYTES < task_ncb(task_info[ring]); beat++) begin
+              harq_bg[task_info[ring].harq_out_addr+32'(beat*BEAT_BYTES)] = task_info[ring].bg;
+            end
+          end
           if (enc_open[ring] != 0) begin
             cov_enc_flow.sample(ring == 1 ? 2 : 1);
           end
@@ -780,9 +914,24 @@ module dlp_tb_cover
     end else begin
       if (ctx_start[PRIO_HI] && lo_active && lo_iterations < lo_cap) begin
         cov_preempt.sample(lo_iterations + 1 == lo_cap ? 1 : 0);
+        // the normal decode has begun the last layer of its capped iteration and not decided it
+        if (lo_iterations + 1 == lo_cap && lo_layers == lo_cap * lo_rows) begin
+          sample_corner(lo_bg, CORNER_PREEMPT_LAST_LAYER);
+        end
+        if (trace) begin
+          $display("TB_INFO cover %0t hi start, lo iteration %0d of %0d, layer reads %0d", $time,
+                   lo_iterations, lo_cap, lo_layers);
+        end
+      end
+      if (layer_read_valid && layer_read_first && layer_read_ctx == 1'(PRIO_LO)) begin
+        lo_layers++;
       end
       if (decide_valid && decide_ctx == 1'(PRIO_LO)) begin
         lo_iterations++;
+        if (trace) begin
+          $display("TB_INFO cover %0t lo decision %0d of %0d, layer reads %0d", $time,
+                   lo_iterations, lo_cap, lo_layers);
+        end
       end
       if (ctx_done[PRIO_LO]) begin
         lo_active = 1'b0;
@@ -790,6 +939,12 @@ module dlp_tb_cover
       if (ctx_start[PRIO_LO]) begin
         lo_active = 1'b1;
         lo_iterations = 0;
+        lo_layers = 0;
+        lo_bg = ctx_task[PRIO_LO].bg;
+        lo_rows = ctx_task[PRIO_LO].bg ? dlp_bg_pkg::BG2_ROWS : dlp_bg_pkg::BG1_ROWS;
+        if (trace) begin
+          $display("TB_INFO cover %0t lo start", $time);
+        end
         lo_cap = ctx_task[PRIO_LO].cap < ctx_task[PRIO_LO].max_it ? int'(ctx_task[PRIO_LO].cap) :
             int'(ctx_task[PRIO_LO].max_it);
       end
@@ -810,6 +965,49 @@ module dlp_tb_cover
     desc_at.delete();
     fetch_failed.delete();
     harq_written.delete();
+    harq_bg.delete();
+  end
+
+  // a normal-ring copy held by a high-ring copy in its wait or extension phase
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (copy_ready[PRIO_HI] && copy_phase[PRIO_LO] == 2'd2) begin
+        cov_enc_flow.sample(3);
+        copy_held[0]++;
+      end
+      if (copy_ready[PRIO_HI] && copy_phase[PRIO_LO] == 2'd3) begin
+        cov_enc_flow.sample(4);
+        copy_held[1]++;
+      end
+      if (trace) begin
+        for (int ring = 0; ring < RINGS; ring++) begin
+          if (copy_start[ring]) begin
+            $display("TB_INFO cover %0t copy start ring %0d, lo phase %0d busy %b", $time, ring,
+                     copy_phase[PRIO_LO], copy_busy);
+          end
+        end
+        if (copy_busy[PRIO_LO] && copy_phase[PRIO_LO] >= 2'd2) begin
+          $display("TB_INFO cover %0t lo copy phase %0d, hi ready %b", $time, copy_phase[PRIO_LO],
+                   copy_ready[PRIO_HI]);
+        end
+      end
+    end
+  end
+
+  final begin
+    for (int corner = 0; corner < CORNERS; corner++) begin
+      for (int bg = 0; bg < 2; bg++) begin
+        if (corner_hits[corner][bg] != 0) begin
+          $display("TB_INFO cover %s bg%0d hit %0d times", CORNER_NAME[corner], bg + 1,
+                   corner_hits[corner][bg]);
+        end
+      end
+    end
+    if (copy_held[0] + copy_held[1] != 0) begin
+      $display(
+          "TB_INFO cover normal-ring copy held in its wait phase %0d and extension phase %0d cycles",
+          copy_held[0], copy_held[1]);
+    end
   end
 
   // registers, error log, interrupt outputs and doorbells

@@ -73,7 +73,11 @@ TOP_TESTS := \
 	abort_at_record \
 	ar_backpressure \
 	err_abort_apb \
-	out_record_wait
+	out_record_wait \
+	harq_sat4_bg1 \
+	enc_rate_cross \
+	preempt_last_layer \
+	enc_copy_wait
 
 TB_TESTS += $(TOP_TESTS)
 

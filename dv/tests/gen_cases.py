@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
-"""Write the scenarios of ring_wrap, err_log_burst, out_backpressure, enc_offer_wait, abort_at_record and
-ar_backpressure.
+"""Write the scenarios of ring_wrap, err_log_burst, out_backpressure, enc_offer_wait, abort_at_record,
+ar_backpressure, enc_rate_cross, preempt_last_layer and enc_copy_wait.
 
-usage: gen_cases.py [case ...]    (all six when none is named)
+usage: gen_cases.py [case ...]    (all of them when none is named)
 
 Each scenario is written to dv/tests/cases/<case>.json with a "generated_by" key naming this script.
 """
@@ -22,6 +22,18 @@ REJECT_OFFSET = 104
 FETCH_OFFSET = 75
 DROP_LAG = 4
 SWEEP = 8
+
+# at a memory latency of exactly 100 cycles, a normal-ring decode held to cap 2 and rung alone takes its
+# second decision 1,084 (base graph 1, Z = 24) and 788 (base graph 2, Z = 64) cycles after its doorbell,
+# and the high-ring decode of preempt_last_layer starts its context 334 cycles after its doorbell
+LAST_LAYER_DELAY = {1: 746, 2: 448}
+LAST_LAYER_SWEEP = 12
+
+# at the same latency, the ninth code block of the normal-ring encode of enc_copy_wait starts its copy
+# 2,399 cycles after the doorbell, and a high-ring encode hands its block to the copy stage 478 cycles
+# after its doorbell; the normal-ring copy is in its wait phase 7 cycles after its start
+COPY_START = 2399
+HI_COPY_DELAY = 478
 
 
 def address(value):
@@ -361,8 +373,77 @@ def ar_backpressure():
         "jobs": jobs, "aborts": sorted(aborts, key=lambda abort: abort["at"])}, ("jobs", "aborts"))
 
 
+def enc_rate_cross():
+    # per base graph: Z, A, a limited Ncb at K - 2Z and one between K - 2Z and N
+    codes = {1: (16, 200, (320, 700)), 2: (16, 96, (128, 500))}
+    jobs = []
+    for bg, (z, tbs, limits) in codes.items():
+        for rv in range(4):
+            for limited in (False, True):
+                for position, qm in enumerate((1, 2, 4, 6, 8)):
+                    index = len(jobs)
+                    ncb = limits[(rv + position) % 2] if limited else "full"
+                    jobs.append({"ring": "hi" if index % 2 else "lo", "op": "enc", "tag": 1 + index, "bg": bg,
+                                 "z": z, "tbs": tbs, "e": 480 if position % 2 else 1200, "rv": rv, "qm": qm,
+                                 "ncb": ncb, "budget": 20000, "src": address(0xC0000000 + index * 0x10000),
+                                 "out": address(0xD0000000 + index * 0x10000 + index % 7), "doorbell_at": 0})
+    jobs = [job for job in jobs if job["ring"] == "hi"] + [job for job in jobs if job["ring"] == "lo"]
+    write("enc_rate_cross", {"mem_latency": 200, "oms_offset": [2, 2], "rings": RINGS, "jobs": jobs, "aborts": []},
+          ("jobs",))
+
+
+def preempt_last_layer():
+    # each pair starts from an idle instance, so the high-ring start moves by one cycle per pair
+    lo, hi = [], []
+    at = 2000
+    for bg in (1, 2):
+        for delay in range(LAST_LAYER_DELAY[bg] - LAST_LAYER_SWEEP, LAST_LAYER_DELAY[bg] + LAST_LAYER_SWEEP + 1):
+            index = len(lo)
+            job = {"ring": "lo", "tag": 1 + index, "bg": bg, "tbs": 504, "e": 1200, "rv": index % 4, "qm": 2,
+                   "ncb": "full", "max_it": 6, "budget": {"cost": 2, "plus": 40}, "harq_combine": 0,
+                   "harq_write": 0, "llr": address(0xA0000000 + index * 0x1000),
+                   "out": address(0xB0000000 + index * 0x200), "status": address(0xB1000000 + index * 0x40),
+                   "snr_db": -1.0, "doorbell_at": at}
+            if bg == 2:
+                job["z"] = 64
+            lo.append(job)
+            hi.append({"ring": "hi", "tag": 1 + index, "bg": 2, "z": 16, "tbs": 96, "e": 480, "rv": 0, "qm": 2,
+                       "ncb": "full", "max_it": 1, "budget": 20000, "harq_combine": 0, "harq_write": 0,
+                       "llr": address(0xA8000000 + index * 0x1000), "out": address(0xB8000000 + index * 0x200),
+                       "status": address(0xB9000000 + index * 0x40), "snr_db": 2.0, "doorbell_at": at + delay})
+            at += 3000
+    rings = {"hi": {"base": "0x80000000", "size": 64}, "lo": {"base": "0x80010000", "size": 64}}
+    write("preempt_last_layer", {
+        "mem_latency": 200, "oms_offset": [2, 2], "rings": rings,
+        "tb": {"lat_min": 100, "lat_max": 100, "reorder": 0}, "jobs": hi + lo, "aborts": []}, ("jobs",))
+
+
+def enc_copy_wait():
+    # Ncb - F = 60 of base graph 2 at Z = 10 and K' = 80 gives a copy with a wait and an extension
+    # phase, and C > 1 needs A > 3824, so the encode has 69 code blocks. The first nine are long, so
+    # that their output holds every later copy until a circular buffer frees.
+    lo, hi = [], []
+    at = 2000
+    for phase in range(2, 14):
+        index = len(lo)
+        lo.append({"ring": "lo", "op": "enc", "tag": 1 + index, "bg": 2, "z": 10, "c": 69, "kp": 80, "tbs": 3840,
+                   "e0": 20000, "e0_count": 9, "e1": 64, "rv": 0, "qm": 2, "ncb": 80, "budget": 100000,
+                   "src": address(0xC0000000 + index * 0x10000), "out": address(0xD0000000 + index * 0x100000),
+                   "doorbell_at": at})
+        hi.append({"ring": "hi", "op": "enc", "tag": 0x40 + index, "bg": 2, "z": 16, "tbs": 96, "e": 64, "rv": 0,
+                   "qm": 2, "ncb": "full", "budget": 20000, "src": address(0xC8000000 + index * 0x10000),
+                   "out": address(0xD8000000 + index * 0x10000),
+                   "doorbell_at": at + COPY_START + phase - HI_COPY_DELAY})
+        at += 16000
+    write("enc_copy_wait", {
+        "mem_latency": 200, "oms_offset": [2, 2], "rings": RINGS,
+        "tb": {"lat_min": 100, "lat_max": 100, "reorder": 0}, "jobs": hi + lo, "aborts": []}, ("jobs",))
+
+
 WRITERS = {"ring_wrap": ring_wrap, "err_log_burst": err_log_burst, "out_backpressure": out_backpressure,
-           "enc_offer_wait": enc_offer_wait, "abort_at_record": abort_at_record, "ar_backpressure": ar_backpressure}
+           "enc_offer_wait": enc_offer_wait, "abort_at_record": abort_at_record, "ar_backpressure": ar_backpressure,
+           "enc_rate_cross": enc_rate_cross, "preempt_last_layer": preempt_last_layer,
+           "enc_copy_wait": enc_copy_wait}
 
 if __name__ == "__main__":
     for name in sys.argv[1:] or list(WRITERS):
