@@ -52,7 +52,7 @@ Testbench
    * - ``dv/tb/dlp_tb_write_once.sv``
      - Fails when one encode writes an output byte twice
    * - ``dv/tb/dlp_tb_cover.sv``
-     - Cover points of this plan (see Coverage)
+     - Cover points of this plan (see Coverage). It prints how often each corner case of ``cg_corner`` was met and how many cycles a normal-ring copy was held, and ``+TRACE_COVER=1`` logs every corner case, every decision of a normal-ring decode and the phases of the encoder's copy stage
    * - ``dv/tb/tb_args.py``
      - Plusargs of a scenario's memory-model knobs, error ranges and reset time
    * - ``dv/tb/run_test.sh``
@@ -190,7 +190,7 @@ Tests
 
 The status is that of the current tree under ``make test`` at seed 1, and every test was also run on the vectors of seed 2, the directed tests on those of seeds 3 to 5 and the random regressions at seeds 1 to 36. All of them pass except those listed in ``dv/known_failing.txt``. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. Assertions are switched off over the first clock edge after time zero, because a reset net that starts low sees no falling edge and its flops keep their random value until that edge. They are on for the rest of the reset.
 
-The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record`` and ``ar_backpressure`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``.
+The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer`` and ``enc_copy_wait`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer`` and ``enc_copy_wait``.
 
 .. list-table::
    :header-rows: 1
@@ -252,6 +252,10 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - Four in-place retransmissions at 8 dB so that the stored buffer saturates, once with rv 0 and once with Qm 1 over rv 0 and 2 from a random base
      - corner case HARQ saturation over four retransmissions
      - passes, seed 1
+   * - ``harq_sat4_bg1``
+     - The two chains of ``harq_sat4`` on base graph 1 (Z = 24, K' = 520), the first on the normal ring and the second on the high ring
+     - corner case HARQ saturation over four retransmissions, base graph 1
+     - passes, seed 1
    * - ``same_harq_raw``
      - Two queued jobs on one HARQ buffer in each ring, with writes visible only at the B response and slow responses
      - review 11
@@ -276,6 +280,10 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - Sixteen BG2 normal-ring jobs held to cap 2 by their budgets, with sixteen high-ring jobs rung every 523 cycles, so preemption lands at a different layer of each normal-ring decode, including the last layer of the capped iteration
      - corner case preemption in the capped iteration, review 7, review 8
      - passes, seed 1
+   * - ``preempt_last_layer``
+     - Pairs of a normal-ring decode held to cap 2 by its budget (25 of base graph 1 at Z = 24 and 25 of base graph 2 at Z = 64) and a one-iteration high-ring decode, each pair rung on an idle instance with the memory answering in exactly 100 cycles. The high-ring doorbell moves by one cycle per pair over 25 cycles around the point at which the high-ring context starts in the last layer of the normal decode's capped iteration
+     - corner case preemption in the last layer of the capped iteration, both base graphs
+     - passes, seeds 1 to 3
    * - ``example_hi_loaded``
      - The example job with HARQ combining rung at cycle 5,000 while two BG1, Z = 384 jobs of twenty iterations decode, with latencies up to ``MEM_LATENCY``
      - end-to-end latency target (3,200 cycles from the doorbell)
@@ -400,6 +408,10 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - Qm 1, 2, 4, 6 and 8 with E not a multiple of 64, code blocks starting mid-byte and the output at an odd byte address
      - interleaving, shared bytes, WSTRB
      - passes, seed 1
+   * - ``enc_rate_cross``
+     - Eighty single-block encodes on both rings, every rv with full and limited Ncb and every Qm, on base graph 1 (Z = 16, K' = 216, Ncb 320 or 700) and base graph 2 (Z = 16, K' = 112, Ncb 128 or 500), with E of 480 or 1,200 and output addresses at byte offsets 0 to 6
+     - rate matching and interleaving for every rv, Ncb and Qm on both base graphs
+     - passes, seed 1
    * - ``enc_loopback``
      - An encode whose output the testbench maps to LLRs of magnitude m after its record returns, then a fenced decode of those LLRs, which must pass its TB CRC and return the transport block. The testbench compares its LLRs with the ones the model placed, and fails a decode that reads them before the encode completed
      - encoder against decoder, fence
@@ -456,6 +468,10 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - Eleven decodes (HARQ combining from a random base, two retransmissions, one to ten code blocks) and eleven encodes (up to ten code blocks) on both rings at the default memory latency, while ARREADY is high in 70 % of cycles and is held low for 350 of every 3,000 cycles, for 200 to 400 cycles from 1 to 101 cycles after a descriptor fetch (16 to 18 such windows per run), from 120 to 520 cycles after each doorbell rung after the start and from 500 cycles before to 200 cycles after each abort. Three normal-ring encodes, two high-ring encodes and a ten-block high-ring decode are aborted while they read, the last encode of each ring on a quiet port so that its own AR waits across the abort write. ``dlp_tb_ar_mon`` checks the read-burst limits, the job of every read and the reads of each aborted job. The run must also contain an AR that waited 200 cycles, a decode and an encode of each ring whose first read waited 64 cycles, a high-ring job whose first read waited beside a normal-ring job of its engine, and an aborted encode of each ring whose AR was waiting at the abort write. Results, records and the error log are compared with the model. At seeds 1 to 8 at most 31 bursts were outstanding, 28 of IDs 1, 3 and 5, four of each encoder ID and 24 of IDs 1 and 3 beside the normal-ring encoder, and an AR waited up to 1,315 cycles. Before the encoder stopped its reads at the end of its running code block, an aborted encode issued one to four reads after the abort for a code block that it had not started, at every seed
      - AXI read-address backpressure, read-burst limits, abort of an encode with reads queued
      - passes, seeds 1 to 8
+   * - ``enc_copy_wait``
+     - Twelve pairs of a normal-ring encode and a high-ring encode, each pair rung on an idle instance with the memory answering in exactly 100 cycles. The normal-ring encode has 69 base graph 2 code blocks at Z = 10, K' = 80 and Ncb = 80, so that Ncb - F = 60 and its copy has a wait and an extension phase. Its first nine blocks carry E = 20,000, so their output holds every later copy until a circular buffer frees. The high-ring encode hands its block to the copy stage 2 to 13 cycles after the ninth normal-ring copy starts, one cycle later per pair, so that it meets the normal-ring copy in its wait and in its extension phase. Results byte-exact
+     - encoder copy stage, normal-ring copy held in its wait and extension phases
+     - passes, seeds 1 to 3
    * - ``out_record_wait``
      - A normal-ring block of exactly 16 output beats with no flush claim and a high-ring block of 15 beats with a claiming flush, while the write channel is held off from cycle 0 for 10,000 of every 16,000 cycles, so that the code-block record request of ``dlp_out`` waits for its beat slot on each ring. Results byte-exact
      - output unit, record request against a full beat queue
@@ -503,7 +519,7 @@ Verilator 5.052 never counts an arm that leaves its function by ``return``, so l
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are covergroups in ``dv/tb/dlp_tb_cover.sv``, which is bound into ``tb_top``. It decodes descriptors from the R beats of AXI ID 0 and job records from the W beats of AXI ID 0, and reads the AXI and APB ports, the code-block tasks, code-block completions and encode jobs of ``dlp_top`` and the context starts and iteration decisions inside ``dlp_core``. The parameters of a job are sampled when its record is written, provided that a code block of the decode was handed to the front end or the encode was handed to the encoder. Every bin must be hit.
+The cover points are covergroups in ``dv/tb/dlp_tb_cover.sv``, which is bound into ``tb_top``. It decodes descriptors from the R beats of AXI ID 0 and job records from the W beats of AXI ID 0, and reads the AXI and APB ports, the code-block tasks, code-block completions and encode jobs of ``dlp_top`` the context starts, layer starts and iteration decisions inside ``dlp_core``, and the phases of the copy stage inside ``dlp_enc``. The parameters of a job are sampled when its record is written, provided that a code block of the decode was handed to the front end or the encode was handed to the encoder. Every bin must be hit.
 
 .. list-table::
    :header-rows: 1
@@ -518,6 +534,9 @@ The cover points are covergroups in ``dv/tb/dlp_tb_cover.sv``, which is bound in
    * - ``cg_rate``
      - Per code block, E within Ncb - F, above it and above twice, each with and without combining, and k0 inside the filler span, a span that reaches the fillers from below and one that reaches them after the wrap
      - corner cases E > Ncb, rv 3 wrap and fillers in the span
+   * - ``cg_corner``
+     - Each corner case on both base graphs. rv 3 with a limited Ncb whose E is more than the positions from k0 to Ncb less the fillers among them, a filler position inside the span of a code block, and E above Ncb are taken per decoded code block. A HARQ write-back beat holding a saturated value (127, -127 or -128) into a beat that the instance wrote three times before in the test is the fourth retransmission. A high-ring context that starts after the normal-ring decode has issued the first read of the last layer of its capped iteration and before that iteration's decision is preemption in the last layer, counted by the layer starts that ``dlp_sched`` reports to ``dlp_term``
+     - corner cases rv 3 wrap, fillers in the span, E > Ncb, HARQ saturation over four retransmissions and preemption in the last layer of the capped iteration
    * - ``cg_result``
      - Early termination, ``budget_hit``, ``read_error`` with ``harq_suppressed``, a passing CRC24B and ``crc_na``
      - review 15, review 9
@@ -545,12 +564,15 @@ The cover points are covergroups in ``dv/tb/dlp_tb_cover.sv``, which is bound in
    * - ``cg_enc``
      - For an encode that ran, every lifting set on both base graphs, Qm 1 to 8, rv 0 to 3 with full and limited Ncb, C = 1, 2 and more, CRC16, CRC24A and CRC24B, E above Ncb - F, k0 inside the filler span, an unaligned source and output address, the fence bit, and each ring
      - ``enc_z_sweep``, ``enc_rv_ncb``, ``enc_qm_sweep``, ``enc_fence_raw``
+   * - ``cg_enc_rate``
+     - For an encode that ran, base graph, rv, full or limited Ncb and Qm crossed, 80 bins
+     - ``enc_rate_cross``
    * - ``cg_enc_job``
      - A completed encode, an encode whose budget does not cover it, the abort of a queued and of a running encode, and an encode with an AXI error, with SLVERR on an encoder read and write in ``cg_axi``
      - ``enc_budget_edges``, ``enc_abort``, ``enc_axi_error``
    * - ``cg_enc_flow``
-     - A high-ring encode handed to the encoder while a normal-ring encode is in it, and a code block of a decode handed to the front end while an encode of the same ring is in the encoder, for each ring
-     - ``enc_preempt_storm``, ``enc_dec_mixed``
+     - A high-ring encode handed to the encoder while a normal-ring encode is in it, a code block of a decode handed to the front end while an encode of the same ring is in the encoder, for each ring, and a normal-ring copy held by a high-ring copy in its wait phase and in its extension phase. The copy phases are those of the formal cover ``enc_copy_wait_reach``, read from ``dlp_enc_copy`` through the bind
+     - ``enc_preempt_storm``, ``enc_dec_mixed``, ``enc_copy_wait``
 
 Results
 ~~~~~~~
@@ -584,7 +606,7 @@ Of the 36 missed branches, 30 are arms that leave their function by ``return``. 
      - Scenario
    * - ``dlp_enc_copy.sv``
      - A normal-ring copy that waits for its grant in its wait and extension phases
-     - It waits only when a high-ring code block is handed to the copy stage in the cycle of its last column. No top-level test aligns that, and the cover ``enc_copy_wait_reach`` of ``make formal`` reaches both waits at the copy stage.
+     - It waits only when a high-ring code block is handed to the copy stage in the cycle of its last column. No top-level test of this run aligns that. ``enc_copy_wait``, added after it, reaches both waits at the ports, as the cover ``enc_copy_wait_reach`` of ``make formal`` does at the copy stage.
 
 Branch arms are excluded by arm exclusions in ``dv/coverage/exclusions.txt`` because a proof of ``make formal`` shows them unreachable: an encode offer that the encoder does not take at once (``enc_offer``), the out-of-range arms of the parity program lookup and of the base graph 1 shift-table lookup, and a non-zero shift of a core op with a = 1 (``enc_parity``). The proof covers the base graph 2 lookup as well, but its out-of-range arm is counted once in the simulations, so it is not excluded.
 
