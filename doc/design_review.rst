@@ -70,7 +70,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 10
      - An abort of tag 0x23 written just after that job completed stayed pending and aborted the next job with tag 0x23.
      - serious
-     - An abort keeps the producer index at its write and matches only the oldest uncompleted job below it. It is dropped and logged once the fetch index passes that index.
+     - An abort keeps the producer index at its write and matches only the oldest uncompleted job below it. It is dropped and logged once every descriptor below that index has arrived. A job can be claimed until its record AW is issued (interface specification, Abort timing).
      - top-level ``abort_queued``, ``abort_running``, ``abort_stale``
      - passes
    * - 11

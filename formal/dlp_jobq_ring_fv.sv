@@ -25,6 +25,7 @@ module dlp_jobq_ring_fv
     input logic               wr_err_enc_i,
     input logic               wr_err_seq_i,
     input logic               rec_grant_i,
+    input logic               rec_pending_i,
     input logic               rec_resp_valid_i,
     input logic               rec_resp_err_i,
     input logic               enc_job_ready_i,
@@ -83,6 +84,7 @@ module dlp_jobq_ring_fv
   logic enc_job_valid;
   dlp_enc_job_t enc_job;
   logic rec_req;
+  logic rec_claim;
   dlp_job_rec_t rec;
   logic [AXI_ADDR_W-1:0] rec_addr;
   logic log_abort_valid;
@@ -151,6 +153,8 @@ module dlp_jobq_ring_fv
       .rec_o             (rec),
       .rec_addr_o        (rec_addr),
       .rec_grant_i       (rec_grant_i),
+      .rec_pending_i     (rec_pending_i),
+      .rec_claim_o       (rec_claim),
       .rec_resp_valid_i  (rec_resp_valid_i),
       .rec_resp_err_i    (rec_resp_err_i),
       .log_fetch_valid_o (),
@@ -323,6 +327,8 @@ module dlp_jobq_ring_fv
   assume property (@(posedge clk_i) !rec_grant_i || (rec_req && !rec_open_q));
   m_rec_resp :
   assume property (@(posedge clk_i) !rec_resp_valid_i || rec_open_q);
+  m_rec_pending :
+  assume property (@(posedge clk_i) !rec_pending_i || (rec_open_q && !rec_resp_valid_i));
 
 `ifdef FV_JOBQ_PROGRESS
 
@@ -616,7 +622,7 @@ module dlp_jobq_ring_fv
   logic [1:0][1:0] abort_spend;
   logic rec_aborted;
 
-  assign rec_aborted = rec_fire && rec.aborted;
+  assign rec_aborted = (rec_fire && rec.aborted) || rec_claim;
 
   always_comb begin
     for (int tag = 0; tag < 2; tag++) begin

@@ -7,6 +7,7 @@ module dlp_jobq_chk
     input logic         [RING_IDX_W-1:0] regs_ring_size_i,
     input logic                          regs_ring_clear_i,
     input logic                          rec_grant_i,
+    input logic                          rec_claim_o,
     input logic                          rec_resp_valid_i,
     input logic                          ring_done_adv_o,
     input logic         [RING_IDX_W-1:0] ring_done_idx_o,
@@ -258,7 +259,8 @@ module dlp_jobq_chk
   logic [1:0] fv_rec_spend;
   logic [1:0] fv_drop_spend;
 
-  assign fv_rec_aborted = rec_grant_i && rec_o.aborted;
+  // a claim after the grant marks the record before its AW and is spent then
+  assign fv_rec_aborted = (rec_grant_i && rec_o.aborted) || rec_claim_o;
   assign fv_rec_spend = 2'(fv_rec_aborted) + 2'(log_abort_valid_o && log_abort_o.tag == rec_o.tag);
   assign fv_drop_spend = 2'(log_abort_valid_o) + 2'(fv_rec_aborted && log_abort_o.tag == rec_o.tag);
 
@@ -384,6 +386,7 @@ bind dlp_jobq_ring dlp_jobq_chk u_jobq_chk (
     .regs_ring_size_i  (regs_ring_size_i),
     .regs_ring_clear_i (regs_ring_clear_i),
     .rec_grant_i       (rec_grant_i),
+    .rec_claim_o       (rec_claim_o),
     .rec_resp_valid_i  (rec_resp_valid_i),
     .ring_done_adv_o   (ring_done_adv_o),
     .ring_done_idx_o   (ring_done_idx_o),

@@ -228,6 +228,7 @@ module dlp_axi_rd
   dlp_rd_beat_t ram_beat;
   logic [RD_CLIENTS-1:0] beat_valid;
   logic [RD_CLIENTS-1:0] drain_req;
+  logic [RD_CLIENTS-1:0] drain_pick;
   logic drain_grant_valid;
   logic [CLIENT_W-1:0] drain_grant_idx;
   logic [RD_CLIENTS-1:0] drain_grant;
@@ -245,12 +246,22 @@ module dlp_axi_rd
     end
   end
 
+  // descriptor beats drain first, so a descriptor reaches the job queue exactly three cycles
+  // after its R handshake
+  always_comb begin
+    drain_pick = drain_req;
+    if (drain_req[RD_DESC]) begin
+      drain_pick = '0;
+      drain_pick[RD_DESC] = 1'b1;
+    end
+  end
+
   dlp_axi_arb #(
       .CLIENTS(RD_CLIENTS)
   ) u_drain_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (drain_req),
+      .req_i        (drain_pick),
       .hi_i         (client_drain_hi),
       .take_i       (1'b1),
       .grant_valid_o(drain_grant_valid),

@@ -124,6 +124,8 @@ module dlp_jobq
   dlp_job_rec_t [1:0] rec;
   logic [1:0][AXI_ADDR_W-1:0] rec_addr;
   logic [1:0] rec_grant;
+  logic [1:0] rec_pending;
+  logic [1:0] rec_claim;
   logic [1:0] rec_resp_valid;
   logic [EVENTS-1:0] event_valid;
   dlp_err_entry_t [EVENTS-1:0] event_entry;
@@ -185,6 +187,8 @@ module dlp_jobq
         .rec_o             (rec[ring]),
         .rec_addr_o        (rec_addr[ring]),
         .rec_grant_i       (rec_grant[ring]),
+        .rec_pending_i     (rec_pending[ring]),
+        .rec_claim_o       (rec_claim[ring]),
         .rec_resp_valid_i  (rec_resp_valid[ring]),
         .rec_resp_err_i    (axi_jobq_wr_resp_err_i),
         .log_fetch_valid_o (event_valid[ring*RING_EVENTS]),
@@ -272,23 +276,27 @@ module dlp_jobq
     end else begin
       if (rec_load) begin
         rec_cmd_valid_q <= 1'b1;
-        rec_beat_valid_q <= 1'b1;
         rec_hi_q <= rec_pick_hi;
-      end else begin
-        if (axi_jobq_wr_cmd_ready_i) begin
-          rec_cmd_valid_q <= 1'b0;
-        end
-        if (axi_jobq_wr_beat_ready_i) begin
-          rec_beat_valid_q <= 1'b0;
-        end
+      end else if (rec_cmd_valid_q && axi_jobq_wr_cmd_ready_i) begin
+        rec_cmd_valid_q  <= 1'b0;
+        rec_beat_valid_q <= 1'b1;
+      end else if (rec_beat_valid_q && axi_jobq_wr_beat_ready_i) begin
+        rec_beat_valid_q <= 1'b0;
       end
     end
   end
+
+  // the beat is offered once the AW is issued, so an abort can still mark the record before
+  assign rec_pending[PRIO_HI] = rec_cmd_valid_q && rec_hi_q;
+  assign rec_pending[PRIO_LO] = rec_cmd_valid_q && !rec_hi_q;
 
   always_ff @(posedge clk_i) begin
     if (rec_load) begin
       rec_addr_q <= rec_addr[rec_pick_hi];
       rec_q <= rec[rec_pick_hi];
+    end else if (rec_claim[rec_hi_q]) begin
+      rec_q.aborted <= 1'b1;
+      rec_q.tb_crc_pass <= 1'b0;
     end
   end
 

@@ -66,6 +66,8 @@ module dlp_jobq_ring
     output dlp_job_rec_t                  rec_o,
     output logic         [AXI_ADDR_W-1:0] rec_addr_o,
     input  logic                          rec_grant_i,
+    input  logic                          rec_pending_i,
+    output logic                          rec_claim_o,
     input  logic                          rec_resp_valid_i,
     input  logic                          rec_resp_err_i,
 
@@ -259,10 +261,13 @@ module dlp_jobq_ring
 
   always_comb begin
     for (int unsigned idx = 0; idx < JOBS; idx++) begin
-      // a record granted this cycle has already taken its aborted bit, so its job is not offered
       job_claimable[idx] = job_q[idx].valid && job_q[idx].arrived && !job_q[idx].fetch_err
-          && !(rec_grant_i && done_idx == job_idx_t'(idx))
           && !job_q[idx].claimed && !job_q[idx].rec_issued;
+      // a granted record can still take the aborted bit until its AW is issued
+      if (rec_pending_i && done_idx == job_idx_t'(idx) && !job_q[idx].fetch_err
+          && !job_q[idx].claimed) begin
+        job_claimable[idx] = 1'b1;
+      end
       job_tag[idx] = job_q[idx].tag;
     end
   end
@@ -318,6 +323,7 @@ module dlp_jobq_ring
   logic done_ready_q;
   logic budget_known;
   logic late;
+  logic done_claimed;
   logic cb_done_unused;
 
   assign done_job = job_q[done_idx];
@@ -331,6 +337,8 @@ module dlp_jobq_ring
   assign complete = rec_resp_valid_i;
   assign cb_done_unused = cb_done_i.prio;
   assign late = budget_known && clock_q > done_job.budget && !done_job.overrun;
+  assign done_claimed = done_job.claimed || abort_job_hit[done_idx];
+  assign rec_claim_o = abort_job_hit[done_idx] && done_job.rec_issued;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -345,10 +353,10 @@ module dlp_jobq_ring
     rec_o.opcode = done_job.opcode;
     rec_o.tag = done_job.tag;
     rec_o.axi_error = done_job.axi_error || done_job.fetch_err;
-    rec_o.aborted = done_job.claimed;
+    rec_o.aborted = done_claimed;
     rec_o.desc_error = done_job.desc_error;
     rec_o.budget_hit = done_job.budget_hit;
-    rec_o.tb_crc_pass = done_job.tb_crc_pass && !done_job.claimed && !done_job.axi_error
+    rec_o.tb_crc_pass = done_job.tb_crc_pass && !done_claimed && !done_job.axi_error
         && !done_job.desc_error && done_job.finished == CB_CNT_W'(done_job.c);
     rec_o.budget_overrun = budget_known && clock_q > done_job.budget;
     rec_o.tb_crc_na = done_job.encode;
