@@ -236,14 +236,14 @@ Writes to a read-only register and accesses to an offset not listed are ignored 
 Interrupts
 ~~~~~~~~~~
 
-A status bit in ``IRQ_STATUS`` is set when its ring's completion index advances, or when an entry is pushed into the error log. Writing 1 clears a bit, and a set event in the same cycle as the clear wins. Each interrupt output is the AND of its status bit and its enable bit.
+A status bit in ``IRQ_STATUS`` is set when its ring's completion index advances, or when an error event is entered into the error log or lost (see Error log timing). Writing 1 clears a bit, and a set event in the same cycle as the clear wins. Each interrupt output is the AND of its status bit and its enable bit.
 
 Error log
 ~~~~~~~~~
 
-The error log is a FIFO of 16 entries. A push into a full log is lost, sets the overflow bit and still sets the error status bit. Error events of one source that follow each other faster than the log takes them are merged into the latest, and the lost one sets the overflow bit and the error status bit in the same way. A pop and a push in the same cycle both take effect. ``ERR_HEAD0`` holds the oldest entry and reads as zero when the log is empty. ``ERR_HEAD1`` holds the address of that entry: the address of the failing burst for codes 1 to 3, the APB offset of the access for codes 4 to 6, the descriptor slot for codes 8 and 9, and zero for code 7.
+The error log is a FIFO of 16 entries. An event that finds the log full is lost, and so is an event of a source that the log does not take before the source's next event (see Error log timing). A lost event sets the overflow bit and still sets the error status bit. A pop and an entry in the same cycle both take effect. ``ERR_HEAD0`` holds the oldest entry and reads as zero when the log is empty. ``ERR_HEAD1`` holds the address of that entry: the address of the failing burst for codes 1 to 3, the APB offset of the access for codes 4 to 6, the descriptor slot for codes 8 and 9, and zero for code 7.
 
-An AXI error entry is made once per failing burst, however many of its beats fail. The tag of a code 7 entry is the tag of the dropped abort. A code 7 entry can come after the entries of events in the eight cycles after the drop, for example after that of an unlisted offset read right after an abort write that is dropped at once. A write of a size above 1024 while the ring holds pending entries is logged with code 5. A slot whose descriptor fetch failed is never reported as a late completion.
+An AXI error entry is made once per failing burst, however many of its beats fail. The tag of a code 7 entry is the tag of the dropped abort. A write of a size above 1024 while the ring holds pending entries is logged with code 5. A slot whose descriptor fetch failed is never reported as a late completion.
 
 .. list-table::
    :header-rows: 1
@@ -286,6 +286,57 @@ An AXI error entry is made once per failing burst, however many of its beats fai
      - Descriptor rejected by the descriptor check
    * - 9
      - Job completed after its budget (late completion)
+
+Error log timing
+~~~~~~~~~~~~~~~~
+
+Cycles are counted in rising edges of ``clk_i``. The access cycle of an APB transfer is its first cycle with ``psel_i`` and ``penable_i`` high, and ``pready_o`` is high in the cycle after it. An AXI beat or response is handshaken in the cycle in which its valid and ready are both high. A descriptor arrives in the job queue three cycles after the handshake of its R beat, also when that beat carries an error response.
+
+An event of code 4, 5 or 6 is entered into the log in the access cycle of its APB transfer. Every other event is raised by one of the twelve sources below, in the cycle given in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Event
+     - Raised in cycle
+   * - 0
+     - Normal ring, failed descriptor fetch (code 1, ARID 0)
+     - r + 3, where r is the handshake of the descriptor's R beat
+   * - 1
+     - Normal ring, descriptor rejected (code 8)
+     - r + 32, with r as for source 0
+   * - 2
+     - Normal ring, abort dropped (code 7)
+     - The cycle of the drop, see Abort timing
+   * - 3
+     - Normal ring, error response on a job record (code 3)
+     - b + 1, where b is the handshake of the record's B response
+   * - 4
+     - Normal ring, late completion (code 9)
+     - b + 1, with b as for source 3
+   * - 5 to 9
+     - The events of sources 0 to 4 for the high ring
+     - As for sources 0 to 4
+   * - 10
+     - Error response on a read of a job (code 1, ARID 1 to 6)
+     - r + 2, where r is the handshake of the burst's last beat
+   * - 11
+     - Error response on a data write of a job (code 2, AWID 1 to 6)
+     - b + 1, where b is the handshake of the B response
+
+A source holds at most one event and raises at most one per cycle. The log takes at most one held event per cycle. For an event raised in cycle t the rules are:
+
+* The source holds the event from cycle t + 1.
+* In every cycle in which at least one source holds an event, the log takes the event of the first holding source after the source it took last, counting upwards and from 11 back to 0. The first search after reset starts at source 0.
+* An event taken in cycle t is entered in cycle t + 1, so an event that meets no other is entered two cycles after it is raised.
+* When the source still holds an older event in cycle t and the log does not take that event in t, the new event replaces it and the older one is lost. When the log takes the older event in t, nothing is lost.
+
+An APB event and an event taken from a source can be entered in the same cycle, and the APB event is then entered first. The log has room for 16 entries less those it holds, plus one when a pop takes effect in the same cycle. An event that finds no room is lost, so with one free entry the APB event takes it and the other is lost. A pop takes effect in the access cycle of the ``ERR_POP`` write and does nothing while the log is empty.
+
+An entry entered in cycle t is counted in ``ERR_STATUS`` by every read whose access cycle is t + 1 or later, and from then on ``ERR_HEAD0`` and ``ERR_HEAD1`` show it while it is the oldest entry. It sets the error status bit from cycle t + 1. An event lost for want of room in cycle t sets the error status bit and the overflow bit from t + 1. An event lost to a later one of its source sets both bits from t + 2, where t is the cycle in which the later event was raised. A write that clears the overflow bit takes effect from the cycle after its access cycle, unless a loss sets the bit from that same cycle.
+
+As an example, an abort write with access cycle a that is dropped at once in a + 2 is entered in a + 4 at the earliest. An access to an unlisted offset in the next APB transfer, with its access cycle in a + 3 or a + 4, is therefore entered ahead of the code 7 entry.
 
 Rings
 -----
@@ -679,17 +730,29 @@ Budget clock
 
 A job's budget clock starts at the later of two events: the doorbell write that made the job visible, and the completion of its predecessor in the same ring. The clock of a normal-ring job pauses in every cycle in which a high-ring job's clock is running. The ``cycles`` field of the job record holds the clock in the cycle the record write is granted inside the instance, which is at most four cycles before its AW is issued, and ``budget_overrun`` is set when that value exceeds the budget.
 
-The job completes when the record's write response returns. While every memory round trip takes at most L cycles, no job that passes the budget check completes after its budget. A job that fails the budget check or the descriptor check completes as soon as its descriptor has been checked, and its record and the error log report its cycles by the same rules as for any other job. When memory is slower the job still completes. If the clock at the write response exceeds the budget although the record did not set ``budget_overrun``, the instance logs a late completion (code 9) with the job's tag before it advances the completion index.
+The job completes when the record's write response returns. While every memory round trip takes at most L cycles, no job that passes the budget check completes after its budget. A job that fails the budget check or the descriptor check completes as soon as its descriptor has been checked, and its record and the error log report its cycles by the same rules as for any other job. When memory is slower the job still completes. If the clock at the write response exceeds the budget although the record did not set ``budget_overrun``, the instance logs a late completion (code 9) with the job's tag. Its event is raised in the cycle in which the completion index advances (see Error log timing).
 
 Abort
 -----
 
-A write of a tag to ``Q_HI_ABORT`` or ``Q_LO_ABORT`` records the tag with the ring's producer index P at the time of the write. The abort applies to the oldest job of that ring with that tag among the entries from the completion index up to P, that has not completed and that no earlier abort has claimed. Each ring holds up to four unresolved aborts. A fifth is dropped at once and logged with code 7.
+A write of a tag to ``Q_HI_ABORT`` or ``Q_LO_ABORT`` records the tag with the ring's producer index P, which counts every doorbell whose access cycle came before that of the abort write. The abort applies to the oldest job of that ring with that tag among the entries from the completion index up to P, that has not completed and that no earlier abort has claimed. Each ring holds up to four unresolved aborts. A fifth is dropped at once and logged with code 7.
 
 * A job that has not started completes with ``aborted`` set and no data traffic other than its descriptor fetch and its record.
 * A running job issues no further code block. The code blocks it has started finish and write their records, the job drains its outstanding transactions and completes with ``aborted`` set. Its output and HARQ-out contents are undefined.
-* A job whose record has already been issued is not affected. The abort then applies to the next job with that tag below P, if any.
-* An abort that matches no job by the time the fetch index reaches P is dropped and logged with code 7, so it can never hit a later job that reuses the tag.
+* A job whose record write has been granted inside the instance, but whose record AW has not yet been valid, has ended its work. It completes with ``aborted`` set and ``tb_crc_pass`` clear, and its data traffic and other results are those of a job that was not aborted.
+* A job whose record AW has already been issued is not affected. The abort then applies to the next job with that tag below P, if any.
+* An abort that matches no job by the time every descriptor below P has arrived is dropped and logged with code 7, so it can never hit a later job that reuses the tag.
+
+Abort timing
+~~~~~~~~~~~~
+
+The ``aborted`` flag of every job follows from the port events by the rules below, with cycles and descriptor arrivals as defined in Error log timing. A job that an abort claims completes with ``aborted`` set, and every other job completes with it clear. The record AW of a job is the AW with AWID 0 and the address of the job's slot.
+
+An abort write with access cycle a is taken in cycle a + 2, or in a + 3 when a descriptor of the same ring arrives in a + 2. In its take cycle t, the abort claims the oldest job of its ring with its tag that meets four conditions. Its descriptor arrived before t, its descriptor fetch did not fail, no earlier abort has claimed it, and its record AW has not been valid in any cycle up to t. When no job qualifies, the abort is dropped in t if every descriptor below P arrived before t or if the ring already holds four aborts. Otherwise the ring holds it.
+
+A held abort claims the first job of its ring whose descriptor arrives with its tag and without an error, in the cycle of that arrival. When several held aborts carry the tag, the oldest of them claims the job. A held abort that is left when the last descriptor below its P has arrived is dropped after that arrival. The ring drops one held abort per cycle, oldest first, in the cycles in which no abort write of the ring lies between its cycle a + 2 and its take cycle, both included.
+
+For a job whose record AW is first valid in cycle v and which is the only candidate for an abort, the abort claims it when it is taken in cycle v - 1 or earlier and not when it is taken later. Without a descriptor arrival of the ring two cycles after the write, that is an abort write with access cycle v - 3 or earlier.
 
 Errors
 ------
@@ -721,13 +784,19 @@ Requests that meet
    * - Doorbell in the same cycle as a descriptor fetch decision
      - The new entries are visible from the next cycle. No entry is lost.
    * - Abort against the completion of the same job
-     - A job whose record was issued before the abort took effect completes normally, and the abort moves on to a later job with that tag below its P or is dropped.
+     - The abort claims the job when it is taken before the job's record AW is first valid (see Abort timing). Otherwise the job completes normally, and the abort moves on to a later job with that tag below its P or is dropped.
+   * - Abort write and a descriptor arrival of its ring in the cycle in which the abort would be taken
+     - The arrival is handled first and the abort is taken one cycle later, so it can claim the arriving job.
    * - Two aborts with one tag
      - Each claims a different job, oldest first.
    * - ``IRQ_STATUS`` clear and a new event in one cycle
      - The bit stays set.
    * - ``ERR_POP`` and a new error in one cycle
      - Both take effect, also when the log is full.
+   * - Error events of several sources in one cycle
+     - The log takes one per cycle in the rotating source order of Error log timing. An event that waits can be lost to a later event of its own source.
+   * - An APB error event and an event taken from a source entered in one cycle
+     - The APB event is entered first and takes the last free entry. The other is lost.
    * - Descriptor slot rewritten by software before it completes
      - Undefined. The record overwrites the slot.
 

@@ -449,7 +449,7 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - ring index wrap, slot reuse
      - passes, seeds 1 to 3
    * - ``err_log_burst``
-     - Two error events land in one cycle while the log holds 15 or 16 entries: an unmapped APB access against a descriptor rejection on the normal ring and against a failed descriptor fetch on the high ring, an abort dropped at once against a rejection, and a failed fetch against a rejection on the other ring. Memory answers in exactly 64 cycles, and each pair is swept over 17 to 25 cycle offsets around the offset at which the two coincide. With one free entry exactly one of the two is logged and ``ERR_STATUS`` reads 16 entries and overflow. The specification does not say which of two events in one cycle takes the last entry, so either is accepted. With a full log both are lost
+     - Two error events land in one cycle while the log holds 15 or 16 entries: an unmapped APB access against a descriptor rejection on the normal ring and against a failed descriptor fetch on the high ring, an abort dropped at once against a rejection, and a failed fetch against a rejection on the other ring. Memory answers in exactly 64 cycles, and each pair is swept over 17 to 25 cycle offsets around the offset at which the two coincide. With one free entry exactly one of the two is logged and ``ERR_STATUS`` reads 16 entries and overflow. Either of the two is accepted for the last entry. With a full log both are lost
      - error log, overflow
      - passes, seeds 1 to 3
    * - ``out_backpressure``
