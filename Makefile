@@ -142,6 +142,20 @@ pnr:
 	set -o pipefail; $(PYTHON) syn/layout.py $(addprefix $(PNR_BUILD)/,$(PNR_RUNS)) \
 		| tee $(PNR_BUILD)/summary$(if $(UNIT),_$(UNIT)).txt
 
+# the laid-out register block in Icarus, its flops starting unknown, every output checked after
+# reset
+PNR_RESET_NETLIST ?= $(PNR_BUILD)/dlp_regs/results/asap7/dlp_regs/base/6_final.v
+ASAP7_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: pnr-reset
+pnr-reset:
+	@test -e $(PNR_RESET_NETLIST) || { echo "pnr-reset: no $(PNR_RESET_NETLIST), run make pnr UNIT=dlp_regs"; exit 1; }
+	mkdir -p $(BUILD)/pnr-reset
+	iverilog -g2012 -s dlp_regs_reset_tb -o $(BUILD)/pnr-reset/dlp_regs_reset rtl/pkg/dlp_pkg.sv \
+		syn/sim/dlp_regs_reset_tb.sv $(PNR_RESET_NETLIST) $(ASAP7_MODELS)
+	vvp -n $(BUILD)/pnr-reset/dlp_regs_reset
+
 # the checks of make test on builds with line and user coverage in $(BUILD)/coverage, and the
 # coverage of the RTL and the cover points over them
 .PHONY: coverage
