@@ -18,7 +18,6 @@ module dlp_llrmem_chk
     input logic              sched_llrmem_app_wr_en_s6_i,
     input logic [BANK_W-1:0] sched_llrmem_app_wr_bank_s6_i,
 
-    input logic [BANKS-1:0]             bank_wr_en,
     input logic [      1:0]             load_wr_en,
     input logic [BANKS-1:0]             load_done,
     input logic [BANKS-1:0]             decode_start,
@@ -82,7 +81,7 @@ module dlp_llrmem_chk
 
   a_release_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {out_core_rd_valid_i, out_core_release_valid_i, bank_wr_en}
+      {out_core_rd_valid_i, out_core_release_valid_i, load_wr_en, sched_llrmem_app_wr_en_s6_i}
   ));
 
   logic unused_ports;
@@ -105,7 +104,6 @@ bind dlp_llrmem dlp_llrmem_chk u_llrmem_chk (
     .sched_llrmem_app_rd_bank_s0_i(sched_llrmem_app_rd_bank_s0_i),
     .sched_llrmem_app_wr_en_s6_i  (sched_llrmem_app_wr_en_s6_i),
     .sched_llrmem_app_wr_bank_s6_i(sched_llrmem_app_wr_bank_s6_i),
-    .bank_wr_en                   (bank_wr_en),
     .load_wr_en                   (load_wr_en),
     .load_done                    (load_done),
     .decode_start                 (decode_start),

@@ -1,0 +1,144 @@
+module dlp_llrmem_app #(
+    parameter int unsigned LANES = dlp_pkg::LANES
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // loader writes, index = prio
+    input logic [1:0]                                          load_wr_en_i,
+    input logic [1:0][dlp_pkg::BANK_W-1:0]                     load_bank_i,
+    input logic [1:0][ dlp_pkg::COL_W-1:0]                     load_wr_col_i,
+    input logic [1:0][          LANES-1:0][dlp_pkg::APP_W-1:0] load_wr_data_i,
+
+    // decode read, data in stage 1
+    input  logic                                           sched_llrmem_app_rd_en_s0_i,
+    input  logic [dlp_pkg::BANK_W-1:0]                     sched_llrmem_app_rd_bank_s0_i,
+    input  logic [ dlp_pkg::COL_W-1:0]                     sched_llrmem_app_rd_col_s0_i,
+    output logic [dlp_pkg::BANK_W-1:0]                     app_rd_bank_s1_o,
+    output logic [ dlp_pkg::COL_W-1:0]                     app_rd_col_s1_o,
+    output logic [          LANES-1:0][dlp_pkg::APP_W-1:0] app_rd_data_s1_o,
+
+    // decode write
+    input logic                                           sched_llrmem_app_wr_en_s6_i,
+    input logic [dlp_pkg::BANK_W-1:0]                     sched_llrmem_app_wr_bank_s6_i,
+    input logic [ dlp_pkg::COL_W-1:0]                     sched_llrmem_app_wr_col_s6_i,
+    input logic [          LANES-1:0][dlp_pkg::APP_W-1:0] cnu_llrmem_app_s6_i,
+
+    // readout
+    input  logic                                         out_core_rd_valid_i,
+    input  logic [dlp_pkg::BANK_W-1:0]                   out_core_rd_bank_i,
+    input  logic [ dlp_pkg::COL_W-1:0]                   out_core_rd_col_i,
+    input  logic [ dlp_pkg::BANKS-1:0][dlp_pkg::Z_W-1:0] bank_z_i,
+    output logic                                         core_out_rd_valid_o,
+    output logic [          LANES-1:0]                   core_out_rd_data_o
+);
+
+  import dlp_pkg::*;
+
+  localparam int unsigned WORD_W = LANES * APP_W;
+
+  typedef logic [LANES-1:0][APP_W-1:0] word_t;
+
+  // bank port selects
+  logic  [BANKS-1:0]            bank_rd_en;
+  logic  [BANKS-1:0][COL_W-1:0] bank_rd_addr;
+  logic  [BANKS-1:0]            bank_wr_en;
+  logic  [BANKS-1:0][COL_W-1:0] bank_wr_addr;
+  word_t                        bank_wr_data [BANKS];
+  word_t                        bank_rd_data [BANKS];
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_rd_en[bank]   = 1'b0;
+      bank_rd_addr[bank] = sched_llrmem_app_rd_col_s0_i;
+      if (out_core_rd_valid_i && out_core_rd_bank_i == BANK_W'(bank)) begin
+        bank_rd_en[bank]   = 1'b1;
+        bank_rd_addr[bank] = out_core_rd_col_i;
+      end else if (sched_llrmem_app_rd_en_s0_i && sched_llrmem_app_rd_bank_s0_i == BANK_W'(bank)) begin
+        bank_rd_en[bank] = 1'b1;
+      end
+
+      bank_wr_en[bank]   = 1'b0;
+      bank_wr_addr[bank] = sched_llrmem_app_wr_col_s6_i;
+      bank_wr_data[bank] = cnu_llrmem_app_s6_i;
+      for (int prio = 0; prio < 2; prio++) begin
+        if (load_wr_en_i[prio] && load_bank_i[prio] == BANK_W'(bank)) begin
+          bank_wr_en[bank]   = 1'b1;
+          bank_wr_addr[bank] = load_wr_col_i[prio];
+          bank_wr_data[bank] = load_wr_data_i[prio];
+        end
+      end
+      if (sched_llrmem_app_wr_en_s6_i && sched_llrmem_app_wr_bank_s6_i == BANK_W'(bank)) begin
+        bank_wr_en[bank] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
+    dlp_ram_1r1w #(
+        .WIDTH(WORD_W),
+        .DEPTH(COLS_MAX)
+    ) u_app (
+        .clk_i    (clk_i),
+        .wr_en_i  (bank_wr_en[bank]),
+        .wr_addr_i(bank_wr_addr[bank]),
+        .wr_data_i(bank_wr_data[bank]),
+        .rd_en_i  (bank_rd_en[bank]),
+        .rd_addr_i(bank_rd_addr[bank]),
+        .rd_data_o(bank_rd_data[bank])
+    );
+  end
+
+  // decode read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      app_rd_bank_s1_o <= '0;
+      app_rd_col_s1_o  <= '0;
+    end else if (sched_llrmem_app_rd_en_s0_i) begin
+      app_rd_bank_s1_o <= sched_llrmem_app_rd_bank_s0_i;
+      app_rd_col_s1_o  <= sched_llrmem_app_rd_col_s0_i;
+    end
+  end
+
+  assign app_rd_data_s1_o = bank_rd_data[app_rd_bank_s1_o];
+
+  // readout, hard decisions two cycles after the request
+  logic              ro_valid_s1;
+  logic [BANK_W-1:0] ro_bank_s1;
+  logic              ro_valid_s2;
+  logic [ LANES-1:0] ro_hard_s2;
+  logic [ LANES-1:0] ro_hard_s1;
+  logic [   Z_W-1:0] ro_z_s1;
+
+  assign ro_z_s1 = bank_z_i[ro_bank_s1];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      ro_hard_s1[lane] = bank_rd_data[ro_bank_s1][lane][APP_W-1] && lane < int'(ro_z_s1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ro_valid_s1 <= 1'b0;
+      ro_bank_s1  <= '0;
+      ro_valid_s2 <= 1'b0;
+    end else begin
+      ro_valid_s1 <= out_core_rd_valid_i;
+      ro_valid_s2 <= ro_valid_s1;
+      if (out_core_rd_valid_i) begin
+        ro_bank_s1 <= out_core_rd_bank_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ro_valid_s1) begin
+      ro_hard_s2 <= ro_hard_s1;
+    end
+  end
+
+  assign core_out_rd_valid_o = ro_valid_s2;
+  assign core_out_rd_data_o  = ro_hard_s2;
+
+endmodule
