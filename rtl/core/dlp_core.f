@@ -3,13 +3,13 @@ rtl/pkg/dlp_bg_pkg.sv
 rtl/pkg/dlp_sched_pkg.sv
 rtl/pkg/dlp_sched_lookup_pkg.sv
 rtl/common/dlp_ram_1r1w.sv
+rtl/common/dlp_ram_1r1w_mask.sv
 rtl/core/dlp_shift.sv
 rtl/core/dlp_cnu_lane.sv
 rtl/core/dlp_cnu.sv
 rtl/core/dlp_llrmem_load.sv
 rtl/core/dlp_llrmem_app.sv
 rtl/core/dlp_llrmem_fwd.sv
-rtl/core/dlp_llrmem_msg.sv
 rtl/core/dlp_llrmem_rec.sv
 rtl/core/dlp_llrmem.sv
 rtl/core/dlp_sched_fetch.sv

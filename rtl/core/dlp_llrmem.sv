@@ -80,9 +80,10 @@ module dlp_llrmem #(
 
   import dlp_pkg::*;
 
-
   localparam int unsigned WORD_W = LANES * APP_W;
+  localparam int unsigned REC_W = LANES * $bits(dlp_c2v_rec_t);
   localparam int unsigned V2C_W = LANES * (APP_W + 1);
+  localparam int unsigned MSG_ADDR_W = LAYER_W + 1;
 
   typedef logic [LANES-1:0][APP_W-1:0] word_t;
 
@@ -122,15 +123,16 @@ module dlp_llrmem #(
   end
 
   // load port
-  logic  [       1:0]             task_take;
-  logic  [       1:0][BANK_W-1:0] task_bank;
-  logic                           load_last;
-  logic  [BANK_W-1:0]             load_last_bank;
-  logic  [       1:0]             load_busy;
-  logic  [       1:0][BANK_W-1:0] load_bank;
-  logic  [       1:0]             load_wr_en;
-  logic  [       1:0][ COL_W-1:0] load_wr_col;
-  word_t [       1:0]             load_wr_data;
+  logic [       1:0]                          task_take;
+  logic [       1:0][  BANK_W-1:0]            task_bank;
+  logic                                       load_last;
+  logic [BANK_W-1:0]                          load_last_bank;
+  logic [       1:0]                          load_busy;
+  logic [       1:0][  BANK_W-1:0]            load_bank;
+  logic [       1:0]                          load_wr_en;
+  logic [       1:0][   COL_W-1:0]            load_wr_col;
+  logic [       1:0][FE_LANES-1:0][APP_W-1:0] load_wr_data;
+  logic [       1:0][   LANES-1:0]            load_wr_mask;
 
   dlp_llrmem_load #(
       .LANES(LANES)
@@ -152,7 +154,8 @@ module dlp_llrmem #(
       .load_bank_o           (load_bank),
       .load_wr_en_o          (load_wr_en),
       .load_wr_col_o         (load_wr_col),
-      .load_wr_data_o        (load_wr_data)
+      .load_wr_data_o        (load_wr_data),
+      .load_wr_mask_o        (load_wr_mask)
   );
 
   // bank states
@@ -266,6 +269,7 @@ module dlp_llrmem #(
       .load_bank_i                  (load_bank),
       .load_wr_col_i                (load_wr_col),
       .load_wr_data_i               (load_wr_data),
+      .load_wr_mask_i               (load_wr_mask),
       .sched_llrmem_app_rd_en_s0_i  (sched_llrmem_app_rd_en_s0_i),
       .sched_llrmem_app_rd_bank_s0_i(sched_llrmem_app_rd_bank_s0_i),
       .sched_llrmem_app_rd_col_s0_i (sched_llrmem_app_rd_col_s0_i),
@@ -300,20 +304,18 @@ module dlp_llrmem #(
       .llrmem_shift_app_s1_o        (llrmem_shift_app_s1_o)
   );
 
-  // message store
-  dlp_llrmem_msg #(
-      .LANES(LANES)
+  // message store, both contexts in one RAM with the context as the upper address bit
+  dlp_ram_1r1w #(
+      .WIDTH(REC_W),
+      .DEPTH(2 ** MSG_ADDR_W)
   ) u_msg (
-      .clk_i                         (clk_i),
-      .rst_ni                        (rst_ni),
-      .sched_llrmem_msg_rd_en_s2_i   (sched_llrmem_msg_rd_en_s2_i),
-      .sched_llrmem_msg_rd_ctx_s2_i  (sched_llrmem_msg_rd_ctx_s2_i),
-      .sched_llrmem_msg_rd_layer_s2_i(sched_llrmem_msg_rd_layer_s2_i),
-      .llrmem_cnu_rec_s3_o           (llrmem_cnu_rec_s3_o),
-      .sched_llrmem_rec_wr_en_s5_i   (sched_llrmem_rec_wr_en_s5_i),
-      .sched_llrmem_rec_wr_ctx_s5_i  (sched_llrmem_rec_wr_ctx_s5_i),
-      .sched_llrmem_rec_wr_layer_s5_i(sched_llrmem_rec_wr_layer_s5_i),
-      .cnu_llrmem_rec_s5_i           (cnu_llrmem_rec_s5_i)
+      .clk_i    (clk_i),
+      .wr_en_i  (sched_llrmem_rec_wr_en_s5_i),
+      .wr_addr_i({sched_llrmem_rec_wr_ctx_s5_i, sched_llrmem_rec_wr_layer_s5_i}),
+      .wr_data_i(cnu_llrmem_rec_s5_i),
+      .rd_en_i  (sched_llrmem_msg_rd_en_s2_i),
+      .rd_addr_i({sched_llrmem_msg_rd_ctx_s2_i, sched_llrmem_msg_rd_layer_s2_i}),
+      .rd_data_o(llrmem_cnu_rec_s3_o)
   );
 
   // V2C buffer with the read sign of every lane for the flip check
@@ -341,6 +343,7 @@ module dlp_llrmem #(
       .SLOTS(SLOTS)
   ) u_rec (
       .clk_i                         (clk_i),
+      .rst_ni                        (rst_ni),
       .sched_llrmem_rec_wr_en_s5_i   (sched_llrmem_rec_wr_en_s5_i),
       .sched_llrmem_rec_wr_slot_s5_i (sched_llrmem_rec_wr_slot_s5_i),
       .cnu_llrmem_rec_s5_i           (cnu_llrmem_rec_s5_i),

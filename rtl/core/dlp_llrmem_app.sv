@@ -4,11 +4,12 @@ module dlp_llrmem_app #(
     input logic clk_i,
     input logic rst_ni,
 
-    // loader writes, index = prio
-    input logic [1:0]                                          load_wr_en_i,
-    input logic [1:0][dlp_pkg::BANK_W-1:0]                     load_bank_i,
-    input logic [1:0][ dlp_pkg::COL_W-1:0]                     load_wr_col_i,
-    input logic [1:0][          LANES-1:0][dlp_pkg::APP_W-1:0] load_wr_data_i,
+    // loader writes, index = prio, one beat wide
+    input logic [1:0]                                            load_wr_en_i,
+    input logic [1:0][  dlp_pkg::BANK_W-1:0]                     load_bank_i,
+    input logic [1:0][   dlp_pkg::COL_W-1:0]                     load_wr_col_i,
+    input logic [1:0][dlp_pkg::FE_LANES-1:0][dlp_pkg::APP_W-1:0] load_wr_data_i,
+    input logic [1:0][            LANES-1:0]                     load_wr_mask_i,
 
     // decode read, data in stage 1
     input  logic                                           sched_llrmem_app_rd_en_s0_i,
@@ -43,9 +44,20 @@ module dlp_llrmem_app #(
   logic  [BANKS-1:0]            bank_rd_en;
   logic  [BANKS-1:0][COL_W-1:0] bank_rd_addr;
   logic  [BANKS-1:0]            bank_wr_en;
+  logic  [BANKS-1:0]            bank_wr_decode;
   logic  [BANKS-1:0][COL_W-1:0] bank_wr_addr;
-  word_t                        bank_wr_data [BANKS];
-  word_t                        bank_rd_data [BANKS];
+  word_t                        bank_wr_data   [BANKS];
+  word_t                        bank_wr_mask   [BANKS];
+  word_t                        bank_rd_data   [BANKS];
+
+  // bank H is loaded by the high ring only, banks A and B by the normal ring only
+  logic  [BANKS-1:0]            bank_prio;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_prio[bank] = BANK_W'(bank) == BANK_H;
+    end
+  end
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
@@ -58,24 +70,23 @@ module dlp_llrmem_app #(
         bank_rd_en[bank] = 1'b1;
       end
 
-      bank_wr_en[bank]   = 1'b0;
-      bank_wr_addr[bank] = sched_llrmem_app_wr_col_s6_i;
-      bank_wr_data[bank] = cnu_llrmem_app_s6_i;
-      for (int prio = 0; prio < 2; prio++) begin
-        if (load_wr_en_i[prio] && load_bank_i[prio] == BANK_W'(bank)) begin
-          bank_wr_en[bank]   = 1'b1;
-          bank_wr_addr[bank] = load_wr_col_i[prio];
-          bank_wr_data[bank] = load_wr_data_i[prio];
-        end
-      end
-      if (sched_llrmem_app_wr_en_s6_i && sched_llrmem_app_wr_bank_s6_i == BANK_W'(bank)) begin
-        bank_wr_en[bank] = 1'b1;
+      bank_wr_decode[bank] = sched_llrmem_app_wr_en_s6_i &&
+          sched_llrmem_app_wr_bank_s6_i == BANK_W'(bank);
+      bank_wr_en[bank] = bank_wr_decode[bank] ||
+          (load_wr_en_i[bank_prio[bank]] && load_bank_i[bank_prio[bank]] == BANK_W'(bank));
+      bank_wr_addr[bank] = bank_wr_decode[bank] ? sched_llrmem_app_wr_col_s6_i :
+          load_wr_col_i[bank_prio[bank]];
+      for (int lane = 0; lane < LANES; lane++) begin
+        bank_wr_data[bank][lane] = bank_wr_decode[bank] ? cnu_llrmem_app_s6_i[lane] :
+            load_wr_data_i[bank_prio[bank]][lane%FE_LANES];
+        bank_wr_mask[bank][lane] = {
+            APP_W{bank_wr_decode[bank] || load_wr_mask_i[bank_prio[bank]][lane]}};
       end
     end
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
-    dlp_ram_1r1w #(
+    dlp_ram_1r1w_mask #(
         .WIDTH(WORD_W),
         .DEPTH(COLS_MAX)
     ) u_app (
@@ -83,24 +94,36 @@ module dlp_llrmem_app #(
         .wr_en_i  (bank_wr_en[bank]),
         .wr_addr_i(bank_wr_addr[bank]),
         .wr_data_i(bank_wr_data[bank]),
+        .wr_mask_i(bank_wr_mask[bank]),
         .rd_en_i  (bank_rd_en[bank]),
         .rd_addr_i(bank_rd_addr[bank]),
         .rd_data_o(bank_rd_data[bank])
     );
   end
 
-  // decode read
+  // decode read, bank picked by a registered one-hot select
+  logic [BANKS-1:0] app_rd_pick_s1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       app_rd_bank_s1_o <= '0;
       app_rd_col_s1_o  <= '0;
+      app_rd_pick_s1   <= '0;
     end else if (sched_llrmem_app_rd_en_s0_i) begin
       app_rd_bank_s1_o <= sched_llrmem_app_rd_bank_s0_i;
       app_rd_col_s1_o  <= sched_llrmem_app_rd_col_s0_i;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        app_rd_pick_s1[bank] <= sched_llrmem_app_rd_bank_s0_i == BANK_W'(bank);
+      end
     end
   end
 
-  assign app_rd_data_s1_o = bank_rd_data[app_rd_bank_s1_o];
+  always_comb begin
+    app_rd_data_s1_o = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      app_rd_data_s1_o = app_rd_data_s1_o | (bank_rd_data[bank] & {WORD_W{app_rd_pick_s1[bank]}});
+    end
+  end
 
   // readout, hard decisions two cycles after the request
   logic              ro_valid_s1;

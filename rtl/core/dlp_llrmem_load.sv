@@ -19,17 +19,16 @@ module dlp_llrmem_load #(
     output logic [                1:0]                      load_busy_o,
     output logic [                1:0][dlp_pkg::BANK_W-1:0] load_bank_o,
 
-    output logic [1:0]                                         load_wr_en_o,
-    output logic [1:0][dlp_pkg::COL_W-1:0]                     load_wr_col_o,
-    output logic [1:0][         LANES-1:0][dlp_pkg::APP_W-1:0] load_wr_data_o
+    output logic [1:0]                                            load_wr_en_o,
+    output logic [1:0][   dlp_pkg::COL_W-1:0]                     load_wr_col_o,
+    output logic [1:0][dlp_pkg::FE_LANES-1:0][dlp_pkg::APP_W-1:0] load_wr_data_o,
+    output logic [1:0][            LANES-1:0]                     load_wr_mask_o
 );
 
   import dlp_pkg::*;
 
   localparam int unsigned BEAT_OFFSET_W = $clog2(FE_LANES);
   localparam int unsigned TAKE_W = BEAT_OFFSET_W + 1;
-
-  typedef logic [LANES-1:0][APP_W-1:0] word_t;
 
   typedef struct packed {
     logic              busy;
@@ -41,7 +40,6 @@ module dlp_llrmem_load #(
   } load_state_t;
 
   load_state_t                     load_q         [2];
-  word_t       [              1:0] load_word_q;
   logic        [BEAT_OFFSET_W-1:0] beat_offset_q;
   logic        [       BANK_W-1:0] lo_load_bank_q;
 
@@ -100,8 +98,6 @@ module dlp_llrmem_load #(
   logic        [     FE_LANES-1:0][APP_W-1:0] beat_step;
   logic        [BEAT_OFFSET_W-1:0]            beat_rotate;
   logic        [        LANES-1:0]            beat_mask;
-  word_t                                      beat_kept;
-  word_t                                      beat_word;
 
   assign beat_prio = rrec_core_beat_i.prio;
   assign beat_state = load_q[beat_prio];
@@ -148,13 +144,12 @@ module dlp_llrmem_load #(
     end
   end
 
-  assign beat_kept = (beat_state.fill == '0) ? '0 : load_word_q[beat_prio];
-
+  // Every beat is written at once with only its own lanes enabled, so no partial word is held
+  // here. Lanes at or above z keep what the bank held before, and no reader uses them.
   always_comb begin
     beat_end = {1'b0, beat_state.fill} + (Z_W + 1)'(beat_take);
     for (int lane = 0; lane < LANES; lane++) begin
       beat_mask[lane] = lane >= int'(beat_state.fill) && lane < int'(beat_end);
-      beat_word[lane] = beat_mask[lane] ? beat_rotated[lane%FE_LANES] : beat_kept[lane];
     end
   end
 
@@ -164,8 +159,9 @@ module dlp_llrmem_load #(
   always_comb begin
     for (int prio = 0; prio < 2; prio++) begin
       load_zero[prio] = load_q[prio].busy && load_q[prio].col < COL_W'(2);
-      load_wr_en_o[prio] = load_zero[prio] || (beat_active && beat_prio == 1'(prio) && word_full);
-      load_wr_data_o[prio] = load_zero[prio] ? '0 : beat_word;
+      load_wr_en_o[prio] = load_zero[prio] || (beat_active && beat_prio == 1'(prio));
+      load_wr_data_o[prio] = load_zero[prio] ? '0 : beat_rotated;
+      load_wr_mask_o[prio] = load_zero[prio] ? '1 : beat_mask;
     end
   end
 
@@ -206,14 +202,6 @@ module dlp_llrmem_load #(
             load_q[prio].busy <= 1'b0;
           end
         end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int prio = 0; prio < 2; prio++) begin
-      if (beat_active && beat_prio == 1'(prio)) begin
-        load_word_q[prio] <= beat_word;
       end
     end
   end
