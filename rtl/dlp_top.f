@@ -82,6 +82,7 @@ rtl/checkers/dlp_enc_code_chk.sv
 rtl/checkers/dlp_harq_chk.sv
 rtl/checkers/dlp_jobq_chk.sv
 rtl/checkers/dlp_llrmem_chk.sv
+rtl/checkers/dlp_llrmem_rec_chk.sv
 rtl/checkers/dlp_out_chk.sv
 rtl/checkers/dlp_rrec_chk.sv
 rtl/checkers/dlp_sched_chk.sv

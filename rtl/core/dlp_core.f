@@ -20,5 +20,6 @@ rtl/checkers/dlp_hs_chk.sv
 rtl/checkers/dlp_shift_chk.sv
 rtl/checkers/dlp_cnu_chk.sv
 rtl/checkers/dlp_llrmem_chk.sv
+rtl/checkers/dlp_llrmem_rec_chk.sv
 rtl/checkers/dlp_sched_chk.sv
 rtl/checkers/dlp_core_chk.sv
