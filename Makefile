@@ -44,8 +44,8 @@ efficiency: $(EFFICIENCY_TARGETS)
 	@if [ -z "$(EFFICIENCY_TARGETS)" ]; then echo "efficiency: no measurement registered"; exit 1; fi
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --record --unit "$(UNIT)" --unit-tests "$(UNIT_TESTS)" \
-		--tb-tests "$(TB_TESTS)" --test "$(TEST)" --ids "$(IDS)"
+	$(PYTHON) scripts/mutants.py run --ids "$(IDS)" --test "$(TEST)" --unit-tests "$(UNIT_TESTS)" \
+		--tb-tests "$(TB_TESTS)"
 
 # every row of the mutant table against its named test
 mutants-ci:

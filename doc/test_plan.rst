@@ -752,15 +752,110 @@ The proofs cover one ring, so the fetch and record arbitration between the rings
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds the mutant table. Every row is a deliberate test bug: a one-line fault in the unit RTL, given as the line's old and new text, and the test that must fail with it. ``scripts/mutants.py draw`` draws the lines with ``shuf`` from the mutable lines of ``rtl/core``, ``rtl/front``, ``rtl/job``, ``rtl/out`` and ``rtl/enc`` as committed, with ``dv/mutants/random_source.bin`` as the random source, and takes half of each draw from control logic. ``scripts/mutants.py prune`` follows a line that has moved by its text, also into another file of the same unit, and removes a row only when its line is gone. The faults are applied to copies of the committed tree, never to the working tree.
+``dv/mutants/mutants.tsv`` holds the mutant table. Every row is a deliberate test bug: a one-line fault in the RTL of the shipped build, given as the line's old and new text, and the test that must fail with it. The faults are applied to copies of the committed tree, never to the working tree. Rows are added by draws and never replaced, and a row leaves the table only when it does not build or its line is gone.
 
 .. code-block:: text
 
-    make mutants-ci                    # every row against its named test, as in CI
-    make mutants IDS=m05,m20           # chosen rows
-    python3 scripts/mutants.py prune   # follow moved lines
+    make mutants-ci                                    # every row against its named test, as in CI
+    make mutants IDS=m05,m20                           # chosen rows
+    make mutants IDS=m45 TEST=enc_abort,unit-dlp_enc   # chosen rows against the tests given
+    python3 scripts/mutants.py draw --add 30           # add 30 rows
+    python3 scripts/mutants.py prune                   # follow moved lines
 
-A row is killed when its test fails on a check, an assertion or the testbench's cycle watchdog. A build error, a wall-clock time-out or a run that does not report the row's selector is not a kill. ``make mutants-ci`` fails on every row that is not killed. At most two rows may be waived, each with its reason in the test column. No row is waived.
+A chosen row runs against its named test. A row without one runs against its unit's bench, or against every top-level test in order when its unit has no bench, until one fails. ``make mutants`` then writes the killing test into the row, and removes a row whose fault does not build in its own copy.
+
+Draw
+~~~~
+
+``scripts/mutants.py draw --add N`` reads every file of ``rtl/dlp_top.f`` except the bound checkers, as committed. Its lines of logic are those that are not blank, comments, declarations, ports, instance headers, ``begin`` or ``end``, and that do not name the reset. The generated tables ``dlp_bg_pkg`` and ``dlp_sched_pkg`` hold constants only and have none. Every line of logic to which an operator applies is listed once, so a file's share of a draw follows its lines of logic. The list is put in order by ``shuf`` with ``dv/mutants/random_source.bin`` as the random source, and the draw takes lines in that order until it has N / 2 control lines and N / 2 datapath lines. A control line is an ``if`` or ``case`` condition, a case label, an assignment to a state, valid, ready, enable, count, pointer or flag name, or an assignment of a comparison or a logical expression. A continuation line counts as the statement it belongs to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Fault
+   * - ``invert``
+     - An ``if`` condition negated, ``==`` and ``!=`` exchanged, or the condition of a conditional operator negated
+   * - ``constant``
+     - A sized literal or a plain number one smaller (one larger for 0), a single bit or ``'0`` and ``'1`` flipped, outside indices and replication counts
+   * - ``swap``
+     - The operands of ``-``, a shift or an ordering compare exchanged, or the two arms of a conditional operator
+   * - ``drop``
+     - The last term of a ``&&``, ``||``, ``&``, ``|``, ``^``, ``+`` or ``-`` removed
+   * - ``force``
+     - A single-signal ``if`` condition made ``1'b1``, or an assignment to an enable, valid, ready, fire, push, pop or start name made ``'1``
+   * - ``off_by_one``
+     - ``<`` and ``<=`` or ``>`` and ``>=`` exchanged, or an index ``[i]`` made ``[i + 1]``
+
+Each drawn line takes the operator that applies to it and has been used least in the draw so far, in the order of the table. A fault that does not elaborate with slang in a copy of the tree is passed over for the next operator, and a line with no such fault for the next line. The draw of m45 to m74 passed over one line of ``dlp_top.sv``.
+
+m01 to m44 were drawn from ``rtl/core``, ``rtl/front``, ``rtl/job``, ``rtl/out`` and ``rtl/enc`` alone, with the operators of that time, and four of them left the table. m45 to m74 were drawn from the whole shipped build, which had 4,450 lines of logic at the time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines of logic
+     - m01 to m44
+     - m45 to m74
+   * - ``dlp_enc``
+     - 1,311
+     - 10
+     - 12
+   * - ``dlp_jobq``
+     - 738
+     - 11
+     - 4
+   * - ``dlp_rrec``
+     - 581
+     - 2
+     - 5
+   * - ``dlp_sched``
+     - 415
+     - 1
+     - 4
+   * - ``dlp_out``
+     - 285
+     - 4
+     - 1
+   * - ``dlp_axi``
+     - 265
+     - 5
+     - 0
+   * - ``dlp_regs``
+     - 187
+     - 0
+     - 2
+   * - ``dlp_llrmem``
+     - 178
+     - 2
+     - 1
+   * - ``dlp_top``
+     - 130
+     - 0
+     - 0
+   * - ``dlp_cnu``
+     - 66
+     - 1
+     - 0
+   * - ``dlp_harq``
+     - 59
+     - 1
+     - 0
+   * - ``dlp_term``
+     - 36
+     - 3
+     - 0
+   * - ``dlp_cmd_queue``
+     - 14
+     - 0
+     - 1
+   * - Others (``dlp_shift``, ``dlp_pkg``, the RAM wrappers, ``dlp_crc``, ``dlp_rdgen``, ``dlp_core``, ``dlp_rst_sync``, ``dlp_front``)
+     - 185
+     - 0
+     - 0
+
+``scripts/mutants.py prune`` follows a line that has moved by its text, also into another file of the same unit, and removes a row only when its line is gone.
 
 Selector copy
 ~~~~~~~~~~~~~
@@ -791,17 +886,17 @@ Each form is exactly the old statement under any other number and exactly the ne
 * The whole statement is rewritten, from the line after the previous statement's end to its own ``;`` or ``begin``. The new statement is the old one with the row's line replaced, so a fault on a continuation line (m20, m29) changes the expression as the plain fault does, precedence included. Rows on one statement are chained (m07 with m18, m23 with m34).
 * The rewritten statement is placed on the statement's first line and its other lines are left empty, so every line keeps its number in messages.
 * In the procedural form each branch is the old or the new statement unchanged.
-* The operands of a conditional operator take the width of the assignment, as the right-hand side did before. No operator of the draw makes an expression wider, so neither side is evaluated wider than alone. A conditional operator is unsigned unless both operands are signed, so a continuous assignment or case label that names a signed variable, ``$signed`` or a signed literal is not rewritten.
+* The operands of a conditional operator take the width of the assignment, as the right-hand side did before. No operator of the draw makes an expression wider than the assignment, so neither side is evaluated wider than alone. A conditional operator is unsigned unless both operands are signed, so a continuous assignment or case label that names a signed variable, ``$signed`` or a signed literal is not rewritten.
 * An ``if`` condition is self-determined, so each side is reduced with ``|`` before the selection and neither is widened by the other.
 * slang elaborates the copy. A rewritten statement that does not elaborate, because it is a generate condition, a parameter or part of a function evaluated as a constant, is put back to its old text and its row gets a build of its own.
 * Every named test must pass on the copy with no row selected and print ``dlp_mutant 0`` before its rows run, and each row's run must print its own number.
 
-A row with a build of its own gets a copy of the selector tree with its plain fault, in which its bench is built and run by its make target. In the current table these are m35, a generate condition in ``dlp_enc_rate``, and m42, a function of ``dlp_enc_parity_pkg`` that builds a constant program.
+A row with a build of its own gets a copy of the selector tree with its plain fault, in which its bench is built and run by its make target. In the current table these are m35, a generate condition in ``dlp_enc_rate``, and m42 and m48, functions of ``dlp_enc_parity_pkg`` that build a constant program.
 
 Runs
 ~~~~
 
-The runner builds the top-level testbench and every unit bench that the table names in the selector copy, makes the vectors of the named top-level tests once and runs each named test there with no row selected. A row starts as soon as its test has passed that run. It runs in a folder of its own that links to the copy's sources and whose bench binaries are wrappers adding ``+dlp_mutant=<n>``. A top-level row runs ``dv/tb/run_test.sh``, and a unit-bench row runs the bench's make target with its binaries marked old, so that make does not rebuild them. Rows run one per core. Only one build of the 384-lane top-level testbench runs at a time, because its Verilator run alone takes 1.1 GB.
+The runner builds the top-level testbench and every unit bench that the table names in the selector copy, makes the vectors of the named top-level tests once and runs each named test there with no row selected. A row starts as soon as its test has passed that run, the unit-bench rows first, because their builds are ready long before the top-level testbench. A row runs in a folder of its own that links to the copy's sources and whose bench binaries are wrappers adding ``+dlp_mutant=<n>``. A top-level row runs ``dv/tb/run_test.sh``, and a unit-bench row runs the bench's make target with its binaries marked old, so that make does not rebuild them. Only one build of the 384-lane top-level testbench runs at a time, because its Verilator run alone takes 1.1 GB. ``make mutants-ci`` writes its counts to ``build/checks/mutants.txt`` like the other stages.
 
 .. list-table::
    :header-rows: 1
@@ -813,16 +908,16 @@ The runner builds the top-level testbench and every unit bench that the table na
      - usable cores
      - Rows at once
    * - ``MUTANT_BUILD_JOBS``
-     - free memory less 6 GB, in steps of 1.5 GB
+     - 2
      - Builds at once (3 in CI)
    * - ``MUTANT_COMPILE_JOBS``
      - ``MUTANT_JOBS``
      - C++ compile jobs of one build (4 in CI)
    * - ``MUTANT_STAGE_LIMIT``
      - 1800
-     - Seconds after which no row starts
+     - Seconds after which no build, test or row starts and a running one ends as a time-out (3600 in CI)
 
-In a fresh clone on the shared machine of eight cores, ``MUTANT_BUILD_JOBS=3 MUTANT_COMPILE_JOBS=4 make mutants-ci`` took 6.3 minutes while other work kept the load average between 7 and 14, and 19.9 minutes while it kept it between 20 and 40. Each time the stage used 29 to 31 CPU-minutes, and the build of the top-level testbench took 4.6 and 15 minutes of it. The stage has not been timed beside ``make test``.
+On the shared machine of eight cores, with a load average between 24 and 45 from other work, ``MUTANT_JOBS=3 MUTANT_BUILD_JOBS=2 MUTANT_COMPILE_JOBS=3 make mutants-ci`` took 25.8 minutes and 33 CPU-minutes for the table of 70 rows, of which 59 had a named test then. Its largest process took 1.2 GB. The build of the top-level testbench took 13 minutes of it. The unit benches were built one after another beside it, and ``unit-dlp_sched``, the slowest, had passed with no row selected 21 minutes after the start. A row then took up to 21 seconds with a top-level test and up to three minutes with ``unit-dlp_sched``, whose make target builds and runs two benches. The stage has not been timed in CI beside the other stages, so whether it fits the 15 minutes of CI on eight free cores is not known.
 
 Results
 ~~~~~~~
@@ -834,7 +929,7 @@ Results
      - File
      - Form
      - Test
-     - Result in the 6.3-minute run
+     - Result
    * - m01
      - ``dlp_jobq_ring.sv``
      - procedural
@@ -1035,8 +1130,192 @@ Results
      - procedural
      - ``unit-dlp_enc``
      - killed, bench compare
+   * - m45
+     - ``dlp_enc_intake_seg.sv``
+     - procedural
+     - none
+     - survived ``unit-dlp_enc`` and seven encoder tests, equivalent as far as read
+   * - m46
+     - ``dlp_sched.sv``
+     - procedural
+     - ``unit-dlp_sched``
+     - killed, assertion ``a_resume_lifting_size``
+   * - m47
+     - ``dlp_sched_lookup_pkg.sv``
+     - procedural
+     - ``unit-dlp_sched``
+     - killed, watchdog
+   * - m48
+     - ``dlp_enc_parity_pkg.sv``
+     - own build
+     - ``unit-dlp_enc``
+     - killed, bench compare
+   * - m49
+     - ``dlp_enc_wr.sv``
+     - procedural
+     - none
+     - survived ``unit-dlp_enc``, waived as equivalent
+   * - m50
+     - ``dlp_out_queue.sv``
+     - procedural
+     - ``example_hi``
+     - killed, assertion ``a_beat_last``
+   * - m51
+     - ``dlp_enc_intake_beat.sv``
+     - procedural
+     - ``unit-dlp_enc``
+     - killed, assertion ``a_launch_streams_empty``
+   * - m52
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - ``random_memory``
+     - killed, watchdog
+   * - m53
+     - ``dlp_enc_parity.sv``
+     - procedural
+     - ``unit-dlp_enc``
+     - killed, assertion ``a_parity_write_own_buffer``
+   * - m54
+     - ``dlp_jobq_abort.sv``
+     - procedural
+     - ``abort_queued``
+     - killed, assertion ``a_abort_resolved``
+   * - m55
+     - ``dlp_cmd_queue.sv``
+     - procedural
+     - ``random_memory``
+     - killed, watchdog
+   * - m56
+     - ``dlp_enc_rm_setup.sv``
+     - if
+     - ``unit-dlp_enc``
+     - killed, bench compare
+   * - m57
+     - ``dlp_enc_cwbuf.sv``
+     - if
+     - none
+     - survived ``unit-dlp_enc``, waived as equivalent
+   * - m58
+     - ``dlp_jobq_ring.sv``
+     - if
+     - ``example_hi``
+     - killed, assertion ``a_order_record``
+   * - m59
+     - ``dlp_enc_wr.sv``
+     - continuous
+     - ``unit-dlp_enc``
+     - killed, bench compare
+   * - m60
+     - ``dlp_regs.sv``
+     - procedural
+     - ``example_hi``
+     - killed, error log compare
+   * - m61
+     - ``dlp_sched.sv``
+     - procedural
+     - none
+     - survived ``unit-dlp_sched``, equivalent as far as read
+   * - m62
+     - ``dlp_rrec_ctb.sv``
+     - procedural
+     - ``unit-dlp_rrec``
+     - killed, bench compare
+   * - m63
+     - ``dlp_jobq_setup.sv``
+     - continuous
+     - ``example_hi``
+     - killed, register read compare
+   * - m64
+     - ``dlp_enc_intake.sv``
+     - continuous
+     - none
+     - survived ``unit-dlp_enc`` and seven encoder tests
+   * - m65
+     - ``dlp_enc_intake_crc.sv``
+     - procedural
+     - none
+     - survived ``unit-dlp_enc`` and seven encoder tests, equivalent as far as read
+   * - m66
+     - ``dlp_enc_intake_seg.sv``
+     - continuous
+     - ``unit-dlp_enc``
+     - killed, bench compare
+   * - m67
+     - ``dlp_sched.sv``
+     - continuous
+     - ``unit-dlp_sched``
+     - killed, watchdog
+   * - m69
+     - ``dlp_enc_code.sv``
+     - procedural
+     - ``unit-dlp_enc``
+     - killed, assertion ``a_cb_e``
+   * - m70
+     - ``dlp_regs.sv``
+     - procedural
+     - none
+     - survived six register and abort tests, equivalent as far as read
+   * - m71
+     - ``dlp_rrec_ctx.sv``
+     - procedural
+     - ``unit-dlp_rrec``
+     - killed, assertion ``a_row_start``
+   * - m72
+     - ``dlp_rrec_fin.sv``
+     - procedural
+     - ``unit-dlp_rrec``
+     - killed, bench compare
+   * - m73
+     - ``dlp_rrec_fetch.sv``
+     - procedural
+     - none
+     - survived ``unit-dlp_rrec``, equivalent as far as read
+   * - m74
+     - ``dlp_rrec_acc.sv``
+     - procedural
+     - none
+     - survived ``unit-dlp_rrec``, equivalent as far as read
 
-All 40 rows are killed. m20 moved when lines were inserted above it in ``dlp_jobq_ring``, and ``prune`` followed it by its text. m13 and m27 name ``unit-dlp_sched``, which the runner used to report as failing without a mutant. On the loaded machine the bench's make target, two builds and two simulations, can take longer than the 1,200 seconds that one step was given, and the runner reported such a time-out in the same words as a failing test. One run of the stage on that machine reported ``unit-dlp_sched time-out with no row selected``. One step may now take 1,800 seconds, a time-out ends the step's whole process group, and the runner names the reason why a run with no row selected failed. In the selector copy the bench is built once, passes with no row selected and kills both rows. No top-level test catches m27: ``example_hi``, ``z_sweep``, ``qm_sweep``, ``harq_rv_sweep``, ``multi_cb``, ``back_to_back``, ``preempt_storm``, ``preempt_sweep``, ``example_hi_loaded``, ``budget_edges``, ``random_jobs`` and ``random_memory`` pass with it selected.
+
+Of the 69 rows, 60 are killed, two are waived and seven survive. m68 left the table when its line went with the split of ``dlp_llrmem``. m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``. m20 moved when lines were inserted above it in ``dlp_jobq_ring``, and ``prune`` followed it by its text.
+
+Most survivors of m45 to m74 are faults in reset values, defaults and flop enables that no later cycle reads. They were read against the RTL, and none of them has been proved equivalent with eqy or mcy. An eqy run of m57 on ``dlp_enc_cwbuf`` split the 384-lane read data into 802 partitions at about two seconds each and was stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Why no test sees it
+   * - m45
+     - ``rem_q`` of ``dlp_enc_intake_seg`` set to all ones at a job start
+     - A chunk taken between the job start and the first ``block_start_i``, which loads ``rem_q``, would be cut wrong. No test has shown one, and whether the next stage can take one there has not been settled
+   * - m49 (waived)
+     - ``held_final_q`` of ``dlp_enc_wr`` reset to 1
+     - It is read only while ``held_valid_q`` is set, and the beat that sets ``held_valid_q`` also writes it
+   * - m57 (waived)
+     - The enable of ``copy_rd_buffer_q`` in ``dlp_enc_cwbuf`` forced on
+     - It is read only in the cycle after ``copy_rd_valid_i``, when both versions hold the buffer of that cycle
+   * - m61
+     - ``reads_done`` of a slot in ``dlp_sched`` left set after its last write
+     - The write pointer has moved on, the slot's ``valid`` clears three cycles later, and a new issue clears ``reads_done``
+   * - m64
+     - The stop term dropped from ``seg_valid`` in ``dlp_enc_intake``
+     - What the segmenter takes while an encode stops is cleared by the next job start, and no test has shown it reaching the output
+   * - m65
+     - The default of ``crc_o`` in ``dlp_enc_intake_crc`` set to all ones
+     - Every bit of a CRC24 is assigned after the default, and the upper byte of a CRC16 lies beyond the bytes that the segmenter keeps
+   * - m70
+     - ``regs_jobq_abort_tag_o`` of ``dlp_regs`` reset to all ones
+     - The tag is written in the same cycle as the abort request, and the job queue reads it only with that request
+   * - m73
+     - ``block_beat_q`` of ``dlp_rrec_fetch`` reset to 7
+     - Every run start clears it before the first beat
+   * - m74
+     - ``s2_q`` of ``dlp_rrec_acc`` reset to all ones
+     - The write it causes in the first cycle after reset marks a row that the clear at the next load start unmarks before any read
+
+At most two rows may be waived, so ``make mutants-ci`` fails on the seven other survivors until each has a test that kills it or a proof of equivalence.
 
 Not covered
 -----------
