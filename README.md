@@ -87,6 +87,7 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | The same clock, the instance synthesized in one run | 3,125 ps (320 MHz) | met: worst slack +75.1 ps from `paddr_i` into the register block, then +170.3 ps from `m_axi_arready_i` into the encoder intake's command queue; flop to flop +645.8 ps. 1,680,911 cells, 455,004 um2, the same 1,237 macros | `make synth-flat` at tree 7aaf786, which has the same read generators without the shared queue module and without the encoder's read stop (2 h 31 min of synthesis, 5.6 GiB) |
 | Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +1,036 ps from port to port, +1,816 ps from flop to flop, no failing endpoint; 529,578 cells, 83,066 um2 | `make synth-unit UNIT=dlp_enc` at tree 7aaf786 |
 | Rate recovery and HARQ alone, ports constrained to 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, `dlp_harq` at least +1,346 ps on its AXI ready inputs after its write commands were queued | `make synth-unit UNIT=<unit>` |
+| Logic of `dlp_llrmem` beside its register files | none in the requirements | 144,546 cells, of which 20,646 flip-flops, against 307,472 before the cuts, and 820 register files (420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46`) instead of 1,060. Standard cells take 21,301 um2 and register files 158,240 um2, against 37,541 um2 and 202,271 um2 | `make synth-unit UNIT=dlp_llrmem` with its function modules kept (see `syn/README.md`), at tree 3501e3a against tree d921f84 |
 
 Offset 2 has the smallest gap to sum-product of the offsets 1, 2 and 3 for both base graphs. Frames are drawn per grid position, so the sum-product points at the head of every grid of a code decode the same frames in all its runs and give the same crossing.
 

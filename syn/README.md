@@ -126,6 +126,30 @@ A unit port faces another unit of the instance, which usually drives the port fr
 
 Two runs of the flow on the same sources took 33 and 45 minutes on a shared machine. The timing run after the flow took another 16 minutes and 2.8 GiB on the `dlp_enc` netlist.
 
+## Decoder memories by function
+
+`dlp_llrmem` is split into one module per function (see the architecture document), and its cells by function come from one `make synth-unit` run in which these modules keep their hierarchy. `DLP_KEEP_UNITS` is given on the command line, so the run differs from the plain unit run only in the kept modules:
+
+```
+DLP_KEEP_UNITS="dlp_llrmem dlp_llrmem_load dlp_llrmem_app dlp_llrmem_fwd dlp_llrmem_rec" make synth-unit UNIT=dlp_llrmem
+```
+
+The count of each module is read from `synth_stat.txt` of the run. Cells are the standard cells of the module with its fanout buffers and without the register files, and flip-flops are the `DFF` cells among them. The tree before the cuts holds the same logic as the single module of `make synth`, split into modules of its own (`dlp_llrmem_msg` held the two message stores). No optimization crosses the module ports, so its 308,532 cells with the register files are 1.4 % above the 304,350 that `make synth` counted for the unsplit module.
+
+| Function | Module | Cells before | Flip-flops before | Cells after | Flip-flops after |
+|---|---|---|---|---|---|
+| Load port | `dlp_llrmem_load` | 64,000 | 7,747 | 12,740 | 67 |
+| Bank write and read selects, readout | `dlp_llrmem_app` | 68,246 | 397 | 24,839 | 400 |
+| Forwarding | `dlp_llrmem_fwd` | 32,067 | 3,850 | 32,067 | 3,850 |
+| Message store | `dlp_llrmem_msg`, then a RAM in `dlp_llrmem` | 34,143 | 1 | 0 | 0 |
+| Record queue and the record of the write phase | `dlp_llrmem_rec` | 104,115 | 15,360 | 69,999 | 15,364 |
+| Bank states and hand-over, V2C buffer | `dlp_llrmem` | 4,901 | 965 | 4,901 | 965 |
+| Total | | 307,472 | 28,320 | 144,546 | 20,646 |
+| Register files | | 180 `fakeregfile_128x64`, 546 `fakeregfile_64x64`, 334 `fakeregfile_32x46` | | 420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46` | |
+| Area, standard cells and register files | | 37,541 um2 and 202,271 um2 | | 21,301 um2 and 158,240 um2 | |
+
+Before is tree d921f84 and after is tree 3501e3a. The V2C buffer is a RAM without logic of its own in both. The flip-flop column is the pipeline and state registers of each function, and each flip-flop with an enable takes two more cells for its hold multiplexer. The synthesis step of the flow took 1 h 22 min before and 1 h 6 min after on the shared machine, with peaks of 2.5 and 3.0 GiB.
+
 ## Layout
 
 `make pnr UNIT=<run>` takes one run of the plan of `make synth` through the whole ORFS flow on the ASAP7 platform: synthesis, floorplan, macro placement, placement, CTS, global and detailed routing, and the final report on parasitics extracted by OpenRCX. The run names and parameters are those of `plan.py` (`dlp_shift_WIDTH1` is the 1-bit shifter), but nothing is black-boxed, so a run holds every unit below it. `make pnr` without `UNIT` lays out the runs of `PNR_UNITS` one after another and prints one summary of all of them. A run writes into `build/pnr/<run>/` in the ORFS layout, with the flow log, the output of `time -v` and the commit of the tree beside it. The target needs `FLOW_HOME` and is not part of CI.
@@ -172,6 +196,7 @@ Every array that sits behind `dlp_ram_1r1w` or `dlp_ram_1rw` and holds more than
 | Wrapper | Macros | Ports |
 |---|---|---|
 | `dlp_ram_1r1w` | `fakeregfile_128x64`, `fakeregfile_64x64`, `fakeregfile_32x46` | one read and one write port, both clocks on `clk_i`, write mask all ones |
+| `dlp_ram_1r1w_mask` | the register files of `dlp_ram_1r1w` | as `dlp_ram_1r1w`, with the write mask taken bit by bit from `wr_mask_i` |
 | `dlp_ram_1rw` | `fakeram7_256x256`, `fakeram7_64x256`, `fakeram7_128x64`, `fakeram7_256x32`, `fakeram7_2048x39` | one port, `ce_in` per depth tile |
 
 The platform libraries carry timing only. The mapping assumes that a macro output holds while its read enable is low and that a read of the word written in the same cycle returns the old word, which is what the behavioural models in the wrappers do. Without `DLP_RAM_MACROS` (lint, elaboration and every test) the wrappers use their behavioural models.
