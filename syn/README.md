@@ -189,6 +189,42 @@ The maximum port delays are those of `unit.sdc`. The minimum input delay is the 
 
 `pnr_report.tcl` runs in the flow's final step, after extraction, and writes into `reports/asap7/<module>/base/layout/` every setup and hold endpoint at both corners in the end format of `report_checks`, the five worst paths of setup at WC and hold at BC, and the die and core area, utilization, cells and macros by type. `layout.py` reads these reports, the router's violation report (checked against the router's last count in the route log), the antenna check after routing, `time.txt` and `tree.txt`. It prints for every run the setup WNS and TNS at WC, the hold WNS and TNS at BC, the same figures for the other two checks, the failing endpoints, the DRC and antenna counts, the areas, cells and macros, the run time and the peak memory, and closes with one line per run. A run fails when a report or one of its figures is missing, when a line cannot be read, or when the flow exited with an error or ran past `PNR_TIMEOUT`.
 
+### Results
+
+| Run | Tree | Cells | Setup at WC, WNS and TNS | Hold at BC, WNS and TNS | Failing endpoints | DRC and antenna violations | Die and core | Utilization | Macros | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `dlp_regs` | 44a88a5 | 7,993 | +570.6 ps, 0 | +17.1 ps, 0 | none of 1,418 | 0 and 0 | 2,753 um2 and 2,325 um2 | 44.5 % | none | 1 h 38 min | 3.5 GiB |
+
+The `dlp_regs` layout was started by hand on tree 44a88a5, with the flow command that `make pnr UNIT=dlp_regs` issues, before the target and its hooks existed. Its constraints timed the reset from the start rather than from CTS, which is stricter before CTS and the same after it. `pnr_report.tcl` was then run on its final database and parasitics and `layout.py` on its reports, and their figures agree with the flow's own final metrics. At the other corners its worst slack was +1,430.6 ps for setup at BC and +62.1 ps for hold at WC. The 213 reset pins are timed with recovery and removal checks, and the worst setup endpoints are the data bits of the error log. The 7,189 cells of synthesis grew by the 693 hold buffers that the repair at CTS inserted for 1,133 endpoints. Detailed routing took 1 h 15 min of the run, on a machine shared with other builds.
+
+`make pnr-reset` runs the routed netlist of `dlp_regs` (`6_final.v`) in Icarus with the platform's RVT cell models. The flops start unknown, the inputs are idle from the first cycle and the reset is held for four cycles. Every output of the unit was known on each of the 16 cycles after reset in the netlist of the run above.
+
+```
+make pnr-reset                                       # build/pnr/dlp_regs/.../6_final.v
+make pnr-reset PNR_RESET_NETLIST=<netlist of dlp_regs>
+```
+
+### Parts not laid out
+
+The cells below are those of the `make synth` unit runs on tree e9de66e for the units that fit one run and for `dlp_cnu`, of the results of `make synth` on tree 7aaf786 for `dlp_enc`, `dlp_shift_WIDTH10`, `dlp_rrec` and the lane, and of the function table above for `dlp_llrmem`.
+
+| Part | Cells | Reason |
+|---|---|---|
+| `dlp_axi` | 49,166 and 19 `fakeregfile_128x64` | fits one run, not run in the time available |
+| `dlp_harq` | 12,580 and 24 `fakeregfile_32x46` | fits one run, not run in the time available |
+| `dlp_shift_WIDTH1` | 16,165 | fits one run, not run in the time available |
+| `dlp_jobq` | 44,823 | fits one run, not run in the time available |
+| `dlp_sched` | 41,956 | fits one run, not run in the time available |
+| `dlp_term` | 9,722 | fits one run, not run in the time available |
+| `dlp_out` with its 1-bit shifter | 56,142 (39,977 and 16,165) and 26 `fakeregfile_32x46` | fits one run, not run in the time available |
+| `dlp_rrec_ctb` | 49,708 | fits one run, not run in the time available |
+| `dlp_enc` | 501,392 | above one run, and its RTL is being reworked for area |
+| `dlp_llrmem` | 144,546 and 820 register files after its cuts | above one run, and its RTL is being reworked for area |
+| `dlp_cnu` | 326,192 (384 lanes of 849 and 176 of its own) | above one run; its lane is laid out alone as `dlp_cnu_lane`, the array of lanes with its broadcast logic is not |
+| `dlp_shift_WIDTH10` | 149,404 | above one run, and one module without sub-blocks to split along; its ten bit planes share one control path and each has the structure of `dlp_shift_WIDTH1` |
+| `dlp_rrec` | 123,671 without `dlp_rrec_ctb` | above one run; its sub-modules (context, fetch, segmentation, accumulation, finish) were not laid out in the time available |
+| `dlp_top` | its own logic and the assembly of the units | not part of `make pnr` |
+
 ## RAM macros
 
 Every array that sits behind `dlp_ram_1r1w` or `dlp_ram_1rw` and holds more than 4,096 bits is built from platform macros when `DLP_RAM_MACROS` is defined. Smaller arrays stay in flops. The wrapper tiles the array in width and depth and picks the macro shape with the smallest total area. Depth tiles share the address bits below the tile depth, the upper bits select the tile, and a registered tile select picks the read data, so a read still returns its word one cycle after the request.
