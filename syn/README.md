@@ -183,7 +183,7 @@ The flow takes about 18 GB for 60,000 cells, so `PNR_UNITS` holds the kept units
 | Input driver and output load | `BUFx2_ASAP7_75t_R` and 4 fF |
 | Reset `rst_ni` | false path until CTS, then timed, with recovery and removal checks at the flops |
 
-The maximum port delays are those of `unit.sdc`. The minimum input delay is the earliest a neighbouring flop can change its output, and the minimum output delay makes the unit hold its outputs 20 ps past the edge for a neighbour that registers them without logic in between. Before CTS the placement repair buffers the reset net for slew but does not time it, because recovery and removal against an ideal clock mean little. `pnr_cts.tcl` removes the false path before CTS, so the repairs at CTS and after global routing see these checks, and the summary counts the reset pins among the setup and hold endpoints.
+The maximum port delays are those of `unit.sdc`. The minimum input delay is the earliest a neighbouring flop can change its output, and the minimum output delay makes the unit hold its outputs 20 ps past the edge for a neighbour that registers them without logic in between. Before CTS the placement repair buffers the reset net for slew but does not time it, because recovery and removal against an ideal clock mean little. `pnr_cts.tcl` removes the false path before CTS, so every timing step from CTS on includes these checks, and the summary counts the reset pins among the setup and hold endpoints.
 
 ### Summary
 
@@ -195,7 +195,7 @@ The maximum port delays are those of `unit.sdc`. The minimum input delay is the 
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `dlp_regs` | 44a88a5 | 7,993 | +570.6 ps, 0 | +17.1 ps, 0 | none of 1,418 | 0 and 0 | 2,753 um2 and 2,325 um2 | 44.5 % | none | 1 h 38 min | 3.5 GiB |
 
-The `dlp_regs` layout was started by hand on tree 44a88a5, with the flow command that `make pnr UNIT=dlp_regs` issues, before the target and its hooks existed. Its constraints timed the reset from the start rather than from CTS, which is stricter before CTS and the same after it. `pnr_report.tcl` was then run on its final database and parasitics and `layout.py` on its reports, and their figures agree with the flow's own final metrics. At the other corners its worst slack was +1,430.6 ps for setup at BC and +62.1 ps for hold at WC. The 213 reset pins are timed with recovery and removal checks, and the worst setup endpoints are the data bits of the error log. The 7,189 cells of synthesis grew by the 693 hold buffers that the repair at CTS inserted for 1,133 endpoints. Detailed routing took 1 h 15 min of the run, on a machine shared with other builds.
+The `dlp_regs` layout was started by hand on tree 44a88a5, with the flow command that `make pnr UNIT=dlp_regs` issues, before the target and its hooks existed. Its constraints timed the reset from the start rather than from CTS, which is stricter before CTS and the same after it. `pnr_report.tcl` was then run on its final database and parasitics and `layout.py` on its reports, and their figures agree with the flow's own final metrics. At the other corners its worst slack was +1,430.6 ps for setup at BC and +62.1 ps for hold at WC. The 213 reset pins are timed with recovery and removal checks, and the worst setup endpoints are the data bits of the error log. The 7,189 cells of synthesis grew by the 693 hold buffers that the repair at CTS inserted for 1,133 endpoints. Detailed routing took 1 h 15 min of the run, on a machine shared with other builds. No run with macros has been completed, so the macro placement, its halo and the macro grid of the power network are not yet checked by a layout.
 
 `make pnr-reset` runs the routed netlist of `dlp_regs` (`6_final.v`) in Icarus with the platform's RVT cell models. The flops start unknown, the inputs are idle from the first cycle and the reset is held for four cycles. Every output of the unit was known on each of the 16 cycles after reset in the netlist of the run above.
 
@@ -220,9 +220,9 @@ The cells below are those of the `make synth` unit runs on tree e9de66e for the 
 | `dlp_rrec_ctb` | 49,708 | fits one run, not run in the time available |
 | `dlp_enc` | 501,392 | above one run, and its RTL is being reworked for area |
 | `dlp_llrmem` | 144,546 and 820 register files after its cuts | above one run, and its RTL is being reworked for area |
-| `dlp_cnu` | 326,192 (384 lanes of 849 and 176 of its own) | above one run; its lane is laid out alone as `dlp_cnu_lane`, the array of lanes with its broadcast logic is not |
-| `dlp_shift_WIDTH10` | 149,404 | above one run, and one module without sub-blocks to split along; its ten bit planes share one control path and each has the structure of `dlp_shift_WIDTH1` |
-| `dlp_rrec` | 123,671 without `dlp_rrec_ctb` | above one run; its sub-modules (context, fetch, segmentation, accumulation, finish) were not laid out in the time available |
+| `dlp_cnu` | 326,192 (384 lanes of 849 and 176 of its own) | above one run, and only its lane (`dlp_cnu_lane`) fits one run alone, not the array of lanes with its broadcast logic |
+| `dlp_shift_WIDTH10` | 149,404 | above one run, and one module without sub-blocks to split along. Its ten bit planes share one control path, and each has the structure of `dlp_shift_WIDTH1` |
+| `dlp_rrec` | 123,671 without `dlp_rrec_ctb` | above one run, and its sub-modules (context, fetch, segmentation, accumulation, finish) were not laid out in the time available |
 | `dlp_top` | its own logic and the assembly of the units | not part of `make pnr` |
 
 ## RAM macros
