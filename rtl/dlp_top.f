@@ -79,6 +79,8 @@ rtl/checkers/dlp_cnu_chk.sv
 rtl/checkers/dlp_core_chk.sv
 rtl/checkers/dlp_enc_chk.sv
 rtl/checkers/dlp_enc_code_chk.sv
+rtl/checkers/dlp_enc_job_chk.sv
+rtl/checkers/dlp_enc_parity_chk.sv
 rtl/checkers/dlp_harq_chk.sv
 rtl/checkers/dlp_jobq_chk.sv
 rtl/checkers/dlp_llrmem_chk.sv

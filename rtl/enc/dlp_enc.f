@@ -29,4 +29,6 @@ rtl/enc/dlp_enc_rate.sv
 rtl/enc/dlp_enc.sv
 rtl/checkers/dlp_cmd_queue_chk.sv
 rtl/checkers/dlp_enc_code_chk.sv
+rtl/checkers/dlp_enc_parity_chk.sv
 rtl/checkers/dlp_enc_chk.sv
+rtl/checkers/dlp_enc_job_chk.sv

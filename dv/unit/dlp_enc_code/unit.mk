@@ -9,7 +9,8 @@ ENC_CODE_RTL := rtl/pkg/dlp_pkg.sv rtl/pkg/dlp_bg_pkg.sv rtl/common/dlp_ram_1r1w
 	rtl/common/dlp_cmd_queue.sv rtl/common/dlp_rdgen.sv rtl/enc/dlp_enc_intake_rd.sv \
 	rtl/enc/dlp_enc_intake.sv rtl/enc/dlp_enc_parity.sv rtl/enc/dlp_enc_cwbuf.sv rtl/enc/dlp_enc_code.sv
 ENC_CODE_SOURCES := $(ENC_CODE_RTL) rtl/checkers/dlp_shift_chk.sv rtl/checkers/dlp_cmd_queue_chk.sv \
-	rtl/checkers/dlp_enc_code_chk.sv dv/unit/dlp_enc_code/dlp_enc_code_tb.sv
+	rtl/checkers/dlp_enc_code_chk.sv \
+	rtl/checkers/dlp_enc_parity_chk.sv dv/unit/dlp_enc_code/dlp_enc_code_tb.sv
 ENC_CODE_VFLAGS := --binary --timing --assert -j $(or $(TB_JOBS),2) -Wno-fatal \
 	--x-assign unique --x-initial unique --top-module dlp_enc_code_tb
 
