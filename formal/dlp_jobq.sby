@@ -3,8 +3,8 @@ order: kind order
 once: kind once
 abort: kind abort
 dispatch: kind dispatch
-progress: bmc progress flat
-progress_cover: cover progress flat
+progress: rank flat
+progress_cover: cover flat
 abort_resolved: deep exact
 
 [options]
@@ -12,8 +12,8 @@ kind: mode prove
 kind: depth 6
 deep: mode prove
 deep: depth 12
-bmc: mode bmc
-bmc: depth 44
+rank: mode prove
+rank: depth 4
 cover: mode cover
 cover: depth 44
 timeout 240
@@ -21,7 +21,7 @@ timeout 240
 [engines]
 kind: smtbmc yices
 deep: smtbmc yices
-bmc: abc bmc3
+rank: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -29,7 +29,8 @@ order: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ORDER -D FV_JOBQ_INV dlp_pkg
 once: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ONCE -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
 abort: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ABORT -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
 dispatch: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_DISPATCH -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
-progress: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_PROGRESS dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+progress: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_PROGRESS -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+progress_cover: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_PROGRESS dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
 exact: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ABORT -D FV_JOBQ_INV -D FV_ABORT_EXACT dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
 setundef -undriven -anyseq
 prep -top dlp_jobq_ring_fv

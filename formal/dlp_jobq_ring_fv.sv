@@ -441,6 +441,7 @@ module dlp_jobq_ring_fv
   c_progress_wrap :
   cover property (@(posedge clk_i) disable iff (!rst_ni) done_adv && done_cnt_q == cnt_t'(4));
 
+
 `endif
 
 `ifdef FV_JOBQ_INV
@@ -773,6 +774,199 @@ module dlp_jobq_ring_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !task_valid || task_data.first_cb
       || (started_q && !start_encode_q && slot_t'(task_data.slot) == start_slot_q));
+
+`endif
+
+`ifdef FV_JOBQ_PROGRESS
+`ifdef FV_JOBQ_INV
+
+  // induction invariants of the environment, the open tasks of each sequence bit being those
+  // that its decode has issued and not finished, the older decode's ahead of the newer one's
+  logic [RING_SIZE-1:0] dec_live;
+  logic [RING_SIZE-1:0] dec_newest;
+  logic [1:0][3:0] seq_open;
+  logic [1:0][3:0] seq_fifo;
+  logic fifo_ordered;
+
+  always_comb begin
+    for (int idx = 0; idx < RING_SIZE; idx++) begin
+      dec_live[idx] = u_ring.job_q[idx].valid && u_ring.job_q[idx].started
+          && !u_ring.job_q[idx].encode;
+    end
+    for (int idx = 0; idx < RING_SIZE; idx++) begin
+      dec_newest[idx] = dec_live[idx];
+      for (int other = 0; other < RING_SIZE; other++) begin
+        if (dec_live[other] && slot_t'(slot_t'(other) - done_slot_q)
+            > slot_t'(slot_t'(idx) - done_slot_q)) begin
+          dec_newest[idx] = 1'b0;
+        end
+      end
+    end
+    seq_open = '0;
+    seq_fifo = '0;
+    for (int idx = 0; idx < RING_SIZE; idx++) begin
+      if (dec_live[idx]) begin
+        seq_open[u_ring.job_q[idx].dec_seq] = seq_open[u_ring.job_q[idx].dec_seq]
+            + 4'(u_ring.job_q[idx].issued - u_ring.job_q[idx].finished);
+      end
+    end
+    for (int entry = 0; entry < TASKS_MAX; entry++) begin
+      if (entry < int'(task_count_q)) begin
+        seq_fifo[task_fifo_q[entry].seq] = seq_fifo[task_fifo_q[entry].seq] + 4'd1;
+      end
+    end
+    fifo_ordered = 1'b1;
+    for (int entry = 0; entry + 1 < TASKS_MAX; entry++) begin
+      if (entry + 1 < int'(task_count_q) && task_fifo_q[entry].seq != u_ring.dec_seq_q
+          && task_fifo_q[entry+1].seq == u_ring.dec_seq_q) begin
+        fifo_ordered = 1'b0;
+      end
+    end
+  end
+
+  a_inv_env_tasks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      task_count_q <= TASKS_MAX && seq_fifo == seq_open && fifo_ordered);
+  a_inv_env_decodes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_ring.u_disp.state_q != DS_DISPATCH || u_ring.u_disp.task_seq_q != u_ring.dec_seq_q)
+      && $countones(dec_live) <= 2);
+  for (genvar idx = 0; idx < RING_SIZE; idx++) begin : gen_inv_env
+    a_inv_env_decode :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_ring.job_q[idx].finished <= u_ring.job_q[idx].issued
+        && (!u_ring.job_q[idx].rec_issued || u_ring.job_q[idx].finished == u_ring.job_q[idx].issued)
+        && (!dec_live[idx]
+        || (u_ring.job_q[idx].dec_seq == !u_ring.dec_seq_q) == dec_newest[idx]));
+  end
+  a_inv_env_encoder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_ring.enc_busy_q || enc_in_q || u_ring.u_disp.state_q == DS_OFFER);
+
+  // Cycles left to the oldest job's completion with every response at its bound, counted to
+  // the cycle of the record response. The stages below add up to 29 from a descriptor just
+  // requested, so the bound holds with one cycle to spare.
+  localparam int unsigned TAIL = 6;
+  localparam int unsigned DISPATCH_ENTRY = 20;
+  localparam int unsigned WAIT_LEFT = DISPATCH_ENTRY + 1;
+  localparam int unsigned SETUP_DONE_LEFT = WAIT_LEFT + 1;
+  localparam int unsigned SETUP_WAIT = 3;
+  localparam int unsigned ENC_LEFT = ENC_DONE_WAIT + 1 + TAIL;
+
+  typedef struct packed {
+    logic valid;
+    logic arrived;
+    logic fetch_err;
+    logic dispatched;
+    logic started;
+    logic encode;
+    logic claimed;
+    logic axi_error;
+    logic dec_seq;
+    logic [8:0] issued;
+    logic [8:0] finished;
+    logic [7:0] c;
+  } oldest_t;
+
+  oldest_t oldest;
+  int unsigned left;
+  int unsigned last_fire;
+  int unsigned dispatched_at;
+  int unsigned fires;
+  int unsigned cb_end;
+  int unsigned idle_at;
+  logic cb_any;
+
+  always_comb begin
+    oldest.valid = u_ring.job_q[done_slot_q].valid;
+    oldest.arrived = u_ring.job_q[done_slot_q].arrived;
+    oldest.fetch_err = u_ring.job_q[done_slot_q].fetch_err;
+    oldest.dispatched = u_ring.job_q[done_slot_q].dispatched;
+    oldest.started = u_ring.job_q[done_slot_q].started;
+    oldest.encode = u_ring.job_q[done_slot_q].encode;
+    oldest.claimed = u_ring.job_q[done_slot_q].claimed;
+    oldest.axi_error = u_ring.job_q[done_slot_q].axi_error;
+    oldest.dec_seq = u_ring.job_q[done_slot_q].dec_seq;
+    oldest.issued = u_ring.job_q[done_slot_q].issued;
+    oldest.finished = u_ring.job_q[done_slot_q].finished;
+    oldest.c = u_ring.job_q[done_slot_q].c;
+
+    // task fires still to come and when the dispatcher lets go of the job
+    fires = 0;
+    last_fire = 0;
+    dispatched_at = 0;
+    if (!oldest.dispatched && disp_state == DS_DISPATCH) begin
+      if (u_ring.u_disp.task_valid_q) begin
+        fires = 1;
+        last_fire = TASK_WAIT - int'(task_wait_q);
+        dispatched_at = last_fire + (u_ring.u_disp.task_q.last_cb ? 1 : 2);
+        if (!u_ring.u_disp.task_q.last_cb && !(oldest.claimed || oldest.axi_error)) begin
+          fires = 2;
+          last_fire = last_fire + TASK_WAIT + 2;
+          dispatched_at = last_fire + 1;
+        end
+      end else if (oldest.claimed || oldest.axi_error || oldest.issued >= 9'(oldest.c)) begin
+        dispatched_at = 1;
+      end else begin
+        fires = int'(oldest.c) - int'(oldest.issued);
+        last_fire = TASK_WAIT + 1 + (fires - 1) * (TASK_WAIT + 2);
+        dispatched_at = last_fire + 1;
+      end
+    end
+
+    // code-block completions of the job, its own tasks being at the head of the queue
+    cb_any = oldest.issued != oldest.finished || fires != 0;
+    cb_end = 0;
+    if (oldest.issued != oldest.finished) begin
+      cb_end = CB_WAIT - int'(cb_wait_q) + (int'(oldest.issued - oldest.finished) - 1)
+          * (CB_WAIT + 1);
+    end
+    for (int fire = 0; fire < 2; fire++) begin
+      if (fire < int'(fires)) begin
+        int unsigned at;
+        at = last_fire - (int'(fires) - 1 - fire) * (TASK_WAIT + 2) + 1;
+        if (oldest.issued != oldest.finished || fire != 0) begin
+          at = at > cb_end + 1 ? at : cb_end + 1;
+        end
+        cb_end = at + CB_WAIT;
+      end
+    end
+    if (!oldest.started) begin
+      idle_at = 0;
+    end else if (cb_any) begin
+      idle_at = cb_end + IDLE_WAIT + 1;
+    end else begin
+      idle_at = idle_hold_q[oldest.dec_seq] ? 0 : IDLE_WAIT - int'(idle_wait_q[oldest.dec_seq]);
+    end
+
+    if (rec_open_q) begin
+      left = RESP_WAIT - int'(resp_wait_q);
+    end else if (rec_req) begin
+      left = REC_WAIT - int'(rec_wait_q) + 1 + RESP_WAIT;
+    end else if (u_ring.done_ready) begin
+      left = TAIL;
+    end else if (!oldest.arrived) begin
+      left = DESC_WAIT - int'(desc_wait_q) + 1 + SETUP_WAIT + 1 + SETUP_DONE_LEFT;
+    end else if (!oldest.dispatched && disp_state == DS_SETUP) begin
+      left = (u_ring.u_disp.setup_start_q ? SETUP_WAIT + 1
+          : SETUP_WAIT - int'(u_ring.u_disp.u_setup.wait_q)) + SETUP_DONE_LEFT;
+    end else if (!oldest.dispatched && disp_state == DS_WAIT) begin
+      left = WAIT_LEFT;
+    end else if (!oldest.dispatched && disp_state == DS_OFFER) begin
+      left = ENC_WAIT - int'(enc_wait_q) + 1 + ENC_LEFT;
+    end else if (oldest.started && oldest.encode) begin
+      left = ENC_DONE_WAIT - int'(enc_done_wait_q) + 1 + TAIL;
+    end else begin
+      left = (dispatched_at > idle_at ? dispatched_at : idle_at) + TAIL;
+    end
+  end
+
+  a_inv_progress_left :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_cnt_q == done_cnt_q || (32'(oldest_age_q) + left <= PROGRESS_BOUND
+      && (oldest.arrived || (fetch_out_q && fetch_out_slot_q == done_slot_q))));
+
+`endif
 
 `endif
 

@@ -11,6 +11,9 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BOUNDED_DEPTH = 30
 
+# the bound properties need a deeper check to run out of their bound
+BOUNDED_DEPTH_OF = {"jobq_progress": 44, "sched_start": 60}
+
 # property, file, text in the design, its faulty replacement, what the fault does
 FAULTS = [
     ("jobq_order", "rtl/job/dlp_jobq_ring.sv",
@@ -79,10 +82,13 @@ def main():
             config = sby.read_text()
             for define in ("-D FV_JOBQ_INV ", "-D FV_SCHED_INV "):
                 config = config.replace(define, "")
-            for tag, depth in (("kind", 6), ("deep", 12)):
+            depth = BOUNDED_DEPTH_OF.get(prop, BOUNDED_DEPTH)
+            for tag in re.findall(r"^(\S+): mode prove$", config, re.MULTILINE):
                 config = config.replace(f"{tag}: mode prove", f"{tag}: mode bmc")
-                config = config.replace(f"{tag}: depth {depth}", f"{tag}: depth {BOUNDED_DEPTH}")
-                config = config.replace(f"{tag}: smtbmc yices", f"{tag}: abc bmc3")
+                config = re.sub(rf"^{tag}: depth \d+$", f"{tag}: depth {depth}", config,
+                                flags=re.MULTILINE)
+                config = re.sub(rf"^{tag}: (smtbmc yices|abc pdr)$", f"{tag}: abc bmc3", config,
+                                flags=re.MULTILINE)
             sby.write_text(config)
         result = subprocess.run([sys.executable, str(copy / "formal" / "run_formal.py"),
                                  "--build", str(copy / "out"), "--only", prop],

@@ -25,7 +25,7 @@ PROPERTIES = [
     ("sched_start_reach", "dlp_sched.sby", "start_cover", "smtbmc yices", "cover"),
     ("jobq_order", "dlp_jobq.sby", "order", "smtbmc yices", "prove"),
     ("jobq_once", "dlp_jobq.sby", "once", "smtbmc yices", "prove"),
-    ("jobq_progress", "dlp_jobq.sby", "progress", "abc bmc3", "bmc"),
+    ("jobq_progress", "dlp_jobq.sby", "progress", "smtbmc yices", "prove"),
     ("jobq_progress_reach", "dlp_jobq.sby", "progress_cover", "smtbmc yices", "cover"),
     ("jobq_abort", "dlp_jobq.sby", "abort", "smtbmc yices", "prove"),
     ("jobq_abort_resolved", "dlp_jobq.sby", "abort_resolved", "smtbmc yices", "prove"),
