@@ -617,7 +617,7 @@ The ring index wrap, two error-log pushes in one cycle with fewer than two free 
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs in ``formal/`` through ``formal/run_formal.py``, two tasks at a time, and prints one line per property with its engine, its depth or ``unbounded``, the result and the time. It fails on a failed, undecided or timed-out proof and on a missing tool (``sby``, ``yosys``, ``yosys-abc``, ``yosys-smtbmc``, ``yices-smt2``). It takes about three minutes on two free cores, most of it in ``sched_resume`` and ``jobq_progress``. The work folders and logs are written to ``build/formal``.
+``make formal`` runs the SymbiYosys proofs in ``formal/`` through ``formal/run_formal.py``, two tasks at a time, and prints one line per property with its engine, its depth or ``unbounded``, the result and the time. It fails on a failed, undecided or timed-out proof and on a missing tool (``sby``, ``yosys``, ``yosys-abc``, ``yosys-smtbmc``, ``yices-smt2``, ``bitwuzla``). It takes about three minutes on two free cores, most of it in ``sched_resume`` and ``jobq_progress``. The work folders and logs are written to ``build/formal``.
 
 .. code-block:: text
 
@@ -625,7 +625,7 @@ Formal proofs
     python3 formal/run_formal.py --only jobq_abort,sched_start # chosen properties
     python3 formal/plant_faults.py                             # the planted faults below
 
-Each proof reads the RTL of the tree together with a harness module that drives the block's ports from free inputs, constrains them by assumptions and holds the assertions. Yosys reads a property only as a clocked ``assert property`` of one expression, so the harnesses keep their own bookkeeping. Every proved property except ``jobq_progress``, ``enc_offer`` and ``enc_parity`` is also written as concurrent SVA in the bound checker of its block, and these twins run in every simulation that contains the block.
+Each proof reads the RTL of the tree together with a harness module that drives the block's ports from free inputs, constrains them by assumptions and holds the assertions. Yosys reads a property only as a clocked ``assert property`` of one expression, so the harnesses keep their own bookkeeping. Every proved property except ``jobq_progress`` is also written as concurrent SVA in the bound checker of its block, and these twins run in every simulation that contains the block. The twins of the encoder proofs are in ``dlp_enc_job_chk``, bound to ``dlp_enc``, and ``dlp_enc_parity_chk``, bound to ``dlp_enc_parity``.
 
 .. list-table::
    :header-rows: 1
@@ -650,7 +650,7 @@ Sizes
 
 The job-queue proofs cover the normal ring with a ring size of 4, so the four entries of the job table map one to one onto the slots. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task acceptance within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
 
-The sequencer proofs use the reduced base graphs. Base graph 1 has three layers of 4, 4 and 3 circulants over six columns and base graph 2 two layers of 3 over four columns, with read and write orders that differ so that layers wait on each other's writes. Z is 2 to 15 and every lifting set is allowed. ``dlp_pkg::bg_rows`` holds the product row counts, so the runner writes a copy of ``dlp_pkg`` into the build folder whose ``bg_rows`` takes the counts from the reduced ``dlp_bg_pkg``. ``sched_resume`` runs with 2 layer slots, 8 V2C entries and a fetch depth of 4, and ``sched_start`` at the product sizes of 8 slots, 64 entries and a fetch depth of 8. The term unit is replaced by its decision timing, one cycle after the last write of an iteration, with a free stop. Bank H is loaded only while the high context is idle, and the normal context decodes bank A or B. ``a_high_load_idle`` and ``a_banks`` in ``dlp_sched_chk`` check these two assumptions in simulation.
+The sequencer proofs use the reduced base graphs. Base graph 1 has three layers of 4, 4 and 3 circulants over six columns and base graph 2 two layers of 3 over four columns, with read and write orders that differ so that layers wait on each other's writes. Z is 2 to 15 and every lifting set is allowed. ``dlp_pkg::bg_rows`` holds the product row counts, so the runner writes a copy of ``dlp_pkg`` into the build folder whose ``bg_rows`` takes the counts from the reduced ``dlp_bg_pkg``. ``sched_resume`` and ``sched_start`` run with 2 layer slots, 8 V2C entries and a fetch depth of 4, and ``sched_start_product`` and ``sched_start_reach`` at the product sizes of 8 slots, 64 entries and a fetch depth of 8. The term unit is replaced by its decision timing, one cycle after the last write of an iteration, with a free stop. Bank H is loaded only while the high context is idle, and the normal context decodes bank A or B. ``a_high_load_idle`` and ``a_banks`` in ``dlp_sched_chk`` check these two assumptions in simulation.
 
 Properties
 ~~~~~~~~~~
@@ -673,8 +673,8 @@ Properties
      - ``a_once_record``, ``a_done_on_response``
    * - ``jobq_progress``
      - With every response within its bound, the oldest fetched job completes within 30 cycles of becoming the oldest.
-     - BMC, depth 44
-     - none, because the bound holds only for the bounded responses
+     - k-induction depth 4, unbounded
+     - none, because the bound holds only for the bounded responses of the harness
    * - ``jobq_abort``
      - For each tag, the aborted records and the dropped aborts never outnumber the aborts written, so an abort claims at most one job and is never both dropped and claimed.
      - k-induction, unbounded
@@ -693,25 +693,35 @@ Properties
      - ``a_resume_*``, 14 assertions
    * - ``sched_start``
      - A high-ring block starts in the cycle it is loaded and issues its first read within one layer plus 40 cycles, which is 44 cycles for the reduced graphs.
-     - BMC, depth 60
+     - k-induction depth 6, unbounded, with 2 layer slots
      - ``a_high_ring_start`` (59 cycles at the product sizes), ``a_high_start_on_load``
+   * - ``sched_start_product``
+     - The bound of ``sched_start`` at the product buffer sizes.
+     - BMC, depth 60
+     - as ``sched_start``
    * - ``enc_offer``
      - The encoder is ready for every encode offer made while its ring has no encode in it, and sends a done only for a job it holds. Its one assumption, that a ring offers only then, is ``a_inv_disp_offer`` of the job-queue proofs. The intake sub-stages, codeword buffer, rate matching and stream writers are cut to free outputs.
-     - k-induction, unbounded
-     - none
+     - k-induction depth 4, unbounded
+     - ``a_offer_taken``, ``a_done_held``, and ``a_offer_idle`` for the assumption
    * - ``enc_parity``
      - The parity program counter is below the program length at every fetch, every op reads a shift-table entry of its own base graph, and a core op with a = 1 always has shift 0.
-     - k-induction, unbounded
-     - none
+     - k-induction depth 4, unbounded
+     - ``a_program_pc``, ``a_table_entry``, ``a_core_shift``
 
-The k-induction proofs hold invariants that tie the design's positions, job table, dispatcher, abort table, fetch streams, context registers and layer slots to the harness bookkeeping. These are proved with the property and have no twins. ``jobq_progress_reach`` and ``sched_start_reach`` are cover runs that show the bounded proofs are not vacuous: a fifth job completes, back in slot 0, at step 19 of 44, and a high-ring block that waited at least six cycles behind a normal-ring layer starts at step 11 of 60. ``enc_offer_reach`` shows a second job taken by the encoder on each ring at step 11, and ``enc_copy_wait_reach`` reaches a normal-ring copy held in its wait and extension phases by a high-ring copy at steps 7 and 8.
+The k-induction proofs hold invariants that tie the design's positions, job table, dispatcher, abort table, fetch streams, context registers and layer slots to the harness bookkeeping. These are proved with the property, none of them is assumed, and they have no twins.
+
+``jobq_progress`` also ties the harness's queue of open decode tasks to the job table: the tasks open under each sequence bit are those that its decode has issued and not finished, and the older decode's tasks come first. On top of this it holds a ranking, the number of cycles the oldest job can still take when every response comes at its bound. The ranking is computed from the job's flags, the dispatcher state, the setup stand-in, the pending task offer and the wait counters of the harness. It drops by at least one in every cycle and is 29 for a job whose descriptor has just been requested, so the oldest job's age plus the ranking stays within 30 from every reachable state, not only within a depth.
+
+``sched_start`` runs with the invariants of ``sched_resume`` and adds its own. They tie the column scoreboard, the V2C count and the writes in stages 3 to 5 to the layer slots and the reference walks, so that a read waits only on a write that is on its way, and they hold the high context in step with its wait count from its start until its first read reaches the head of its queue. From then on a ranking bounds the rest of the wait: six cycles for each read left in a normal-ring layer in progress, plus the refill of the normal-ring read queue, plus the writes of the older layer slot, whose release the first read of a new layer waits for. The ranking drops by at least one in every cycle and is at most 31 when the wait count is 5, so the high-ring start stays within 44 cycles from every reachable state. The proof uses Bitwuzla, because Yices had not finished the same induction after ten minutes.
+
+``jobq_progress_reach`` and ``sched_start_reach`` are cover runs that show the two bounds are not vacuous: a fifth job completes, back in slot 0, at step 19 of 44, and a high-ring block that waited at least six cycles behind a normal-ring layer starts at step 11 of 60. ``enc_offer_reach`` shows a second job taken by the encoder on each ring at step 11, and ``enc_copy_wait_reach`` reaches a normal-ring copy held in its wait and extension phases by a high-ring copy at steps 7 and 8.
 
 ``jobq_abort_resolved`` runs with the invariants of ``jobq_abort``. It covers an abort taken in the cycle in which its job's record is granted. The record has then already taken the job's ``aborted`` bit, so ``dlp_jobq_ring`` leaves that job out of the claimable set in that cycle, and the abort goes to a later job of its tag or is dropped. The pending aborts and the claimed jobs are not visible at the ports, so its twin reads them from ``dlp_jobq_abort`` and the job table through the bind.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
-``formal/plant_faults.py`` copies ``rtl`` and ``formal`` into ``build/formal_faults``, plants one fault per property in the copy and runs that property's proof there. For the k-induction proofs the copy runs a bounded check of depth 30 with ``abc bmc3`` and without the invariants, so that the property itself is the one that fails. It takes about two minutes.
+``formal/plant_faults.py`` copies ``rtl`` and ``formal`` into ``build/formal_faults``, plants one fault per property in the copy and runs that property's proof there. For the k-induction proofs the copy runs a bounded check with ``abc bmc3`` and without the invariants, so that the property itself is the one that fails. The check is 30 cycles deep, except for the two bounds, which need 44 cycles (``jobq_progress``) and 60 cycles (``sched_start``) to run out. It takes about five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -743,11 +753,14 @@ Planted faults
    * - ``sched_start``
      - The normal ring goes first at a layer boundary
      - ``a_high_start``
+   * - ``sched_start_product``
+     - The normal ring goes first at a layer boundary
+     - ``a_high_start``
 
 Not proved
 ~~~~~~~~~~
 
-The proofs cover one ring, so the fetch and record arbitration between the rings in ``dlp_jobq`` is not part of them, and neither are ring clears, tags above 1 or jobs of more than two code blocks. ``sched_resume`` does not check the rotation amounts, which are data, or that the writes of each context go to its own bank, and it does not state that a preempted decode resumes at all. That is left to the top-level tests, whose results would differ. ``sched_start`` is bounded, so it covers the normal-ring positions reached within 60 cycles of reset.
+The proofs cover one ring, so the fetch and record arbitration between the rings in ``dlp_jobq`` is not part of them, and neither are ring clears, tags above 1 or jobs of more than two code blocks. ``sched_resume`` does not check the rotation amounts, which are data, or that the writes of each context go to its own bank, and it does not state that a preempted decode resumes at all. That is left to the top-level tests, whose results would differ. The ranking of ``sched_start`` counts on two layer slots, so the unbounded proof runs at the reduced buffer sizes. At the product sizes the bound is checked by ``sched_start_product`` only for the 60 cycles after reset.
 
 Mutants
 -------

@@ -13,6 +13,14 @@ module dlp_sched_fv
     input logic                      decide_stop_i
 );
 
+// the reference walks serve the resume assertions and the invariants
+`ifdef FV_SCHED_RESUME
+`define FV_SCHED_REF
+`endif
+`ifdef FV_SCHED_INV
+`define FV_SCHED_REF
+`endif
+
 `ifdef FV_SCHED_REDUCED
   localparam int unsigned SLOTS = 2;
   localparam int unsigned V2C_DEPTH = 8;
@@ -181,7 +189,7 @@ module dlp_sched_fv
     assume property (@(posedge clk_i) task_i[ctx].z >= Z_W'(Z_MIN) && task_i[ctx].z <= Z_W'(Z_MAX));
   end
 
-`ifdef FV_SCHED_RESUME
+`ifdef FV_SCHED_REF
 
   // reference walk of each context, advanced by its own reads only
   logic [1:0] ref_active_q;
@@ -288,6 +296,10 @@ module dlp_sched_fv
       end
     end
   end
+
+`endif
+
+`ifdef FV_SCHED_RESUME
 
   // expected read tags down the read pipeline
   typedef struct packed {
@@ -660,6 +672,216 @@ module dlp_sched_fv
   a_high_start_on_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !hi_runnable_i || start[PRIO_HI]);
 
+`endif
+
+`ifdef FV_SCHED_START
+`ifdef FV_SCHED_INV
+
+  // induction invariants of the start bound, with the layer slots and the column scoreboard
+  // tied to the reference walks
+  function automatic logic [DEG_W-1:0] layer_degree(input logic bg, input logic [LAYER_W-1:0] layer);
+    return DEG_W'(lstart(bg, {1'b0, layer} + (LAYER_W + 1)'(1)) - lstart(bg, {1'b0, layer}));
+  endfunction
+
+  function automatic logic [COL_W-1:0] read_col(input logic bg, input logic [LAYER_W-1:0] layer,
+                                                input int unsigned k);
+    return entry_col(bg, rd_entry(bg, lstart(bg, {1'b0, layer}) + ENTRY_W'(k)));
+  endfunction
+
+  function automatic logic [COL_W-1:0] write_col(input logic bg, input logic [LAYER_W-1:0] layer,
+                                                 input int unsigned k);
+    return entry_col(bg, wr_entry(bg, lstart(bg, {1'b0, layer}) + ENTRY_W'(k)));
+  endfunction
+
+  logic [SLOTS-1:0] slot_in_layer;
+  logic [SLOTS-1:0] slot_closed;
+  logic [SLOTS-1:0][DEG_W-1:0] slot_reads;
+  logic [SLOTS-1:0][DEG_W-1:0] slot_writes;
+  logic [SLOTS-1:0] slot_fields_ok;
+  // the scoreboard is compared over the columns of the reduced graphs only, the others stay clear
+  localparam int unsigned COLS = dlp_bg_pkg::BG1_COLS > dlp_bg_pkg::BG2_COLS
+      ? dlp_bg_pkg::BG1_COLS : dlp_bg_pkg::BG2_COLS;
+
+  logic [BANKS-1:0][COLS-1:0] outstanding;
+  logic [BANKS-1:0][COLS-1:0] pending;
+  logic pending_beyond;
+  logic [SLOTS-1:0][COLS-1:0] slot_outstanding;
+  logic slots_apart;
+  logic [7:0] held_expected;
+
+  always_comb begin
+    outstanding = '0;
+    slot_outstanding = '0;
+    held_expected = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic [SLOT_W-1:0] age;
+      logic ctx;
+      logic bg;
+      logic [LAYER_W-1:0] layer;
+      logic [DEG_W-1:0] issued;
+      logic [DEG_W-1:0] in_stages;
+
+      age = SLOT_W'(u_sched.alloc_ptr_q - SLOT_W'(slot) - SLOT_W'(1));
+      ctx = u_sched.slot_q[slot].ctx;
+      bg = u_sched.slot_q[slot].bg;
+      layer = u_sched.slot_q[slot].layer;
+      slot_in_layer[slot] = u_sched.in_layer_q && u_sched.issue_slot_q == SLOT_W'(slot);
+      slot_closed[slot] = (SLOT_W + 1)'(age) >= u_sched.slot_count_q - slot_closing;
+      slot_reads[slot] = slot_in_layer[slot] ? ref_pos_q[ctx] : u_sched.slot_q[slot].deg;
+      in_stages = DEG_W'(u_sched.wr_valid_s3 && u_sched.wr_tag_s3.slot == SLOT_W'(slot))
+          + DEG_W'(u_sched.wr_valid_s4 && u_sched.wr_tag_s4.slot == SLOT_W'(slot))
+          + DEG_W'(u_sched.wr_valid_s5 && u_sched.wr_tag_s5.slot == SLOT_W'(slot));
+      issued = slot_closed[slot] ? u_sched.slot_q[slot].deg
+          : (u_sched.wr_ptr_q == SLOT_W'(slot) ? u_sched.wr_k_q : '0);
+      slot_writes[slot] = issued - in_stages;
+      slot_fields_ok[slot] = !u_sched.slot_q[slot].valid || (bg == ref_bg_q[ctx]
+          && layer < bg_rows(bg) && issued >= in_stages
+          && (!slot_in_layer[slot] || (!slot_closed[slot] && issued == '0))
+          && (!slot_closed[slot] || in_stages != '0)
+          && (slot_in_layer[slot] ? layer == ref_layer_q[ctx]
+          : u_sched.slot_q[slot].deg == layer_degree(bg, layer)));
+      if (u_sched.slot_q[slot].valid) begin
+        held_expected = held_expected + 8'(slot_reads[slot]) - 8'(slot_writes[slot]);
+        for (int k = 0; k < SCHED_DEG_MAX; k++) begin
+          if (slot_in_layer[slot] ? k < int'(slot_reads[slot])
+              : (k >= int'(slot_writes[slot]) && k < int'(u_sched.slot_q[slot].deg))) begin
+            slot_outstanding[slot][$clog2(COLS)'(slot_in_layer[slot] ? read_col(bg, layer, k)
+                : write_col(bg, layer, k))] = 1'b1;
+          end
+        end
+        outstanding[u_sched.slot_q[slot].bank] = outstanding[u_sched.slot_q[slot].bank]
+            | slot_outstanding[slot];
+      end
+    end
+
+    pending_beyond = 1'b0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      pending[bank] = u_sched.pending_q[bank][COLS-1:0];
+      pending_beyond = pending_beyond || u_sched.pending_q[bank][COLS_MAX-1:COLS] != '0;
+    end
+
+    // a column waits on one write at a time in each bank
+    slots_apart = 1'b1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int other = slot + 1; other < SLOTS; other++) begin
+        if (u_sched.slot_q[slot].valid && u_sched.slot_q[other].valid
+            && u_sched.slot_q[slot].bank == u_sched.slot_q[other].bank
+            && (slot_outstanding[slot] & slot_outstanding[other]) != '0) begin
+          slots_apart = 1'b0;
+        end
+      end
+    end
+  end
+
+  // writes in stages 3 to 5 are the next ones of their slot in write order, the oldest in 5
+  logic [DEG_W-1:0] at_s5;
+  logic [DEG_W-1:0] at_s4;
+  logic [DEG_W-1:0] at_s3;
+  logic stages_ok;
+
+  always_comb begin
+    at_s5 = slot_writes[u_sched.wr_tag_s5.slot];
+    at_s4 = slot_writes[u_sched.wr_tag_s4.slot] + DEG_W'(u_sched.wr_valid_s5
+        && u_sched.wr_tag_s5.slot == u_sched.wr_tag_s4.slot);
+    at_s3 = slot_writes[u_sched.wr_tag_s3.slot] + DEG_W'(u_sched.wr_valid_s5
+        && u_sched.wr_tag_s5.slot == u_sched.wr_tag_s3.slot) + DEG_W'(u_sched.wr_valid_s4
+        && u_sched.wr_tag_s4.slot == u_sched.wr_tag_s3.slot);
+    stages_ok = (!u_sched.wr_valid_s5 || (u_sched.wr_tag_s5.col == write_col(
+        u_sched.slot_q[u_sched.wr_tag_s5.slot].bg, u_sched.slot_q[u_sched.wr_tag_s5.slot].layer,
+        int'(at_s5)) && u_sched.wr_tag_s5.last == (at_s5 + DEG_W'(1)
+        == u_sched.slot_q[u_sched.wr_tag_s5.slot].deg)))
+        && (!u_sched.wr_valid_s4 || (u_sched.wr_tag_s4.col == write_col(
+        u_sched.slot_q[u_sched.wr_tag_s4.slot].bg, u_sched.slot_q[u_sched.wr_tag_s4.slot].layer,
+        int'(at_s4)) && u_sched.wr_tag_s4.last == (at_s4 + DEG_W'(1)
+        == u_sched.slot_q[u_sched.wr_tag_s4.slot].deg)))
+        && (!u_sched.wr_valid_s3 || (u_sched.wr_tag_s3.k == at_s3
+        && u_sched.wr_tag_s3.layer == u_sched.slot_q[u_sched.wr_tag_s3.slot].layer
+        && u_sched.wr_tag_s3.bg == u_sched.slot_q[u_sched.wr_tag_s3.slot].bg
+        && u_sched.wr_tag_s3.last == (at_s3 + DEG_W'(1)
+        == u_sched.slot_q[u_sched.wr_tag_s3.slot].deg)));
+  end
+
+  a_inv_start_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_fields_ok == '1 && stages_ok && slots_apart && pending == outstanding && !pending_beyond
+      && 8'(u_sched.held_q) == held_expected);
+  a_inv_start_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ref_bank_q[PRIO_LO] == BANK_A || ref_bank_q[PRIO_LO] == BANK_B)
+      && (ref_pos_q[PRIO_LO] == '0 || ref_iter_q[PRIO_LO] < ref_cap_q[PRIO_LO])
+      && (ref_pos_q[PRIO_HI] == '0 || ref_iter_q[PRIO_HI] < ref_cap_q[PRIO_HI]));
+
+  // the high context from its start to its first read
+  logic [$clog2(FETCH_DEPTH+1)-1:0] hi_count;
+  logic [3:0] hi_stages;
+
+  assign hi_count = u_sched.gen_fetch[PRIO_HI].u_fetch.fifo_count_q;
+  assign hi_stages = {
+    u_sched.gen_fetch[PRIO_HI].u_fetch.valid_s4,
+    u_sched.gen_fetch[PRIO_HI].u_fetch.valid_s3,
+    u_sched.gen_fetch[PRIO_HI].u_fetch.valid_s2,
+    u_sched.gen_fetch[PRIO_HI].u_fetch.valid_s1
+  };
+
+  a_inv_start_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hi_busy_q == ref_active_q[PRIO_HI] && !hi_runnable_q);
+  a_inv_start_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !hi_waiting_q || (ref_active_q[PRIO_HI] && ref_pos_q[PRIO_HI] == '0
+      && ref_layer_q[PRIO_HI] == '0 && ref_iter_q[PRIO_HI] == '0
+      && u_sched.ctx_q[PRIO_HI].layers == '0
+      && !(u_sched.wr_valid_s6 && u_sched.wr_ctx_s6 == 1'(PRIO_HI))
+      && !(decide_valid_q && decide_ctx_q == 1'(PRIO_HI))
+      && ref_stop_q[PRIO_HI] == (ref_cap_q[PRIO_HI] == '0)
+      && (ref_cap_q[PRIO_HI] != '0 || hi_wait_q == '0)));
+  a_inv_start_fetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !hi_waiting_q || ref_cap_q[PRIO_HI] == '0 || (hi_wait_q > 7'd4 ? hi_count != '0
+      : (hi_count == '0 && u_sched.gen_fetch[PRIO_HI].u_fetch.run_q
+      && hi_stages == 4'((5'd1 << hi_wait_q) - 5'd1))));
+
+  // Cycles the high context can still wait once its first read is at the head of its queue:
+  // the rest of a normal layer, each read weighted above the refill of the normal queue, and
+  // the writes of the older slot, whose release the first read of a new layer waits for.
+  localparam int unsigned READ_WEIGHT = 6;
+
+  logic [SLOT_W-1:0] older;
+  int unsigned older_left;
+  int unsigned refill_left;
+  int unsigned reads_left;
+  int unsigned start_left;
+
+  always_comb begin
+    older = SLOT_W'(u_sched.alloc_ptr_q - SLOT_W'(2));
+    older_left = 0;
+    if (u_sched.slot_count_q == (SLOT_W + 1)'(SLOTS)) begin
+      if (slot_closed[older]) begin
+        older_left = (u_sched.wr_valid_s5 && u_sched.wr_tag_s5.last
+            && u_sched.wr_tag_s5.slot == older) ? 1
+            : (u_sched.wr_valid_s4 && u_sched.wr_tag_s4.last
+            && u_sched.wr_tag_s4.slot == older) ? 2 : 3;
+      end else begin
+        older_left = (u_sched.slot_q[older].reads_done ? 0 : 1)
+            + int'(u_sched.slot_q[older].deg) - int'(u_sched.wr_k_q) + 3;
+      end
+    end
+    refill_left = u_sched.gen_fetch[PRIO_LO].u_fetch.fifo_count_q != '0 ? 0
+        : u_sched.gen_fetch[PRIO_LO].u_fetch.valid_s4 ? 1
+        : u_sched.gen_fetch[PRIO_LO].u_fetch.valid_s3 ? 2
+        : u_sched.gen_fetch[PRIO_LO].u_fetch.valid_s2 ? 3
+        : u_sched.gen_fetch[PRIO_LO].u_fetch.valid_s1 ? 4 : 5;
+    reads_left = int'(layer_degree(ref_bg_q[PRIO_LO], ref_layer_q[PRIO_LO]))
+        - int'(ref_pos_q[PRIO_LO]);
+    start_left = (u_sched.in_layer_q && u_sched.issue_ctx_q == 1'(PRIO_LO))
+        ? READ_WEIGHT * reads_left + refill_left + older_left : older_left;
+  end
+
+  a_inv_start_left :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !hi_waiting_q || hi_count == '0 || 32'(hi_wait_q) + start_left <= START_BOUND);
+
+`endif
 `endif
 
 endmodule

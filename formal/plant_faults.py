@@ -48,6 +48,10 @@ FAULTS = [
      "issue_ctx   = ctx_can_start[PRIO_HI] ? 1'b1 : 1'b0;",
      "issue_ctx   = ctx_can_start[PRIO_LO] ? 1'b0 : 1'b1;",
      "the normal ring goes first at a layer boundary"),
+    ("sched_start_product", "rtl/core/dlp_sched.sv",
+     "issue_ctx   = ctx_can_start[PRIO_HI] ? 1'b1 : 1'b0;",
+     "issue_ctx   = ctx_can_start[PRIO_LO] ? 1'b0 : 1'b1;",
+     "the normal ring goes first at a layer boundary"),
 ]
 
 
@@ -87,7 +91,7 @@ def main():
                 config = config.replace(f"{tag}: mode prove", f"{tag}: mode bmc")
                 config = re.sub(rf"^{tag}: depth \d+$", f"{tag}: depth {depth}", config,
                                 flags=re.MULTILINE)
-                config = re.sub(rf"^{tag}: (smtbmc yices|abc pdr)$", f"{tag}: abc bmc3", config,
+                config = re.sub(rf"^{tag}: (smtbmc \w+|abc pdr)$", f"{tag}: abc bmc3", config,
                                 flags=re.MULTILINE)
             sby.write_text(config)
         result = subprocess.run([sys.executable, str(copy / "formal" / "run_formal.py"),

@@ -16,12 +16,13 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 FORMAL = ROOT / "formal"
 KNOWN_FAILING = FORMAL / "known_failing.txt"
 
-TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2"]
+TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2", "bitwuzla"]
 
 # property, sby file, task, engine and kind, with the long proof first
 PROPERTIES = [
     ("sched_resume", "dlp_sched.sby", "resume", "smtbmc yices", "prove"),
-    ("sched_start", "dlp_sched.sby", "start", "abc bmc3", "bmc"),
+    ("sched_start", "dlp_sched.sby", "start", "smtbmc bitwuzla", "prove"),
+    ("sched_start_product", "dlp_sched.sby", "start_product", "abc bmc3", "bmc"),
     ("sched_start_reach", "dlp_sched.sby", "start_cover", "smtbmc yices", "cover"),
     ("jobq_order", "dlp_jobq.sby", "order", "smtbmc yices", "prove"),
     ("jobq_once", "dlp_jobq.sby", "once", "smtbmc yices", "prove"),

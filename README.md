@@ -54,7 +54,7 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | `make test` | Model tests, unit benches and every top-level test, spread over the cores; `make test TEST=harq_rv_sweep SEED=7` runs one |
 | `make elab` | Yosys reads the design and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make mutants-ci` | Every row of `dv/mutants/mutants.tsv` against its named test, on one copy of the tree in which a run-time selector turns each row on; `make mutants IDS=m05` runs chosen rows |
-| `make formal` | SymbiYosys proofs of the job queue and the sequencer at reduced sizes |
+| `make formal` | SymbiYosys proofs of the job queue and the sequencer at reduced sizes and of the encoder's job handshake and parity program, all unbounded, and a bounded check of the high-ring start at the product buffer sizes |
 | `make coverage` | The checks of `make test` on builds with coverage, the line and branch coverage of the RTL over them, and the test plan's cover points |
 | `make efficiency` | Decoder cycles per iteration for every lifting size of both base graphs against the target |
 | `make synth` | ORFS synthesis of the 384-lane instance unit by unit, the unit netlists linked into one and timed at the slow corner |
