@@ -617,7 +617,7 @@ The ring index wrap, two error-log pushes in one cycle with fewer than two free 
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs in ``formal/`` through ``formal/run_formal.py``, two tasks at a time, and prints one line per property with its engine, its depth or ``unbounded``, the result and the time. It fails on a failed, undecided or timed-out proof and on a missing tool (``sby``, ``yosys``, ``yosys-abc``, ``yosys-smtbmc``, ``yices-smt2``, ``bitwuzla``). It takes about three minutes on two free cores, most of it in ``sched_resume`` and ``jobq_progress``. The work folders and logs are written to ``build/formal``.
+``make formal`` runs the SymbiYosys proofs in ``formal/`` through ``formal/run_formal.py``, two tasks at a time, and prints one line per property with its engine, its depth or ``unbounded``, the result and the time. It fails on a failed, undecided or timed-out proof and on a missing tool (``sby``, ``yosys``, ``yosys-abc``, ``yosys-smtbmc``, ``yices-smt2``, ``bitwuzla``). On a shared machine it took 11 minutes and 8.7 CPU-minutes, most of them in ``sched_resume``, ``sched_start`` and ``jobq_progress``. The work folders and logs are written to ``build/formal``.
 
 .. code-block:: text
 
@@ -716,12 +716,12 @@ The k-induction proofs hold invariants that tie the design's positions, job tabl
 
 ``jobq_progress_reach`` and ``sched_start_reach`` are cover runs that show the two bounds are not vacuous: a fifth job completes, back in slot 0, at step 19 of 44, and a high-ring block that waited at least six cycles behind a normal-ring layer starts at step 11 of 60. ``enc_offer_reach`` shows a second job taken by the encoder on each ring at step 11, and ``enc_copy_wait_reach`` reaches a normal-ring copy held in its wait and extension phases by a high-ring copy at steps 7 and 8.
 
-``jobq_abort_resolved`` runs with the invariants of ``jobq_abort``. It covers an abort taken in the cycle in which its job's record is granted. The record has then already taken the job's ``aborted`` bit, so ``dlp_jobq_ring`` leaves that job out of the claimable set in that cycle, and the abort goes to a later job of its tag or is dropped. The pending aborts and the claimed jobs are not visible at the ports, so its twin reads them from ``dlp_jobq_abort`` and the job table through the bind.
+``jobq_abort_resolved`` runs with the invariants of ``jobq_abort``. It covers an abort taken after its job's record is granted and before the record's AW is issued. ``dlp_jobq_ring`` still offers that job to the abort search, and a claim then marks the held record through ``rec_claim_o``, so the record reports it like any other. The pending aborts and the claimed jobs are not visible at the ports, so its twin reads them from ``dlp_jobq_abort`` and the job table through the bind.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
-``formal/plant_faults.py`` copies ``rtl`` and ``formal`` into ``build/formal_faults``, plants one fault per property in the copy and runs that property's proof there. For the k-induction proofs the copy runs a bounded check with ``abc bmc3`` and without the invariants, so that the property itself is the one that fails. The check is 30 cycles deep, except for the two bounds, which need 44 cycles (``jobq_progress``) and 60 cycles (``sched_start``) to run out. It takes about five minutes.
+``formal/plant_faults.py`` copies ``rtl`` and ``formal`` into ``build/formal_faults``, plants one fault per property in the copy and runs that property's proof there. For the k-induction proofs the copy runs a bounded check with ``abc bmc3`` and without the invariants, so that the property itself is the one that fails. The check is 30 cycles deep, except for the two bounds, which need 44 cycles (``jobq_progress``) and 60 cycles (``sched_start``) to run out. It took seven minutes on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -742,8 +742,8 @@ Planted faults
      - An abort claims every claimable job with its tag
      - ``a_abort_once``
    * - ``jobq_abort_resolved``
-     - A job whose record is granted in the cycle of the abort stays claimable
-     - ``a_abort_resolved``, at step 9
+     - A claim after the record grant does not reach the record
+     - ``a_abort_resolved``, at step 10
    * - ``jobq_dispatch``
      - The fence bit is ignored
      - ``a_dispatch_fence``

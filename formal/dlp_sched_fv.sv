@@ -679,7 +679,8 @@ module dlp_sched_fv
 
   // induction invariants of the start bound, with the layer slots and the column scoreboard
   // tied to the reference walks
-  function automatic logic [DEG_W-1:0] layer_degree(input logic bg, input logic [LAYER_W-1:0] layer);
+  function automatic logic [DEG_W-1:0] layer_degree(input logic bg,
+                                                     input logic [LAYER_W-1:0] layer);
     return DEG_W'(lstart(bg, {1'b0, layer} + (LAYER_W + 1)'(1)) - lstart(bg, {1'b0, layer}));
   endfunction
 
@@ -698,6 +699,7 @@ module dlp_sched_fv
   logic [SLOTS-1:0][DEG_W-1:0] slot_reads;
   logic [SLOTS-1:0][DEG_W-1:0] slot_writes;
   logic [SLOTS-1:0] slot_fields_ok;
+
   // the scoreboard is compared over the columns of the reduced graphs only, the others stay clear
   localparam int unsigned COLS = dlp_bg_pkg::BG1_COLS > dlp_bg_pkg::BG2_COLS
       ? dlp_bg_pkg::BG1_COLS : dlp_bg_pkg::BG2_COLS;

@@ -170,7 +170,7 @@ def main():
         else:
             verdict = status
             failed += 1
-        print(f"formal: {name:22s} {engine:13s} {scope:32s} {verdict:10s} {elapsed:6.0f} s")
+        print(f"formal: {name:22s} {engine:15s} {scope:32s} {verdict:10s} {elapsed:6.0f} s")
         if verdict not in ("PASS", "KNOWN FAIL", "KNOWN UNKNOWN"):
             print(f"formal:   see {build / name}/logfile.txt")
 
