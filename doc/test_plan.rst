@@ -712,7 +712,7 @@ The k-induction proofs hold invariants that tie the design's positions, job tabl
 
 ``jobq_progress`` also ties the harness's queue of open decode tasks to the job table: the tasks open under each sequence bit are those that its decode has issued and not finished, and the older decode's tasks come first. On top of this it holds a ranking, the number of cycles the oldest job can still take when every response comes at its bound. The ranking is computed from the job's flags, the dispatcher state, the setup stand-in, the pending task offer and the wait counters of the harness. It drops by at least one in every cycle and is 29 for a job whose descriptor has just been requested, so the oldest job's age plus the ranking stays within 30 from every reachable state, not only within a depth.
 
-``sched_start`` runs with the invariants of ``sched_resume`` and adds its own. They tie the column scoreboard, the V2C count and the writes in stages 3 to 5 to the layer slots and the reference walks, so that a read waits only on a write that is on its way, and they hold the high context in step with its wait count from its start until its first read reaches the head of its queue. From then on a ranking bounds the rest of the wait: six cycles for each read left in a normal-ring layer in progress, plus the refill of the normal-ring read queue, plus the writes of the older layer slot, whose release the first read of a new layer waits for. The ranking drops by at least one in every cycle and is at most 31 when the wait count is 5, so the high-ring start stays within 44 cycles from every reachable state. The proof uses Bitwuzla, because Yices had not finished the same induction after ten minutes.
+``sched_start`` runs with the invariants of ``sched_resume`` and adds its own. They tie the column scoreboard, the V2C count and the writes in stages 3 to 5 to the layer slots and the reference walks, so that a read waits only on a write that is on its way, and they hold the high context in step with its wait count from its start until its first read reaches the head of its queue. From then on a ranking bounds the rest of the wait: six cycles for each read left in a normal-ring layer in progress, plus the refill of the normal-ring read queue, plus the writes of the older layer slot, whose release the first read of a new layer waits for. The ranking drops by at least one in every cycle and is at most 31 when the first read reaches the head, five cycles after the start, so the first high-ring read comes within 44 cycles of the start from every reachable state. The proof uses Bitwuzla, because Yices had not finished the same induction after ten minutes.
 
 ``jobq_progress_reach`` and ``sched_start_reach`` are cover runs that show the two bounds are not vacuous: a fifth job completes, back in slot 0, at step 19 of 44, and a high-ring block that waited at least six cycles behind a normal-ring layer starts at step 11 of 60. ``enc_offer_reach`` shows a second job taken by the encoder on each ring at step 11, and ``enc_copy_wait_reach`` reaches a normal-ring copy held in its wait and extension phases by a high-ring copy at steps 7 and 8.
 
