@@ -46,7 +46,7 @@ Dieburg-LDPC is a 3GPP NR (TS 38.212) LDPC codec instance for a 5G base-station 
 
 ## Building and testing
 
-The test command is `bash .ci/run`. It installs the Python packages it uses (NumPy, py3gpp 0.6.0, pytest) and starts `make lint`, `make elab`, `make formal`, `make coverage` and `make mutants-ci` together, each with its own log. It prints the logs in turn and closes with a line `N passed, N failed`. In CI the runs of `make coverage` are also the test stage. It runs every check of `make test` on builds with coverage and counts their results as `make test` does, so no test runs twice. On fewer than six cores the proofs run first and alone, because their time-outs are wall-clock limits, and the mutants start once coverage is done. The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, and Python 3.11. `make synth` and `make pnr` need the OpenROAD flow scripts (`FLOW_HOME`) and run outside CI.
+The test command is `bash .ci/run`. It installs the Python packages it uses (NumPy, py3gpp 0.6.0, pytest) and starts `make lint`, `make elab`, `make formal`, `make coverage` and `make mutants-ci` together, each with its own log. It prints the logs in turn and closes with a line `N passed, N failed`. In CI the runs of `make coverage` are also the test stage. It runs every check of `make test` on builds with coverage and counts their results as `make test` does, so no test runs twice. On fewer than six cores the proofs run first and alone, because their time-outs are wall-clock limits, and the mutants start once coverage is done. The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with the Yices and Bitwuzla solvers, and Python 3.11. `make synth` and `make pnr` need the OpenROAD flow scripts (`FLOW_HOME`) and run outside CI.
 
 | Target | Function |
 |---|---|
