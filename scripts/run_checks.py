@@ -130,10 +130,12 @@ def run_tests(stage, args, make, logs, environment=lambda label: None):
     slots = max(1, min(cores(), int(free_memory_gb() / 1.5)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=slots) as builds, \
             concurrent.futures.ThreadPoolExecutor(max_workers=cores()) as runs:
-        top = builds.submit(timed, run, make + [tb_jobs, "tb-build"], logs / "tb-build.log",
-                            environment("tb-build"))
-        # two jobs let a bench build its second model or its vectors beside the first model
-        others = [builds.submit(bench, unit, unit, ["-j2", unit]) for unit in units]
+        if tb_tests:
+            top = builds.submit(timed, run, make + [tb_jobs, "tb-build"],
+                                logs / "tb-build.log", environment("tb-build"))
+        # verilator joins the jobserver of this make, so a bench shares its four jobs between
+        # its models and vectors
+        others = [builds.submit(bench, unit, unit, ["-j4", unit]) for unit in units]
         others.append(runs.submit(pytest_results, stage, logs))
         vectors = {runs.submit(run, make + [f"tb-vectors-{test}", seed],
                                logs / f"vectors-{test}.log"): test for test in tb_tests}
