@@ -721,7 +721,7 @@ The k-induction proofs hold invariants that tie the design's positions, job tabl
 Planted faults
 ~~~~~~~~~~~~~~
 
-``formal/plant_faults.py`` copies ``rtl`` and ``formal`` into ``build/formal_faults``, plants one fault per property in the copy and runs that property's proof there. For the k-induction proofs the copy runs a bounded check with ``abc bmc3`` and without the invariants, so that the property itself is the one that fails. The check is 30 cycles deep, except for the two bounds, which need 44 cycles (``jobq_progress``) and 60 cycles (``sched_start``) to run out. It took seven minutes on a shared machine.
+``formal/plant_faults.py`` copies ``rtl`` and ``formal`` into ``build/formal_faults``, plants one fault per property in the copy and runs that property's proof there. For the k-induction proofs the copy runs a bounded check with ``abc bmc3`` and without the invariants, so that the property itself is the one that fails. The check is 30 cycles deep, except for the two bounds, which need 44 cycles (``jobq_progress``) and 60 cycles (``sched_start``) to run out. It took about ten minutes on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -756,6 +756,12 @@ Planted faults
    * - ``sched_start_product``
      - The normal ring goes first at a layer boundary
      - ``a_high_start``
+   * - ``enc_offer``
+     - A ring's job stays busy in ``dlp_enc`` after its done
+     - ``a_offer_taken``
+   * - ``enc_parity``
+     - A loaded code block starts its parity program at the last counter value
+     - ``a_program_pc``
 
 Not proved
 ~~~~~~~~~~

@@ -48,6 +48,14 @@ FAULTS = [
      "issue_ctx   = ctx_can_start[PRIO_HI] ? 1'b1 : 1'b0;",
      "issue_ctx   = ctx_can_start[PRIO_LO] ? 1'b0 : 1'b1;",
      "the normal ring goes first at a layer boundary"),
+    ("enc_offer", "rtl/enc/dlp_enc.sv",
+     "end else if (enc_jobq_done_valid_o[ring] && jobq_enc_done_ready_i[ring]) begin",
+     "end else if (1'b0) begin",
+     "a ring's job stays busy after its done"),
+    ("enc_parity", "rtl/enc/dlp_enc_parity.sv",
+     "pc_q[ctx] <= '0;",
+     "pc_q[ctx] <= '1;",
+     "a loaded code block starts its program at the last counter value"),
     ("sched_start_product", "rtl/core/dlp_sched.sv",
      "issue_ctx   = ctx_can_start[PRIO_HI] ? 1'b1 : 1'b0;",
      "issue_ctx   = ctx_can_start[PRIO_LO] ? 1'b0 : 1'b1;",
@@ -84,7 +92,8 @@ def main():
         # check of the property alone
         for sby in (copy / "formal").glob("*.sby"):
             config = sby.read_text()
-            for define in ("-D FV_JOBQ_INV ", "-D FV_SCHED_INV "):
+            for define in ("-D FV_JOBQ_INV ", "-D FV_SCHED_INV ", "-D FV_ENC_INV ",
+                           "-D FV_PAR_INV "):
                 config = config.replace(define, "")
             depth = BOUNDED_DEPTH_OF.get(prop, BOUNDED_DEPTH)
             for tag in re.findall(r"^(\S+): mode prove$", config, re.MULTILINE):
