@@ -665,47 +665,47 @@ Properties
      - Twin in the checker
    * - ``jobq_order``
      - Descriptors are fetched and job records written in slot order, and each record carries the tag of the oldest fetched job. The completion index follows.
-     - k-induction, unbounded
+     - Unbounded, k-induction depth 6 with Yices
      - ``a_order_fetch``, ``a_order_fetch_index``, ``a_order_record``, ``a_done_index``
    * - ``jobq_once``
      - A record is requested only for the oldest job once its descriptor has arrived and while no record is open, and the ring completes only on the response of an open record.
-     - k-induction, unbounded
+     - Unbounded, k-induction depth 6 with Yices
      - ``a_once_record``, ``a_done_on_response``
    * - ``jobq_progress``
      - With every response within its bound, the oldest fetched job completes within 30 cycles of becoming the oldest.
-     - k-induction depth 4, unbounded
+     - Unbounded, k-induction depth 4 with Yices
      - none, because the bound holds only for the bounded responses of the harness
    * - ``jobq_abort``
      - For each tag, the aborted records and the dropped aborts never outnumber the aborts written, so an abort claims at most one job and is never both dropped and claimed.
-     - k-induction, unbounded
+     - Unbounded, k-induction depth 6 with Yices
      - ``a_abort_once``
    * - ``jobq_abort_resolved``
      - For each tag, the aborts written equal the aborts still pending, the jobs claimed whose record is still to come, the aborted records and the dropped aborts together. Every abort therefore ends in a claim that its record reports, or in a drop with code 7.
-     - k-induction depth 12, unbounded
+     - Unbounded, k-induction depth 12 with Yices
      - ``a_abort_resolved``
    * - ``jobq_dispatch``
      - Jobs start (first code-block task or encode hand-over) in ring order over both engines, only fetched jobs without a fetch error, a fenced job only when every earlier job of its ring has completed, and the later tasks of a decode come before the next start. A task and an encode are never offered together.
-     - k-induction, unbounded
+     - Unbounded, k-induction depth 6 with Yices
      - ``a_dispatch_one_engine``, ``a_dispatch_in_flight``, ``a_dispatch_order``, ``a_dispatch_fence``, ``a_dispatch_tasks``
    * - ``sched_resume``
      - The reads of each context follow its own schedule walk whatever the other context does in between: the same layer, position, iteration, column and bank at the read, the lifting size, message read, check-node position and offset and record write down the pipeline, and no new layer after the context has stopped. At its end a context reports the bank, iterations and early termination of its own decisions.
-     - k-induction depth 6, unbounded
+     - Unbounded, k-induction depth 6 with Yices
      - ``a_resume_*``, 14 assertions
    * - ``sched_start``
      - A high-ring block starts in the cycle it is loaded and issues its first read within one layer plus 40 cycles, which is 44 cycles for the reduced graphs.
-     - k-induction depth 6, unbounded, with 2 layer slots
+     - Unbounded with 2 layer slots, k-induction depth 6 with Bitwuzla
      - ``a_high_ring_start`` (59 cycles at the product sizes), ``a_high_start_on_load``
    * - ``sched_start_product``
      - The bound of ``sched_start`` at the product buffer sizes.
-     - BMC, depth 60
+     - Bounded, depth 60, ``abc bmc3``
      - as ``sched_start``
    * - ``enc_offer``
      - The encoder is ready for every encode offer made while its ring has no encode in it, and sends a done only for a job it holds. Its one assumption, that a ring offers only then, is ``a_inv_disp_offer`` of the job-queue proofs. The intake sub-stages, codeword buffer, rate matching and stream writers are cut to free outputs.
-     - k-induction depth 4, unbounded
+     - Unbounded, k-induction depth 4 with Yices
      - ``a_offer_taken``, ``a_done_held``, and ``a_offer_idle`` for the assumption
    * - ``enc_parity``
      - The parity program counter is below the program length at every fetch, every op reads a shift-table entry of its own base graph, and a core op with a = 1 always has shift 0.
-     - k-induction depth 4, unbounded
+     - Unbounded, k-induction depth 4 with Yices
      - ``a_program_pc``, ``a_table_entry``, ``a_core_shift``
 
 The k-induction proofs hold invariants that tie the design's positions, job table, dispatcher, abort table, fetch streams, context registers and layer slots to the harness bookkeeping. These are proved with the property, none of them is assumed, and they have no twins.
