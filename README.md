@@ -61,6 +61,7 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | `make synth-flat` | The same instance synthesized in one ORFS run, the reference for the mapping of each unit |
 | `make synth-unit UNIT=<unit>` | One unit alone, its ports constrained to 30 % of the period each |
 | `make pnr UNIT=<run>` | Layout of one unit in ASAP7 through detailed routing, timed after routing at both corners; `make pnr` lays out every unit that fits one run, one after another |
+| `make pnr-reset` | The routed `dlp_regs` netlist in Icarus from unknown flops, every output checked after reset |
 | `make model-vectors TEST=<t> SEED=<s>` | Writes one vector set into `build/vectors` |
 
 ## Measured results
@@ -89,6 +90,7 @@ The test command is `bash .ci/run`. It installs the Python packages it uses (Num
 | Rate recovery and HARQ alone, ports constrained to 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, `dlp_harq` at least +1,346 ps on its AXI ready inputs after its write commands were queued | `make synth-unit UNIT=<unit>` |
 | Logic of `dlp_llrmem` beside its register files | none in the requirements | 144,546 cells, of which 20,646 flip-flops, against 307,472 before the cuts, and 820 register files (420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46`) instead of 1,060. Standard cells take 21,301 um2 and register files 158,240 um2, against 37,541 um2 and 202,271 um2 | `make synth-unit UNIT=dlp_llrmem` with its function modules kept (see `syn/README.md`), at tree 3501e3a against tree d921f84 |
 | Layout of `dlp_regs`, timed after routing with extracted parasitics | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +570.6 ps, hold at BC +17.1 ps, no failing endpoint among 1,418, no DRC or antenna violation. 7,993 cells, 44.5 % of a 2,325 um2 core on a 2,753 um2 die | `make pnr UNIT=dlp_regs`, its flow started by hand on tree 44a88a5 (1 h 38 min, 3.5 GiB peak) |
+| Layout of `dlp_cnu_lane`, timed after routing with extracted parasitics | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +252.1 ps, hold at BC +0.2 ps, no failing endpoint among 120, no DRC or antenna violation. 1,130 cells, 49.8 % of a 264 um2 core on a 416 um2 die | `make pnr UNIT=dlp_cnu_lane` on tree 897beba (24 min, 1.6 GiB peak) |
 | Routed `dlp_regs` netlist in Icarus, flops starting unknown | every control output known after reset | every output known on each of the 16 cycles after reset | `make pnr-reset` on the netlist of that layout |
 
 Offset 2 has the smallest gap to sum-product of the offsets 1, 2 and 3 for both base graphs. Frames are drawn per grid position, so the sum-product points at the head of every grid of a code decode the same frames in all its runs and give the same crossing.
@@ -102,7 +104,7 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 | Issue | Reason |
 |---|---|
 | The test command takes longer than ten minutes | Most of the time goes into the two builds of the 384-lane testbench, one with coverage for the tests and one with the mutant selectors, and into the mutant runs beside them. No test runs twice. |
-| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells, and only `dlp_regs` was laid out, because its 7,993 cells took 1 h 38 min on a shared machine. `dlp_axi` (49,166 cells), `dlp_harq` (12,580), the 1-bit `dlp_shift` (16,165), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_term` (9,722), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run. `dlp_enc` (501,392 cells) and `dlp_llrmem` (144,546 after its cuts) are above one run and their RTL is being reworked for area. `dlp_cnu` (326,192 cells) is above one run, and only its lane would be laid out alone. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For everything but `dlp_regs`, the +98.8 ps of `make synth` on the AXI read-address ready remains a lower bound on the delays after layout. |
+| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells, and only `dlp_regs` and `dlp_cnu_lane` were laid out, because the 7,993 cells of `dlp_regs` took 1 h 38 min on a shared machine. `dlp_axi` (49,166 cells), `dlp_harq` (12,580), the 1-bit `dlp_shift` (16,165), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_term` (9,722), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run. `dlp_enc` (501,392 cells) and `dlp_llrmem` (144,546 after its cuts) are above one run and their RTL is being reworked for area. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. Neither laid-out unit holds a macro, so macro placement is not yet checked by a layout. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the +98.8 ps of `make synth` on the AXI read-address ready remains a lower bound on the delays after layout. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |

@@ -29,7 +29,7 @@ Both print the same summary: the cells and area of every unit, the macros by typ
 | `pnr_cts.tcl` | Flow hook before CTS that starts timing the reset |
 | `pnr_report.tcl` | Flow hook after the final report that writes the endpoint, area and cell reports of `make pnr` |
 | `layout.py` | Reads the layout reports and prints the summary of `make pnr` |
-| `sim/` | Simulation models of the register-file macros, to run the testbench over the macro mapping |
+| `sim/` | Simulation models of the register-file macros, to run the testbench over the macro mapping, and the gate-level reset bench of `dlp_regs` (`make pnr-reset`) |
 | `elab.tcl` | Structural checks of `make elab` (not part of synthesis) |
 
 The design is read by the slang front end with `SYNTHESIS` and `DLP_RAM_MACROS` defined and without the bound checkers. Synthesis is hierarchical. The units (`dlp_regs`, `dlp_jobq`, `dlp_axi`, `dlp_rrec` with `dlp_rrec_ctb`, `dlp_harq`, `dlp_llrmem`, `dlp_sched`, `dlp_shift`, `dlp_cnu` with its lanes, `dlp_term`, `dlp_out`, `dlp_enc`) and the reset synchronizer keep their own modules, and everything else is flattened into its parent. Yosys runs without its internal ABC pass (`SYNTH_ARGS = -noabc`) and without the platform adder map, so ORFS maps the logic in its own ABC step. The flow gives ABC a target period only from `ABC_CLOCK_PERIOD_IN_PS` or from a literal period in the SDC, so `config.mk` sets it to 3,125 ps. The libraries are those of the WC corner (RVT, SS, 0.63 V, 100 C), which is also the corner of the timing run.
@@ -194,8 +194,13 @@ The maximum port delays are those of `unit.sdc`. The minimum input delay is the 
 | Run | Tree | Cells | Setup at WC, WNS and TNS | Hold at BC, WNS and TNS | Failing endpoints | DRC and antenna violations | Die and core | Utilization | Macros | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `dlp_regs` | 44a88a5 | 7,993 | +570.6 ps, 0 | +17.1 ps, 0 | none of 1,418 | 0 and 0 | 2,753 um2 and 2,325 um2 | 44.5 % | none | 1 h 38 min | 3.5 GiB |
+| `dlp_cnu_lane` | 897beba | 1,130 | +252.1 ps, 0 | +0.2 ps, 0 | none of 120 | 0 and 0 | 416 um2 and 264 um2 | 49.8 % | none | 24 min | 1.6 GiB |
 
-The `dlp_regs` layout was started by hand on tree 44a88a5, with the flow command that `make pnr UNIT=dlp_regs` issues, before the target and its hooks existed. Its constraints timed the reset from the start rather than from CTS, which is stricter before CTS and the same after it. `pnr_report.tcl` was then run on its final database and parasitics and `layout.py` on its reports, and their figures agree with the flow's own final metrics. At the other corners its worst slack was +1,430.6 ps for setup at BC and +62.1 ps for hold at WC. The 213 reset pins are timed with recovery and removal checks, and the worst setup endpoints are the data bits of the error log. The 7,189 cells of synthesis grew by the 693 hold buffers that the repair at CTS inserted for 1,133 endpoints. Detailed routing took 1 h 15 min of the run, on a machine shared with other builds. No run with macros has been completed, so the macro placement, its halo and the macro grid of the power network are not yet checked by a layout.
+The `dlp_regs` layout was started by hand on tree 44a88a5, with the flow command that `make pnr UNIT=dlp_regs` issues, before the target and its hooks existed. Its constraints timed the reset from the start rather than from CTS, which is stricter before CTS and the same after it. `pnr_report.tcl` was then run on its final database and parasitics and `layout.py` on its reports, and their figures agree with the flow's own final metrics. At the other corners its worst slack was +1,430.6 ps for setup at BC and +62.1 ps for hold at WC. The 213 reset pins are timed with recovery and removal checks, and the worst setup endpoints are the data bits of the error log. The 7,189 cells of synthesis grew by the 693 hold buffers that the repair at CTS inserted for 1,133 endpoints. Detailed routing took 1 h 15 min of the run, on a machine shared with other builds.
+
+The check-node lane was laid out by `make pnr UNIT=dlp_cnu_lane` as it stands. Its worst setup endpoints at WC are the bits of the `rd_v2c_s3_o` output, and its worst hold endpoint at BC has +0.2 ps after the 77 hold buffers inserted at CTS. At the other corners its worst slack was +757.9 ps for setup at BC and +3.1 ps for hold at WC. The lane has no reset. Its 849 cells of synthesis grew to 1,130 with the hold buffers, the port buffers and the repairs of the flow.
+
+Neither laid-out unit holds a macro, so the macro placement, its halo and the macro grid of the power network are not yet checked by a layout.
 
 `make pnr-reset` runs the routed netlist of `dlp_regs` (`6_final.v`) in Icarus with the platform's RVT cell models. The flops start unknown, the inputs are idle from the first cycle and the reset is held for four cycles. Every output of the unit was known on each of the 16 cycles after reset in the netlist of the run above.
 
@@ -220,7 +225,7 @@ The cells below are those of the `make synth` unit runs on tree e9de66e for the 
 | `dlp_rrec_ctb` | 49,708 | fits one run, not run in the time available |
 | `dlp_enc` | 501,392 | above one run, and its RTL is being reworked for area |
 | `dlp_llrmem` | 144,546 and 820 register files after its cuts | above one run, and its RTL is being reworked for area |
-| `dlp_cnu` | 326,192 (384 lanes of 849 and 176 of its own) | above one run, and only its lane (`dlp_cnu_lane`) fits one run alone, not the array of lanes with its broadcast logic |
+| `dlp_cnu` | 326,192 (384 lanes of 849 and 176 of its own) | above one run, and only its lane is laid out (`dlp_cnu_lane`), not the array of lanes with its broadcast logic |
 | `dlp_shift_WIDTH10` | 149,404 | above one run, and one module without sub-blocks to split along. Its ten bit planes share one control path, and each has the structure of `dlp_shift_WIDTH1` |
 | `dlp_rrec` | 123,671 without `dlp_rrec_ctb` | above one run, and its sub-modules (context, fetch, segmentation, accumulation, finish) were not laid out in the time available |
 | `dlp_top` | its own logic and the assembly of the units | not part of `make pnr` |
