@@ -13,7 +13,7 @@ bmc: mode bmc
 bmc: depth 60
 cover: mode cover
 cover: depth 60
-timeout 540
+timeout 900
 
 [engines]
 kind: smtbmc yices

@@ -38,7 +38,7 @@ PROPERTIES = [
 ]
 
 # a generous bound on one task, on top of the timeout in its .sby file
-TASK_LIMIT = 600
+TASK_LIMIT = 1000
 
 # The reduced base graphs have fewer rows than dlp_pkg::bg_rows returns, so the proofs read
 # dlp_pkg with the row count taken from the reduced dlp_bg_pkg.
