@@ -915,7 +915,7 @@ A row with a build of its own gets a copy of the selector tree with its plain fa
 Runs
 ~~~~
 
-The runner builds the top-level testbench and every unit bench that the table names in the selector copy, makes the vectors of the named top-level tests once and runs each named test there with no row selected. A row starts as soon as its test has passed that run, the unit-bench rows first, because their builds are ready long before the top-level testbench. A row runs in a folder of its own that links to the copy's sources and whose bench binaries are wrappers adding ``+dlp_mutant=<n>``. A top-level row runs ``dv/tb/run_test.sh``, and a unit-bench row runs the bench's make target with its binaries marked old, so that make does not rebuild them. Only one build of the 384-lane top-level testbench runs at a time, because its Verilator run alone takes 1.1 GB. ``make mutants-ci`` writes its counts to ``build/checks/mutants.txt`` like the other stages.
+The runner builds the top-level testbench and every unit bench that the table names in the selector copy, makes the vectors of the named top-level tests once and runs each named test there with no row selected. A row takes a worker as soon as its test has passed that run, so the unit-bench rows run while the top-level testbench is still being built. A row runs in a folder of its own that links to the copy's sources and whose bench binaries are wrappers adding ``+dlp_mutant=<n>``. A top-level row runs ``dv/tb/run_test.sh``, and a unit-bench row runs the bench's make target with its binaries marked old, so that make does not rebuild them. Only one build of the 384-lane top-level testbench runs at a time, because its Verilator run alone takes 1.1 GB. ``make mutants-ci`` writes its counts to ``build/checks/mutants.txt`` like the other stages.
 
 .. list-table::
    :header-rows: 1

@@ -806,24 +806,31 @@ def run_rows(rows, plans, report):
     named = [test for tests in plans.values() for test in tests]
     needed = sorted(set(named), key=lambda test: (-named.count(test), test))
     runner = Runner(rows, needed)
-    # bench rows first, since their builds are ready long before the 384-lane testbench
-    rows = sorted(rows, key=lambda row: not all(t.startswith("unit-") for t in plans[row["id"]]))
 
     def attempt(row):
-        for test in plans[row["id"]]:
-            baseline[test].exception()
         begin = time.monotonic()
         outcome, test = runner.run_row(row, plans[row["id"]], baseline) \
             if plans[row["id"]] else ("no test", "")
         report(row, outcome, test, time.monotonic() - begin)
 
+    # a row takes a worker only once its tests have run with no row selected
     with concurrent.futures.ThreadPoolExecutor(runner.jobs) as setup, \
             concurrent.futures.ThreadPoolExecutor(runner.jobs) as pool, \
             contextlib.ExitStack() as cleanup:
         cleanup.callback(runner.stop)
         baseline = runner.baseline(setup)
-        for future in [pool.submit(attempt, row) for row in rows]:
-            future.result()
+        waiting, running = list(rows), set()
+        while waiting or running:
+            for row in [row for row in waiting
+                        if all(baseline[test].done() for test in plans[row["id"]])]:
+                waiting.remove(row)
+                running.add(pool.submit(attempt, row))
+            pending = running | {future for future in baseline.values() if not future.done()}
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done & running:
+                running.discard(future)
+                future.result()
         passed = sum(future.result() for future in baseline.values())
     print(f"    {passed} of {len(needed)} tests pass with no row selected; the stage took "
           f"{time.monotonic() - start:.0f} s", flush=True)
