@@ -18,10 +18,19 @@ if ! args=$(python3 dv/tb/tb_args.py "${scenario}"); then
   exit 1
 fi
 
+# the error log and the aborted flags are checked again from the port trace after the run
+trace=${log_dir}/${test}_s${seed}.trace
+args="${args} +PORT_TRACE=${trace}"
+
 # shellcheck disable=SC2086
 "${binary}" +verilator+rand+reset+2 +verilator+seed+"${seed}" +TEST="${test}" +SEED="${seed}" \
   +VEC="${vectors}" ${args} >"${log}" 2>&1
 status=$?
+
+if ! PYTHONPATH=dv/model python3 -m dlp_model.errlog "${trace}" >>"${log}" 2>&1; then
+  echo "TEST FAILED ${test} seed ${seed}: the replay of the port trace differs" >>"${log}"
+  status=1
+fi
 
 grep -E "^TB_INFO|^TEST " "${log}" | tail -n 40
 if [ "${status}" -eq 0 ] && grep -q "^TEST PASSED" "${log}"; then

@@ -11,4 +11,5 @@ dv/tb/dlp_tb_ar_mon.sv
 dv/tb/dlp_tb_loopback.sv
 dv/tb/dlp_tb_write_once.sv
 dv/tb/dlp_tb_cover.sv
+dv/tb/dlp_tb_port_trace.sv
 dv/tb/tb_top.sv

@@ -8,6 +8,10 @@ after the entries of events in the DROP_WINDOW cycles after its drop, so no
 such entry is ordered behind it. The specification names the address only for
 AXI errors. For the other codes the model expects the APB offset of the access
 (codes 4 to 6), the descriptor slot (codes 8 and 9) and zero (code 7).
+
+replay() takes the port trace of a run instead and predicts every entry and the
+aborted flag of every job cycle by cycle, by the rules of Error log timing and
+Abort timing (python3 -m dlp_model.errlog <trace>).
 """
 
 from dataclasses import dataclass, field
@@ -693,3 +697,504 @@ def predict(commands, jobs, faults, timing, merge=None, contest=False):
     else:
         overflow = str(eager.overflow) if eager.overflow == lazy.overflow else "-"
     return kept, overflow, status_at, (merge or {}).get("min_lost", 0)
+
+
+# replay of a run from its port trace, cycle by cycle, by the rules of Error log timing and Abort timing
+
+SOURCES = 12
+SOURCE_FETCH, SOURCE_REJECT, SOURCE_DROP, SOURCE_RECORD, SOURCE_LATE = 0, 1, 2, 3, 4
+SOURCE_READ, SOURCE_WRITE = 10, 11
+RING_OFFSET = {"hi": 5, "lo": 0}
+DESC_DELAY = 3
+REJECT_DELAY = 32
+READ_DELAY = 2
+ABORT_TAKE = 2
+ABORT_HELD_MAX = 4
+GRANT_LEAD = 4
+CLOCK_SLACK = 1
+REG_ERR_HEAD0 = 0x04C
+REG_ERR_HEAD1 = 0x050
+
+
+@dataclass
+class Event:
+    code: int
+    ring: str = ""
+    channel: int = CHANNEL_NONE
+    tag: int = 0
+    axi_id: int = 0
+    addr: int = 0
+
+    def head0(self):
+        return (1 << 31 | self.axi_id << 16 | self.tag << 8 | self.channel << 5 | int(self.ring == "hi") << 4
+                | self.code)
+
+
+@dataclass
+class PortJob:
+    ring: str
+    position: int
+    slot: int
+    doorbell: int
+    arrival: object = None
+    fetch_error: bool = False
+    d: object = None
+    record_valid: object = None
+    record_issued: object = None
+    record_done: object = None
+    record_word: object = None
+    claimed_by: object = None
+
+
+@dataclass
+class PortAbort:
+    ring: str
+    tag: int
+    access: int
+    take: int
+    p: int
+    outcome: str = ""
+    job: object = None
+    drop_cycle: object = None
+
+
+def parse_trace(lines):
+    """Port events by kind, each as a tuple starting with its cycle, split at every reset."""
+    runs, run = [], None
+    for line in lines:
+        words = line.split()
+        if not words:
+            continue
+        kind, cycle = words[0], int(words[1])
+        if kind == "RST":
+            if words[2] == "1":
+                run = {"start": cycle, "events": []}
+                runs.append(run)
+            continue
+        if run is None:
+            run = {"start": 0, "events": []}
+            runs.append(run)
+        run["events"].append((cycle, kind, words[2:]))
+    return runs
+
+
+class PortReplay:
+    """One run between resets: jobs, aborts and the error events with the cycle each is raised in."""
+
+    def __init__(self, events, lateness):
+        self.events = sorted(events, key=lambda e: e[0])
+        self.lateness = lateness
+        self.base = {"hi": 0, "lo": 0}
+        self.size = {"hi": 0, "lo": 0}
+        self.jobs = {"hi": [], "lo": []}
+        self.aborts = {"hi": [], "lo": []}
+        self.raised = []
+        self.apb_events = []
+        self.reads = []
+        self.pops = []
+        self.clears = []
+        self.problems = []
+        self.late_open = []
+        self.epochs = []
+        self.fetch_next = {"hi": 0, "lo": 0}
+        self.record_next = {"hi": 0, "lo": 0}
+        self.valid_next = {"hi": 0, "lo": 0}
+
+    def ring_of_slot(self, addr):
+        for ring in ("hi", "lo"):
+            if self.size[ring] and self.base[ring] <= addr < self.base[ring] + 64 * self.size[ring]:
+                return ring
+        return None
+
+    def completed_before(self, ring, cycle):
+        return sum(1 for job in self.jobs[ring] if job.record_done is not None and job.record_done < cycle)
+
+    def collect(self):
+        ar_queue = {}
+        aw_queue = []
+        aw_by_id = {}
+        w_queue = []
+        read_failed = {}
+        fetch_next, record_next, valid_next = self.fetch_next, self.record_next, self.valid_next
+        for cycle, kind, words in self.events:
+            if kind == "APB":
+                self.apb(cycle, int(words[0], 16), words[1] == "1", int(words[2], 16), int(words[3], 16),
+                         words[4] == "1")
+            elif kind == "AR":
+                ar_queue.setdefault(int(words[0]), []).append([int(words[1], 16), 0])
+            elif kind == "R":
+                axi_id, resp, last = int(words[0]), int(words[1]), words[2] == "1"
+                burst = ar_queue[axi_id][0]
+                addr = burst[0] + 64 * burst[1]
+                burst[1] += 1
+                if last:
+                    ar_queue[axi_id].pop(0)
+                if axi_id == ARID_DESC:
+                    ring = self.ring_of_slot(addr)
+                    if ring is None:
+                        self.problems.append(f"cycle {cycle}: descriptor beat at {addr:08X} is in no ring")
+                    else:
+                        job = self.jobs[ring][fetch_next[ring]]
+                        fetch_next[ring] += 1
+                        if job.slot != addr:
+                            self.problems.append(f"cycle {cycle}: descriptor of {addr:08X} fetched out of order")
+                        job.arrival = cycle + DESC_DELAY
+                        job.fetch_error = resp != 0
+                        if resp:
+                            self.raise_event(cycle + DESC_DELAY, RING_OFFSET[ring] + SOURCE_FETCH,
+                                             Event(AXI_READ, ring, CHANNEL_READ, 0, ARID_DESC, addr))
+                        else:
+                            data = int(words[3], 16).to_bytes(64, "little")
+                            from .job import Descriptor, descriptor_ok
+                            job.d = Descriptor.unpack(data)
+                            if not descriptor_ok(job.d):
+                                self.raise_event(cycle + REJECT_DELAY, RING_OFFSET[ring] + SOURCE_REJECT,
+                                                 Event(DESCRIPTOR, ring, tag=job.d.tag, addr=addr))
+                else:
+                    if resp:
+                        read_failed[axi_id] = True
+                    if last and read_failed.pop(axi_id, False):
+                        ring, tag = self.owner(cycle, "read", axi_id, burst[0])
+                        self.raise_event(cycle + READ_DELAY, SOURCE_READ,
+                                         Event(AXI_READ, ring, CHANNEL_READ, tag, axi_id, burst[0]))
+            elif kind == "AWV":
+                axi_id, addr = int(words[0]), int(words[1], 16)
+                ring = self.ring_of_slot(addr) if axi_id == AWID_RECORD else None
+                if ring is not None:
+                    job = self.jobs[ring][valid_next[ring]]
+                    valid_next[ring] += 1
+                    job.record_valid = cycle
+            elif kind == "AW":
+                axi_id, addr, beats = int(words[0]), int(words[1], 16), int(words[2]) + 1
+                command = {"id": axi_id, "addr": addr, "beats": beats, "job": None}
+                if axi_id == AWID_RECORD:
+                    ring = self.ring_of_slot(addr)
+                    job = self.jobs[ring][record_next[ring]]
+                    record_next[ring] += 1
+                    job.record_issued = cycle
+                    command["job"] = job
+                aw_queue.append(command)
+                aw_by_id.setdefault(axi_id, []).append(command)
+            elif kind == "W":
+                command = aw_queue[0]
+                if command["job"] is not None and command.get("word") is None:
+                    command["word"] = int(words[1], 16)
+                    command["job"].record_word = command["word"]
+                command["beats"] -= 1
+                if command["beats"] == 0:
+                    aw_queue.pop(0)
+            elif kind == "B":
+                axi_id, resp = int(words[0]), int(words[1])
+                command = aw_by_id[axi_id].pop(0)
+                job = command["job"]
+                if job is not None:
+                    job.record_done = cycle
+                    tag = 0 if job.fetch_error else job.d.tag
+                    if resp:
+                        self.raise_event(cycle + 1, RING_OFFSET[job.ring] + SOURCE_RECORD,
+                                         Event(RECORD_WRITE, job.ring, CHANNEL_WRITE, tag, AWID_RECORD, job.slot))
+                    if not job.fetch_error:
+                        self.late(cycle, job)
+                elif resp:
+                    ring, tag = self.owner(cycle, "write", axi_id, command["addr"])
+                    self.raise_event(cycle + 1, SOURCE_WRITE,
+                                     Event(AXI_WRITE, ring, CHANNEL_WRITE, tag, axi_id, command["addr"]))
+        self.resolve_aborts()
+
+    def owner(self, cycle, direction, axi_id, addr):
+        """Ring and tag of the oldest unfinished job whose transfers of that ID cover the address."""
+        for ring in ("lo", "hi"):
+            for job in self.jobs[ring]:
+                if job.d is None or job.fetch_error or (job.record_done is not None and job.record_done < cycle):
+                    continue
+                for _, way, ident, start, length, _, _ in job_ranges(job.d, ring):
+                    if way == direction and ident == axi_id and start // 64 * 64 <= addr < start + length:
+                        return ring, job.d.tag
+        self.problems.append(f"cycle {cycle}: {direction} error at {addr:08X} (ID {axi_id}) belongs to no job")
+        return "", 0
+
+    def hi_clock_overlap(self, start, end):
+        overlap, last = 0, 0
+        for job in self.jobs["hi"]:
+            if job.record_done is None:
+                continue
+            begin = max(job.doorbell, last)
+            overlap += max(0, min(job.record_done, end) - max(begin, start))
+            last = job.record_done
+        return overlap
+
+    def late(self, cycle, job):
+        word = job.record_word
+        if word is None or word >> 21 & 1:
+            return
+        cycles, issued = word >> 32, job.record_issued
+        paused = 0 if job.ring == "hi" else self.hi_clock_overlap(issued - GRANT_LEAD, cycle)
+        high = cycles + cycle - issued + GRANT_LEAD + CLOCK_SLACK
+        low = max(cycles + cycle - issued - CLOCK_SLACK - paused - CLOCK_SLACK, 0)
+        event = Event(LATE, job.ring, tag=job.d.tag, addr=job.slot)
+        if low > job.d.budget:
+            self.raise_event(cycle + 1, RING_OFFSET[job.ring] + SOURCE_LATE, event)
+        elif high > job.d.budget:
+            choice = self.lateness.get(len(self.late_open), False)
+            self.late_open.append(job)
+            if choice:
+                self.raise_event(cycle + 1, RING_OFFSET[job.ring] + SOURCE_LATE, event)
+
+    def raise_event(self, cycle, source, event):
+        self.raised.append((cycle, source, event))
+
+    def apb(self, access, offset, write, data, strobe, slverr):
+        offset &= 0xFFF
+        ring, kind = register_of(offset)
+        if not write:
+            if offset in (REG_ERR_STATUS, REG_ERR_HEAD0, REG_ERR_HEAD1):
+                self.reads.append((access, offset, data))
+            if kind is None:
+                self.apb_events.append((access, Event(APB_UNMAPPED, addr=offset)))
+            return
+        if kind is None:
+            self.apb_events.append((access, Event(APB_UNMAPPED, addr=offset)))
+            return
+        if offset == REG_ERR_POP and not slverr:
+            self.pops.append(access)
+        if offset == REG_ERR_STATUS and not slverr and data >> 8 & 1 and strobe & 2:
+            self.clears.append(access)
+        if ring is None or strobe != 0xF:
+            return
+        pending = len(self.jobs[ring]) - self.completed_before(ring, access)
+        if kind == "doorbell":
+            count = data & 0x7FF
+            if count and slverr:
+                self.apb_events.append((access, Event(RING_OVERFLOW, ring, addr=offset)))
+            elif count:
+                for _ in range(count):
+                    position = len(self.jobs[ring])
+                    self.jobs[ring].append(PortJob(ring, position, self.base[ring] + 64 * (position % self.size[ring]),
+                                                   access + 1))
+        elif kind in ("base", "size"):
+            if pending > 0 and slverr:
+                self.apb_events.append((access, Event(RING_BUSY, ring, addr=offset)))
+            elif not slverr:
+                if kind == "base":
+                    self.base[ring] = data & ~0x3F
+                else:
+                    self.size[ring] = data & 0x7FF
+                    self.epochs.append((ring, self.jobs[ring], self.aborts[ring]))
+                    self.jobs[ring], self.aborts[ring] = [], []
+                    for index in (self.fetch_next, self.record_next, self.valid_next):
+                        index[ring] = 0
+        elif kind == "abort" and not slverr:
+            p = len(self.jobs[ring])
+            self.aborts[ring].append(PortAbort(ring, data & 0xFF, access, access + ABORT_TAKE, p))
+
+    def resolve_aborts(self):
+        """Claims and drops of every abort, ring by ring, in the order of their take cycles."""
+        for ring, jobs, aborts in self.epochs + [(ring, self.jobs[ring], self.aborts[ring]) for ring in ("hi", "lo")]:
+            self.resolve_ring(ring, jobs, aborts)
+
+    def resolve_ring(self, ring, jobs, aborts):
+        arrivals = {job.arrival for job in jobs if job.arrival is not None}
+        for abort in aborts:
+            if abort.access + ABORT_TAKE in arrivals:
+                abort.take += 1
+        # cycles in which a drop is held back by an abort being taken
+        blocked = set()
+        for abort in aborts:
+            blocked |= set(range(abort.access + ABORT_TAKE, abort.take + 1))
+        held = []
+        steps = sorted({a.take for a in aborts} | arrivals)
+        drops = []
+        for cycle in steps:
+            # arrivals first, so that an abort taken one cycle later can claim the arriving job
+            for job in jobs:
+                if job.arrival != cycle or job.fetch_error:
+                    continue
+                for abort in held:
+                    if abort.tag == job.d.tag and job.position < abort.p and job.claimed_by is None:
+                        abort.outcome, abort.job, job.claimed_by = "claimed", job, abort
+                        held.remove(abort)
+                        break
+            for abort in held:
+                if abort.outcome == "" and all(job.arrival is not None and job.arrival <= cycle
+                                               for job in jobs[:abort.p]) and abort not in drops:
+                    abort.outcome = "waiting"
+                    drops.append(abort)
+            for abort in aborts:
+                if abort.take != cycle:
+                    continue
+                candidates = [job for job in jobs[:abort.p] if job.arrival is not None and job.arrival < cycle
+                              and not job.fetch_error and job.claimed_by is None and job.d.tag == abort.tag
+                              and (job.record_valid is None or job.record_valid > cycle)]
+                if candidates:
+                    abort.outcome, abort.job = "claimed", candidates[0]
+                    candidates[0].claimed_by = abort
+                elif len(held) >= ABORT_HELD_MAX or all(
+                        job.arrival is not None and job.arrival < cycle for job in jobs[:abort.p]):
+                    abort.outcome, abort.drop_cycle = "dropped", cycle
+                else:
+                    held.append(abort)
+        # held aborts left after their last arrival drop one per free cycle, oldest first
+        cycle = 0
+        for abort in sorted(drops, key=lambda a: a.take):
+            last = max(job.arrival for job in jobs[:abort.p]) if abort.p else abort.take
+            cycle = max(cycle, last + 1)
+            while cycle in blocked:
+                cycle += 1
+            abort.outcome, abort.drop_cycle = "dropped", cycle
+            held.remove(abort)
+            cycle += 1
+        for abort in held:
+            abort.outcome = "held"
+        for abort in aborts:
+            if abort.outcome == "dropped":
+                self.raise_event(abort.drop_cycle, RING_OFFSET[ring] + SOURCE_DROP,
+                                 Event(ABORT_DROPPED, ring, tag=abort.tag))
+
+    def all_jobs(self):
+        return [job for _, jobs, _ in self.epochs for job in jobs] + self.jobs["hi"] + self.jobs["lo"]
+
+    def check_aborted(self):
+        out = []
+        for job in self.all_jobs():
+            ring = job.ring
+            if job.record_word is None:
+                continue
+            got = job.record_word >> 18 & 1
+            expected = int(job.claimed_by is not None)
+            if got != expected:
+                abort = job.claimed_by
+                out.append(f"{ring} ring job {job.position} (slot {job.slot:08X}, record AW valid in cycle "
+                           f"{job.record_valid}): aborted {got}, expected {expected}"
+                           + (f" (abort write in cycle {abort.access}, taken in {abort.take})" if abort else ""))
+        return out
+
+    def log(self):
+        """The log cycle by cycle, and every read of ERR_STATUS, ERR_HEAD0 and ERR_HEAD1 against it."""
+        raised = {}
+        for cycle, source, event in self.raised:
+            raised.setdefault(cycle, []).append((source, event))
+        apb = {}
+        for cycle, event in self.apb_events:
+            apb.setdefault(cycle, []).append(event)
+        reads = {}
+        for access, offset, data in self.reads:
+            reads.setdefault(access, []).append((offset, data))
+        pops, clears = set(self.pops), set(self.clears)
+        cycles = sorted(set(raised) | set(apb) | set(reads) | pops | clears)
+        if not cycles:
+            return [], [], 0
+        held = [None] * SOURCES
+        last_taken = SOURCES - 1
+        taken = None
+        entries, overflow, lost_later = [], 0, {}
+        mismatches, log_trace = [], []
+        cycle = cycles[0]
+        end = max(cycles) + 4
+        while cycle <= end:
+            # reads see the state at the end of the previous cycle
+            for offset, data in reads.get(cycle, []):
+                if offset == REG_ERR_STATUS:
+                    expected, mask = len(entries) | overflow << 8, 0x11F
+                elif offset == REG_ERR_HEAD0:
+                    expected, mask = entries[0].head0() if entries else 0, 0xFFFFFFFF
+                else:
+                    expected, mask = entries[0].addr if entries else 0, 0xFFFFFFFF
+                if (data ^ expected) & mask:
+                    mismatches.append(f"cycle {cycle}: read of {offset:03X} gave {data:08X}, expected "
+                                      f"{expected:08X} under {mask:08X}")
+            if cycle in clears:
+                overflow = 0
+            if lost_later.pop(cycle, False):
+                overflow = 1
+            room = LOG_DEPTH - len(entries)
+            if cycle in pops and entries:
+                entries.pop(0)
+                room += 1
+            for event in apb.get(cycle, []) + ([taken] if taken is not None else []):
+                if room > 0:
+                    entries.append(event)
+                    room -= 1
+                    log_trace.append(f"{cycle} entered code {event.code} {event.ring} tag {event.tag} "
+                                     f"addr {event.addr:08X}")
+                else:
+                    overflow = 1
+                    log_trace.append(f"{cycle} lost for room: code {event.code} {event.ring} tag {event.tag}")
+            taken = None
+            # the log takes one held event, then the sources raise this cycle's events
+            for step in range(1, SOURCES + 1):
+                source = (last_taken + step) % SOURCES
+                if held[source] is not None and held[source][0] <= cycle:
+                    taken = held[source][1]
+                    held[source] = None
+                    last_taken = source
+                    break
+            for source, event in raised.get(cycle, []):
+                if held[source] is not None:
+                    lost_later[cycle + 1] = True
+                    log_trace.append(f"{cycle} lost to a later event of source {source}: code "
+                                     f"{held[source][1].code} tag {held[source][1].tag}")
+                held[source] = (cycle + 1, event)
+            cycle += 1
+            if cycle > max(cycles) and taken is None and all(h is None for h in held):
+                break
+        return mismatches, log_trace, len(entries)
+
+
+def replay(trace_lines, lateness_limit=8):
+    """Replays every run of a trace. Completions whose lateness the ports leave open are tried both ways."""
+    runs = parse_trace(trace_lines)
+    report = {"mismatches": [], "aborted": [], "problems": [], "notes": []}
+    for number, run in enumerate(runs):
+        best = None
+        choice = 0
+        while True:
+            lateness = {i: bool(choice >> i & 1) for i in range(lateness_limit)}
+            port = PortReplay(run["events"], lateness)
+            port.collect()
+            mismatches, log_trace, _ = port.log()
+            if best is None or len(mismatches) < len(best[1]):
+                best = (port, mismatches, log_trace, choice)
+            open_count = min(len(port.late_open), lateness_limit)
+            if not mismatches or choice + 1 >= 1 << open_count:
+                break
+            choice += 1
+        port, mismatches, log_trace, choice = best
+        if len(port.late_open) > lateness_limit:
+            report["problems"].append(f"run {number}: {len(port.late_open)} late completions left open")
+        report["mismatches"] += [f"run {number}: {m}" for m in mismatches]
+        report["aborted"] += [f"run {number}: {m}" for m in port.check_aborted()]
+        report["problems"] += [f"run {number}: {p}" for p in port.problems]
+        aborts = [a for _, _, epoch in port.epochs for a in epoch] + port.aborts["hi"] + port.aborts["lo"]
+        report["notes"].append(
+            f"run {number}: {len(port.raised)} source events, {len(port.apb_events)} APB events, "
+            f"{len(port.reads)} log reads, {sum(1 for a in aborts if a.outcome == 'claimed')} aborts claimed, "
+            f"{sum(1 for a in aborts if a.outcome == 'dropped')} dropped, "
+            f"{sum(1 for a in aborts if a.outcome == 'held')} still held, "
+            f"{len(port.late_open)} late completions open")
+        report["log"] = log_trace
+    return report
+
+
+def replay_main(argv=None):
+    import argparse
+    import sys
+    parser = argparse.ArgumentParser(description="check a run's error log and aborted flags from its port trace")
+    parser.add_argument("trace")
+    parser.add_argument("--log", action="store_true", help="print every entry and loss of the replayed log")
+    args = parser.parse_args(argv)
+    with open(args.trace) as handle:
+        report = replay(handle.read().splitlines())
+    for note in report["notes"]:
+        print(f"TB_INFO replay {note}")
+    if args.log:
+        for line in report.get("log", []):
+            print(f"TB_INFO replay {line}")
+    failed = report["mismatches"] + report["aborted"] + report["problems"]
+    for line in failed[:40]:
+        print(f"TB_ERROR replay {line}")
+    print(f"TB_INFO replay {len(report['mismatches'])} log reads and {len(report['aborted'])} aborted flags differ")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    raise SystemExit(replay_main())

@@ -252,3 +252,26 @@ def test_encode_beat_shared_by_two_code_blocks_is_refused():
     lines = ["W 144 00000010 OK", "W 148 00000001 OK", "WAITDONE lo 1", "END"]
     with pytest.raises(ValueError, match="shared by two code blocks"):
         predict(program(lines, {1: {"doorbell": ("lo", [enc])}}), [enc], faults, NORMAL)
+
+
+def port_trace(*lines):
+    return ["RST 0 1", "APB 2 100 1 80000000 0000000f 0", "APB 6 104 1 00000004 0000000f 0",
+            "APB 10 140 1 80010000 0000000f 0", "APB 14 144 1 00000004 0000000f 0", *lines]
+
+
+def test_replay_fills_the_log_and_loses_the_seventeenth_access():
+    reads = [f"APB {20 + 4 * i} 0fc 0 00000000 0000000f 1" for i in range(17)]
+    status = "APB 100 048 0 00000110 0000000f 0"
+    report = errlog.replay(port_trace(*reads, status))
+    assert not report["mismatches"] and not report["problems"]
+    wrong = errlog.replay(port_trace(*reads, "APB 100 048 0 00000010 0000000f 0"))
+    assert len(wrong["mismatches"]) == 1
+
+
+def test_replay_enters_a_source_event_two_cycles_after_it_is_raised():
+    # a failed descriptor fetch of the normal ring is raised three cycles after its R beat
+    lines = ["APB 20 148 1 00000001 0000000f 0", "AR 30 0 80010000 0", "R 40 0 2 1",
+             "APB 45 048 0 00000000 0000000f 0", "APB 46 048 0 00000001 0000000f 0",
+             "APB 50 04c 0 80000021 0000000f 0", "APB 54 050 0 80010000 0000000f 0"]
+    report = errlog.replay(port_trace(*lines))
+    assert not report["mismatches"] and not report["problems"], report
