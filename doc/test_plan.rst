@@ -49,6 +49,8 @@ Testbench
      - Read bursts at the ports, when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0 and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block
    * - ``dv/tb/dlp_tb_loopback.sv``
      - Turns an encode's output into LLRs once its record has returned, for ``enc_loopback``
+   * - ``dv/tb/dlp_tb_port_trace.sv``
+     - Writes the port events of a run to the file named by ``+PORT_TRACE``: every APB transfer by its access cycle, AR and R handshakes with the data of descriptor beats, the first valid cycle of every AW, AW, W and B handshakes, and the edges of ``rst_ni``
    * - ``dv/tb/dlp_tb_write_once.sv``
      - Fails when one encode writes an output byte twice
    * - ``dv/tb/dlp_tb_cover.sv``
@@ -182,6 +184,15 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
      - runner
    * - An abort without a stated outcome either claims a candidate job, whose record then has ``aborted`` set, or is logged with code 7, never both. A candidate with ``aborted`` set must be claimed by such an abort, and a candidate without it must show its complete unaborted results.
      - scoreboard
+   * - Every read of ``ERR_STATUS`` (entry count and overflow bit), ``ERR_HEAD0`` and ``ERR_HEAD1`` equals the error log replayed from the port trace, and the ``aborted`` bit of every job record equals the outcome of the aborts replayed from the same trace
+     - replay of the port trace
+
+Port replay
+~~~~~~~~~~~
+
+``run_test.sh`` runs every test with ``+PORT_TRACE`` and then replays its trace with ``python3 -m dlp_model.errlog <trace>``. The replay applies the rules of Error log timing and Abort timing of the interface specification to the port events alone, cycle by cycle. It finds the error events from the descriptors and the error responses in the trace and from the APB accesses answered with PSLVERR, raises each in its source in the cycle the specification gives, lets the log take one held event per cycle in the rotating source order, and enters, loses and pops entries as specified. Each read of the log is compared with the replayed log at the read's access cycle. Each abort write is taken, claims a job, is held or is dropped by the same rules, and a drop raises its code 7 event. A test fails when the replay differs, and ``--log`` prints every replayed entry and loss.
+
+A late completion is decided from the record's ``cycles``, its AW and B cycles and the high-ring jobs' clocks, as in the scoreboard. When that leaves the outcome open by a cycle or two, the replay tries both, up to eight such completions per run, and accepts the log if one combination matches.
 
 When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid-cycle at that cycle, reloads the initial memory, releases reset and starts an ``ID`` read in the first cycle after the logic leaves reset. It then checks that both completion indices read zero and plays the whole APB program again, so the design must run every job correctly after the reset.
 
@@ -369,7 +380,7 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - error log, interrupts
      - passes, seed 1
    * - ``err_merge``
-     - A late record with a write error meets a run of HARQ write errors. At least one event is merged, the latest of the run is kept, and overflow is set exactly when an event was merged
+     - A late record with a write error meets a run of HARQ write errors. The record error, the late completion and the HARQ write errors are raised by three sources, so the first HARQ write error is lost to the next one of its source. The scoreboard requires at least one lost event, the latest of the run kept and overflow set exactly when an event was lost, and the port replay checks every entry and the overflow bit
      - error log, interrupts
      - passes, seed 1
    * - ``err_abort_apb``

@@ -117,5 +117,3 @@ Tests listed in `dv/known_failing.txt` are run by `make test` and reported as kn
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. The arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded by name in `dv/coverage/exclusions.txt`. |
 | Seven mutants survive | m45, m61, m64, m65, m70, m73 and m74 are neither killed by a test nor proved equivalent, and at most two rows may be waived, so `make mutants-ci` fails on these seven. Most are faults in reset values, defaults or flop enables that no later cycle reads. The test plan gives the reason for each. |
-| The merging of error events is only partly checked | The interface specification gives the sources of the error log and the cycle in which each event is raised, taken and entered (Error log timing), but the model does not predict entries from these rules yet. `err_merge` checks only that the latest event of a run is kept and that the overflow bit is set exactly when an event was merged. |
-| The `aborted` flag of a running abort is not predicted | The interface specification fixes the flag from the abort write's access cycle and the job's record AW (Abort timing), but the model does not predict it from that rule yet. The testbench checks that a record marked aborted belongs to a job that an abort claimed, and compares a candidate that was not aborted in full against its normal result. |
