@@ -588,7 +588,7 @@ The cover points are covergroups in ``dv/tb/dlp_tb_cover.sv``, which is bound in
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` at seed 1 over six unit benches and 62 top-level tests, with every run passing.
+The figures below were measured by ``make coverage`` at seed 1 over six unit benches and 69 top-level tests, with every run passing. The tree measured was that of f14c65c without the two encoder checkers that came just before it, and the bound checkers are excluded from the figures anyway.
 
 .. list-table::
    :header-rows: 1
@@ -598,26 +598,15 @@ The figures below were measured by ``make coverage`` at seed 1 over six unit ben
      - Measured
    * - Lines of the RTL
      - 90 %
-     - 99.2 % (4,044 of 4,076)
+     - 99.2 % (4,049 of 4,081)
    * - Branches of the RTL
      - 90 %
-     - 97.9 % (1,686 of 1,722)
+     - 98.4 % (1,683 of 1,711)
    * - Cover points
      - every bin
-     - 195 of 195
+     - 307 of 307
 
-Of the 36 missed branches, 30 are arms that leave their function by ``return``. They sit in the lookup functions of ``dlp_sched_lookup_pkg``, the Qm check and multiplier ladder of ``dlp_jobq_setup``, the saturation functions of ``dlp_cnu_lane`` and ``dlp_rrec_acc``, the clamp of ``dlp_rrec_fin`` and the program lookup of ``dlp_enc_parity``. The other holes are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 38 38
-
-   * - File
-     - Missed
-     - Scenario
-   * - ``dlp_enc_copy.sv``
-     - A normal-ring copy that waits for its grant in its wait and extension phases
-     - It waits only when a high-ring code block is handed to the copy stage in the cycle of its last column. No top-level test of this run aligns that. ``enc_copy_wait``, added after it, reaches both waits at the ports, as the cover ``enc_copy_wait_reach`` of ``make formal`` does at the copy stage.
+All 28 missed branches are arms that leave their function by ``return``. They sit in the lookup functions of ``dlp_sched_lookup_pkg``, the Qm check and multiplier ladder of ``dlp_jobq_setup``, the saturation functions of ``dlp_cnu_lane`` and ``dlp_rrec_acc``, the clamp of ``dlp_rrec_fin`` and the program lookup of ``dlp_enc_parity``. ``enc_copy_wait`` reaches the wait and extension phases of a normal-ring copy held by a high-ring copy, which no earlier test did.
 
 Branch arms are excluded by arm exclusions in ``dv/coverage/exclusions.txt`` because a proof of ``make formal`` shows them unreachable: an encode offer that the encoder does not take at once (``enc_offer``), the out-of-range arms of the parity program lookup and of the base graph 1 shift-table lookup, and a non-zero shift of a core op with a = 1 (``enc_parity``). The proof covers the base graph 2 lookup as well, but its out-of-range arm is counted once in the simulations, so it is not excluded.
 

@@ -90,7 +90,7 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | Decode front-end rate with a normal-ring encode beside it, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.4 LLRs per cycle (0.896 beats per cycle over 1,598 beats in six read phases), against 64.0 in the same scenario without the encoder | `make test TEST=enc_fe_rate` |
 | Encode per code block, example job (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 2 ceil64(K) = 264, parity NNZ + 64 = 380, copy n_col - 2 = 66, output ceil64(E) + 2 Qm = 208 cycles | intake 123 to 129, parity 315 to 321 (one circulant per cycle), copy 72, output 201 with 192 span reads (61.1 bits per cycle), and 1,777 cycles from the job to its done | `make test TEST=unit-dlp_enc` |
 | Encode per code block, small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200), 200-cycle memory | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
-| Line and branch coverage of the RTL, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,021 of 4,053), 98.2 % of branches (1,677 of 1,707), 195 of 195 cover points | `make coverage` |
+| Line and branch coverage of the RTL, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,049 of 4,081), 98.4 % of branches (1,683 of 1,711), 307 of 307 cover points | `make coverage` |
 | Clock of the whole 384-lane instance at the slow corner (ASAP7 RVT SS, 0.63 V, 100 C), ideal wires, nets above 16 loads buffered | 3,125 ps (320 MHz) | met: worst slack +98.8 ps, no failing endpoint. The ten worst paths run from `m_axi_arready_i` through the AXI arbiter into the two-entry command queues of the read generators and from `paddr_i` into the register block. Worst slack from flop to flop +707.2 ps. 1,691,552 cells and 455,896 um2, of which 1,237 macros (546 `fakeregfile_64x64`, 410 `fakeregfile_32x46`, 281 `fakeregfile_128x64`) take 236,040 um2 | `make synth`, unit by unit, at tree 1861d45 (54 min, 9.0 GiB peak in the timing run) |
 | The same clock, the instance synthesized in one run | 3,125 ps (320 MHz) | met: worst slack +75.1 ps from `paddr_i` into the register block, then +170.3 ps from `m_axi_arready_i` into the encoder intake's command queue; flop to flop +645.8 ps. 1,680,911 cells, 455,004 um2, the same 1,237 macros | `make synth-flat` at tree 7aaf786, which has the same read generators without the shared queue module and without the encoder's read stop (2 h 31 min of synthesis, 5.6 GiB) |
 | Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +1,036 ps from port to port, +1,816 ps from flop to flop, no failing endpoint; 529,578 cells, 83,066 um2 | `make synth-unit UNIT=dlp_enc` at tree 7aaf786 |
