@@ -31,27 +31,28 @@ module dlp_enc_chk
     input logic         [1:0] axi_enc_wr_resp_valid_i,
 
     // internal state
-    input logic [ CB_SLOTS-1:0][         1:0] slot_state_i,
-    input logic [ CB_SLOTS-1:0]               slot_ready_i,
-    input logic [ CB_SLOTS-1:0]               slot_done_i,
-    input logic [ CB_SLOTS-1:0]               copy_done_i,
-    input logic [CB_SLOT_W-1:0]               cb_wr_slot_i,
-    input logic [ CB_BANKS-1:0]               cb_wr_en_i,
-    input logic [ CB_SLOTS-1:0][CB_BANKS-1:0] cb_rd_en_i,
-    input logic                               rm_issue_i,
-    input logic                               rm_issue_ring_i,
-    input logic [          1:0]               rm_can_issue_i,
-    input logic [          1:0]               copy_ctx_ready_i,
-    input logic                               copy_issue_i,
-    input logic                               copy_issue_ring_i,
-    input logic [          1:0]               end_pending_i,
-    input logic [          1:0]               flush_sent_i,
-    input logic [          1:0][ COUNT_W-1:0] wr_reserved_i,
-    input logic [          1:0][ COUNT_W-1:0] wr_beat_count_i,
-    input logic [          1:0][ COUNT_W-1:0] wr_cmd_count_i,
-    input logic [          1:0][         5:0] wr_claims_i,
-    input logic [          1:0]               wr_done_i,
-    input logic [          1:0][         9:0] wr_pending_i
+    input logic [ CB_SLOTS-1:0][        1:0] slot_state_i,
+    input logic [ CB_SLOTS-1:0]              slot_ready_i,
+    input logic [ CB_SLOTS-1:0]              slot_done_i,
+    input logic [ CB_SLOTS-1:0]              copy_done_i,
+    input logic [CB_SLOT_W-1:0]              cb_wr_slot_i,
+    input logic [ CB_BANKS-1:0]              cb_wr_en_i,
+    input logic [CB_SLOT_W-1:0]              cb_rd_slot_i,
+    input logic [ CB_BANKS-1:0]              cb_rd_en_i,
+    input logic                              rm_issue_i,
+    input logic                              rm_issue_ring_i,
+    input logic [          1:0]              rm_can_issue_i,
+    input logic [          1:0]              copy_ctx_ready_i,
+    input logic                              copy_issue_i,
+    input logic                              copy_issue_ring_i,
+    input logic [          1:0]              end_pending_i,
+    input logic [          1:0]              flush_sent_i,
+    input logic [          1:0][COUNT_W-1:0] wr_reserved_i,
+    input logic [          1:0][COUNT_W-1:0] wr_beat_count_i,
+    input logic [          1:0][COUNT_W-1:0] wr_cmd_count_i,
+    input logic [          1:0][        5:0] wr_claims_i,
+    input logic [          1:0]              wr_done_i,
+    input logic [          1:0][        9:0] wr_pending_i
 );
 
   localparam logic [1:0] SLOT_FILL = 2'd1;
@@ -101,6 +102,17 @@ module dlp_enc_chk
       rate_code_free_valid_o |-> !(rate_code_rd_valid_o
       && rate_code_rd_buffer_o == rate_code_free_buffer_o));
 
+  // two adjacent rows per span read
+  a_read_two_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|cb_rd_en_i) |-> $countones(
+      cb_rd_en_i
+  ) == 2);
+
+  // the slots share their bank RAMs, so a write and a read in one cycle must use two slots
+  a_read_write_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (|cb_rd_en_i) && (|cb_wr_en_i) |-> cb_rd_slot_i != cb_wr_slot_i);
+
   // circular buffers are written only while filled and read only when ready
   for (genvar slot = 0; slot < CB_SLOTS; slot++) begin : g_slot
     a_write_filling :
@@ -109,12 +121,7 @@ module dlp_enc_chk
 
     a_read_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (|cb_rd_en_i[slot]) |-> slot_state_i[slot] == SLOT_READY);
-
-    a_read_two_rows :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (|cb_rd_en_i[slot]) |-> $countones(
-        cb_rd_en_i[slot]
-    ) == 2);
+        (|cb_rd_en_i) && cb_rd_slot_i == CB_SLOT_W'(slot) |-> slot_state_i[slot] == SLOT_READY);
 
     a_ready_state :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -296,6 +303,7 @@ bind dlp_enc_rate dlp_enc_chk #(
     .copy_done_i            (copy_done),
     .cb_wr_slot_i           (cb_wr_slot),
     .cb_wr_en_i             (cb_wr_en),
+    .cb_rd_slot_i           (u_rm.issue_slot),
     .cb_rd_en_i             (u_rm.rd_en),
     .rm_issue_i             (u_rm.issue),
     .rm_issue_ring_i        (u_rm.issue_ring),

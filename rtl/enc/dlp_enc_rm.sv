@@ -225,49 +225,42 @@ module dlp_enc_rm
   end
 
   // circular-buffer reads, two adjacent rows per span
-  logic [CB_SLOTS-1:0][CB_BANKS-1:0] rd_en;
-  logic [CB_SLOTS-1:0][CB_BANKS-1:0][CB_BANK_ADDR_W-1:0] rd_addr;
-  logic [CB_SLOTS-1:0][CB_BANKS-1:0][CB_ROW_BITS-1:0] rd_data;
+  logic [CB_BANKS-1:0] rd_en;
+  logic [CB_BANKS-1:0][CB_BANK_ADDR_W-1:0] rd_addr;
+  logic [CB_BANKS-1:0][CB_ROW_BITS-1:0] rd_data;
 
   always_comb begin
     rd_en   = '0;
     rd_addr = '0;
-    for (int slot = 0; slot < CB_SLOTS; slot++) begin
-      for (int bank = 0; bank < CB_BANKS; bank++) begin
-        if (issue && issue_slot == CB_SLOT_W'(slot)) begin
-          if (issue_line[CB_BANK_W-1:0] == CB_BANK_W'(bank)) begin
-            rd_en[slot][bank]   = 1'b1;
-            rd_addr[slot][bank] = CB_BANK_ADDR_W'(issue_line >> CB_BANK_W);
-          end
-          if (issue_line_next[CB_BANK_W-1:0] == CB_BANK_W'(bank)) begin
-            rd_en[slot][bank]   = 1'b1;
-            rd_addr[slot][bank] = CB_BANK_ADDR_W'(issue_line_next >> CB_BANK_W);
-          end
+    for (int bank = 0; bank < CB_BANKS; bank++) begin
+      if (issue) begin
+        if (issue_line[CB_BANK_W-1:0] == CB_BANK_W'(bank)) begin
+          rd_en[bank]   = 1'b1;
+          rd_addr[bank] = CB_BANK_ADDR_W'(issue_line >> CB_BANK_W);
+        end
+        if (issue_line_next[CB_BANK_W-1:0] == CB_BANK_W'(bank)) begin
+          rd_en[bank]   = 1'b1;
+          rd_addr[bank] = CB_BANK_ADDR_W'(issue_line_next >> CB_BANK_W);
         end
       end
     end
   end
 
-  for (genvar slot = 0; slot < CB_SLOTS; slot++) begin : g_cbuf
-    logic [CB_BANKS-1:0] wr_en;
-
-    assign wr_en = (cb_wr_slot_i == CB_SLOT_W'(slot)) ? cb_wr_en_i : '0;
-
-    dlp_enc_rm_cbuf u_cbuf (
-        .clk_i    (clk_i),
-        .wr_en_i  (wr_en),
-        .wr_addr_i(cb_wr_addr_i),
-        .wr_data_i(cb_wr_data_i),
-        .rd_en_i  (rd_en[slot]),
-        .rd_addr_i(rd_addr[slot]),
-        .rd_data_o(rd_data[slot])
-    );
-  end
+  dlp_enc_rm_cbuf u_cbuf (
+      .clk_i    (clk_i),
+      .wr_slot_i(cb_wr_slot_i),
+      .wr_en_i  (cb_wr_en_i),
+      .wr_addr_i(cb_wr_addr_i),
+      .wr_data_i(cb_wr_data_i),
+      .rd_slot_i(issue_slot),
+      .rd_en_i  (rd_en),
+      .rd_addr_i(rd_addr),
+      .rd_data_o(rd_data)
+  );
 
   // span meta, aligned with the RAM output
   logic m1_valid_q;
   logic m1_ring_q;
-  logic [CB_SLOT_W-1:0] m1_slot_q;
   logic [CB_BANK_W-1:0] m1_bank_q;
   logic [CB_OFF_W-1:0] m1_off_q;
   logic [CT_BUF_W-1:0] m1_buf_q;
@@ -285,7 +278,6 @@ module dlp_enc_rm
   always_ff @(posedge clk_i) begin
     if (issue) begin
       m1_ring_q <= issue_ring;
-      m1_slot_q <= issue_slot;
       m1_bank_q <= issue_line[CB_BANK_W-1:0];
       m1_off_q <= issue_pos[CB_OFF_W-1:0];
       m1_buf_q <= group_start[issue_ring] ? start_buf[issue_ring] : group_buf_q[issue_ring];
@@ -298,7 +290,7 @@ module dlp_enc_rm
   // the RAM output goes through bank select and the span shift into the corner turn
   logic [2*CB_ROW_BITS-1:0] m1_pair;
 
-  assign m1_pair = {rd_data[m1_slot_q][m1_bank_q+1'b1], rd_data[m1_slot_q][m1_bank_q]};
+  assign m1_pair = {rd_data[m1_bank_q+1'b1], rd_data[m1_bank_q]};
 
   always_comb begin
     span_o.buffer = m1_buf_q;

@@ -17,6 +17,10 @@ package dlp_enc_rm_pkg;
   localparam int unsigned CB_SLOT_W = 2;
   localparam logic [CB_SLOT_W-1:0] CB_SLOT_HI = 2'd2;
 
+  // the slots share one RAM per bank, slot s at rows 50 s to 50 s + 49
+  localparam int unsigned CB_RAM_DEPTH = CB_SLOTS * CB_BANK_DEPTH;
+  localparam int unsigned CB_RAM_ADDR_W = $clog2(CB_RAM_DEPTH);
+
   // copy writes at most seven rows per column
   localparam int unsigned COPY_ROWS = 7;
   localparam int unsigned COPY_ROWS_W = 3;
@@ -36,6 +40,17 @@ package dlp_enc_rm_pkg;
   localparam int unsigned QM_KIND_W = 3;
 
   typedef logic [QM_KIND_W-1:0] qm_kind_t;
+
+  function automatic logic [CB_RAM_ADDR_W-1:0] cb_ram_addr(input logic [CB_SLOT_W-1:0] slot,
+                                                           input logic [CB_BANK_ADDR_W-1:0] row);
+    logic [CB_RAM_ADDR_W-1:0] base;
+    unique case (slot)
+      2'd1: base = CB_RAM_ADDR_W'(CB_BANK_DEPTH);
+      2'd2: base = CB_RAM_ADDR_W'(2 * CB_BANK_DEPTH);
+      default: base = '0;
+    endcase
+    return base + CB_RAM_ADDR_W'(row);
+  endfunction
 
   function automatic qm_kind_t qm_kind(input logic [3:0] qm);
     unique case (qm)
