@@ -79,7 +79,20 @@ module dlp_enc_intake_beat
 
   assign window = {beat_i.data, tail_q};
   assign window_base = pos_q + BEAT_POS_W'(TAIL_BYTES);
-  assign window_bytes = window[{1'b0, window_base, 3'b000}+:CHUNK_W];
+
+  // Shift by the largest step first, so that every later step only carries the bytes the chunk
+  // can still come from. A shifter that starts with the smallest step keeps the whole window
+  // in every step and takes about five times the multiplexers.
+  always_comb begin
+    logic [8*(TAIL_BYTES+BEAT_BYTES)-1:0] shifted;
+    shifted = window;
+    for (int step = BEAT_POS_W - 1; step >= 0; step--) begin
+      if (window_base[step]) begin
+        shifted = shifted >> (8 << step);
+      end
+    end
+    window_bytes = shifted[CHUNK_W-1:0];
+  end
 
   // bytes are sent most significant bit first
   always_comb begin

@@ -37,7 +37,6 @@ module dlp_enc_intake_col
   logic                                wr_valid_q;
   logic                                wr_last_q;
   logic [      COL_W-1:0]              wr_col_q;
-  logic [  COL_WORDS-1:0][CHUNK_W-1:0] wr_data_q;
 
   logic                                last_word;
   logic [CHUNK_POS_W+1:0]              phase_end;
@@ -113,20 +112,18 @@ module dlp_enc_intake_col
     if (load) begin
       window_q[count_after_pop] <= in_data_i;
     end
-    if (fire && !last_word) begin
+    if (fire) begin
       parts_q[word_q] <= word;
     end
     if (fire && last_word) begin
       wr_col_q <= col_q;
-      for (int part = 0; part < COL_WORDS; part++) begin
-        wr_data_q[part] <= (part == int'(word_q)) ? word : parts_q[part];
-      end
     end
   end
 
   assign wr_valid_o = wr_valid_q;
   assign wr_col_o = wr_col_q;
-  assign wr_data_o = wr_data_q;
+  // the parts hold the column in the cycle after its last word, while the next word goes in
+  assign wr_data_o = parts_q;
   assign done_o = wr_valid_q && wr_last_q;
 
 endmodule
