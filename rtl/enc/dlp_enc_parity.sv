@@ -297,7 +297,6 @@ module dlp_enc_parity
 
   // accumulate, and write the row's column after its last circulant
   logic [LANES-1:0] acc_next;
-  logic [LANES-1:0] wr_data_q;
   logic [COL_W-1:0] wr_col_q;
   logic [ENC_BUF_W-1:0] wr_buffer_q;
 
@@ -309,7 +308,6 @@ module dlp_enc_parity
     end
     if (valid_s8 && last_s8) begin
       ctx_s9      <= ctx_s8;
-      wr_data_q   <= acc_next;
       wr_col_q    <= dest_s8;
       wr_buffer_q <= blk_q[ctx_s8].buffer;
     end
@@ -318,7 +316,8 @@ module dlp_enc_parity
   assign wr_valid_o  = valid_s9;
   assign wr_buffer_o = wr_buffer_q;
   assign wr_col_o    = wr_col_q;
-  assign wr_data_o   = wr_data_q;
+  // the finished row stays in its accumulator through s9
+  assign wr_data_o   = acc_q[ctx_s9];
 
   logic unused_op;
   assign unused_op = ^{rot_valid, op_s1.barrier, op_s1.fin};
