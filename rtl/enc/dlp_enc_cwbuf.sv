@@ -27,6 +27,44 @@ module dlp_enc_cwbuf
     output logic [    LANES-1:0] copy_rd_data_o
 );
 
+  // The requests are registered ahead of the RAMs instead of registering 384-bit read data
+  // after the buffer select, so the data still arrives two cycles after the request.
+  logic                 par_rd_q;
+  logic [ENC_BUF_W-1:0] par_rd_buffer_q;
+  logic [    COL_W-1:0] par_rd_col_q;
+  logic                 copy_rd_q;
+  logic [ENC_BUF_W-1:0] copy_rd_buffer_q;
+  logic [    COL_W-1:0] copy_rd_col_q;
+  logic [ENC_BUF_W-1:0] par_data_buffer_q;
+  logic [ENC_BUF_W-1:0] copy_data_buffer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      par_rd_q  <= 1'b0;
+      copy_rd_q <= 1'b0;
+    end else begin
+      par_rd_q  <= par_rd_valid_i;
+      copy_rd_q <= copy_rd_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (par_rd_valid_i) begin
+      par_rd_buffer_q <= par_rd_buffer_i;
+      par_rd_col_q <= par_rd_col_i;
+    end
+    if (copy_rd_valid_i) begin
+      copy_rd_buffer_q <= copy_rd_buffer_i;
+      copy_rd_col_q <= copy_rd_col_i;
+    end
+    if (par_rd_q) begin
+      par_data_buffer_q <= par_rd_buffer_q;
+    end
+    if (copy_rd_q) begin
+      copy_data_buffer_q <= copy_rd_buffer_q;
+    end
+  end
+
   logic [ENC_BUFS-1:0][LANES-1:0] ram_rd_data;
 
   // one RAM per buffer, so every stage reads and writes its own buffer
@@ -60,10 +98,10 @@ module dlp_enc_cwbuf
       end
     end
 
-    assign par_rd  = par_rd_valid_i && par_rd_buffer_i == ENC_BUF_W'(buffer);
-    assign copy_rd = copy_rd_valid_i && copy_rd_buffer_i == ENC_BUF_W'(buffer);
+    assign par_rd  = par_rd_q && par_rd_buffer_q == ENC_BUF_W'(buffer);
+    assign copy_rd = copy_rd_q && copy_rd_buffer_q == ENC_BUF_W'(buffer);
     assign rd_en   = par_rd || copy_rd;
-    assign rd_addr = par_rd ? par_rd_col_i : copy_rd_col_i;
+    assign rd_addr = par_rd ? par_rd_col_q : copy_rd_col_q;
 
     dlp_ram_1r1w #(
         .WIDTH(LANES),
@@ -79,40 +117,8 @@ module dlp_enc_cwbuf
     );
   end
 
-  // read data registered after the buffer select
-  logic                 par_rd_q;
-  logic [ENC_BUF_W-1:0] par_rd_buffer_q;
-  logic                 copy_rd_q;
-  logic [ENC_BUF_W-1:0] copy_rd_buffer_q;
-  logic [    LANES-1:0] par_rd_data_q;
-  logic [    LANES-1:0] copy_rd_data_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      par_rd_q  <= 1'b0;
-      copy_rd_q <= 1'b0;
-    end else begin
-      par_rd_q  <= par_rd_valid_i;
-      copy_rd_q <= copy_rd_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (par_rd_valid_i) begin
-      par_rd_buffer_q <= par_rd_buffer_i;
-    end
-    if (copy_rd_valid_i) begin
-      copy_rd_buffer_q <= copy_rd_buffer_i;
-    end
-    if (par_rd_q) begin
-      par_rd_data_q <= ram_rd_data[par_rd_buffer_q];
-    end
-    if (copy_rd_q) begin
-      copy_rd_data_q <= ram_rd_data[copy_rd_buffer_q];
-    end
-  end
-
-  assign par_rd_data_o  = par_rd_data_q;
-  assign copy_rd_data_o = copy_rd_data_q;
+  // the RAM outputs hold until the next read of their buffer
+  assign par_rd_data_o  = ram_rd_data[par_data_buffer_q];
+  assign copy_rd_data_o = ram_rd_data[copy_data_buffer_q];
 
 endmodule
