@@ -355,45 +355,38 @@ module dlp_enc_copy
     end
   end
 
-  // consecutive rows to consecutive banks
+  // consecutive rows to consecutive banks, written from the merge
+  always_comb begin
+    for (int bank = 0; bank < CB_BANKS; bank++) begin
+      logic [CB_BANK_W-1:0] index;
+      index = CB_BANK_W'(bank) - a_row_q[CB_BANK_W-1:0];
+      cb_wr_en_o[bank] = a_valid_q && ({1'b0, index} < {1'b0, b_count});
+      cb_wr_addr_o[bank] = CB_BANK_ADDR_W'(a_row_q >> CB_BANK_W)
+          + CB_BANK_ADDR_W'(CB_BANK_W'(bank) < a_row_q[CB_BANK_W-1:0]);
+      cb_wr_data_o[bank] = (index < CB_BANK_W'(COPY_ROWS)) ? b_rows[index] : '0;
+    end
+  end
+
+  assign cb_wr_slot_o = a_slot_q;
+
+  // the circular buffer is complete a cycle after its last write
   logic c_done_q;
   logic [CB_SLOT_W-1:0] c_slot_q;
-  logic [CB_BANKS-1:0] c_en_q;
-  logic [CB_BANKS-1:0][CB_BANK_ADDR_W-1:0] c_addr_q;
-  logic [CB_BANKS-1:0][CB_ROW_BITS-1:0] c_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c_en_q   <= '0;
       c_done_q <= 1'b0;
     end else begin
       c_done_q <= a_valid_q && a_flush_q;
-      for (int bank = 0; bank < CB_BANKS; bank++) begin
-        logic [CB_BANK_W-1:0] index;
-        index = CB_BANK_W'(bank) - a_row_q[CB_BANK_W-1:0];
-        c_en_q[bank] <= a_valid_q && ({1'b0, index} < {1'b0, b_count});
-      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (a_valid_q) begin
       c_slot_q <= a_slot_q;
-      for (int bank = 0; bank < CB_BANKS; bank++) begin
-        logic [CB_BANK_W-1:0] index;
-        index = CB_BANK_W'(bank) - a_row_q[CB_BANK_W-1:0];
-        c_addr_q[bank] <= CB_BANK_ADDR_W'(a_row_q >> CB_BANK_W)
-            + CB_BANK_ADDR_W'(CB_BANK_W'(bank) < a_row_q[CB_BANK_W-1:0]);
-        c_data_q[bank] <= (index < CB_BANK_W'(COPY_ROWS)) ? b_rows[index] : '0;
-      end
     end
   end
 
-  // RAM write
-  assign cb_wr_slot_o = c_slot_q;
-  assign cb_wr_en_o   = c_en_q;
-  assign cb_wr_addr_o = c_addr_q;
-  assign cb_wr_data_o = c_data_q;
   assign done_valid_o = c_done_q;
   assign done_slot_o  = c_slot_q;
 
