@@ -52,6 +52,7 @@ module dlp_enc_chk
     input logic [          1:0][COUNT_W-1:0] wr_cmd_count_i,
     input logic [          1:0][        5:0] wr_claims_i,
     input logic [          1:0]              wr_done_i,
+    input logic [          1:0]              wr_held_i,
     input logic [          1:0][        9:0] wr_pending_i
 );
 
@@ -239,6 +240,16 @@ module dlp_enc_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         wr_cmd_count_i[ring] <= wr_beat_count_i[ring]);
 
+    // the writer's command queue holds BEAT_DEPTH / 8 + 2
+    a_cmd_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_cmd_count_i[ring] <= COUNT_W'(BEAT_DEPTH / 8 + 2));
+
+    // the held beat's queue slot is free, because the reservation counts it
+    a_held_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_beat_count_i[ring] + COUNT_W'(wr_held_i[ring]) <= wr_reserved_i[ring]);
+
     a_reserved :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         wr_reserved_i[ring] <= COUNT_W'(BEAT_DEPTH) && wr_beat_count_i[ring] <= wr_reserved_i[ring]);
@@ -317,6 +328,7 @@ bind dlp_enc_rate dlp_enc_chk #(
     .wr_beat_count_i        (wr_beat_count),
     .wr_cmd_count_i         (wr_cmd_count),
     .wr_claims_i            ({g_wr[1].u_wr.claims, g_wr[0].u_wr.claims}),
+    .wr_held_i              ({g_wr[1].u_wr.held_valid_q, g_wr[0].u_wr.held_valid_q}),
     .wr_done_i              (wr_done),
     .wr_pending_i           ({g_wr[1].u_wr.pending_q, g_wr[0].u_wr.pending_q})
 );

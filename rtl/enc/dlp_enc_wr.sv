@@ -52,6 +52,9 @@ module dlp_enc_wr
   localparam int unsigned SRC_W = $clog2(QM_MAX * WORD_W);
   localparam int unsigned SELS = QM_MAX;
   localparam int unsigned SEL_W = QM_ROW_W;
+  localparam int unsigned CMD_DEPTH = BEAT_DEPTH / 8 + 2;
+  localparam int unsigned BEAT_PTR_W = $clog2(BEAT_DEPTH);
+  localparam int unsigned CMD_COUNT_W = $clog2(CMD_DEPTH + 2);
 
   // source bit in the corner-turn buffer of every output bit, per Qm and word select
   typedef logic [QM_KINDS-1:0][SELS-1:0][WORD_W-1:0][SRC_W:0] src_table_t;
@@ -323,11 +326,10 @@ module dlp_enc_wr
     end
   end
 
-  // the newest beat is held until the next one or the flush tells whether a burst ends there
+  // The newest beat is held until the next one or the flush tells whether a burst ends there.
+  // Its data already sits in its queue slot, and only its address and state are held.
   logic held_valid_q;
   logic held_final_q;
-  logic [BEAT_BITS-1:0] held_data_q;
-  logic [BEAT_BYTES-1:0] held_strb_q;
   logic [AXI_ADDR_W-1:0] held_addr_q;
   logic ending_q;
   logic new_beat;
@@ -362,8 +364,6 @@ module dlp_enc_wr
 
   always_ff @(posedge clk_i) begin
     if (new_beat) begin
-      held_data_q <= e1_beat;
-      held_strb_q <= bytes_between(e1_low_q, e1_high_q);
       held_addr_q <= e1_addr_q;
     end
   end
@@ -371,7 +371,6 @@ module dlp_enc_wr
   // bursts end at a 512-byte boundary or with the stream
   logic [BEAT_LEN_W-1:0] burst_beats_q;
   logic [AXI_ADDR_W-1:0] burst_addr_q;
-  dlp_wr_beat_t push_beat;
   dlp_wr_cmd_t push_cmd;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -388,39 +387,102 @@ module dlp_enc_wr
     end
   end
 
+  always_comb begin
+    push_cmd.addr = (burst_beats_q == '0) ? held_addr_q : burst_addr_q;
+    push_cmd.len  = burst_beats_q;
+    push_cmd.seq  = 1'b0;
+  end
+
   // stream bit g sits in bit 7 - g mod 8 of its byte
+  logic [ BEAT_BITS-1:0] new_bits;
+  logic [BEAT_BYTES-1:0] new_strb;
+  logic [ BEAT_BITS-1:0] new_data;
+
+  assign new_bits = e1_beat;
+  assign new_strb = bytes_between(e1_low_q, e1_high_q);
+
   always_comb begin
     for (int byte_index = 0; byte_index < BEAT_BYTES; byte_index++) begin
       for (int bit_index = 0; bit_index < 8; bit_index++) begin
-        push_beat.data[8*byte_index+7-bit_index] =
-            held_data_q[8*byte_index+bit_index] && held_strb_q[byte_index];
+        new_data[8*byte_index+7-bit_index] =
+            new_bits[8*byte_index+bit_index] && new_strb[byte_index];
       end
     end
-    push_beat.strb = held_strb_q;
-    push_beat.last = push_last;
-    push_cmd.addr  = (burst_beats_q == '0) ? held_addr_q : burst_addr_q;
-    push_cmd.len   = burst_beats_q;
-    push_cmd.seq   = 1'b0;
   end
 
-  dlp_enc_wr_fifo #(
-      .WIDTH($bits(dlp_wr_beat_t)),
+  // Beat queue. A beat is written into the slot after the queued beats when it is formed, and
+  // is queued with its last flag when it is pushed. The slot is free, because the reservation
+  // counts the held beat.
+  logic [BEAT_PTR_W-1:0] beat_wr_ptr_q;
+  logic [BEAT_PTR_W-1:0] beat_rd_ptr_q;
+  logic [COUNT_W-1:0] beat_stored_q;
+  logic [BEAT_DEPTH-1:0] beat_last_q;
+  logic beat_head_valid_q;
+  logic beat_head_last_q;
+  logic [BEAT_PTR_W-1:0] beat_wr_next;
+  logic [BEAT_PTR_W-1:0] beat_rd_next;
+  logic beat_rd_en;
+
+  assign beat_wr_next = (beat_wr_ptr_q == BEAT_PTR_W'(BEAT_DEPTH - 1)) ? '0 : beat_wr_ptr_q + 1'b1;
+  assign beat_rd_next = (beat_rd_ptr_q == BEAT_PTR_W'(BEAT_DEPTH - 1)) ? '0 : beat_rd_ptr_q + 1'b1;
+  assign beat_rd_en   = (beat_stored_q != '0) && (!beat_head_valid_q || wr_beat_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_wr_ptr_q <= '0;
+      beat_rd_ptr_q <= '0;
+      beat_stored_q <= '0;
+      beat_head_valid_q <= 1'b0;
+    end else begin
+      if (push) begin
+        beat_wr_ptr_q <= beat_wr_next;
+      end
+      if (beat_rd_en) begin
+        beat_rd_ptr_q <= beat_rd_next;
+      end
+      if (push != beat_rd_en) begin
+        beat_stored_q <= push ? beat_stored_q + 1'b1 : beat_stored_q - 1'b1;
+      end
+      if (beat_rd_en || beat_pop) begin
+        beat_head_valid_q <= beat_rd_en;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      beat_last_q[beat_wr_ptr_q] <= push_last;
+    end
+    if (beat_rd_en) begin
+      beat_head_last_q <= beat_last_q[beat_rd_ptr_q];
+    end
+  end
+
+  dlp_ram_1r1w #(
+      .WIDTH(BEAT_BITS + BEAT_BYTES),
       .DEPTH(BEAT_DEPTH)
-  ) u_beat_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (push),
-      .in_data_i  (push_beat),
-      .out_valid_o(wr_beat_valid_o),
-      .out_ready_i(wr_beat_ready_i),
-      .out_data_o (wr_beat_o),
-      .out_count_o(beat_count_o)
+  ) u_beat_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (new_beat),
+      .wr_addr_i(push ? beat_wr_next : beat_wr_ptr_q),
+      .wr_data_i({new_strb, new_data}),
+      .rd_en_i  (beat_rd_en),
+      .rd_addr_i(beat_rd_ptr_q),
+      .rd_data_o({wr_beat_o.strb, wr_beat_o.data})
   );
 
-  // a command is queued with its last beat, and beats leave only after their command
+  assign wr_beat_valid_o = beat_head_valid_q;
+  assign wr_beat_o.last = beat_head_last_q;
+  assign beat_count_o = beat_stored_q + COUNT_W'(beat_head_valid_q);
+
+  // A command is queued with its last beat, and beats leave only after their command, so every
+  // queued command has all of its beats queued too. A burst ends only at a 512-byte boundary or
+  // at the end of the stream, so BEAT_DEPTH beats hold at most BEAT_DEPTH / 8 + 2 bursts.
+  logic [CMD_COUNT_W-1:0] cmd_count;
+
   dlp_enc_wr_fifo #(
       .WIDTH($bits(dlp_wr_cmd_t)),
-      .DEPTH(BEAT_DEPTH)
+      .DEPTH(CMD_DEPTH)
   ) u_cmd_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -429,10 +491,12 @@ module dlp_enc_wr
       .out_valid_o(wr_cmd_valid_o),
       .out_ready_i(wr_cmd_ready_i),
       .out_data_o (wr_cmd_o),
-      .out_count_o(cmd_count_o)
+      .out_count_o(cmd_count)
   );
 
-  assign beat_pop   = wr_beat_valid_o && wr_beat_ready_i;
+  assign cmd_count_o = COUNT_W'(cmd_count);
+
+  assign beat_pop = wr_beat_valid_o && wr_beat_ready_i;
   assign reserved_o = reserved_q;
 
   // responses
