@@ -122,9 +122,35 @@ A unit port faces another unit of the instance, which usually drives the port fr
 
 | Unit | Cells | Area | Macros | Worst slack | Endpoints below 150 ps | Flow run time | Measured by |
 |---|---|---|---|---|---|---|---|
-| `dlp_enc` | 524,429 | 82,370 um2 | 18 `fakeregfile_128x64`, 26 `fakeregfile_32x46` | +1,040 ps from port to port, +1,743 ps from flop to flop | none | 33 to 45 min, 1.6 GiB | `make synth-unit UNIT=dlp_enc` |
+| `dlp_enc` | 173,655 | 33,783 um2 | 34 `fakeregfile_128x64`, 26 `fakeregfile_32x46` | +983.5 ps from port to port, +1,872 ps from flop to flop | none | 1 h 12 min, 0.8 GiB | `make synth-unit UNIT=dlp_enc` with the stages kept, at tree 5244bb8 |
 
-Two runs of the flow on the same sources took 33 and 45 minutes on a shared machine. The timing run after the flow took another 16 minutes and 2.8 GiB on the `dlp_enc` netlist.
+Two runs of the flow on the sources before the circular buffers moved into register files took 33 and 45 minutes on a shared machine and gave 524,429 cells and 82,370 um2. The run at tree 5244bb8 took 1 h 12 min on a machine running several other flows. The timing run after the flow took another 16 minutes and 2.8 GiB on the `dlp_enc` netlist.
+
+### Encoder stages
+
+The cells of each encoder stage are counted in one unit run in which the stage modules keep their own hierarchy:
+
+```
+make synth-unit UNIT=dlp_enc DLP_KEEP_UNITS="dlp_shift dlp_enc_intake dlp_enc_parity dlp_enc_cwbuf dlp_enc_copy dlp_enc_rm dlp_enc_wr dlp_enc_wr_fifo"
+```
+
+The summary then lists every instance of these modules with its own cells, and the logic of `dlp_enc_code`, `dlp_enc_rate` and `dlp_enc` (job bookkeeping, the record queues and the circular-buffer states) is counted as `dlp_enc`. No logic is optimized across a kept boundary, so the total can be slightly above that of the plain unit run. In `make synth` the 1-bit `dlp_shift` of the parity stage is a run of its own and is not counted in `dlp_enc`.
+
+| Stage | Modules | Cells at tree 5244bb8 |
+|---|---|---|
+| Intake, two | `dlp_enc_intake` | 22,079 and 22,331 |
+| Parity | `dlp_enc_parity` | 16,600 |
+| Parity rotation | `dlp_shift`, 1 bit | 16,151 |
+| Codeword buffers, 18 `fakeregfile_128x64` | `dlp_enc_cwbuf` | 8,552 |
+| Copy | `dlp_enc_copy` | 16,670 |
+| Rate matching and circular buffers, 16 `fakeregfile_128x64` | `dlp_enc_rm` | 15,510 |
+| Writers, two | `dlp_enc_wr` | 22,023 and 21,678 |
+| Writer beat queues, 13 `fakeregfile_32x46` each | `dlp_enc_wr_fifo` | 102 and 102 |
+| Writer command queues | `dlp_enc_wr_fifo` | 3,232 and 3,232 |
+| Job and code-block control | `dlp_enc` | 5,393 |
+| Total | | 173,655, or 157,504 without `dlp_shift` |
+
+The later encoder changes (the intake column and byte window, the parity write, the codeword-buffer read requests, the copy's bank register, and the writers' held beat and command queue) remove about 4,400 flops and shift the byte window of each intake in fewer multiplexers, but their tree has not been through a complete run, so no cells are given for it here.
 
 ## Decoder memories by function
 
