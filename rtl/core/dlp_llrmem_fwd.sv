@@ -17,6 +17,8 @@ module dlp_llrmem_fwd #(
 
   import dlp_pkg::*;
 
+  localparam int unsigned WORD_W = LANES * APP_W;
+
   typedef logic [LANES-1:0][APP_W-1:0] word_t;
 
   // decode read with forwarding of the two most recent writes
@@ -39,22 +41,25 @@ module dlp_llrmem_fwd #(
     end
   end
 
+  // The stage 7 word loads every cycle and is used only under app_wr_valid_s7, so it needs no
+  // enable, which would cost a multiplexer on each of its 3,840 bits.
   always_ff @(posedge clk_i) begin
-    if (sched_llrmem_app_wr_en_s6_i) begin
-      app_wr_data_s7 <= cnu_llrmem_app_s6_i;
-    end
+    app_wr_data_s7 <= cnu_llrmem_app_s6_i;
   end
 
+  // forward select, one-hot
+  logic take_s6;
+  logic take_s7;
+  logic take_bank;
+
   always_comb begin
-    if (sched_llrmem_app_wr_en_s6_i && sched_llrmem_app_wr_bank_s6_i == app_rd_bank_s1_i &&
-        sched_llrmem_app_wr_col_s6_i == app_rd_col_s1_i) begin
-      llrmem_shift_app_s1_o = cnu_llrmem_app_s6_i;
-    end else if (app_wr_valid_s7 && app_wr_bank_s7 == app_rd_bank_s1_i &&
-                 app_wr_col_s7 == app_rd_col_s1_i) begin
-      llrmem_shift_app_s1_o = app_wr_data_s7;
-    end else begin
-      llrmem_shift_app_s1_o = app_rd_data_s1_i;
-    end
+    take_s6 = sched_llrmem_app_wr_en_s6_i && sched_llrmem_app_wr_bank_s6_i == app_rd_bank_s1_i &&
+        sched_llrmem_app_wr_col_s6_i == app_rd_col_s1_i;
+    take_s7 = !take_s6 && app_wr_valid_s7 && app_wr_bank_s7 == app_rd_bank_s1_i &&
+        app_wr_col_s7 == app_rd_col_s1_i;
+    take_bank = !take_s6 && !take_s7;
+    llrmem_shift_app_s1_o = (cnu_llrmem_app_s6_i & {WORD_W{take_s6}}) |
+        (app_wr_data_s7 & {WORD_W{take_s7}}) | (app_rd_data_s1_i & {WORD_W{take_bank}});
   end
 
 endmodule

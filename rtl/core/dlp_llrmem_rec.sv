@@ -64,10 +64,10 @@ module dlp_llrmem_rec #(
       .rd_data_o(queue_data)
   );
 
+  // The last-record register loads every cycle and is read only in the cycle after a finished
+  // record, so it needs no enable, which would cost a multiplexer on each of its 15,360 bits.
   always_ff @(posedge clk_i) begin
-    if (sched_llrmem_rec_wr_en_s5_i) begin
-      last_rec_q <= cnu_llrmem_rec_s5_i;
-    end
+    last_rec_q <= cnu_llrmem_rec_s5_i;
   end
 
   // record select, one-hot
