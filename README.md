@@ -23,7 +23,7 @@ Dieburg-LDPC is a 3GPP NR (TS 38.212) LDPC codec instance for a 5G base-station 
 - HARQ combining with 8-bit saturating storage, prefetched while the previous code block decodes, and suppressed write-back after a read error.
 - Layered offset min-sum decoding with a generated schedule per base graph, a two-stage cyclic shifter for every legal Z, compressed check-to-variable messages, early termination on a zero syndrome, and a programmable offset per base graph.
 - A static iteration cap per decode and a static cost per encode from the cycle budget, so results never depend on memory timing.
-- Preemption of a normal decode by a high-priority one at the next layer boundary, with separate APP banks and message stores, bit-identical to the unpreempted decode.
+- Preemption of a normal decode by a high-priority one at the next layer boundary, with separate APP banks and a separate half of the message store, bit-identical to the unpreempted decode.
 - CRC24B per code block, CRC24A or CRC16 per transport block, and transport-block reassembly at any byte offset.
 - Encoding: transport-block read at any byte alignment, CRC attachment, segmentation with CRC24B and fillers, dual-diagonal encoding of both base graphs at one circulant per cycle, rate matching from k0 with filler skipping and wrap, bit interleaving for Qm 1 to 8 at 64 bits per cycle, and one continuous MSB-first output stream with byte strobes. A high-ring encode takes every encoder stage at its next circulant, column or beat, and the normal-ring encode resumes bit-identically.
 
@@ -95,7 +95,7 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | The same clock, the instance synthesized in one run | 3,125 ps (320 MHz) | met: worst slack +75.1 ps from `paddr_i` into the register block, then +170.3 ps from `m_axi_arready_i` into the encoder intake's command queue; flop to flop +645.8 ps. 1,680,911 cells, 455,004 um2, the same 1,237 macros | `make synth-flat` at tree 7aaf786, which has the same read generators without the shared queue module and without the encoder's read stop (2 h 31 min of synthesis, 5.6 GiB) |
 | Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +983.5 ps from port to port, +1,872 ps from flop to flop, no failing endpoint; 173,655 cells, 33,783 um2, of which 34 `fakeregfile_128x64` and 26 `fakeregfile_32x46` take 11,500 um2 | `make synth-unit UNIT=dlp_enc` with the stages kept (`syn/README.md`), at tree 5244bb8 |
 | Rate recovery and HARQ alone, ports constrained to 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, `dlp_harq` at least +1,346 ps on its AXI ready inputs after its write commands were queued | `make synth-unit UNIT=<unit>` |
-| Logic of `dlp_llrmem` beside its register files | none in the requirements | 144,546 cells, of which 20,646 flip-flops, against 307,472 before the cuts, and 820 register files (420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46`) instead of 1,060. Standard cells take 21,301 um2 and register files 158,240 um2, against 37,541 um2 and 202,271 um2 | `make synth-unit UNIT=dlp_llrmem` with its function modules kept (see `syn/README.md`), at tree 3501e3a against tree d921f84 |
+| Logic of `dlp_llrmem` beside its register files | none in the requirements | 101,905 cells, of which 20,646 flip-flops, against 307,472 before the cuts, and 820 register files (420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46`) instead of 1,060. Standard cells take 17,504 um2 and register files 158,240 um2, against 37,541 um2 and 202,271 um2 | `make synth-unit UNIT=dlp_llrmem` with its function modules kept (see `syn/README.md`), at tree c4a447b against tree d921f84 |
 | Layout of `dlp_regs`, timed after routing with extracted parasitics | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +570.6 ps, hold at BC +17.1 ps, no failing endpoint among 1,418, no DRC or antenna violation. 7,993 cells, 44.5 % of a 2,325 um2 core on a 2,753 um2 die | `make pnr UNIT=dlp_regs`, its flow started by hand on tree 44a88a5 (1 h 38 min, 3.5 GiB peak) |
 | Layout of `dlp_cnu_lane`, timed after routing with extracted parasitics | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +252.1 ps, hold at BC +0.2 ps, no failing endpoint among 120, no DRC or antenna violation. 1,130 cells, 49.8 % of a 264 um2 core on a 416 um2 die | `make pnr UNIT=dlp_cnu_lane` on tree 897beba (24 min, 1.6 GiB peak) |
 | Routed `dlp_regs` netlist in Icarus, flops starting unknown | every control output known after reset | every output known on each of the 16 cycles after reset | `make pnr-reset` on the netlist of that layout |

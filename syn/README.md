@@ -162,19 +162,21 @@ DLP_KEEP_UNITS="dlp_llrmem dlp_llrmem_load dlp_llrmem_app dlp_llrmem_fwd dlp_llr
 
 The count of each module is read from `synth_stat.txt` of the run. Cells are the standard cells of the module with its fanout buffers and without the register files, and flip-flops are the `DFF` cells among them. The tree before the cuts holds the same logic as the single module of `make synth`, split into modules of its own (`dlp_llrmem_msg` held the two message stores). No optimization crosses the module ports, so its 308,532 cells with the register files are 1.4 % above the 304,350 that `make synth` counted for the unsplit module.
 
-| Function | Module | Cells before | Flip-flops before | Cells after | Flip-flops after |
-|---|---|---|---|---|---|
-| Load port | `dlp_llrmem_load` | 64,000 | 7,747 | 12,740 | 67 |
-| Bank write and read selects, readout | `dlp_llrmem_app` | 68,246 | 397 | 24,839 | 400 |
-| Forwarding | `dlp_llrmem_fwd` | 32,067 | 3,850 | 32,067 | 3,850 |
-| Message store | `dlp_llrmem_msg`, then a RAM in `dlp_llrmem` | 34,143 | 1 | 0 | 0 |
-| Record queue and the record of the write phase | `dlp_llrmem_rec` | 104,115 | 15,360 | 69,999 | 15,364 |
-| Bank states and hand-over, V2C buffer | `dlp_llrmem` | 4,901 | 965 | 4,901 | 965 |
-| Total | | 307,472 | 28,320 | 144,546 | 20,646 |
-| Register files | | 180 `fakeregfile_128x64`, 546 `fakeregfile_64x64`, 334 `fakeregfile_32x46` | | 420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46` | |
-| Area, standard cells and register files | | 37,541 um2 and 202,271 um2 | | 21,301 um2 and 158,240 um2 | |
+| Function | Module | Before | First step | Second step |
+|---|---|---|---|---|
+| Load port | `dlp_llrmem_load` | 64,000 (7,747) | 12,740 (67) | 12,766 (67) |
+| Bank write and read selects, readout | `dlp_llrmem_app` | 68,246 (397) | 24,839 (400) | 24,839 (400) |
+| Forwarding | `dlp_llrmem_fwd` | 32,067 (3,850) | 32,067 (3,850) | 23,534 (3,850) |
+| Message store | `dlp_llrmem_msg`, then a RAM in `dlp_llrmem` | 34,143 (1) | 0 | 0 |
+| Record queue and the record of the write phase | `dlp_llrmem_rec` | 104,115 (15,360) | 69,999 (15,364) | 35,865 (15,364) |
+| Bank states and hand-over, V2C buffer | `dlp_llrmem` | 4,901 (965) | 4,901 (965) | 4,901 (965) |
+| Total | | 307,472 (28,320) | 144,546 (20,646) | 101,905 (20,646) |
+| Register files | | 180 `fakeregfile_128x64`, 546 `fakeregfile_64x64`, 334 `fakeregfile_32x46` | 420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46` | as the first step |
+| Area of standard cells and of register files | | 37,541 um2 and 202,271 um2 | 21,301 um2 and 158,240 um2 | 17,504 um2 and 158,240 um2 |
 
-Before is tree d921f84 and after is tree 3501e3a. The V2C buffer is a RAM without logic of its own in both. The flip-flop column is the pipeline and state registers of each function, and each flip-flop with an enable takes two more cells for its hold multiplexer. The synthesis step of the flow took 1 h 22 min before and 1 h 6 min after on the shared machine, with peaks of 2.5 and 3.0 GiB.
+Each entry gives the cells and, in parentheses, the flip-flops among them, which are the pipeline and state registers of the function. A flip-flop with an enable takes two more cells for its hold multiplexer. The V2C buffer is a RAM without logic of its own in all three trees. Before is tree d921f84, the first step is tree 3501e3a (beat writes under a lane mask, one message store, the record queue read again instead of a held record) and the second step is tree c4a447b (no enables on the stage 7 word and the last-record register, one-hot forward select). The synthesis step of the flow took 1 h 22 min, 1 h 6 min and 53 min on the shared machine, with peaks of 2.5, 3.0 and 3.0 GiB. The first step meets the clock in its unit run with +613.6 ps from port to port (`rrec_core_beat_i` to `rrec_core_beat_ready_o`) and +1,842.0 ps from flop to flop, with no endpoint below 150 ps.
+
+What remains serves the decode pipeline at one circulant per cycle. The record path keeps a 15,360-bit register and a three-way select, because a layer whose writes start as its record is finished needs that record again in the next cycle, when the accumulator has moved on and a register-file read issued then still returns the old word. Forwarding keeps the 3,840-bit stage 7 word and the select between stages 6 and 7 and the bank word, because the sequencer lets a read pass a pending write in that write's stages 5 and 6, which the efficiency figures rely on. The one-hot select still maps to four cells per bit in this run. Each APP bank keeps a 3,840-bit select between its load and the decode write, because both share the bank's one write port, and the load port keeps its 64-lane rotation and the lane-mask compares.
 
 ## Layout
 
