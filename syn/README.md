@@ -174,7 +174,7 @@ The count of each module is read from `synth_stat.txt` of the run. Cells are the
 | Register files | | 180 `fakeregfile_128x64`, 546 `fakeregfile_64x64`, 334 `fakeregfile_32x46` | 420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46` | as the first step |
 | Area of standard cells and of register files | | 37,541 um2 and 202,271 um2 | 21,301 um2 and 158,240 um2 | 17,504 um2 and 158,240 um2 |
 
-Each entry gives the cells and, in parentheses, the flip-flops among them, which are the pipeline and state registers of the function. A flip-flop with an enable takes two more cells for its hold multiplexer. The V2C buffer is a RAM without logic of its own in all three trees. Before is tree d921f84, the first step is tree 3501e3a (beat writes under a lane mask, one message store, the record queue read again instead of a held record) and the second step is tree c4a447b (no enables on the stage 7 word and the last-record register, one-hot forward select). The synthesis step of the flow took 1 h 22 min, 1 h 6 min and 53 min on the shared machine, with peaks of 2.5, 3.0 and 3.0 GiB. The first step meets the clock in its unit run with +613.6 ps from port to port (`rrec_core_beat_i` to `rrec_core_beat_ready_o`) and +1,842.0 ps from flop to flop, with no endpoint below 150 ps.
+Each entry gives the cells and, in parentheses, the flip-flops among them, which are the pipeline and state registers of the function. A flip-flop with an enable takes two more cells for its hold multiplexer. The V2C buffer is a RAM without logic of its own in all three trees. Before is tree d921f84, the first step is tree 3501e3a (beat writes under a lane mask, one message store, the record queue read again instead of a held record) and the second step is tree c4a447b (no enables on the stage 7 word and the last-record register, one-hot forward select). The synthesis step of the flow took 1 h 22 min, 1 h 6 min and 53 min on the shared machine, with peaks of 2.5, 3.0 and 3.0 GiB. Both steps meet the clock in their unit runs, with no endpoint below 150 ps. The worst slack from port to port, from `rrec_core_beat_i` to `rrec_core_beat_ready_o`, is +613.6 ps after the first step and +532.9 ps after the second, and from flop to flop +1,842.0 ps and +1,788.0 ps.
 
 What remains serves the decode pipeline at one circulant per cycle. The record path keeps a 15,360-bit register and a three-way select, because a layer whose writes start as its record is finished needs that record again in the next cycle, when the accumulator has moved on and a register-file read issued then still returns the old word. Forwarding keeps the 3,840-bit stage 7 word and the select between stages 6 and 7 and the bank word, because the sequencer lets a read pass a pending write in that write's stages 5 and 6, which the efficiency figures rely on. The one-hot select still maps to four cells per bit in this run. Each APP bank keeps a 3,840-bit select between its load and the decode write, because both share the bank's one write port, and the load port keeps its 64-lane rotation and the lane-mask compares.
 
