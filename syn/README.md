@@ -136,21 +136,21 @@ make synth-unit UNIT=dlp_enc DLP_KEEP_UNITS="dlp_shift dlp_enc_intake dlp_enc_pa
 
 The summary then lists every instance of these modules with its own cells, and the logic of `dlp_enc_code`, `dlp_enc_rate` and `dlp_enc` (job bookkeeping, the record queues and the circular-buffer states) is counted as `dlp_enc`. No logic is optimized across a kept boundary, so the total can be slightly above that of the plain unit run. In `make synth` the 1-bit `dlp_shift` of the parity stage is a run of its own and is not counted in `dlp_enc`.
 
-| Stage | Modules | Cells at tree 5244bb8 |
-|---|---|---|
-| Intake, two | `dlp_enc_intake` | 22,079 and 22,331 |
-| Parity | `dlp_enc_parity` | 16,600 |
-| Parity rotation | `dlp_shift`, 1 bit | 16,151 |
-| Codeword buffers, 18 `fakeregfile_128x64` | `dlp_enc_cwbuf` | 8,552 |
-| Copy | `dlp_enc_copy` | 16,670 |
-| Rate matching and circular buffers, 16 `fakeregfile_128x64` | `dlp_enc_rm` | 15,510 |
-| Writers, two | `dlp_enc_wr` | 22,023 and 21,678 |
-| Writer beat queues, 13 `fakeregfile_32x46` each | `dlp_enc_wr_fifo` | 102 and 102 |
-| Writer command queues | `dlp_enc_wr_fifo` | 3,232 and 3,232 |
-| Job and code-block control | `dlp_enc` | 5,393 |
-| Total | | 173,655, or 157,504 without `dlp_shift` |
+| Stage | Modules | Cells at tree 5244bb8 | Cells at tree 8244e94 |
+|---|---|---|---|
+| Intake, two | `dlp_enc_intake` | 22,079 and 22,331 | 18,001 and 17,800 |
+| Parity | `dlp_enc_parity` | 16,600 | 16,587 |
+| Parity rotation | `dlp_shift`, 1 bit | 16,151 | 16,131 |
+| Codeword buffers, 18 `fakeregfile_128x64` | `dlp_enc_cwbuf` | 8,552 | 8,725 |
+| Copy | `dlp_enc_copy` | 16,670 | 14,976 |
+| Rate matching and circular buffers, 16 `fakeregfile_128x64` | `dlp_enc_rm` | 15,510 | 16,489 |
+| Writers, two | `dlp_enc_wr` | 22,023 and 21,678 | 20,859 and 21,025, beat queues included |
+| Writer beat queues, 13 `fakeregfile_32x46` each | `dlp_enc_wr_fifo` | 102 and 102 | in `dlp_enc_wr` |
+| Writer command queues | `dlp_enc_wr_fifo` | 3,232 and 3,232 | 871 and 871 |
+| Job and code-block control | `dlp_enc` | 5,393 | 5,393 |
+| Total | | 173,655, or 157,504 without `dlp_shift` | 157,728, or 141,597 without `dlp_shift` |
 
-The later encoder changes (the intake column and byte window, the parity write, the codeword-buffer read requests, the copy's bank register, and the writers' held beat and command queue) remove about 4,400 flops and shift the byte window of each intake in fewer multiplexers, but their tree has not been through a complete run, so no cells are given for it here.
+The run at tree 8244e94 has the encoder sources of the later changes (the intake column and byte window, the parity write, the codeword-buffer read requests, the copy's bank register, and the writers' held beat and command queue). Its timing run was not finished when these figures were written.
 
 ## Decoder memories by function
 
