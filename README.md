@@ -93,7 +93,7 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | Line and branch coverage of the RTL, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,049 of 4,081), 98.4 % of branches (1,683 of 1,711), 307 of 307 cover points | `make coverage` |
 | Clock of the whole 384-lane instance at the slow corner (ASAP7 RVT SS, 0.63 V, 100 C), ideal wires, nets above 16 loads buffered | 3,125 ps (320 MHz) | met: worst slack +98.8 ps, no failing endpoint. The ten worst paths run from `m_axi_arready_i` through the AXI arbiter into the two-entry command queues of the read generators and from `paddr_i` into the register block. Worst slack from flop to flop +707.2 ps. 1,691,552 cells and 455,896 um2, of which 1,237 macros (546 `fakeregfile_64x64`, 410 `fakeregfile_32x46`, 281 `fakeregfile_128x64`) take 236,040 um2 | `make synth`, unit by unit, at tree 1861d45 (54 min, 9.0 GiB peak in the timing run) |
 | The same clock, the instance synthesized in one run | 3,125 ps (320 MHz) | met: worst slack +75.1 ps from `paddr_i` into the register block, then +170.3 ps from `m_axi_arready_i` into the encoder intake's command queue; flop to flop +645.8 ps. 1,680,911 cells, 455,004 um2, the same 1,237 macros | `make synth-flat` at tree 7aaf786, which has the same read generators without the shared queue module and without the encoder's read stop (2 h 31 min of synthesis, 5.6 GiB) |
-| Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +983.5 ps from port to port, +1,872 ps from flop to flop, no failing endpoint; 173,655 cells, 33,783 um2, of which 34 `fakeregfile_128x64` and 26 `fakeregfile_32x46` take 11,500 um2 | `make synth-unit UNIT=dlp_enc` with the stages kept (`syn/README.md`), at tree 5244bb8 |
+| Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +983.5 ps from port to port, +1,872 ps from flop to flop, no failing endpoint; 173,655 cells, 33,783 um2, of which 34 `fakeregfile_128x64` and 26 `fakeregfile_32x46` take 11,500 um2 | `make synth-unit UNIT=dlp_enc` with the stages kept (`syn/README.md`), at tree d6d3748 |
 | Rate recovery and HARQ alone, ports constrained to 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, `dlp_harq` at least +1,346 ps on its AXI ready inputs after its write commands were queued | `make synth-unit UNIT=<unit>` |
 | Logic of `dlp_llrmem` beside its register files | none in the requirements | 101,905 cells, of which 20,646 flip-flops, against 307,472 before the cuts, and 820 register files (420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46`) instead of 1,060. Standard cells take 17,504 um2 and register files 158,240 um2, against 37,541 um2 and 202,271 um2 | `make synth-unit UNIT=dlp_llrmem` with its function modules kept (see `syn/README.md`), at tree c4a447b against tree d921f84 |
 | Layout of `dlp_regs`, timed after routing with extracted parasitics | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +570.6 ps, hold at BC +17.1 ps, no failing endpoint among 1,418, no DRC or antenna violation. 7,993 cells, 44.5 % of a 2,325 um2 core on a 2,753 um2 die | `make pnr UNIT=dlp_regs`, its flow started by hand on tree 44a88a5 (1 h 38 min, 3.5 GiB peak) |

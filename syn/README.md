@@ -122,9 +122,9 @@ A unit port faces another unit of the instance, which usually drives the port fr
 
 | Unit | Cells | Area | Macros | Worst slack | Endpoints below 150 ps | Flow run time | Measured by |
 |---|---|---|---|---|---|---|---|
-| `dlp_enc` | 173,655 | 33,783 um2 | 34 `fakeregfile_128x64`, 26 `fakeregfile_32x46` | +983.5 ps from port to port, +1,872 ps from flop to flop | none | 1 h 12 min, 0.8 GiB | `make synth-unit UNIT=dlp_enc` with the stages kept, at tree 5244bb8 |
+| `dlp_enc` | 173,655 | 33,783 um2 | 34 `fakeregfile_128x64`, 26 `fakeregfile_32x46` | +983.5 ps from port to port, +1,872 ps from flop to flop | none | 1 h 12 min, 0.8 GiB | `make synth-unit UNIT=dlp_enc` with the stages kept, at tree d6d3748 |
 
-Two runs of the flow on the sources before the circular buffers moved into register files took 33 and 45 minutes on a shared machine and gave 524,429 cells and 82,370 um2. The run at tree 5244bb8 took 1 h 12 min on a machine running several other flows. The timing run after the flow took another 16 minutes and 2.8 GiB on the `dlp_enc` netlist.
+Two runs of the flow on the sources before the circular buffers moved into register files took 33 and 45 minutes on a shared machine and gave 524,429 cells and 82,370 um2. The run at tree d6d3748 took 1 h 12 min on a machine running several other flows. The timing run after the flow took another 16 minutes and 2.8 GiB on the `dlp_enc` netlist.
 
 ### Encoder stages
 
@@ -136,7 +136,7 @@ make synth-unit UNIT=dlp_enc DLP_KEEP_UNITS="dlp_shift dlp_enc_intake dlp_enc_pa
 
 The summary then lists every instance of these modules with its own cells, and the logic of `dlp_enc_code`, `dlp_enc_rate` and `dlp_enc` (job bookkeeping, the record queues and the circular-buffer states) is counted as `dlp_enc`. No logic is optimized across a kept boundary, so the total can be slightly above that of the plain unit run. In `make synth` the 1-bit `dlp_shift` of the parity stage is a run of its own and is not counted in `dlp_enc`.
 
-| Stage | Modules | Cells at tree 5244bb8 | Cells at tree 8244e94 |
+| Stage | Modules | Cells at tree d6d3748 | Cells at tree 8244e94 |
 |---|---|---|---|
 | Intake, two | `dlp_enc_intake` | 22,079 and 22,331 | 18,001 and 17,800 |
 | Parity | `dlp_enc_parity` | 16,600 | 16,587 |
