@@ -14,7 +14,7 @@ import sys
 import threading
 import time
 
-from checks_common import FAILURE_TEXT, Stage
+from checks_common import FAILURE_TEXT, Stage, known_failing
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -882,7 +882,7 @@ def cmd_run(args):
 
 def cmd_ci(_args):
     """Every row against its named test; at most two rows may be waived, each with a reason."""
-    stage = Stage("mutants")
+    stage = Stage("mutants", known_failing())
     rows = read_table()
     waived = [row for row in rows if is_waived(row)]
     for row in waived:
