@@ -93,7 +93,7 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | Line and branch coverage of the RTL, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,049 of 4,081), 98.4 % of branches (1,683 of 1,711), 307 of 307 cover points | `make coverage` |
 | Clock of the whole 384-lane instance at the slow corner (ASAP7 RVT SS, 0.63 V, 100 C), ideal wires, nets above 16 loads buffered | 3,125 ps (320 MHz) | met: worst slack +98.8 ps, no failing endpoint. The ten worst paths run from `m_axi_arready_i` through the AXI arbiter into the two-entry command queues of the read generators and from `paddr_i` into the register block. Worst slack from flop to flop +707.2 ps. 1,691,552 cells and 455,896 um2, of which 1,237 macros (546 `fakeregfile_64x64`, 410 `fakeregfile_32x46`, 281 `fakeregfile_128x64`) take 236,040 um2 | `make synth`, unit by unit, at tree 1861d45 (54 min, 9.0 GiB peak in the timing run) |
 | The same clock, the instance synthesized in one run | 3,125 ps (320 MHz) | met: worst slack +75.1 ps from `paddr_i` into the register block, then +170.3 ps from `m_axi_arready_i` into the encoder intake's command queue; flop to flop +645.8 ps. 1,680,911 cells, 455,004 um2, the same 1,237 macros | `make synth-flat` at tree 7aaf786, which has the same read generators without the shared queue module and without the encoder's read stop (2 h 31 min of synthesis, 5.6 GiB) |
-| Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +983.5 ps from port to port, +1,872 ps from flop to flop, no failing endpoint; 173,655 cells, 33,783 um2, of which 34 `fakeregfile_128x64` and 26 `fakeregfile_32x46` take 11,500 um2 | `make synth-unit UNIT=dlp_enc` with the stages kept (`syn/README.md`), at tree d6d3748 |
+| Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +983.5 ps from port to port, +1,872 ps from flop to flop, no failing endpoint; 173,655 cells, 33,783 um2, of which 34 `fakeregfile_128x64` and 26 `fakeregfile_32x46` take 11,500 um2. After the register cuts (tree 8244e94) the same run gave 157,728 cells, or 141,597 without the 1-bit shifter that `make synth` counts in a run of its own, and its timing is not recorded | `make synth-unit UNIT=dlp_enc` with the stages kept (`syn/README.md`), at tree d6d3748 |
 | Rate recovery and HARQ alone, ports constrained to 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, `dlp_harq` at least +1,346 ps on its AXI ready inputs after its write commands were queued | `make synth-unit UNIT=<unit>` |
 | Logic of `dlp_llrmem` beside its register files | none in the requirements | 101,905 cells, of which 20,646 flip-flops, against 307,472 before the cuts, and 820 register files (420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46`) instead of 1,060. Standard cells take 17,504 um2 and register files 158,240 um2, against 37,541 um2 and 202,271 um2 | `make synth-unit UNIT=dlp_llrmem` with its function modules kept (see `syn/README.md`), at tree c4a447b against tree d921f84 |
 | Layout of `dlp_regs`, timed after routing with extracted parasitics | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +570.6 ps, hold at BC +17.1 ps, no failing endpoint among 1,418, no DRC or antenna violation. 7,993 cells, 44.5 % of a 2,325 um2 core on a 2,753 um2 die | `make pnr UNIT=dlp_regs`, its flow started by hand on tree 44a88a5 (1 h 38 min, 3.5 GiB peak) |
@@ -104,6 +104,10 @@ Offset 2 has the smallest gap to sum-product of the offsets 1, 2 and 3 for both 
 
 The encode figures are taken at the encoder's ports and its code-block handoff. Intake spans the source beats of a code block at the read client, and parity runs from the later of its last source beat and the previous handoff to its own handoff. The copy takes one cycle per column, skips filler columns and adds six cycles of codeword-buffer latency and pipeline, which the per-block overhead of the encode budget covers. At small Z the intake writes one column per cycle, so it takes up to 25 cycles where the intake term allows fewer (12 at BG1 Z = 16), while intake and parity together stay below I + P, which is what the budget uses. The decode front end reads at 0.896 beats per cycle beside an encode, which the floor(R / 4) term of the static cap covers down to 0.8.
 
+## Release 1.0
+
+Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs` and `dlp_cnu_lane` are laid out, `make synth` predates the area cuts of the encoder and of `dlp_llrmem`, seven mutant rows survive, and the test command has not been shown to finish in fifteen minutes. These and the other open points are listed below.
+
 ## Known issues
 
 Checks listed in `dv/known_failing.txt` are run and reported as known failures without failing their target. In this release the list holds the seven surviving mutant rows, which `make mutants-ci` runs and reports.
@@ -111,9 +115,13 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Issue | Reason |
 |---|---|
 | The test command takes longer than ten minutes | A clean clone's `bash .ci/run` took 21 minutes on the shared eight-core machine (see Building and testing), and it has not been timed on an idle machine. Most of the time goes into the two builds of the 384-lane testbench, one with coverage for the tests and one with the mutant selectors, and into the mutant runs beside them. No test runs twice. |
-| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells, and only `dlp_regs` and `dlp_cnu_lane` were laid out, because the 7,993 cells of `dlp_regs` took 1 h 38 min on a shared machine. `dlp_axi` (49,166 cells), `dlp_harq` (12,580), the 1-bit `dlp_shift` (16,165), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_term` (9,722), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run. `dlp_enc` (501,392 cells) and `dlp_llrmem` (144,546 after its cuts) are above one run and their RTL is being reworked for area. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. Neither laid-out unit holds a macro, so macro placement is not yet checked by a layout. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the +98.8 ps of `make synth` on the AXI read-address ready remains a lower bound on the delays after layout. |
+| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells, and only `dlp_regs` and `dlp_cnu_lane` were laid out, because the 7,993 cells of `dlp_regs` took 1 h 38 min on a shared machine. `dlp_axi` (49,166 cells), `dlp_harq` (12,580), the 1-bit `dlp_shift` (16,165), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_term` (9,722), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. Neither laid-out unit holds a macro, so macro placement is not yet checked by a layout. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the +98.8 ps of `make synth` on the AXI read-address ready remains a lower bound on the delays after layout. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. The arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded by name in `dv/coverage/exclusions.txt`. |
 | Seven mutants survive | m45, m61, m64, m65, m70, m73 and m74 are neither killed by a test nor proved equivalent, and at most two rows may be waived, so they are listed in `dv/known_failing.txt` and reported by `make mutants-ci` as known failures. Most are faults in reset values, defaults or flop enables that no later cycle reads. The test plan gives the reason for each. |
+| `make synth` predates the area cuts | The whole-instance figures (1,691,552 cells, 1,237 macros, +98.8 ps) are from tree 1861d45. The encoder and `dlp_llrmem` were cut since then (`make synth-unit` figures in Measured results), and the instance has not been synthesized again. |
+| A held abort can outlive its window | A held abort is dropped only in the few cycles after the last descriptor below its P arrives, one per cycle, and abort writes of its ring delay that window. If the next descriptor of the ring arrives before the drop, the abort stays held and can claim a later job that carries its tag. This needs a failed descriptor fetch just below P and a very short memory round trip, and no test reaches it. |
+| The error-log replay allows two outcomes near the budget | A late completion within a cycle or two of its budget is accepted either way by the port replay, at most eight times per run, because the specification lets a record's `cycles` be taken up to four cycles before its AW, so the clock at the write response is known from the ports only within a few cycles. |
+| Bounded parts of the proofs | `sched_start` is unbounded only with two layer slots, eight V2C entries and a fetch depth of four. At the product buffer sizes it is the bounded check `sched_start_product` of depth 60. `jobq_progress` has no simulation twin, because its bound assumes memory responses within a bound that a simulation does not keep. |
