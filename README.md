@@ -125,4 +125,4 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | A held abort can outlive its window | A held abort is dropped only in the few cycles after the last descriptor below its P arrives, one per cycle, and abort writes of its ring delay that window. If the next descriptor of the ring arrives before the drop, the abort stays held and can claim a later job that carries its tag. This needs a failed descriptor fetch just below P and a very short memory round trip, and no test reaches it. |
 | The error-log replay allows two outcomes near the budget | A late completion within a cycle or two of its budget is accepted either way by the port replay, at most eight times per run, because the specification lets a record's `cycles` be taken up to four cycles before its AW, so the clock at the write response is known from the ports only within a few cycles. |
 | Bounded parts of the proofs | `sched_start` is unbounded only with two layer slots, eight V2C entries and a fetch depth of four. At the product buffer sizes it is the bounded check `sched_start_product` of depth 60. `jobq_progress` has no simulation twin, because its bound assumes memory responses within a bound that a simulation does not keep. |
-| Repeated code | `dlp_ram_1r1w_mask` repeats the macro tiling of `dlp_ram_1r1w` with a write mask added, and `dlp_enc_wr_fifo` and `dlp_out_fifo` are the same FIFO under two names. Folding either pair changes the file lists of the shipped build, the unit benches, the macro simulation and the proofs, and was not done in this release. The other repeats found in `rtl/` are the port lists that the bound checkers and `dlp_top` must restate and the rows of the generated table packages. In `dv/` they are parallel checks of the two rings in the scoreboard and the cover module. |
+| Repeated code | `dlp_ram_1r1w_mask` repeats the macro tiling of `dlp_ram_1r1w` with a write mask added, and `dlp_enc_wr_fifo` and `dlp_out_fifo` are the same FIFO under two names. Folding either pair changes the file lists of the shipped build, the unit benches, the macro simulation and the proofs, and was not done in this release. The other repeats found in `rtl/` are the port lists that the bound checkers and `dlp_top` must restate and the rows of the generated table packages. In `dv/` they are the scoreboard's loaders of the vector files, one per file format, and the signal taps of the cover module and the monitors. |
