@@ -384,7 +384,7 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - error log, interrupts
      - passes, seed 1
    * - ``err_abort_apb``
-     - Aborts dropped at once, on both rings while they are idle and as fifth unresolved aborts behind a long normal-ring decode, each with a logged APB access (an unlisted offset, a doorbell past the ring size, or a base or size write while jobs are pending) started 0 to 10 idle cycles after the abort write, and the same accesses 0 to 10 idle cycles before one. Claims of a running and of queued high-ring jobs sit between such accesses, and every other access has a read-only write or a partial strobe next to it. An access that starts at most eight cycles after the abort write may be logged ahead of the code 7 entry, every other order is fixed, and every field is compared. At seed 1 the access was logged first after 0 and 1 idle cycles and the drop first from 2 on. The scenario is written by ``dv/tests/gen_err_abort_apb.py``
+     - Aborts dropped at once, on both rings while they are idle and as fifth unresolved aborts behind a long normal-ring decode, each with a logged APB access (an unlisted offset, a doorbell past the ring size, or a base or size write while jobs are pending) started 0 to 10 idle cycles after the abort write, and the same accesses 0 to 10 idle cycles before one. Claims of a running and of queued high-ring jobs sit between such accesses, and every other access has a read-only write or a partial strobe next to it. The order of each access and the code 7 entry follows the Error log timing section of the specification, which the port replay checks entry by entry, and every field is compared. At seed 1 the access was logged first after 0 and 1 idle cycles and the drop first from 2 on. The scenario is written by ``dv/tests/gen_err_abort_apb.py``
      - error log, abort
      - passes, seeds 1 to 8
    * - ``irq_lines``
