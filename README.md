@@ -116,7 +116,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Issue | Reason |
 |---|---|
 | The test command takes longer than ten minutes | A clean clone's `bash .ci/run` took 21 to 26 minutes on the shared eight-core machine (see Building and testing), against fifteen minutes asked, and it has not been timed on an idle machine. The mutant rows of `unit-dlp_sched` take up to 14 minutes each and end the run. Most of the time goes into the two builds of the 384-lane testbench, one with coverage for the tests and one with the mutant selectors, and into the mutant runs beside them. No test runs twice. |
-| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells, and only `dlp_regs` and `dlp_cnu_lane` were laid out, because the 7,993 cells of `dlp_regs` took 1 h 38 min on a shared machine. `dlp_axi` (49,166 cells), `dlp_harq` (12,580), the 1-bit `dlp_shift` (16,165), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_term` (9,722), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. Neither laid-out unit holds a macro, so macro placement is not yet checked by a layout. The one run of a unit with macros, `make pnr UNIT=dlp_harq` on tree 44197bc, stopped in CTS: the hold repair at BC found 2,070 failing endpoints, the worst -294.4 ps at the `wdata_in` pins of the `fakeregfile_32x46` macros of the write-back buffers, and reached the flow's buffer limit after 3,534 hold buffers with -210.7 ps left. The fix (the clock arrival at the macro pins against their 50 ps hold, or a register stage in front of the macro write data) has not been tried. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the +98.8 ps of `make synth` on the AXI read-address ready remains a lower bound on the delays after layout. |
+| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells, and only `dlp_regs` and `dlp_cnu_lane` were laid out, because the 7,993 cells of `dlp_regs` took 1 h 38 min on a shared machine. `dlp_axi` (49,166 cells), the 1-bit `dlp_shift` (16,165), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_term` (9,722), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. Neither laid-out unit holds a macro, so macro placement is not yet checked by a layout. The one run of a unit with macros, `make pnr UNIT=dlp_harq` (12,580 cells) on tree 44197bc, stopped in CTS: the hold repair at BC found 2,070 failing endpoints, the worst -294.4 ps at the `wdata_in` pins of the `fakeregfile_32x46` macros of the write-back buffers, and reached the flow's buffer limit after 3,534 hold buffers with -210.7 ps left. The fix (the clock arrival at the macro pins against their 50 ps hold, or a register stage in front of the macro write data) has not been tried. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the +98.8 ps of `make synth` on the AXI read-address ready remains a lower bound on the delays after layout. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |
