@@ -291,47 +291,65 @@ def elaborates(tree, name, number, new):
 
 def cmd_draw(args):
     """Adds rows: lines of logic of the shipped build in shuf order, half of them control,
-    each with the least used operator of this draw that applies and elaborates."""
+    each with the least used operator of this draw that applies and elaborates. With --at,
+    one row on each named line, the lines taken in shuf order all the same."""
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
     sources = dict(committed_sources())
     entries = []
-    for name, lines in sources.items():
-        numbers = logic_lines(lines)
-        usable = [number for number in numbers if (name, number) not in taken
-                  and any(mutate(lines[number - 1], op) for op in OPERATORS)]
-        print(f"    {name}: {len(numbers)} lines of logic, {len(usable)} drawable")
-        entries += [f"{name}:{number}" for number in usable]
+    if args.at:
+        for entry in args.at:
+            name, _, number = entry.rpartition(":")
+            if name not in sources or not number.isdigit() \
+                    or not 0 < int(number) <= len(sources[name]):
+                sys.exit(f"mutants: {entry} is not a line of the committed shipped build")
+            if (name, int(number)) in taken or f"{name}:{int(number)}" in entries:
+                sys.exit(f"mutants: {entry} is named twice or already has a row")
+            entries.append(f"{name}:{int(number)}")
+    else:
+        for name, lines in sources.items():
+            numbers = logic_lines(lines)
+            usable = [number for number in numbers if (name, number) not in taken
+                      and any(mutate(lines[number - 1], op) for op in OPERATORS)]
+            print(f"    {name}: {len(numbers)} lines of logic, {len(usable)} drawable")
+            entries += [f"{name}:{number}" for number in usable]
 
     tree = WORK / "draw"
     committed_tree(tree)
-    quota = {"control": args.add // 2, "data": args.add - args.add // 2}
+    # named lines are not held to the half of control lines
+    half = args.add // 2
+    quota = {"control": half, "data": args.add - half} if not args.at else None
     used = {op: 0 for op in OPERATORS}
     index = max([int(row["id"][1:]) for row in rows], default=0)
+    added = 0
     for entry in shuf(entries):
-        if not any(quota.values()):
+        if added == args.add:
             break
         name, number = entry.rsplit(":", 1)
         number = int(number)
         text = sources[name][number - 1]
         kind = kind_of(sources[name], number)
-        if not quota[kind]:
+        if quota is not None and not quota[kind]:
             continue
         ops = sorted((op for op in OPERATORS if mutate(text, op)), key=lambda op: used[op])
         chosen = next((op for op in ops if elaborates(tree, name, number, mutate(text, op))),
                       None)
+        if chosen is None and args.at:
+            sys.exit(f"mutants: {entry} has no fault that elaborates, no row added")
         if chosen is None:
             print(f"    {entry} skipped, no fault of it elaborates")
             continue
-        quota[kind] -= 1
+        if quota is not None:
+            quota[kind] -= 1
         used[chosen] += 1
         index += 1
+        added += 1
         rows.append({"id": f"m{index:02d}", "unit": unit_of(pathlib.Path(name)), "file": name,
                      "line": number, "old": text.strip(), "new": mutate(text, chosen).strip(),
                      "test": ""})
         print(f"m{index:02d} {kind:7s} {chosen:10s} {entry}")
-    if any(quota.values()):
-        sys.exit(f"mutants: too few drawable lines, {sum(quota.values())} rows short")
+    if added < args.add:
+        sys.exit(f"mutants: too few drawable lines, {args.add - added} rows short")
     write_table(rows)
 
 
@@ -913,13 +931,18 @@ def main():
     signal.signal(signal.SIGTERM, lambda *_: sys.exit("mutants: stopped"))
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
-    sub.add_parser("draw").add_argument("--add", type=int, required=True)
+    draw = sub.add_parser("draw")
+    lines = draw.add_mutually_exclusive_group(required=True)
+    lines.add_argument("--add", type=int)
+    lines.add_argument("--at", nargs="+", metavar="FILE:LINE")
     sub.add_parser("prune")
     sub.add_parser("ci")
     run = sub.add_parser("run")
     for option in ("--ids", "--test", "--unit-tests", "--tb-tests"):
         run.add_argument(option, default="")
     args = parser.parse_args()
+    if args.command == "draw" and args.at:
+        args.add = len(args.at)
     {"draw": cmd_draw, "prune": cmd_prune, "run": cmd_run, "ci": cmd_ci}[args.command](args)
 
 
