@@ -735,22 +735,31 @@ The job completes when the record's write response returns. While every memory r
 Abort
 -----
 
-A write of a tag to ``Q_HI_ABORT`` or ``Q_LO_ABORT`` records the tag with the ring's producer index P, which counts every doorbell whose access cycle came before that of the abort write. The abort applies to the oldest job of that ring with that tag among the entries from the completion index up to P, that has not completed and that no earlier abort has claimed. Each ring holds up to four unresolved aborts. A fifth is dropped at once and logged with code 7.
+A write of a tag to ``Q_HI_ABORT`` or ``Q_LO_ABORT`` records the tag with the ring's producer index P, which counts every doorbell whose access cycle came before that of the abort write. The abort applies to the oldest job of that ring with that tag among the entries from the completion index up to P, that has not completed and that no earlier abort has claimed. Each ring holds up to four unresolved aborts. A fifth is dropped at once and logged with code 7, unless a held abort of the ring is dropped in the same cycle and leaves room for it.
 
 * A job that has not started completes with ``aborted`` set and no data traffic other than its descriptor fetch and its record.
 * A running job issues no further code block. The code blocks it has started finish and write their records, the job drains its outstanding transactions and completes with ``aborted`` set. Its output and HARQ-out contents are undefined.
 * A job whose record write has been granted inside the instance, but whose record AW has not yet been valid, has ended its work. It completes with ``aborted`` set and ``tb_crc_pass`` clear, and its data traffic and other results are those of a job that was not aborted.
 * A job whose record AW has already been issued is not affected. The abort then applies to the next job with that tag below P, if any.
-* An abort that matches no job by the time every descriptor below P has arrived is dropped and logged with code 7, so it can never hit a later job that reuses the tag.
+* An abort claims only a job below P. One that matches no job by the time every descriptor below P has arrived is dropped and logged with code 7, so it can never hit a later job that reuses the tag.
 
 Abort timing
 ~~~~~~~~~~~~
 
-The ``aborted`` flag of every job follows from the port events by the rules below, with cycles and descriptor arrivals as defined in Error log timing. A job that an abort claims completes with ``aborted`` set, and every other job completes with it clear. The record AW of a job is the AW with AWID 0 and the address of the job's slot.
+The ``aborted`` flag of every job and the cycle of every code 7 entry follow from the port events by the rules below, with cycles and descriptor arrivals as defined in Error log timing. A job that an abort claims completes with ``aborted`` set, and every other job completes with it clear. The record AW of a job is the AW with AWID 0 and the address of the job's slot.
 
-An abort write with access cycle a is taken in cycle a + 2, or in a + 3 when a descriptor of the same ring arrives in a + 2. In its take cycle t, the abort claims the oldest job of its ring with its tag that meets four conditions. Its descriptor arrived before t, its descriptor fetch did not fail, no earlier abort has claimed it, and its record AW has not been valid in any cycle up to t. When no job qualifies, the abort is dropped in t if every descriptor below P arrived before t or if the ring already holds four aborts. Otherwise the ring holds it.
+The descriptors of a ring are numbered from 0 after reset in the order of their fetches, and a descriptor whose fetch fails keeps its number. The arrived count of a ring in cycle c is the number of its descriptors that arrived before c, so a descriptor that arrives in c carries the arrived count of c. Numbers, arrived counts and P are compared modulo 2^16. A number n lies below P when P - n, taken modulo 2^16, is between 1 and 2^15. The arrived count has reached P when it does not lie below P.
 
-A held abort claims the first job of its ring whose descriptor arrives with its tag and without an error, in the cycle of that arrival. When several held aborts carry the tag, the oldest of them claims the job. A held abort that is left when the last descriptor below its P has arrived is dropped after that arrival. The ring drops one held abort per cycle, oldest first, in the cycles in which no abort write of the ring lies between its cycle a + 2 and its take cycle, both included.
+An abort write with access cycle a is taken in cycle a + 2, or in a + 3 when a descriptor of the same ring arrives in a + 2. In its take cycle t, the abort claims the oldest job of its ring with its tag that meets four conditions. Its descriptor arrived before t, its descriptor fetch did not fail, no earlier abort has claimed it, and its record AW has not been valid in any cycle up to t. Such a job always lies below P. When no job qualifies, the abort is held if a held abort of the ring is dropped in t. Otherwise it is dropped in t if the arrived count has reached P in t or if the ring holds four aborts, and held if neither applies. A held abort is counted from cycle t + 1, and the held aborts of a ring are ordered by their take cycles.
+
+In every cycle c, the held aborts of a ring follow two rules, which never apply to the same abort.
+
+* When a descriptor with number n arrives in c without an error, the oldest held abort with its tag for which n lies below P claims the job. A held abort never claims a job at or past its P.
+* The oldest held abort whose P the arrived count of c has reached is dropped in c. Abort writes, arrivals and claims in the same cycle do not delay the drop.
+
+A ring therefore drops at most one abort per cycle, whether held or just taken. A held abort is dropped at most four cycles after the later of its take cycle and the arrival of the last descriptor below its P. It is dropped in the cycle after that later event unless an older held abort is dropped in that cycle.
+
+The rules above also settle the cycle in which an arrival, a drop, a new abort and four held aborts meet. When a descriptor of the ring arrives in a + 2 of an abort write while the ring holds four aborts, the arrival claim and the drop of a + 2 both take effect and can remove two held aborts. The write is then taken in a + 3 and sees the held aborts that a + 2 left. It can claim the job that arrived in a + 2 only when no held abort claimed that job. When it claims no job, it is held if a held abort is dropped in a + 3, as happens when the descriptor of a + 2 was the last one below the P of a held abort. Otherwise it is dropped in a + 3 if the arrived count has reached its P or four aborts are still held, and it is held if neither applies.
 
 For a job whose record AW is first valid in cycle v and which is the only candidate for an abort, the abort claims it when it is taken in cycle v - 1 or earlier and not when it is taken later. Without a descriptor arrival of the ring two cycles after the write, that is an abort write with access cycle v - 3 or earlier.
 
