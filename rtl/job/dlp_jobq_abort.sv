@@ -49,12 +49,21 @@ module dlp_jobq_abort
     return first;
   endfunction
 
+  // a position lies below a limit when its distance to the limit, wrapped, is negative
+  function automatic logic below(input pos_t pos, input pos_t limit);
+    pos_t distance;
+    distance = pos - limit;
+    return distance[POS_W-1];
+  endfunction
+
   // pending aborts, oldest first
   abort_t [ABORTS-1:0] abort_q;
+  abort_t [ABORTS-1:0] abort_next;
   logic abort_in_valid_q;
   logic [TAG_W-1:0] abort_in_tag_q;
   pos_t abort_in_pos_q;
   logic abort_take;
+  logic abort_in_reached;
   logic abort_store;
   logic abort_drop_new;
   logic [ABORTS-1:0] arrive_hit;
@@ -62,10 +71,10 @@ module dlp_jobq_abort
   logic sweep_drop;
   logic [ABORTS-1:0] abort_remove;
   logic [$clog2(ABORTS):0] abort_count;
-  abort_t [ABORTS-1:0] abort_shifted;
 
   // the arrival claim goes first, and a new abort waits a cycle so it sees the arriving tag
   assign abort_take = abort_in_valid_q && !desc_valid_i;
+  assign abort_in_reached = !below(proc_pos_i, abort_in_pos_q);
 
   always_comb begin
     abort_count = '0;
@@ -87,21 +96,25 @@ module dlp_jobq_abort
         found = 1'b1;
       end
     end
-    abort_store = abort_take && job_hit_o == '0 && abort_in_pos_q != proc_pos_i
-        && abort_count < ($clog2(ABORTS) + 1)'(ABORTS);
+
+    // a new abort without a job is held whenever a held one drops, even past its P or with a
+    // full table, so that the ring never drops two in one cycle
+    abort_store = abort_take && job_hit_o == '0 && (sweep_drop
+        || (!abort_in_reached && abort_count < ($clog2(ABORTS) + 1)'(ABORTS)));
     abort_drop_new = abort_take && job_hit_o == '0 && !abort_store;
   end
 
   // oldest matching entries
+  logic [ABORTS-1:0] abort_below;
   logic [ABORTS-1:0] arrive_match;
   logic [ABORTS-1:0] sweep_match;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ABORTS; entry++) begin
-      arrive_match[entry] = desc_arrive_i && abort_q[entry].valid
+      abort_below[entry] = below(proc_pos_i, abort_q[entry].pos);
+      arrive_match[entry] = desc_arrive_i && abort_q[entry].valid && abort_below[entry]
           && abort_q[entry].tag == desc_tag_i;
-      sweep_match[entry] = !desc_valid_i && !abort_in_valid_q && abort_q[entry].valid
-          && abort_q[entry].pos == proc_pos_i;
+      sweep_match[entry] = abort_q[entry].valid && !abort_below[entry];
     end
   end
 
@@ -109,9 +122,24 @@ module dlp_jobq_abort
   assign sweep_hit = first_set(sweep_match);
   assign arrive_claim_o = arrive_match != '0;
   assign sweep_drop = sweep_match != '0;
-
   assign abort_remove = arrive_hit | sweep_hit;
-  assign abort_shifted = {abort_t'('0), abort_q[ABORTS-1:1]};
+
+  // close the gaps of up to two removed entries, then append
+  always_comb begin
+    logic [$clog2(ABORTS):0] fill;
+    abort_next = '0;
+    fill = '0;
+    for (int unsigned entry = 0; entry < ABORTS; entry++) begin
+      if (abort_q[entry].valid && !abort_remove[entry]) begin
+        abort_next[fill[$clog2(ABORTS)-1:0]] = abort_q[entry];
+        fill = fill + 1'b1;
+      end
+    end
+    if (abort_store) begin
+      abort_next[fill[$clog2(ABORTS)-1:0]] =
+          '{valid: 1'b1, tag: abort_in_tag_q, pos: abort_in_pos_q};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,20 +155,8 @@ module dlp_jobq_abort
       end else if (abort_take) begin
         abort_in_valid_q <= 1'b0;
       end
-      if (abort_remove != '0) begin
-        for (int unsigned entry = 0; entry < ABORTS; entry++) begin
-          logic shift;
-          shift = 1'b0;
-          for (int unsigned lower = 0; lower <= entry; lower++) begin
-            shift = shift | abort_remove[lower];
-          end
-          if (shift) begin
-            abort_q[entry] <= abort_shifted[entry];
-          end
-        end
-      end else if (abort_store) begin
-        abort_q[abort_count[$clog2(ABORTS)-1:0]] <=
-            '{valid: 1'b1, tag: abort_in_tag_q, pos: abort_in_pos_q};
+      if (abort_remove != '0 || abort_store) begin
+        abort_q <= abort_next;
       end
     end
   end
