@@ -6,10 +6,13 @@ dispatch: kind dispatch
 progress: rank flat
 progress_cover: cover flat
 abort_resolved: deep exact
+abort_window: wide window
 
 [options]
 kind: mode prove
 kind: depth 6
+wide: mode prove
+wide: depth 6
 deep: mode prove
 deep: depth 12
 rank: mode prove
@@ -23,6 +26,7 @@ kind: smtbmc yices
 deep: smtbmc yices
 rank: smtbmc yices
 cover: smtbmc yices
+wide: smtbmc bitwuzla
 
 [script]
 order: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ORDER -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
@@ -32,6 +36,7 @@ dispatch: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_DISPATCH -D FV_JOBQ_INV d
 progress: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_PROGRESS -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
 progress_cover: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_PROGRESS dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
 exact: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ABORT -D FV_JOBQ_INV -D FV_ABORT_EXACT dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+window: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_WINDOW -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
 setundef -undriven -anyseq
 prep -top dlp_jobq_ring_fv
 flat: flatten

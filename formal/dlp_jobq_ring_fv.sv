@@ -690,6 +690,119 @@ module dlp_jobq_ring_fv
 
 `endif
 
+`ifdef FV_JOBQ_WINDOW
+
+  // held aborts claim only below their P and drop within four cycles of reaching it
+  localparam int unsigned ABORTS = 4;
+  localparam int unsigned DROP_DELAY = 4;
+
+  typedef logic [15:0] pos_t;
+
+  function automatic logic pos_below(input pos_t pos, input pos_t limit);
+    pos_t distance;
+    distance = pos - limit;
+    return distance[15];
+  endfunction
+
+  // cycles each held abort has had its P reached, following the entries as the table closes up
+  logic [ABORTS-1:0] window_valid;
+  logic [ABORTS-1:0] window_due;
+  logic [ABORTS-1:0][2:0] window_age_q;
+  logic [ABORTS-1:0][2:0] window_age_next;
+
+  always_comb begin
+    int unsigned fill;
+    window_age_next = '0;
+    fill = 0;
+    for (int entry = 0; entry < ABORTS; entry++) begin
+      window_valid[entry] = u_ring.u_abort.abort_q[entry].valid;
+      window_due[entry] = window_valid[entry]
+          && !pos_below(u_ring.proc_pos_q, u_ring.u_abort.abort_q[entry].pos);
+      if (window_valid[entry] && !u_ring.u_abort.abort_remove[entry]) begin
+        window_age_next[fill] = window_due[entry] ? window_age_q[entry] + 3'd1 : 3'd0;
+        fill++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_age_q <= '0;
+    end else begin
+      window_age_q <= window_age_next;
+    end
+  end
+
+  // a claim at the take goes to an arrived job, a claim at an arrival to its own tag
+  logic window_take_ok;
+  logic window_arrive_ok;
+  logic window_drop_ok;
+
+  always_comb begin
+    window_take_ok = 1'b1;
+    for (int idx = 0; idx < RING_SIZE; idx++) begin
+      if (u_ring.abort_job_hit[idx] && !pos_below(u_ring.done_pos_q
+          + 16'(slot_t'(slot_t'(idx) - done_slot_q)), u_ring.u_abort.abort_in_pos_q)) begin
+        window_take_ok = 1'b0;
+      end
+    end
+    window_arrive_ok = 1'b1;
+    window_drop_ok = 1'b1;
+    for (int entry = 0; entry < ABORTS; entry++) begin
+      if (u_ring.u_abort.arrive_hit[entry] && !(window_valid[entry] && desc_valid_i
+          && !desc_err_i && u_ring.u_abort.abort_q[entry].tag == desc.tag
+          && pos_below(u_ring.proc_pos_q, u_ring.u_abort.abort_q[entry].pos))) begin
+        window_arrive_ok = 1'b0;
+      end
+      if (window_due[entry] && window_age_q[entry] >= 3'(DROP_DELAY)) begin
+        window_drop_ok = 1'b0;
+      end
+    end
+  end
+
+  a_window_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_take_ok);
+  a_window_arrive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      window_arrive_ok && u_ring.arrive_claim == (u_ring.u_abort.arrive_hit != '0));
+  a_window_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_drop_ok);
+
+`ifdef FV_JOBQ_INV
+
+  // an abort being taken lies between the fetch and producer positions, a held one is at
+  // most four arrivals ahead or as many behind as the cycles it has waited, and an entry at
+  // index e has waited at most 3 - e cycles
+  logic window_inv_ok;
+
+  always_comb begin
+    window_inv_ok = !u_ring.u_abort.abort_in_valid_q
+        || (16'(u_ring.u_abort.abort_in_pos_q - u_ring.fetch_pos_q)
+        <= 16'(u_ring.prod_pos_q - u_ring.fetch_pos_q) && (abort_valid_q || !fetch_out_q));
+    for (int entry = 0; entry < ABORTS; entry++) begin
+      if (entry + 1 < ABORTS && window_valid[entry+1] && !window_valid[entry]) begin
+        window_inv_ok = 1'b0;
+      end
+      if (window_due[entry]) begin
+        if (int'(window_age_q[entry]) + entry > ABORTS - 1 || 16'(u_ring.proc_pos_q
+            - u_ring.u_abort.abort_q[entry].pos) > 16'(window_age_q[entry])) begin
+          window_inv_ok = 1'b0;
+        end
+      end else if (window_age_q[entry] != '0 || (window_valid[entry]
+          && 16'(u_ring.u_abort.abort_q[entry].pos - u_ring.proc_pos_q)
+          > 16'(u_ring.prod_pos_q - u_ring.proc_pos_q))) begin
+        window_inv_ok = 1'b0;
+      end
+    end
+  end
+
+  a_inv_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_inv_ok);
+
+`endif
+
+`endif
+
 `ifdef FV_JOBQ_DISPATCH
 
   // jobs start in ring order over both engines, a fenced one after every earlier completion

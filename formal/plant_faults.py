@@ -36,6 +36,15 @@ FAULTS = [
      "assign rec_claim_o = abort_job_hit[done_idx] && done_job.rec_issued;",
      "assign rec_claim_o = 1'b0;",
      "a claim after the record grant does not reach the record"),
+    ("jobq_abort_window", "rtl/job/dlp_jobq_abort.sv",
+     "      arrive_match[entry] = desc_arrive_i && abort_q[entry].valid && abort_below[entry]\n"
+     "          && abort_q[entry].tag == desc_tag_i;\n"
+     "      sweep_match[entry] = abort_q[entry].valid && !abort_below[entry];\n",
+     "      arrive_match[entry] = desc_arrive_i && abort_q[entry].valid\n"
+     "          && abort_q[entry].tag == desc_tag_i;\n"
+     "      sweep_match[entry] = !desc_valid_i && !abort_in_valid_q && abort_q[entry].valid\n"
+     "          && abort_q[entry].pos == proc_pos_i;\n",
+     "a held abort claims an arrival by its tag alone and drops only at its exact P in a free cycle"),
     ("jobq_dispatch", "rtl/job/dlp_jobq_disp.sv",
      "assign start_ok  = (!desc_q.fence || fence_clear_i) && (op_encode ? enc_room_i : dec_room_i);",
      "assign start_ok  = (op_encode ? enc_room_i : dec_room_i);",

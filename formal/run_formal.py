@@ -30,6 +30,7 @@ PROPERTIES = [
     ("jobq_progress_reach", "dlp_jobq.sby", "progress_cover", "smtbmc yices", "cover"),
     ("jobq_abort", "dlp_jobq.sby", "abort", "smtbmc yices", "prove"),
     ("jobq_abort_resolved", "dlp_jobq.sby", "abort_resolved", "smtbmc yices", "prove"),
+    ("jobq_abort_window", "dlp_jobq.sby", "abort_window", "smtbmc bitwuzla", "prove"),
     ("jobq_dispatch", "dlp_jobq.sby", "dispatch", "smtbmc yices", "prove"),
     ("enc_offer", "dlp_enc.sby", "offer", "smtbmc yices", "prove"),
     ("enc_offer_reach", "dlp_enc.sby", "offer_cover", "smtbmc yices", "cover"),

@@ -66,7 +66,14 @@ module dlp_jobq_chk
     input logic [TAG_W-1:0]             abort_in_tag_i,
     input logic [      3:0][TAG_W+16:0] abort_table_i,
     input logic [      3:0]             job_claimed_i,
-    input logic [      3:0][ TAG_W-1:0] job_tag_i
+    input logic [      3:0][ TAG_W-1:0] job_tag_i,
+
+    // abort window
+    input logic [15:0] proc_pos_i,
+    input logic [15:0] abort_in_pos_i,
+    input logic [ 3:0] abort_job_hit_i,
+    input logic [ 3:0] abort_arrive_hit_i,
+    input logic [ 3:0] abort_remove_i
 );
 
   // slots complete in order
@@ -313,6 +320,62 @@ module dlp_jobq_chk
   a_abort_resolved :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fv_abort_credit_q == fv_abort_held);
 
+  // jobq_abort_window, claims below P and drops within four cycles of reaching it
+  localparam int unsigned FV_DROP_DELAY = 4;
+
+  function automatic logic fv_below(input logic [FV_POS_W-1:0] pos,
+                                    input logic [FV_POS_W-1:0] limit);
+    logic [FV_POS_W-1:0] distance;
+    distance = pos - limit;
+    return distance[FV_POS_W-1];
+  endfunction
+
+  logic [3:0] fv_window_valid;
+  logic [3:0] fv_window_due;
+  logic [3:0][2:0] fv_window_age_q;
+  logic [3:0][2:0] fv_window_age_next;
+
+  always_comb begin
+    int unsigned fill;
+    fv_window_age_next = '0;
+    fill = 0;
+    for (int entry = 0; entry < 4; entry++) begin
+      fv_window_valid[entry] = abort_table_i[entry][FV_POS_W+TAG_W];
+      fv_window_due[entry] = fv_window_valid[entry]
+          && !fv_below(proc_pos_i, abort_table_i[entry][FV_POS_W-1:0]);
+      if (fv_window_valid[entry] && !abort_remove_i[entry]) begin
+        fv_window_age_next[fill[1:0]] = fv_window_due[entry] ? fv_window_age_q[entry] + 3'd1 : '0;
+        fill++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fv_window_age_q <= '0;
+    end else begin
+      fv_window_age_q <= fv_window_age_next;
+    end
+  end
+
+  for (genvar idx = 0; idx < FV_JOBS; idx++) begin : gen_window_take
+    a_abort_window_take :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        abort_job_hit_i[idx] |-> fv_below(done_pos_i + 16'(FV_JOB_W'(FV_JOB_W'(idx)
+        - done_pos_i[FV_JOB_W-1:0])), abort_in_pos_i));
+  end
+
+  for (genvar entry = 0; entry < 4; entry++) begin : gen_window_entry
+    a_abort_window_arrive :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        abort_arrive_hit_i[entry] |-> fv_window_valid[entry] && desc_valid_i && !desc_err_i
+        && abort_table_i[entry][FV_POS_W+:TAG_W] == desc_i.tag
+        && fv_below(proc_pos_i, abort_table_i[entry][FV_POS_W-1:0]));
+    a_abort_window_drop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fv_window_due[entry] |-> fv_window_age_q[entry] < 3'(FV_DROP_DELAY));
+  end
+
   // jobq_dispatch, starts in ring order over both engines
   logic fv_started_q;
   logic [15:0] fv_start_pos_q;
@@ -435,5 +498,10 @@ bind dlp_jobq_ring dlp_jobq_chk u_jobq_chk (
     .abort_in_tag_i    (u_abort.abort_in_tag_q),
     .abort_table_i     (u_abort.abort_q),
     .job_claimed_i     ({job_q[3].claimed, job_q[2].claimed, job_q[1].claimed, job_q[0].claimed}),
-    .job_tag_i         (job_tag)
+    .job_tag_i         (job_tag),
+    .proc_pos_i        (proc_pos_q),
+    .abort_in_pos_i    (u_abort.abort_in_pos_q),
+    .abort_job_hit_i   (abort_job_hit),
+    .abort_arrive_hit_i(u_abort.arrive_hit),
+    .abort_remove_i    (u_abort.abort_remove)
 );
