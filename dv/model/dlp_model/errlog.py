@@ -14,6 +14,7 @@ aborted flag of every job cycle by cycle, by the rules of Error log timing and
 Abort timing (python3 -m dlp_model.errlog <trace>).
 """
 
+from bisect import bisect_left
 from dataclasses import dataclass, field
 
 from .job import OP_ENCODE, ncb64, reject_cycles_max
@@ -60,6 +61,9 @@ FOREVER = float("inf")
 
 # cycles after a drop in which other events can still be logged ahead of its code 7 entry
 DROP_WINDOW = 8
+
+# cycles from the later of its take and the last arrival below its P to the drop of a held abort, at most
+ABORT_DROP_DELAY = 4
 
 
 @dataclass
@@ -524,9 +528,9 @@ class Predictor:
             else:
                 continue
             if item.code == ABORT_DROPPED:
-                # dropped at the latest when the fetch index reached P, a round trip before the last
-                # of its jobs completed
-                item.dropped_from = (index + 1, self.lat_min)
+                # dropped at most ABORT_DROP_DELAY cycles after the last arrival below P, which comes a
+                # round trip before the last of its jobs completed
+                item.dropped_from = (index + 1, max(self.lat_min - ABORT_DROP_DELAY, 0))
             if item.code != RECORD_WRITE:
                 self.apb_last = self.apb_last + [item]
 
@@ -710,6 +714,7 @@ REJECT_DELAY = 32
 READ_DELAY = 2
 ABORT_TAKE = 2
 ABORT_HELD_MAX = 4
+NUMBER_WRAP = 1 << 16
 GRANT_LEAD = 4
 CLOCK_SLACK = 1
 REG_ERR_HEAD0 = 0x04C
@@ -756,6 +761,17 @@ class PortAbort:
     outcome: str = ""
     job: object = None
     drop_cycle: object = None
+    held: bool = False
+    passed: object = None
+
+
+def below(number, p):
+    """Whether a descriptor number or arrived count lies below P, modulo the wrap of the numbers."""
+    return 1 <= (p - number) % NUMBER_WRAP <= NUMBER_WRAP // 2
+
+
+def reached(count, p):
+    return not below(count, p)
 
 
 def parse_trace(lines):
@@ -993,62 +1009,80 @@ class PortReplay:
             self.resolve_ring(ring, jobs, aborts)
 
     def resolve_ring(self, ring, jobs, aborts):
-        arrivals = {job.arrival for job in jobs if job.arrival is not None}
+        arrived = [job.arrival for job in jobs if job.arrival is not None]
+        if arrived != sorted(arrived) or len(set(arrived)) != len(arrived):
+            self.problems.append(f"{ring} ring: descriptors arrive out of order or two in one cycle")
+            return
+        arrivals = {job.arrival: job for job in jobs if job.arrival is not None}
         for abort in aborts:
             if abort.access + ABORT_TAKE in arrivals:
                 abort.take += 1
-        # cycles in which a drop is held back by an abort being taken
-        blocked = set()
-        for abort in aborts:
-            blocked |= set(range(abort.access + ABORT_TAKE, abort.take + 1))
+        takes = {abort.take: abort for abort in aborts}
+        steps = sorted(set(arrivals) | set(takes))
         held = []
-        steps = sorted({a.take for a in aborts} | arrivals)
-        drops = []
-        for cycle in steps:
-            # arrivals first, so that an abort taken one cycle later can claim the arriving job
-            for job in jobs:
-                if job.arrival != cycle or job.fetch_error:
-                    continue
-                for abort in held:
-                    if abort.tag == job.d.tag and job.position < abort.p and job.claimed_by is None:
-                        abort.outcome, abort.job, job.claimed_by = "claimed", job, abort
-                        held.remove(abort)
-                        break
-            for abort in held:
-                if abort.outcome == "" and all(job.arrival is not None and job.arrival <= cycle
-                                               for job in jobs[:abort.p]) and abort not in drops:
-                    abort.outcome = "waiting"
-                    drops.append(abort)
-            for abort in aborts:
-                if abort.take != cycle:
-                    continue
-                candidates = [job for job in jobs[:abort.p] if job.arrival is not None and job.arrival < cycle
-                              and not job.fetch_error and job.claimed_by is None and job.d.tag == abort.tag
-                              and (job.record_valid is None or job.record_valid > cycle)]
-                if candidates:
-                    abort.outcome, abort.job = "claimed", candidates[0]
-                    candidates[0].claimed_by = abort
-                elif len(held) >= ABORT_HELD_MAX or all(
-                        job.arrival is not None and job.arrival < cycle for job in jobs[:abort.p]):
-                    abort.outcome, abort.drop_cycle = "dropped", cycle
-                else:
-                    held.append(abort)
-        # held aborts left after their last arrival drop one per free cycle, oldest first
-        cycle = 0
-        for abort in sorted(drops, key=lambda a: a.take):
-            last = max(job.arrival for job in jobs[:abort.p]) if abort.p else abort.take
-            cycle = max(cycle, last + 1)
-            while cycle in blocked:
-                cycle += 1
-            abort.outcome, abort.drop_cycle = "dropped", cycle
-            held.remove(abort)
-            cycle += 1
+        step, cycle = 0, None
+        while True:
+            # a held abort whose P is reached is dropped in one of the next cycles, so walk them one by one
+            after = None
+            if cycle is not None and any(reached(bisect_left(arrived, cycle + 1), a.p) for a in held):
+                after = cycle + 1
+            if step < len(steps) and (after is None or steps[step] <= after):
+                cycle = steps[step]
+                step += 1
+            elif after is not None:
+                cycle = after
+            else:
+                break
+            self.abort_cycle(cycle, jobs, held, arrivals.get(cycle), takes.get(cycle), bisect_left(arrived, cycle))
         for abort in held:
             abort.outcome = "held"
         for abort in aborts:
-            if abort.outcome == "dropped":
-                self.raise_event(abort.drop_cycle, RING_OFFSET[ring] + SOURCE_DROP,
-                                 Event(ABORT_DROPPED, ring, tag=abort.tag))
+            if abort.outcome != "dropped":
+                continue
+            self.raise_event(abort.drop_cycle, RING_OFFSET[ring] + SOURCE_DROP, Event(ABORT_DROPPED, ring, tag=abort.tag))
+            # the descriptor at P arriving while the abort is still held is the case that must not be claimed
+            if abort.held and abort.p < len(jobs) and jobs[abort.p].arrival is not None \
+                    and jobs[abort.p].arrival <= abort.drop_cycle:
+                abort.passed = jobs[abort.p]
+
+    def abort_cycle(self, cycle, jobs, held, arrival, taken, count):
+        """One cycle of a ring's aborts: the arrival claim, the drop and the take, on the held aborts of the
+        cycle's start."""
+        start = list(held)
+        claimer = None
+        if arrival is not None and not arrival.fetch_error:
+            for abort in start:
+                if abort.tag == arrival.d.tag and below(arrival.position, abort.p):
+                    abort.outcome, abort.job, arrival.claimed_by = "claimed", arrival, abort
+                    held.remove(abort)
+                    claimer = abort
+                    break
+        dropped = None
+        for abort in start:
+            if abort is not claimer and reached(count, abort.p):
+                abort.outcome, abort.drop_cycle = "dropped", cycle
+                held.remove(abort)
+                dropped = abort
+                last = max((job.arrival for job in jobs[:abort.p]), default=abort.take)
+                if cycle > max(last, abort.take) + ABORT_DROP_DELAY:
+                    self.problems.append(f"cycle {cycle}: held abort of tag {abort.tag} dropped more than "
+                                         f"{ABORT_DROP_DELAY} cycles after cycle {max(last, abort.take)}")
+                break
+        if taken is None:
+            return
+        candidates = [job for job in jobs if job.arrival is not None and job.arrival < cycle and not job.fetch_error
+                      and job.claimed_by is None and job.d.tag == taken.tag
+                      and (job.record_valid is None or job.record_valid > cycle)]
+        if candidates and not below(candidates[0].position, taken.p):
+            self.problems.append(f"cycle {cycle}: abort of tag {taken.tag} finds a job at or past its P")
+        if candidates:
+            taken.outcome, taken.job = "claimed", candidates[0]
+            candidates[0].claimed_by = taken
+        elif dropped is None and (reached(count, taken.p) or len(start) >= ABORT_HELD_MAX):
+            taken.outcome, taken.drop_cycle = "dropped", cycle
+        else:
+            taken.held = True
+            held.append(taken)
 
     def all_jobs(self):
         return [job for _, jobs, _ in self.epochs for job in jobs] + self.jobs["hi"] + self.jobs["lo"]
@@ -1171,6 +1205,15 @@ def replay(trace_lines, lateness_limit=8):
             f"{sum(1 for a in aborts if a.outcome == 'dropped')} dropped, "
             f"{sum(1 for a in aborts if a.outcome == 'held')} still held, "
             f"{len(port.late_open)} late completions open")
+        # held aborts that saw the descriptor at their P arrive before their drop, the one with their tag first
+        for abort in aborts:
+            if abort.passed is not None:
+                job = abort.passed
+                tag = "fetch failed" if job.fetch_error else f"tag {job.d.tag}"
+                report["notes"].append(
+                    f"run {number}: {abort.ring} ring abort of tag {abort.tag} (write in cycle {abort.access}, P "
+                    f"{abort.p}) held past the arrival of descriptor {job.position} ({tag}) in cycle {job.arrival}, "
+                    f"dropped in cycle {abort.drop_cycle}")
         report["log"] = log_trace
     return report
 

@@ -275,3 +275,94 @@ def test_replay_enters_a_source_event_two_cycles_after_it_is_raised():
              "APB 50 04c 0 80000021 0000000f 0", "APB 54 050 0 80010000 0000000f 0"]
     report = errlog.replay(port_trace(*lines))
     assert not report["mismatches"] and not report["problems"], report
+
+
+def descriptor_beat(tag):
+    return f"{int.from_bytes(decode(tag=tag).pack(), 'little'):0128x}"
+
+
+def normal_ring(*lines):
+    """A port trace of the normal ring: doorbells, abort writes, descriptor beats and records by cycle."""
+    out = []
+    for line in lines:
+        kind, cycle, *rest = line
+        if kind == "doorbell":
+            out.append(f"APB {cycle} 148 1 {rest[0]:08x} 0000000f 0")
+        elif kind == "abort":
+            out.append(f"APB {cycle} 158 1 {rest[0]:08x} 0000000f 0")
+        elif kind == "fetch":
+            slot, tag = 0x80010000 + 64 * rest[0], rest[1]
+            out.append(f"AR {cycle - 10} 0 {slot:08x} 0")
+            data = "0" * 128 if tag is None else descriptor_beat(tag)
+            out.append(f"R {cycle - errlog.DESC_DELAY} 0 {2 if tag is None else 0} 1 {data}")
+        elif kind == "record":
+            slot, tag, aborted = 0x80010000 + 64 * rest[0], rest[1], rest[2]
+            word = 1 << 31 | aborted << 18 | tag << 8 | 1
+            out += [f"AWV {cycle} 0 {slot:08x}", f"AW {cycle} 0 {slot:08x} 0", f"W {cycle + 1} 1 {word:016x}",
+                    f"B {cycle + 5} 0 0"]
+        elif kind == "read":
+            out.append(f"APB {cycle} 048 0 {rest[0]:08x} 0000000f 0")
+    return port_trace(*out)
+
+
+def replayed_aborts(lines):
+    run = errlog.parse_trace(lines)[0]
+    port = errlog.PortReplay(run["events"], {})
+    port.collect()
+    return port, [(a.tag, a.outcome, a.drop_cycle, a.job.position if a.job else None) for a in port.aborts["lo"]]
+
+
+def test_descriptor_numbers_below_p_wrap_at_sixteen_bits():
+    assert errlog.below(0, 1) and not errlog.below(1, 1) and not errlog.below(2, 1)
+    assert errlog.below(0xFFFF, 1) and errlog.below(0, 0x8000) and not errlog.below(0, 0x8001)
+    assert errlog.reached(0x10002, 1) and not errlog.reached(0xFFFF, 0x10001)
+
+
+def test_held_abort_never_claims_the_descriptor_at_its_p():
+    # P = 1, the descriptor below P fails its fetch and the next one carries the abort's tag
+    trace = [("doorbell", 20, 1), ("abort", 24, 5), ("doorbell", 28, 1), ("fetch", 43, 0, None), ("fetch", 44, 1, 5),
+             ("read", 46, 1), ("read", 47, 2), ("record", 300, 1, 5, 0)]
+    port, aborts = replayed_aborts(normal_ring(*trace))
+    assert aborts == [(5, "dropped", 44, None)]
+    report = errlog.replay(normal_ring(*trace))
+    assert not report["mismatches"] and not report["aborted"] and not report["problems"], report
+    assert any("held past the arrival of descriptor 1 (tag 5)" in note for note in report["notes"])
+    wrong = errlog.replay(normal_ring(*trace[:-1], ("record", 300, 1, 5, 1)))
+    assert len(wrong["aborted"]) == 1
+
+
+def test_held_abort_claims_an_arrival_below_its_p():
+    trace = [("doorbell", 20, 2), ("abort", 24, 5), ("fetch", 43, 0, 5), ("fetch", 44, 1, 5),
+             ("record", 300, 0, 5, 1), ("record", 400, 1, 5, 0)]
+    _, aborts = replayed_aborts(normal_ring(*trace))
+    assert aborts == [(5, "claimed", None, 0)]
+    report = errlog.replay(normal_ring(*trace))
+    assert not report["aborted"] and not report["problems"], report
+
+
+def test_held_aborts_drop_one_per_cycle_oldest_first_whatever_else_happens():
+    # four held aborts reach their P with one arrival, and a later abort write and arrival do not delay them
+    trace = [("doorbell", 20, 1), ("abort", 24, 9), ("abort", 28, 10), ("abort", 32, 11), ("abort", 36, 12),
+             ("doorbell", 40, 1), ("abort", 49, 13), ("fetch", 50, 0, None), ("fetch", 51, 1, 9)]
+    _, aborts = replayed_aborts(normal_ring(*trace))
+    assert aborts == [(9, "dropped", 51, None), (10, "dropped", 52, None), (11, "dropped", 53, None),
+                      (12, "dropped", 54, None), (13, "dropped", 55, None)]
+
+
+def test_arrival_claim_drop_new_abort_and_full_table_in_one_cycle():
+    # the arrival in a + 2 of the last write claims for one held abort and drops another, the write is taken
+    # in a + 3 and held because a held abort is dropped in that cycle
+    trace = [("doorbell", 20, 1), ("abort", 24, 9), ("doorbell", 28, 1), ("abort", 32, 5), ("abort", 36, 10),
+             ("abort", 40, 11), ("fetch", 49, 0, None), ("abort", 48, 12), ("fetch", 50, 1, 5),
+             ("record", 300, 1, 5, 1)]
+    _, aborts = replayed_aborts(normal_ring(*trace))
+    assert aborts == [(9, "dropped", 50, None), (5, "claimed", None, 1), (10, "dropped", 51, None),
+                      (11, "dropped", 52, None), (12, "dropped", 53, None)]
+
+
+def test_fifth_abort_is_dropped_at_once_unless_a_held_one_is_dropped_in_its_take_cycle():
+    held = [("doorbell", 20, 1), ("abort", 24, 9), ("abort", 28, 10), ("abort", 32, 11), ("abort", 36, 12)]
+    _, aborts = replayed_aborts(normal_ring(*held, ("abort", 40, 13), ("fetch", 60, 0, None)))
+    assert aborts[4] == (13, "dropped", 42, None)
+    _, aborts = replayed_aborts(normal_ring(*held, ("fetch", 41, 0, None), ("abort", 40, 13)))
+    assert [a[2] for a in aborts] == [42, 43, 44, 45, 46]
