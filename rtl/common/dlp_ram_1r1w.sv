@@ -1,11 +1,14 @@
 module dlp_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 64
+    parameter int unsigned DEPTH = 64,
+    // single-port SRAM macros, set only by dlp_ram_1rw, which drives one address into both ports
+    parameter bit SINGLE_PORT = 1'b0
 ) (
     input  logic                     clk_i,
     input  logic                     wr_en_i,
     input  logic [$clog2(DEPTH)-1:0] wr_addr_i,
     input  logic [        WIDTH-1:0] wr_data_i,
+    input  logic [        WIDTH-1:0] wr_mask_i = '1,
     input  logic                     rd_en_i,
     input  logic [$clog2(DEPTH)-1:0] rd_addr_i,
     output logic [        WIDTH-1:0] rd_data_o
@@ -17,29 +20,41 @@ module dlp_ram_1r1w #(
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam bit USE_MACRO = WIDTH * DEPTH > MACRO_MIN_BITS;
 
-  // register file shapes, area in 0.001 um2
-  localparam int unsigned SHAPES = 3;
-  localparam int unsigned SHAPE_DEPTH[SHAPES] = '{128, 64, 32};
-  localparam int unsigned SHAPE_WIDTH[SHAPES] = '{64, 64, 46};
-  localparam int unsigned SHAPE_AREA[SHAPES] = '{275188, 229324, 82413};
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    int unsigned area;
+  } shape_t;
 
-  function automatic int unsigned tile_area(int unsigned tile_depth, int unsigned tile_width,
-                                            int unsigned macro_area);
-    return ((DEPTH + tile_depth - 1) / tile_depth) * ((WIDTH + tile_width - 1) / tile_width) *
-        macro_area;
+  // register files, then single-port SRAMs, area in 0.001 um2
+  localparam int unsigned SHAPES = 8;
+  localparam int unsigned REGFILE_SHAPES = 3;
+  localparam shape_t SHAPE_TABLE[SHAPES] = '{
+      '{depth: 128, width: 64, area: 275188},
+      '{depth: 64, width: 64, area: 229324},
+      '{depth: 32, width: 46, area: 82413},
+      '{depth: 256, width: 256, area: 2751883},
+      '{depth: 64, width: 256, area: 1517411},
+      '{depth: 128, width: 64, area: 343985},
+      '{depth: 256, width: 32, area: 343985},
+      '{depth: 2048, width: 39, area: 3353857}
+  };
+  localparam int unsigned FIRST_SHAPE = SINGLE_PORT ? REGFILE_SHAPES : 0;
+  localparam int unsigned LAST_SHAPE = SINGLE_PORT ? SHAPES : REGFILE_SHAPES;
+
+  function automatic int unsigned tile_area(int unsigned shape);
+    return ((DEPTH + SHAPE_TABLE[shape].depth - 1) / SHAPE_TABLE[shape].depth) *
+        ((WIDTH + SHAPE_TABLE[shape].width - 1) / SHAPE_TABLE[shape].width) *
+        SHAPE_TABLE[shape].area;
   endfunction
 
+  // the first of equal areas wins
   function automatic int unsigned smallest_shape();
     int unsigned best;
-    int unsigned best_area;
-    int unsigned area;
-    best = 0;
-    best_area = tile_area(SHAPE_DEPTH[0], SHAPE_WIDTH[0], SHAPE_AREA[0]);
-    for (int unsigned shape = 1; shape < SHAPES; shape++) begin
-      area = tile_area(SHAPE_DEPTH[shape], SHAPE_WIDTH[shape], SHAPE_AREA[shape]);
-      if (area < best_area) begin
+    best = FIRST_SHAPE;
+    for (int unsigned shape = FIRST_SHAPE + 1; shape < LAST_SHAPE; shape++) begin
+      if (tile_area(shape) < tile_area(best)) begin
         best = shape;
-        best_area = area;
       end
     end
     return best;
@@ -47,8 +62,8 @@ module dlp_ram_1r1w #(
 
   if (USE_MACRO) begin : gen_macro
     localparam int unsigned SHAPE = smallest_shape();
-    localparam int unsigned TILE_DEPTH = SHAPE_DEPTH[SHAPE];
-    localparam int unsigned TILE_WIDTH = SHAPE_WIDTH[SHAPE];
+    localparam int unsigned TILE_DEPTH = SHAPE_TABLE[SHAPE].depth;
+    localparam int unsigned TILE_WIDTH = SHAPE_TABLE[SHAPE].width;
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -59,6 +74,7 @@ module dlp_ram_1r1w #(
     logic [TILE_ADDR_W-1:0]            tile_wr_addr;
     logic [TILE_ADDR_W-1:0]            tile_rd_addr;
     logic [      PAD_W-1:0]            tile_wr_data;
+    logic [      PAD_W-1:0]            tile_wr_mask;
     logic [       ROWS-1:0][PAD_W-1:0] tile_rd_data;
     logic [       ROWS-1:0]            tile_wr_en;
     logic [       ROWS-1:0]            tile_rd_en;
@@ -70,6 +86,7 @@ module dlp_ram_1r1w #(
     assign tile_wr_addr = TILE_ADDR_W'(wr_addr_i[LOW_W-1:0]);
     assign tile_rd_addr = TILE_ADDR_W'(rd_addr_i[LOW_W-1:0]);
     assign tile_wr_data = PAD_W'(wr_data_i);
+    assign tile_wr_mask = PAD_W'(wr_mask_i);
 
     if (ROWS > 1) begin : gen_rows
       assign wr_row = ROW_W'(wr_addr_i >> TILE_ADDR_W);
@@ -79,50 +96,57 @@ module dlp_ram_1r1w #(
       assign rd_row = '0;
     end
 
+    // Every shape of a family has the same pins, so one pin list serves all of them. A
+    // single-port tile is enabled by the read enable, which its caller holds high for writes.
+    `define DLP_RAM_REGFILE(name) \
+    name u_macro ( \
+        .rclk     (clk_i), \
+        .wclk     (clk_i), \
+        .ren_in   (tile_rd_en[row]), \
+        .wen_in   (tile_wr_en[row]), \
+        .raddr_in (tile_rd_addr), \
+        .waddr_in (tile_wr_addr), \
+        .wdata_in (tile_wr_data[col*TILE_WIDTH+:TILE_WIDTH]), \
+        .wmask_in (tile_wr_mask[col*TILE_WIDTH+:TILE_WIDTH]), \
+        .rdata_out(tile_rd_data[row][col*TILE_WIDTH+:TILE_WIDTH]) \
+    )
+    `define DLP_RAM_SRAM(name) \
+    name u_macro ( \
+        .clk    (clk_i), \
+        .ce_in  (tile_rd_en[row]), \
+        .we_in  (wr_en_i), \
+        .addr_in(tile_rd_addr), \
+        .wd_in  (tile_wr_data[col*TILE_WIDTH+:TILE_WIDTH]), \
+        .rd_out (tile_rd_data[row][col*TILE_WIDTH+:TILE_WIDTH]) \
+    )
+
     for (genvar row = 0; row < ROWS; row++) begin : gen_row
       assign tile_wr_en[row] = wr_en_i && (wr_row == ROW_W'(row));
       assign tile_rd_en[row] = rd_en_i && (rd_row == ROW_W'(row));
 
       for (genvar col = 0; col < COLS; col++) begin : gen_col
         if (SHAPE == 0) begin : gen_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk(clk_i),
-              .wclk(clk_i),
-              .ren_in(tile_rd_en[row]),
-              .wen_in(tile_wr_en[row]),
-              .raddr_in(tile_rd_addr),
-              .waddr_in(tile_wr_addr),
-              .wdata_in(tile_wr_data[col*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in({TILE_WIDTH{1'b1}}),
-              .rdata_out(tile_rd_data[row][col*TILE_WIDTH+:TILE_WIDTH])
-          );
+          `DLP_RAM_REGFILE(fakeregfile_128x64);
         end else if (SHAPE == 1) begin : gen_64x64
-          fakeregfile_64x64 u_macro (
-              .rclk(clk_i),
-              .wclk(clk_i),
-              .ren_in(tile_rd_en[row]),
-              .wen_in(tile_wr_en[row]),
-              .raddr_in(tile_rd_addr),
-              .waddr_in(tile_wr_addr),
-              .wdata_in(tile_wr_data[col*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in({TILE_WIDTH{1'b1}}),
-              .rdata_out(tile_rd_data[row][col*TILE_WIDTH+:TILE_WIDTH])
-          );
-        end else begin : gen_32x46
-          fakeregfile_32x46 u_macro (
-              .rclk(clk_i),
-              .wclk(clk_i),
-              .ren_in(tile_rd_en[row]),
-              .wen_in(tile_wr_en[row]),
-              .raddr_in(tile_rd_addr),
-              .waddr_in(tile_wr_addr),
-              .wdata_in(tile_wr_data[col*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in({TILE_WIDTH{1'b1}}),
-              .rdata_out(tile_rd_data[row][col*TILE_WIDTH+:TILE_WIDTH])
-          );
+          `DLP_RAM_REGFILE(fakeregfile_64x64);
+        end else if (SHAPE == 2) begin : gen_32x46
+          `DLP_RAM_REGFILE(fakeregfile_32x46);
+        end else if (SHAPE == 3) begin : gen_sram_256x256
+          `DLP_RAM_SRAM(fakeram7_256x256);
+        end else if (SHAPE == 4) begin : gen_sram_64x256
+          `DLP_RAM_SRAM(fakeram7_64x256);
+        end else if (SHAPE == 5) begin : gen_sram_128x64
+          `DLP_RAM_SRAM(fakeram7_128x64);
+        end else if (SHAPE == 6) begin : gen_sram_256x32
+          `DLP_RAM_SRAM(fakeram7_256x32);
+        end else begin : gen_sram_2048x39
+          `DLP_RAM_SRAM(fakeram7_2048x39);
         end
       end
     end
+
+    `undef DLP_RAM_REGFILE
+    `undef DLP_RAM_SRAM
 
     // row select, held with the macro outputs
     always_ff @(posedge clk_i) begin
@@ -143,7 +167,7 @@ module dlp_ram_1r1w #(
 
     always_ff @(posedge clk_i) begin
       if (wr_en_i) begin
-        mem_q[wr_addr_i] <= wr_data_i;
+        mem_q[wr_addr_i] <= (mem_q[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
       end
     end
 

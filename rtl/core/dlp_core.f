@@ -3,7 +3,6 @@ rtl/pkg/dlp_bg_pkg.sv
 rtl/pkg/dlp_sched_pkg.sv
 rtl/pkg/dlp_sched_lookup_pkg.sv
 rtl/common/dlp_ram_1r1w.sv
-rtl/common/dlp_ram_1r1w_mask.sv
 rtl/core/dlp_shift.sv
 rtl/core/dlp_cnu_lane.sv
 rtl/core/dlp_cnu.sv

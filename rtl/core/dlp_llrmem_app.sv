@@ -86,7 +86,7 @@ module dlp_llrmem_app #(
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
-    dlp_ram_1r1w_mask #(
+    dlp_ram_1r1w #(
         .WIDTH(WORD_W),
         .DEPTH(COLS_MAX)
     ) u_app (
