@@ -3,6 +3,7 @@ rtl/pkg/dlp_bg_pkg.sv
 rtl/pkg/dlp_sched_pkg.sv
 rtl/pkg/dlp_sched_lookup_pkg.sv
 rtl/common/dlp_ram_1r1w.sv
+rtl/common/dlp_fifo.sv
 rtl/common/dlp_rst_sync.sv
 rtl/core/dlp_shift.sv
 rtl/core/dlp_cnu_lane.sv
@@ -42,7 +43,6 @@ rtl/job/dlp_jobq_ring.sv
 rtl/job/dlp_jobq_log.sv
 rtl/job/dlp_jobq.sv
 rtl/out/dlp_crc.sv
-rtl/out/dlp_out_fifo.sv
 rtl/out/dlp_out_place.sv
 rtl/out/dlp_out_crc.sv
 rtl/out/dlp_out_queue.sv
@@ -65,12 +65,12 @@ rtl/enc/dlp_enc_rm_cbuf.sv
 rtl/enc/dlp_enc_rm_setup.sv
 rtl/enc/dlp_enc_rm.sv
 rtl/enc/dlp_enc_copy.sv
-rtl/enc/dlp_enc_wr_fifo.sv
 rtl/enc/dlp_enc_wr.sv
 rtl/enc/dlp_enc_rate.sv
 rtl/enc/dlp_enc.sv
 rtl/dlp_top.sv
 rtl/checkers/dlp_hs_chk.sv
+rtl/checkers/dlp_fifo_chk.sv
 rtl/checkers/dlp_cmd_queue_chk.sv
 rtl/checkers/dlp_apb_chk.sv
 rtl/checkers/dlp_axi_chk.sv

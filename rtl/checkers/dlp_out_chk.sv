@@ -212,14 +212,3 @@ bind dlp_out dlp_hs_chk #(
     .ready_i  (out_jobq_cb_done_ready_i),
     .payload_i(out_jobq_cb_done_o)
 );
-
-// every queue of the output unit
-bind dlp_out_fifo dlp_hs_chk #(
-    .WIDTH(WIDTH)
-) u_out_hs_chk (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (out_valid_o),
-    .ready_i  (out_ready_i),
-    .payload_i(out_data_o)
-);

@@ -153,13 +153,3 @@ bind dlp_enc_intake_seg dlp_hs_chk #(
     .ready_i  (out_ready_i),
     .payload_i(out_data_o)
 );
-
-bind dlp_enc_wr_fifo dlp_hs_chk #(
-    .WIDTH(WIDTH)
-) u_out_hs_chk (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (out_valid_o),
-    .ready_i  (out_ready_i),
-    .payload_i(out_data_o)
-);

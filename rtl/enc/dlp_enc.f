@@ -1,6 +1,7 @@
 rtl/pkg/dlp_pkg.sv
 rtl/pkg/dlp_bg_pkg.sv
 rtl/common/dlp_ram_1r1w.sv
+rtl/common/dlp_fifo.sv
 rtl/common/dlp_ram_1rw.sv
 rtl/core/dlp_shift.sv
 rtl/out/dlp_crc.sv
@@ -23,10 +24,11 @@ rtl/enc/dlp_enc_rm_cbuf.sv
 rtl/enc/dlp_enc_rm_setup.sv
 rtl/enc/dlp_enc_rm.sv
 rtl/enc/dlp_enc_copy.sv
-rtl/enc/dlp_enc_wr_fifo.sv
 rtl/enc/dlp_enc_wr.sv
 rtl/enc/dlp_enc_rate.sv
 rtl/enc/dlp_enc.sv
+rtl/checkers/dlp_hs_chk.sv
+rtl/checkers/dlp_fifo_chk.sv
 rtl/checkers/dlp_cmd_queue_chk.sv
 rtl/checkers/dlp_enc_code_chk.sv
 rtl/checkers/dlp_enc_parity_chk.sv

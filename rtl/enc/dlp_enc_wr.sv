@@ -480,7 +480,7 @@ module dlp_enc_wr
   // at the end of the stream, so BEAT_DEPTH beats hold at most BEAT_DEPTH / 8 + 2 bursts.
   logic [CMD_COUNT_W-1:0] cmd_count;
 
-  dlp_enc_wr_fifo #(
+  dlp_fifo #(
       .WIDTH($bits(dlp_wr_cmd_t)),
       .DEPTH(CMD_DEPTH)
   ) u_cmd_fifo (

@@ -194,7 +194,7 @@ module dlp_out_queue #(
       end
     end
 
-    dlp_out_fifo #(
+    dlp_fifo #(
         .WIDTH($bits(dlp_wr_beat_t)),
         .DEPTH(BEAT_DEPTH)
     ) u_beat_fifo (
@@ -210,7 +210,7 @@ module dlp_out_queue #(
 
     // A command is queued only after its last beat, and dlp_axi takes beats only after
     // their command, so the command queue never holds more entries than the beat queue.
-    dlp_out_fifo #(
+    dlp_fifo #(
         .WIDTH($bits(cmd_entry_t)),
         .DEPTH(BEAT_DEPTH)
     ) u_cmd_fifo (
@@ -253,7 +253,7 @@ module dlp_out_queue #(
       end
     end
 
-    dlp_out_fifo #(
+    dlp_fifo #(
         .WIDTH($bits(dlp_cb_done_t)),
         .DEPTH(DONE_DEPTH)
     ) u_done_fifo (

@@ -1,4 +1,4 @@
-module dlp_out_fifo #(
+module dlp_fifo #(
     parameter  int unsigned WIDTH   = 32,
     parameter  int unsigned DEPTH   = 16,
     localparam int unsigned PTR_W   = $clog2(DEPTH),
@@ -14,8 +14,8 @@ module dlp_out_fifo #(
     output logic [COUNT_W-1:0] out_count_o
 );
 
-  // The RAM read port doubles as the head register, because its data holds while no read
-  // is issued. The head entry has left the array, so DEPTH + 1 entries fit.
+  // The RAM output register is the head entry, because it holds while no read is issued. The
+  // head has left the array, so DEPTH + 1 entries fit.
   logic [  PTR_W-1:0] wr_ptr_q;
   logic [  PTR_W-1:0] rd_ptr_q;
   logic [COUNT_W-1:0] stored_q;

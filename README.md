@@ -126,4 +126,4 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | A held abort can outlive its window | A held abort is dropped only in the few cycles after the last descriptor below its P arrives, one per cycle, and abort writes of its ring delay that window. If the next descriptor of the ring arrives before the drop, the abort stays held and can claim a later job that carries its tag. This needs a failed descriptor fetch just below P and a very short memory round trip, and no test reaches it. |
 | The error-log replay allows two outcomes near the budget | A late completion within a cycle or two of its budget is accepted either way by the port replay, at most eight times per run, because the specification lets a record's `cycles` be taken up to four cycles before its AW, so the clock at the write response is known from the ports only within a few cycles. |
 | Bounded parts of the proofs | `sched_start` is unbounded only with two layer slots, eight V2C entries and a fetch depth of four. At the product buffer sizes it is the bounded check `sched_start_product` of depth 60. `jobq_progress` has no simulation twin, because its bound assumes memory responses within a bound that a simulation does not keep. |
-| Repeated code | `dlp_ram_1r1w_mask` repeats the macro tiling of `dlp_ram_1r1w` with a write mask added, and `dlp_enc_wr_fifo` and `dlp_out_fifo` are the same FIFO under two names. Folding either pair changes the file lists of the shipped build, the unit benches, the macro simulation and the proofs, and was not done in this release. The other repeats found in `rtl/` are the port lists that the bound checkers and `dlp_top` must restate and the rows of the generated table packages. In `dv/` they are the scoreboard's loaders of the vector files, one per file format, and the signal taps of the cover module and the monitors. |
+| Repeated code | In `rtl/`, the bound checkers and `dlp_top` restate the port lists of the units they check or connect, and units on one interface declare the same ports. The generated table packages hold rows of one shape, and `dlp_sched_lookup_pkg` has one lookup function per generated table, because each table has its own size and entry width. Records and pipeline tags of different interfaces share fields (`dlp_pkg`, `dlp_sched`). The per-ring set and clear flags of `dlp_enc_code` and the queue pointers of `dlp_sched` and `dlp_sched_fetch` have one shape with different signals and conditions. The beat queue of `dlp_enc_wr` writes a held beat into the slot after the queued beats, so it keeps its own pointers beside `dlp_fifo`, and the flop FIFO `dlp_rrec_fifo` shares only its port list with `dlp_fifo`. The MSB-first bit order of the AXI byte lanes is written out in both `dlp_enc_wr` and `dlp_out_queue`, because a shared function would move lines of `dlp_out_queue` that the mutant table names by number. In `dv/` the repeats are the scoreboard's loaders of the vector files, one per file format, and the signal taps of the cover module and the monitors. |

@@ -131,7 +131,7 @@ Two runs of the flow on the sources before the circular buffers moved into regis
 The cells of each encoder stage are counted in one unit run in which the stage modules keep their own hierarchy:
 
 ```
-make synth-unit UNIT=dlp_enc DLP_KEEP_UNITS="dlp_shift dlp_enc_intake dlp_enc_parity dlp_enc_cwbuf dlp_enc_copy dlp_enc_rm dlp_enc_wr dlp_enc_wr_fifo"
+make synth-unit UNIT=dlp_enc DLP_KEEP_UNITS="dlp_shift dlp_enc_intake dlp_enc_parity dlp_enc_cwbuf dlp_enc_copy dlp_enc_rm dlp_enc_wr dlp_fifo"
 ```
 
 The summary then lists every instance of these modules with its own cells, and the logic of `dlp_enc_code`, `dlp_enc_rate` and `dlp_enc` (job bookkeeping, the record queues and the circular-buffer states) is counted as `dlp_enc`. No logic is optimized across a kept boundary, so the total can be slightly above that of the plain unit run. In `make synth` the 1-bit `dlp_shift` of the parity stage is a run of its own and is not counted in `dlp_enc`.
@@ -145,8 +145,8 @@ The summary then lists every instance of these modules with its own cells, and t
 | Copy | `dlp_enc_copy` | 16,670 | 14,976 |
 | Rate matching and circular buffers, 16 `fakeregfile_128x64` | `dlp_enc_rm` | 15,510 | 16,489 |
 | Writers, two | `dlp_enc_wr` | 22,023 and 21,678 | 20,859 and 21,025, beat queues included |
-| Writer beat queues, 13 `fakeregfile_32x46` each | `dlp_enc_wr_fifo` | 102 and 102 | in `dlp_enc_wr` |
-| Writer command queues | `dlp_enc_wr_fifo` | 3,232 and 3,232 | 871 and 871 |
+| Writer beat queues, 13 `fakeregfile_32x46` each | `dlp_fifo` | 102 and 102 | in `dlp_enc_wr` |
+| Writer command queues | `dlp_fifo` | 3,232 and 3,232 | 871 and 871 |
 | Job and code-block control | `dlp_enc` | 5,393 | 5,393 |
 | Total | | 173,655, or 157,504 without `dlp_shift` | 157,728, or 141,597 without `dlp_shift` |
 
