@@ -131,7 +131,7 @@ Two runs of the flow on the sources before the circular buffers moved into regis
 The cells of each encoder stage are counted in one unit run in which the stage modules keep their own hierarchy:
 
 ```
-make synth-unit UNIT=dlp_enc DLP_KEEP_UNITS="dlp_shift dlp_enc_intake dlp_enc_parity dlp_enc_cwbuf dlp_enc_copy dlp_enc_rm dlp_enc_wr dlp_fifo"
+make synth-unit UNIT=dlp_enc DLP_KEEP_UNITS="dlp_shift dlp_enc_intake dlp_enc_parity dlp_enc_cwbuf dlp_enc_copy dlp_enc_rm dlp_enc_wr dlp_enc_wr_fifo"
 ```
 
 The summary then lists every instance of these modules with its own cells, and the logic of `dlp_enc_code`, `dlp_enc_rate` and `dlp_enc` (job bookkeeping, the record queues and the circular-buffer states) is counted as `dlp_enc`. No logic is optimized across a kept boundary, so the total can be slightly above that of the plain unit run. In `make synth` the 1-bit `dlp_shift` of the parity stage is a run of its own and is not counted in `dlp_enc`.
@@ -145,8 +145,8 @@ The summary then lists every instance of these modules with its own cells, and t
 | Copy | `dlp_enc_copy` | 16,670 | 14,976 |
 | Rate matching and circular buffers, 16 `fakeregfile_128x64` | `dlp_enc_rm` | 15,510 | 16,489 |
 | Writers, two | `dlp_enc_wr` | 22,023 and 21,678 | 20,859 and 21,025, beat queues included |
-| Writer beat queues, 13 `fakeregfile_32x46` each | `dlp_fifo` | 102 and 102 | in `dlp_enc_wr` |
-| Writer command queues | `dlp_fifo` | 3,232 and 3,232 | 871 and 871 |
+| Writer beat queues, 13 `fakeregfile_32x46` each | `dlp_enc_wr_fifo` | 102 and 102 | in `dlp_enc_wr` |
+| Writer command queues | `dlp_enc_wr_fifo` | 3,232 and 3,232 | 871 and 871 |
 | Job and code-block control | `dlp_enc` | 5,393 | 5,393 |
 | Total | | 173,655, or 157,504 without `dlp_shift` | 157,728, or 141,597 without `dlp_shift` |
 
@@ -206,12 +206,25 @@ The flow takes about 18 GB for 60,000 cells, so `PNR_UNITS` holds the kept units
 |---|---|
 | Clock `clk` on `clk_i` | 3,125 ps, ideal until CTS and propagated from then on |
 | Clock uncertainty | 50 ps for setup, 20 ps for hold |
-| Input delay, every input and `rst_ni` | 937.5 ps maximum (30 % of the period), 20 ps minimum |
-| Output delay, every output | 937.5 ps maximum, -20 ps minimum |
+| Input delay, every input and `rst_ni` | 937.5 ps maximum (30 % of the period), 20 ps minimum, from the clock arrival at the reference flop |
+| Output delay, every output | 937.5 ps maximum, -20 ps minimum, from the clock arrival at the reference flop |
+| Reference flop | the flop of the unit whose clock pin comes first by name, macros excluded |
 | Input driver and output load | `BUFx2_ASAP7_75t_R` and 4 fF |
 | Reset `rst_ni` | false path until CTS, then timed, with recovery and removal checks at the flops |
 
 The maximum port delays are those of `unit.sdc`. The minimum input delay is the earliest a neighbouring flop can change its output, and the minimum output delay makes the unit hold its outputs 20 ps past the edge for a neighbour that registers them without logic in between. Before CTS the placement repair buffers the reset net for slew but does not time it, because recovery and removal against an ideal clock mean little. `pnr_cts.tcl` removes the false path before CTS, so every timing step from CTS on includes these checks, and the summary counts the reset pins among the setup and hold endpoints.
+
+Every port delay is given with `-reference_pin` on the clock pin of the reference flop. In the assembled instance the neighbouring units hang on the same clock tree as the unit, so their flops launch and capture at about the insertion delay of the unit's own sinks, and OpenSTA adds the propagated arrival at the reference pin to the port delay from CTS on. Before CTS the arrival is that of the ideal clock, so nothing changes there. Port delays taken from the ideal edge after CTS would start every input path and end every output path early by the whole insertion delay. The run of `dlp_harq` on tree 44197bc stopped in CTS for this reason. Its 20 ps input delay arrived about 200 ps before the clock at the register files and at the flops, and the hold repair reached its buffer limit. A clock latency on the ports or on a virtual clock would not serve, because the flow's propagated clock replaces a latency given without `-source`, and a source latency delays the capturing flops by the same amount.
+
+A layout of `dlp_harq` on tree 444c2c6 was taken through CTS with the repair turned off (`SKIP_CTS_REPAIR_TIMING=1`) and timed at BC with placement parasitics, once with its own constraints and once with those of the reference flop:
+
+| Failing hold endpoints at BC before repair | Ports from the ideal edge | Ports from the reference flop |
+|---|---|---|
+| Input port to register-file write data or write enable | 1,070, worst -246.3 ps | 628, worst -43.2 ps |
+| Input port to a flop, at 568 data pins and 425 reset pins | 993, worst -201.2 ps | none |
+| Flop to a register-file input | 7, worst -21.2 ps | 7, worst -21.2 ps |
+
+The remaining failures are real. The register file needs 50 ps of hold, more than the 20 ps minimum input delay and the 20 ps uncertainty leave, and its clock pins arrive up to about 25 ps after the reference flop and after the read-pointer flop of the worst path. The hold repair at CTS buffers them.
 
 ### Summary
 
@@ -264,8 +277,9 @@ Every array that sits behind `dlp_ram_1r1w` or `dlp_ram_1rw` and holds more than
 
 | Wrapper | Macros | Ports |
 |---|---|---|
-| `dlp_ram_1r1w` | `fakeregfile_128x64`, `fakeregfile_64x64`, `fakeregfile_32x46` | one read and one write port, both clocks on `clk_i`, the write mask taken bit by bit from `wr_mask_i`, which is all ones when it is not connected |
-| `dlp_ram_1rw` | `fakeram7_256x256`, `fakeram7_64x256`, `fakeram7_128x64`, `fakeram7_256x32`, `fakeram7_2048x39` | one port, `ce_in` per depth tile. It is `dlp_ram_1r1w` with `SINGLE_PORT` set and one address on both ports, which selects these macros instead of the register files |
+| `dlp_ram_1r1w` | `fakeregfile_128x64`, `fakeregfile_64x64`, `fakeregfile_32x46` | one read and one write port, both clocks on `clk_i`, write mask all ones |
+| `dlp_ram_1r1w_mask` | the register files of `dlp_ram_1r1w` | as `dlp_ram_1r1w`, with the write mask taken bit by bit from `wr_mask_i` |
+| `dlp_ram_1rw` | `fakeram7_256x256`, `fakeram7_64x256`, `fakeram7_128x64`, `fakeram7_256x32`, `fakeram7_2048x39` | one port, `ce_in` per depth tile |
 
 The platform libraries carry timing only. The mapping assumes that a macro output holds while its read enable is low and that a read of the word written in the same cycle returns the old word, which is what the behavioural models in the wrappers do. Without `DLP_RAM_MACROS` (lint, elaboration and every test) the wrappers use their behavioural models.
 
