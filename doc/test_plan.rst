@@ -779,6 +779,7 @@ Mutants
     make mutants IDS=m05,m20                           # chosen rows
     make mutants IDS=m45 TEST=enc_abort,unit-dlp_enc   # chosen rows against the tests given
     python3 scripts/mutants.py draw --add 30           # add 30 rows
+    python3 scripts/mutants.py draw --at rtl/job/dlp_regs.sv:397   # one row on a named line
     python3 scripts/mutants.py prune                   # follow moved lines
 
 A chosen row runs against its named test. A row without one runs against its unit's bench, or against every top-level test in order when its unit has no bench, until one fails. ``make mutants`` then writes the killing test into the row, and removes a row whose fault does not build in its own copy.
@@ -807,6 +808,8 @@ Draw
      - ``<`` and ``<=`` or ``>`` and ``>=`` exchanged, or an index ``[i]`` made ``[i + 1]``
 
 Each drawn line takes the operator that applies to it and has been used least in the draw so far, in the order of the table. A fault that does not elaborate with slang in a copy of the tree is passed over for the next operator, and a line with no such fault for the next line. The draw of m45 to m74 passed over one line of ``dlp_top.sv``.
+
+``draw --at`` adds one row on each named line of the committed shipped build, for example on the new lines of a fix. The named lines are put in order by ``shuf`` with the same random source and each takes its operator by the same rule, but they are not held to the half of control lines. A named line that already has a row, or that has no fault that elaborates, stops the draw with no row added.
 
 m01 to m44 were drawn from ``rtl/core``, ``rtl/front``, ``rtl/job``, ``rtl/out`` and ``rtl/enc`` alone, with the operators of that time, and four of them left the table. m45 to m74 were drawn from the whole shipped build, which had 4,450 lines of logic at the time.
 
@@ -915,7 +918,7 @@ A row with a build of its own gets a copy of the selector tree with its plain fa
 Runs
 ~~~~
 
-The runner builds the top-level testbench and every unit bench that the table names in the selector copy, makes the vectors of the named top-level tests once and runs each named test there with no row selected. A row takes a worker as soon as its test has passed that run, so the unit-bench rows run while the top-level testbench is still being built. A row runs in a folder of its own that links to the copy's sources and whose bench binaries are wrappers adding ``+dlp_mutant=<n>``. A top-level row runs ``dv/tb/run_test.sh``, and a unit-bench row runs the bench's make target with its binaries marked old, so that make does not rebuild them. Only one build of the 384-lane top-level testbench runs at a time, because its Verilator run alone takes 1.1 GB. ``make mutants-ci`` writes its counts to ``build/checks/mutants.txt`` like the other stages.
+The runner builds the top-level testbench and every unit bench that the table names in the selector copy, makes the vectors of the named top-level tests once and runs each named test there with no row selected. A row runs once its test has passed that run. Rows with a build of their own start first, and then the rows whose test took longest with no row selected. A top-level row runs ``dv/tb/run_test.sh`` on a wrapper of the copy's binary that adds ``+dlp_mutant=<n>``. A unit-bench row runs the simulations of the bench's make target one after another, on the vectors of the run with no row selected, each with ``+dlp_mutant=<n>``. A run that has printed its row's number is ended at its first failure (a ``FAIL``, ``TB_ERROR`` or ``TEST FAILED`` line, ``%Error``, ``%Fatal`` or a failed assertion), which the finished run would have reported all the same, and the row counts as killed. A row whose test column reads ``equivalent: <reason>`` runs ``python3 formal/mutant_equiv.py <id>`` instead. It passes as proved equivalent when the script exits with 0 and fails otherwise, also when the script is missing. Such a row is not a waiver. Only one build of the 384-lane top-level testbench runs at a time, because its Verilator run alone takes 1.1 GB. ``make mutants-ci`` writes its counts to ``build/checks/mutants.txt`` like the other stages.
 
 .. list-table::
    :header-rows: 1

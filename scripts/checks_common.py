@@ -1,9 +1,12 @@
+import concurrent.futures
+import contextlib
 import os
 import pathlib
 import re
 import signal
 import subprocess
 import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 # make passes a BUILD given on its command line down in the environment
@@ -27,24 +30,90 @@ def free_memory_gb():
     return 0.0
 
 
-def run(command, log, env=None, timeout=TIMEOUT):
-    """True when the command exits with 0. A time-out ends its whole process group, so that no
-    simulation started by make outlives it."""
+PROCESSES = set()
+STOPPED = threading.Event()
+
+
+def call(command, log, cwd=ROOT, env=None, deadline=None, watch=None, stop_when=None):
+    """Exit status of the command, or None past the deadline. A time-out ends its whole process
+    group, so that no simulation started by make outlives it. With stop_when, the command is
+    ended as soon as the text of the watched log satisfies it."""
     log.parent.mkdir(parents=True, exist_ok=True)
     with open(log, "w") as handle:
+        if STOPPED.is_set():
+            return None
         try:
-            process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+            process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                        env=env, start_new_session=True)
         except OSError as error:
             handle.write(f"{error}\n")
-            return False
+            return 127
+        PROCESSES.add(process)
+        size = -1
         try:
-            return process.wait(timeout=timeout) == 0
-        except subprocess.TimeoutExpired:
+            while True:
+                left = (deadline or float("inf")) - time.monotonic()
+                if left <= 0:
+                    end(process)
+                    handle.write("\ntime-out at the limit of the stage or check\n")
+                    return None
+                with contextlib.suppress(subprocess.TimeoutExpired):
+                    return process.wait(timeout=min(left, 1) if stop_when else left)
+                if stop_when and watch.exists() and watch.stat().st_size != size:
+                    size = watch.stat().st_size
+                    if stop_when(watch.read_text(errors="replace")):
+                        end(process)
+                        handle.write("\nstopped at the first failure\n")
+                        return process.returncode
+        finally:
+            PROCESSES.discard(process)
+
+
+def end(process):
+    with contextlib.suppress(ProcessLookupError):
+        os.killpg(process.pid, signal.SIGKILL)
+    process.wait()
+
+
+def stop_all():
+    STOPPED.set()
+    for process in list(PROCESSES):
+        with contextlib.suppress(ProcessLookupError):
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            handle.write(f"\ntime-out after {timeout} s\n")
-            return False
+
+
+def run(command, log, env=None, timeout=TIMEOUT):
+    return call(command, log, ROOT, env, time.monotonic() + timeout) == 0
+
+
+def run_graph(jobs, tasks):
+    """Runs tasks given as {key: (needs, priority, function)}, each once its needs are done
+    and with their results as arguments, the highest priority first and jobs at a time. A
+    priority can be a function of the results so far. Returns {key: result}."""
+    results, running, waiting = {}, {}, dict(tasks)
+
+    def rank(key):
+        priority = waiting[key][1]
+        return priority(results) if callable(priority) else priority
+
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        try:
+            while waiting or running:
+                ready = [key for key, (needs, _, _) in waiting.items()
+                         if all(need in results for need in needs)]
+                if not ready and not running:
+                    raise RuntimeError(f"tasks wait for no task: {sorted(waiting)[:5]}")
+                for key in sorted(ready, key=rank, reverse=True)[:jobs - len(running)]:
+                    needs, _, function = waiting.pop(key)
+                    running[pool.submit(function, *(results[need] for need in needs))] = key
+                done, _ = concurrent.futures.wait(running,
+                                                  return_when=concurrent.futures.FIRST_COMPLETED)
+                for future in done:
+                    results[running.pop(future)] = future.result()
+        finally:
+            if waiting or running:
+                stop_all()
+    return results
 
 
 def bench_passed(command, log, env=None):

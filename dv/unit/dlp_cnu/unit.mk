@@ -10,8 +10,10 @@ $(CNU_BUILD)/obj/Vdlp_cnu_tb: $(CNU_SOURCES)
 	verilator --binary --timing --assert -j 4 -Wno-fatal --x-assign unique --x-initial unique \
 		--top-module dlp_cnu_tb -f rtl/core/dlp_cnu.f dv/unit/dlp_cnu/dlp_cnu_tb.sv -Mdir $(@D)
 
+$(CNU_BUILD)/seed$(CNU_SEED)/cycles.txt: dv/unit/dlp_cnu/gen_vectors.py $(wildcard dv/model/dlp_model/*.py)
+	python3 dv/unit/dlp_cnu/gen_vectors.py --out $(@D) --seed $(CNU_SEED)
+
 .PHONY: unit-dlp_cnu
-unit-dlp_cnu: $(CNU_BUILD)/obj/Vdlp_cnu_tb
-	python3 dv/unit/dlp_cnu/gen_vectors.py --out $(CNU_BUILD)/seed$(CNU_SEED) --seed $(CNU_SEED)
+unit-dlp_cnu: $(CNU_BUILD)/obj/Vdlp_cnu_tb $(CNU_BUILD)/seed$(CNU_SEED)/cycles.txt
 	$(CNU_BUILD)/obj/Vdlp_cnu_tb +verilator+rand+reset+2 +verilator+seed+$(CNU_SEED) \
 		+vectors=$(CNU_BUILD)/seed$(CNU_SEED)

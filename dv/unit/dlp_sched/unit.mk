@@ -18,13 +18,18 @@ $(SCHED_BUILD)/reduced/Vdlp_sched_tb: $(SCHED_SOURCES) rtl/core/dlp_core.f
 	mkdir -p $(@D)
 	verilator $(SCHED_VFLAGS) -GLANES=64 -GSLOTS=2 -GV2C_DEPTH=20 -Mdir $(@D)
 
+SCHED_VECTORS := dv/unit/dlp_sched/gen_vectors.py $(wildcard dv/model/dlp_model/*.py)
+
+$(SCHED_BUILD)/seed$(SCHED_SEED)/runs.txt: $(SCHED_VECTORS)
+	python3 dv/unit/dlp_sched/gen_vectors.py --out $(@D) --seed $(SCHED_SEED)
+
+$(SCHED_BUILD)/reduced_seed$(SCHED_SEED)/runs.txt: $(SCHED_VECTORS)
+	python3 dv/unit/dlp_sched/gen_vectors.py --out $(@D) --seed $(SCHED_SEED) --lanes 64
+
 .PHONY: unit-dlp_sched efficiency-dlp_sched
-unit-dlp_sched: $(SCHED_BUILD)/obj/Vdlp_sched_tb $(SCHED_BUILD)/reduced/Vdlp_sched_tb
-	python3 dv/unit/dlp_sched/gen_vectors.py --out $(SCHED_BUILD)/seed$(SCHED_SEED) \
-		--seed $(SCHED_SEED)
+unit-dlp_sched: $(SCHED_BUILD)/obj/Vdlp_sched_tb $(SCHED_BUILD)/reduced/Vdlp_sched_tb \
+		$(SCHED_BUILD)/seed$(SCHED_SEED)/runs.txt $(SCHED_BUILD)/reduced_seed$(SCHED_SEED)/runs.txt
 	$(SCHED_BUILD)/obj/Vdlp_sched_tb $(SCHED_RUN) +vectors=$(SCHED_BUILD)/seed$(SCHED_SEED)
-	python3 dv/unit/dlp_sched/gen_vectors.py --out $(SCHED_BUILD)/reduced_seed$(SCHED_SEED) \
-		--seed $(SCHED_SEED) --lanes 64
 	$(SCHED_BUILD)/reduced/Vdlp_sched_tb $(SCHED_RUN) \
 		+vectors=$(SCHED_BUILD)/reduced_seed$(SCHED_SEED)
 
