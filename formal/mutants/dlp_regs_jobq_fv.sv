@@ -23,62 +23,62 @@ module dlp_regs_jobq_fv
     output logic                  irq_err_o,
 
     // every port of dlp_jobq but those of dlp_regs
-    output logic         [1:0] jobq_rrec_task_valid_o,
-    input  logic         [1:0] jobq_rrec_task_ready_i,
-    output dlp_cb_task_t [1:0] jobq_rrec_task_o,
-    input  logic         [1:0] out_jobq_cb_done_valid_i,
-    output logic         [1:0] out_jobq_cb_done_ready_o,
-    input  dlp_cb_done_t [1:0] out_jobq_cb_done_i,
-    output logic          [1:0] jobq_enc_job_valid_o,
-    input  logic          [1:0] enc_jobq_job_ready_i,
-    output dlp_enc_job_t  [1:0] jobq_enc_job_o,
-    output logic          [1:0] jobq_enc_abort_o,
-    input  logic          [1:0] enc_jobq_done_valid_i,
-    output logic          [1:0] jobq_enc_done_ready_o,
-    input  dlp_enc_done_t [1:0] enc_jobq_done_i,
-    output logic jobq_axi_enc_lo_busy_o,
-    output logic jobq_axi_rd_cmd_valid_o,
-    input  logic axi_jobq_rd_cmd_ready_i,
-    output dlp_rd_cmd_t jobq_axi_rd_cmd_o,
-    output logic jobq_axi_desc_hi_o,
-    input  logic axi_jobq_rd_beat_valid_i,
-    output logic jobq_axi_rd_beat_ready_o,
-    input  dlp_rd_beat_t axi_jobq_rd_beat_i,
-    output logic jobq_axi_wr_cmd_valid_o,
-    input  logic axi_jobq_wr_cmd_ready_i,
-    output dlp_wr_cmd_t jobq_axi_wr_cmd_o,
-    output logic jobq_axi_rec_hi_o,
-    output logic jobq_axi_wr_beat_valid_o,
-    input  logic axi_jobq_wr_beat_ready_i,
-    output dlp_wr_beat_t jobq_axi_wr_beat_o,
-    input  logic axi_jobq_wr_resp_valid_i,
-    input  logic axi_jobq_wr_resp_err_i,
-    input  logic [            1:0][1:0] axi_jobq_wr_idle_i,
-    input  logic axi_jobq_rd_err_valid_i,
-    input  logic [RD_CLIENT_W-1:0] axi_jobq_rd_err_client_i,
-    input  logic [ AXI_ADDR_W-1:0] axi_jobq_rd_err_addr_i,
-    input  logic axi_jobq_wr_err_valid_i,
-    input  logic [WR_CLIENT_W-1:0] axi_jobq_wr_err_client_i,
-    input  logic axi_jobq_wr_err_seq_i,
-    input  logic [ AXI_ADDR_W-1:0] axi_jobq_wr_err_addr_i
+    output logic          [            1:0]      jobq_rrec_task_valid_o,
+    input  logic          [            1:0]      jobq_rrec_task_ready_i,
+    output dlp_cb_task_t  [            1:0]      jobq_rrec_task_o,
+    input  logic          [            1:0]      out_jobq_cb_done_valid_i,
+    output logic          [            1:0]      out_jobq_cb_done_ready_o,
+    input  dlp_cb_done_t  [            1:0]      out_jobq_cb_done_i,
+    output logic          [            1:0]      jobq_enc_job_valid_o,
+    input  logic          [            1:0]      enc_jobq_job_ready_i,
+    output dlp_enc_job_t  [            1:0]      jobq_enc_job_o,
+    output logic          [            1:0]      jobq_enc_abort_o,
+    input  logic          [            1:0]      enc_jobq_done_valid_i,
+    output logic          [            1:0]      jobq_enc_done_ready_o,
+    input  dlp_enc_done_t [            1:0]      enc_jobq_done_i,
+    output logic                                 jobq_axi_enc_lo_busy_o,
+    output logic                                 jobq_axi_rd_cmd_valid_o,
+    input  logic                                 axi_jobq_rd_cmd_ready_i,
+    output dlp_rd_cmd_t                          jobq_axi_rd_cmd_o,
+    output logic                                 jobq_axi_desc_hi_o,
+    input  logic                                 axi_jobq_rd_beat_valid_i,
+    output logic                                 jobq_axi_rd_beat_ready_o,
+    input  dlp_rd_beat_t                         axi_jobq_rd_beat_i,
+    output logic                                 jobq_axi_wr_cmd_valid_o,
+    input  logic                                 axi_jobq_wr_cmd_ready_i,
+    output dlp_wr_cmd_t                          jobq_axi_wr_cmd_o,
+    output logic                                 jobq_axi_rec_hi_o,
+    output logic                                 jobq_axi_wr_beat_valid_o,
+    input  logic                                 axi_jobq_wr_beat_ready_i,
+    output dlp_wr_beat_t                         jobq_axi_wr_beat_o,
+    input  logic                                 axi_jobq_wr_resp_valid_i,
+    input  logic                                 axi_jobq_wr_resp_err_i,
+    input  logic          [            1:0][1:0] axi_jobq_wr_idle_i,
+    input  logic                                 axi_jobq_rd_err_valid_i,
+    input  logic          [RD_CLIENT_W-1:0]      axi_jobq_rd_err_client_i,
+    input  logic          [ AXI_ADDR_W-1:0]      axi_jobq_rd_err_addr_i,
+    input  logic                                 axi_jobq_wr_err_valid_i,
+    input  logic          [WR_CLIENT_W-1:0]      axi_jobq_wr_err_client_i,
+    input  logic                                 axi_jobq_wr_err_seq_i,
+    input  logic          [ AXI_ADDR_W-1:0]      axi_jobq_wr_err_addr_i
 );
 
   logic           [           1:0][AXI_ADDR_W-1:0] regs_jobq_ring_base;
   logic           [           1:0][RING_IDX_W-1:0] regs_jobq_ring_size;
-  logic           [           1:0] regs_jobq_ring_clear;
-  logic           [           1:0] regs_jobq_db_valid;
-  logic           [RING_IDX_W-1:0] regs_jobq_db_count;
-  logic           [           1:0] regs_jobq_abort_valid;
-  logic           [     TAG_W-1:0] regs_jobq_abort_tag;
+  logic           [           1:0]                 regs_jobq_ring_clear;
+  logic           [           1:0]                 regs_jobq_db_valid;
+  logic           [RING_IDX_W-1:0]                 regs_jobq_db_count;
+  logic           [           1:0]                 regs_jobq_abort_valid;
+  logic           [     TAG_W-1:0]                 regs_jobq_abort_tag;
   logic           [           1:0][  OFFSET_W-1:0] regs_jobq_oms_offset;
-  logic           [ LATENCY_W-1:0] regs_jobq_mem_latency;
+  logic           [ LATENCY_W-1:0]                 regs_jobq_mem_latency;
   logic           [           1:0][RING_IDX_W-1:0] jobq_regs_fetch_idx;
   logic           [           1:0][RING_IDX_W-1:0] jobq_regs_done_idx;
-  logic           [           1:0] jobq_regs_done_adv;
-  logic           [           1:0] jobq_regs_running;
-  logic jobq_regs_err_valid;
-  dlp_err_entry_t jobq_regs_err;
-  logic jobq_regs_err_lost;
+  logic           [           1:0]                 jobq_regs_done_adv;
+  logic           [           1:0]                 jobq_regs_running;
+  logic                                            jobq_regs_err_valid;
+  dlp_err_entry_t                                  jobq_regs_err;
+  logic                                            jobq_regs_err_lost;
 
   dlp_regs u_regs (
       .clk_i(clk_i),
