@@ -9,7 +9,8 @@ SCHED_VFLAGS := --binary --timing --assert -j 3 -Wno-fatal --x-assign unique --x
 	--top-module dlp_sched_tb -f rtl/core/dlp_core.f dv/unit/dlp_sched/dlp_sched_tb.sv
 SCHED_RUN := +verilator+rand+reset+2 +verilator+seed+$(SCHED_SEED)
 
-# the product build, and a small one whose V2C buffer and layer slots run full
+# the product build, and a small one whose V2C buffer and layer slots run full; the small one
+# runs first because it takes seconds and stops most mutant rows that the product run stops
 $(SCHED_BUILD)/obj/Vdlp_sched_tb: $(SCHED_SOURCES) rtl/core/dlp_core.f
 	mkdir -p $(@D)
 	verilator $(SCHED_VFLAGS) -Mdir $(@D)
@@ -29,9 +30,9 @@ $(SCHED_BUILD)/reduced_seed$(SCHED_SEED)/runs.txt: $(SCHED_VECTORS)
 .PHONY: unit-dlp_sched efficiency-dlp_sched
 unit-dlp_sched: $(SCHED_BUILD)/obj/Vdlp_sched_tb $(SCHED_BUILD)/reduced/Vdlp_sched_tb \
 		$(SCHED_BUILD)/seed$(SCHED_SEED)/runs.txt $(SCHED_BUILD)/reduced_seed$(SCHED_SEED)/runs.txt
-	$(SCHED_BUILD)/obj/Vdlp_sched_tb $(SCHED_RUN) +vectors=$(SCHED_BUILD)/seed$(SCHED_SEED)
 	$(SCHED_BUILD)/reduced/Vdlp_sched_tb $(SCHED_RUN) \
 		+vectors=$(SCHED_BUILD)/reduced_seed$(SCHED_SEED)
+	$(SCHED_BUILD)/obj/Vdlp_sched_tb $(SCHED_RUN) +vectors=$(SCHED_BUILD)/seed$(SCHED_SEED)
 
 # every lifting size of both base graphs
 efficiency-dlp_sched: $(SCHED_BUILD)/obj/Vdlp_sched_tb
