@@ -18,6 +18,8 @@ module dlp_apb_bfm
 
   longint unsigned transfers = 0;
   longint unsigned wait_states = 0;
+  bit              back_to_back = 1'b0;
+  bit              closing = 1'b0;
 
   initial begin
     paddr_o = '0;
@@ -30,9 +32,11 @@ module dlp_apb_bfm
   end
 
   // drives on the falling edge and samples on the rising edge, one idle cycle between transfers
+  // unless back_to_back is set
   task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                               input logic [3:0] strb, output logic [31:0] rdata, output bit err);
     int unsigned waited;
+    closing = 1'b0;
     @(negedge clk_i);
     paddr_o = addr;
     pwrite_o = write;
@@ -59,9 +63,24 @@ module dlp_apb_bfm
     transfers++;
     rdata = prdata_i;
     err   = pslverr_i;
-    @(negedge clk_i);
-    psel_o = 1'b0;
-    penable_o = 1'b0;
+    if (back_to_back) begin
+      // a transfer called before the next falling edge clears closing and keeps PSEL high
+      closing = 1'b1;
+      fork
+        begin
+          @(negedge clk_i);
+          if (closing) begin
+            psel_o = 1'b0;
+            penable_o = 1'b0;
+            closing = 1'b0;
+          end
+        end
+      join_none
+    end else begin
+      @(negedge clk_i);
+      psel_o = 1'b0;
+      penable_o = 1'b0;
+    end
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, output bit err);

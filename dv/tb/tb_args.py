@@ -37,7 +37,12 @@ KNOBS = {
     "fe_rate": "FE_RATE",
     "rate_gap": "RATE_GAP",
     "rate_min_beats": "RATE_MIN_BEATS",
+    "apb_back_to_back": "APB_BACK_TO_BACK",
 }
+
+
+# error ranges per channel that the runner reads
+SLVERR_RANGES = 64
 
 
 def number(value):
@@ -80,6 +85,8 @@ def plusargs(scenario, folder):
         channel = entry["channel"]
         if channel not in counts:
             raise SystemExit(f"slverr channel must be read or write, not {channel}")
+        if counts[channel] == SLVERR_RANGES:
+            raise SystemExit(f"at most {SLVERR_RANGES} error ranges per channel")
         name = "SLVERR_RD" if channel == "read" else "SLVERR_WR"
         args.append(f"+{name}{counts[channel]}={number(entry['start']):08x}:{number(entry['end']):08x}")
         counts[channel] += 1

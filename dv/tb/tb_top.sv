@@ -3,7 +3,7 @@ module tb_top;
 
   localparam int unsigned POLL_INTERVAL = 64;
   localparam int unsigned DRAIN_QUIET = 256;
-  localparam int unsigned MAX_SLVERR_RANGES = 8;
+  localparam int unsigned MAX_SLVERR_RANGES = 64;
   localparam int unsigned MAX_AR_STALLS = 32;
 
   logic         clk_i = 1'b0;
@@ -414,6 +414,7 @@ module tb_top;
     reset_at = 64'(plus_int("RESET_AT", 0));
     reset_hold = plus_int("RESET_HOLD", 4);
     trace_apb = plus_int("TRACE_APB", 0) != 0;
+    u_apb.back_to_back = plus_int("APB_BACK_TO_BACK", 0) != 0;
     reset_pending = reset_at != 0;
     for (int i = 0; i < MAX_SLVERR_RANGES; i++) begin
       if ($value$plusargs($sformatf("SLVERR_RD%0d=%%s", i), range)) begin
