@@ -4,7 +4,8 @@
 usage: expand_case.py <case.json> <seed> <out dir>
 
 A case with a "random" object gets its jobs, and optionally its memory-model knobs, drawn
-from the seed, so one case file gives a different regression job mix per seed. A case with
+from the seed, so one case file gives a different regression job mix per seed, and one with an
+"abort_random" object gets episodes of jobs and aborts with reused tags. A case with
 a "sweep" object gets one job per lifting size and base graph, or the seed's share of them.
 A decode with "llr_from" also gets a line in loopback.txt, from which the testbench writes
 its LLRs out of the encoder's output.
@@ -23,6 +24,8 @@ from dlp_model.vectors import job_descriptor, number
 # transport blocks of several code blocks that split evenly (38.212 5.2.2)
 MULTI_CB = {1: [9000, 25176, 16848], 2: [8976, 4584]}
 QM = [1, 2, 4, 6, 8]
+# AR stall windows that the runner reads
+AR_STALLS = 32
 
 
 def draw_tbs(rng, bg):
@@ -218,6 +221,81 @@ def add_encodes(case, spec, seed, latency):
                                               "end": f"0x{start + 64:08X}"})
 
 
+def abort_episode_job(rng, index, ring, tag, at):
+    """A short decode or encode, so that an episode of several jobs ends within a few thousand cycles."""
+    bg = rng.choice([1, 2])
+    z = rng.choice([16, 24, 32]) if bg == 1 else rng.choice([16, 32, 48])
+    kp = (22 if bg == 1 else 10) * z * 3 // 4 // 8 * 8
+    tbs = kp - crc.tb_crc_length(kp - 16)
+    qm = rng.choice([2, 4, 6])
+    job = {"ring": ring, "tag": tag, "bg": bg, "z": z, "tbs": tbs, "qm": qm, "rv": rng.randint(0, 3),
+           "e": qm * (kp * 3 // 2 // qm), "ncb": "full", "doorbell_at": at}
+    if rng.random() < 0.3:
+        job.update({"op": "enc", "src": f"0x{0xC0000000 + index * 0x4000 + rng.randint(0, 63):08X}",
+                    "out": f"0x{0xD0000000 + index * 0x4000 + rng.randint(0, 63):08X}", "budget": 20000})
+    else:
+        job.update(addresses(index))
+        job.update({"max_it": rng.randint(1, 4), "snr_db": round(rng.uniform(0.0, 3.0), 1), "harq_combine": 0,
+                    "harq_write": int(rng.random() < 0.5), "budget": 60000})
+    return job
+
+
+def expand_aborts(case, seed):
+    """Episodes of jobs and aborts on one or both rings, each drained before the next.
+
+    Tags come from a pool of four, so aborts meet earlier and later jobs with their tag. Some descriptor
+    fetches fail, aborts come in bursts of up to six consecutive writes so that the table of four fills,
+    and ARREADY is sometimes held low over the doorbells so that descriptors arrive together.
+    """
+    spec = case.pop("abort_random")
+    rng = random.Random(f"{case.get('name', '')}:{seed}")
+    slots = {ring: number(case["rings"][ring]["base"]) for ring in ("hi", "lo")}
+    count = {"hi": 0, "lo": 0}
+    jobs, aborts, commands, stalls, slverr = [], [], [], [], []
+    at = 1000
+    for _ in range(rng.randint(*spec.get("episodes", [8, 12]))):
+        rings = rng.choice([["lo"], ["hi"], ["hi", "lo"]])
+        for ring in rings:
+            doorbells = [at, at + rng.choice([1, 2, rng.randint(3, 120)])]
+            failed = False
+            for _ in range(rng.randint(1, 4)):
+                job = abort_episode_job(rng, len(jobs), ring, rng.randint(1, 4), rng.choice(doorbells))
+                slot = slots[ring] + 64 * count[ring]
+                count[ring] += 1
+                if not failed and rng.random() < spec.get("fetch_error", 0.25):
+                    slverr.append({"channel": "read", "start": f"0x{slot:08X}", "end": f"0x{slot + 64:08X}"})
+                    failed = True
+                jobs.append(job)
+
+            # the log holds 16 entries, so an episode drops at most 12 aborts over both rings
+            left = 12 // len(rings) - int(failed)
+            while left > 0:
+                start = rng.choice(doorbells + [at + rng.randint(0, 400)])
+                burst = min(rng.choice([1, 1, 2, 4, 5, 6]), left)
+                left -= burst + rng.randint(0, 3)
+                for _ in range(burst):
+                    tag = rng.randint(1, 4) if rng.random() < 0.7 else rng.randint(0x80, 0xFF)
+                    aborts.append({"ring": ring, "tag": tag, "at": start})
+        if rng.random() < 0.5 and len(stalls) < AR_STALLS:
+            stalls.append([at - 10, at + rng.randint(5, 80)])
+        at += spec.get("episode_span", 3000)
+        commands.append({"at": at - 200, "cmds": [f"WAITDONE {ring} {count[ring]}" for ring in rings] + ["ERRLOG"]})
+
+    # every abort of an episode is written after the doorbells it may reach, so a job rung later with the
+    # tag must complete with aborted clear
+    jobs.sort(key=lambda j: j["doorbell_at"])
+    case["jobs"] = [job for job in jobs if job["ring"] == "hi"] + [job for job in jobs if job["ring"] == "lo"]
+    case["aborts"] = sorted(aborts, key=lambda abort: abort["at"])
+    case["apb_at"] = commands
+    case["slverr"] = slverr
+    short = rng.random() < 0.5
+    low = rng.randint(1, 8) if short else rng.randint(40, 120)
+    case["tb"] = {"lat_min": low, "lat_max": low + rng.randint(0, 8) if short else rng.randint(low, 192),
+                  "reorder": rng.randint(0, 1), "apb_back_to_back": rng.randint(0, 1), "ar_stalls": stalls}
+    case["apb_prologue"] = [f"NOTE memory latency {case['tb']['lat_min']} to {case['tb']['lat_max']} cycles"]
+    return case
+
+
 def sweep_tbs(bg, z, fraction):
     """Largest single-block transport block with K' at most fraction K, or None."""
     k = z * (22 if bg == 1 else 10)
@@ -297,6 +375,8 @@ def main():
     case = json.loads(source.read_text())
     if "random" in case:
         case = expand(case, seed)
+    if "abort_random" in case:
+        case = expand_aborts(case, seed)
     if "sweep" in case:
         case = expand_sweep(case, seed)
     out.mkdir(parents=True, exist_ok=True)

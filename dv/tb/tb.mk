@@ -77,7 +77,9 @@ TOP_TESTS := \
 	harq_sat4_bg1 \
 	enc_rate_cross \
 	preempt_last_layer \
-	enc_copy_wait
+	enc_copy_wait \
+	abort_past_p \
+	random_abort
 
 TB_TESTS += $(TOP_TESTS)
 

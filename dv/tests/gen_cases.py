@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Write the scenarios of ring_wrap, err_log_burst, out_backpressure, enc_offer_wait, abort_at_record,
-ar_backpressure, enc_rate_cross, preempt_last_layer and enc_copy_wait.
+ar_backpressure, enc_rate_cross, preempt_last_layer, enc_copy_wait and abort_past_p.
 
 usage: gen_cases.py [case ...]    (all of them when none is named)
 
@@ -34,6 +34,13 @@ LAST_LAYER_SWEEP = 12
 # after its doorbell; the normal-ring copy is in its wait phase 7 cycles after its start
 COPY_START = 2399
 HI_COPY_DELAY = 478
+
+# abort_past_p: memory answers in exactly four cycles, rounds start 3,000 cycles apart, and ERR_STATUS is
+# read on back-to-back transfers after each burst of abort writes
+PAST_P_LATENCY = 4
+PAST_P_START = 1000
+PAST_P_SPACING = 3000
+PAST_P_READS = 12
 
 
 def address(value):
@@ -440,10 +447,79 @@ def enc_copy_wait():
         "tb": {"lat_min": 100, "lat_max": 100, "reorder": 0}, "jobs": hi + lo, "aborts": []}, ("jobs",))
 
 
+def abort_past_p():
+    """Held aborts whose last descriptor below P fails its fetch, with a job of the same tag rung past P.
+
+    ARREADY stays low over the doorbells and the first abort writes, so the aborts are held until the failed
+    descriptor arrives. A burst of abort writes on back-to-back transfers then meets that arrival and the
+    fetch of the descriptor past P, starting a few cycles earlier or later in each round.
+    """
+    jobs, aborts, commands, stalls, slverr = [], [], [], [], []
+    count = {"hi": 0, "lo": 0}
+    spare = [0x80]
+
+    def job(ring, tag, at):
+        index = len(jobs)
+        slot = int(RINGS[ring]["base"], 16) + 64 * count[ring]
+        count[ring] += 1
+        jobs.append({"ring": ring, "tag": tag, "bg": 2, "z": 16, "tbs": 96, "e": 480, "rv": 0, "qm": 2,
+                     "ncb": "full", "max_it": 2, "budget": 60000, "harq_combine": 0, "harq_write": 0,
+                     "llr": address(0xA0000000 + index * 0x1000), "out": address(0xB0000000 + index * 0x100),
+                     "status": address(0xB1000000 + index * 0x40), "snr_db": 2.0, "doorbell_at": at})
+        return slot
+
+    def spare_tag():
+        spare[0] = 0x80 + (spare[0] - 0x7F) % 0x80
+        return spare[0]
+
+    def round_(number, ring, held, position, burst, offset, claim=False):
+        at = PAST_P_START + number * PAST_P_SPACING
+        tag = 1 + number
+        if claim:
+            job(ring, tag, at)
+        slot = job(ring, 0x7F, at)
+        slverr.append({"channel": "read", "start": address(slot), "end": address(slot + 64)})
+        tags = [spare_tag() for _ in range(held)]
+        tags[position] = tag
+        for k, abort_tag in enumerate(tags):
+            expect = "queued" if claim and k == position else "dropped"
+            aborts.append({"ring": ring, "tag": abort_tag, "at": at, "expect": expect})
+        if claim:
+            aborts.append({"ring": ring, "tag": tag, "at": at + 1, "expect": "dropped"})
+        job(ring, tag, at + 2)
+
+        # ARREADY rises once the doorbells and the held aborts are written, a transfer taking up to four cycles
+        release = at + 4 * (held + 3 + int(claim))
+        stalls.append([at - 20, release])
+        for _ in range(burst):
+            aborts.append({"ring": ring, "tag": spare_tag(), "at": release + offset, "expect": "dropped"})
+        commands.append({"at": release + offset, "cmds": ["R 048 00000000 00000000"] * PAST_P_READS})
+        commands.append({"at": at + PAST_P_SPACING - 400, "cmds": [f"WAITDONE {ring} {count[ring]}", "ERRLOG"]})
+
+    number = 0
+    for ring, rounds in (("lo", 22), ("hi", 6)):
+        for k in range(rounds):
+            held = 1 + k % 4
+            round_(number, ring, held, (k // 4) % held, 4 + k % 3, k % 9 - 1)
+            number += 1
+        for held in (2, 4):
+            round_(number, ring, held, held - 1, 5, number % 9 - 1, claim=True)
+            number += 1
+
+    jobs = [job for job in jobs if job["ring"] == "hi"] + [job for job in jobs if job["ring"] == "lo"]
+    rings = {"hi": {"base": "0x80000000", "size": 128}, "lo": {"base": "0x80010000", "size": 128}}
+    write("abort_past_p", {
+        "mem_latency": 200, "oms_offset": [2, 2], "rings": rings,
+        "tb": {"lat_min": PAST_P_LATENCY, "lat_max": PAST_P_LATENCY, "reorder": 0, "apb_back_to_back": 1,
+               "ar_stalls": stalls},
+        "slverr": slverr, "jobs": jobs, "aborts": sorted(aborts, key=lambda abort: abort["at"]),
+        "apb_at": commands}, ("jobs", "aborts", "apb_at", "slverr"))
+
+
 WRITERS = {"ring_wrap": ring_wrap, "err_log_burst": err_log_burst, "out_backpressure": out_backpressure,
            "enc_offer_wait": enc_offer_wait, "abort_at_record": abort_at_record, "ar_backpressure": ar_backpressure,
            "enc_rate_cross": enc_rate_cross, "preempt_last_layer": preempt_last_layer,
-           "enc_copy_wait": enc_copy_wait}
+           "enc_copy_wait": enc_copy_wait, "abort_past_p": abort_past_p}
 
 if __name__ == "__main__":
     for name in sys.argv[1:] or list(WRITERS):
