@@ -99,6 +99,7 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | Logic of `dlp_llrmem` beside its register files | none in the requirements | 101,905 cells, of which 20,646 flip-flops, against 307,472 before the cuts, and 820 register files (420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46`) instead of 1,060. Standard cells take 17,504 um2 and register files 158,240 um2, against 37,541 um2 and 202,271 um2 | `make synth-unit UNIT=dlp_llrmem` with its function modules kept (see `syn/README.md`), at tree c4a447b against tree d921f84 |
 | Layout of `dlp_regs`, timed after routing with extracted parasitics | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +570.6 ps, hold at BC +17.1 ps, no failing endpoint among 1,418, no DRC or antenna violation. 7,993 cells, 44.5 % of a 2,325 um2 core on a 2,753 um2 die | `make pnr UNIT=dlp_regs`, its flow started by hand on tree 44a88a5 (1 h 38 min, 3.5 GiB peak) |
 | Layout of `dlp_cnu_lane`, timed after routing with extracted parasitics | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +252.1 ps, hold at BC +0.2 ps, no failing endpoint among 120, no DRC or antenna violation. 1,130 cells, 49.8 % of a 264 um2 core on a 416 um2 die | `make pnr UNIT=dlp_cnu_lane` on tree 897beba (24 min, 1.6 GiB peak) |
+| Layout of `dlp_cnu_lane`, port delays from the clock arrival at a flop of the unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +251.9 ps, hold at BC +15.4 ps, no failing endpoint among 120, no DRC or antenna violation. 1,053 cells, 47.7 % of a 264 um2 core on a 416 um2 die | `make pnr UNIT=dlp_cnu_lane` on tree e4a0c40 (34 min, 1.4 GiB peak) |
 | Routed `dlp_regs` netlist in Icarus, flops starting unknown | every control output known after reset | every output known on each of the 16 cycles after reset | `make pnr-reset` on the netlist of that layout |
 
 Offset 2 has the smallest gap to sum-product of the offsets 1, 2 and 3 for both base graphs. Frames are drawn per grid position, so the sum-product points at the head of every grid of a code decode the same frames in all its runs and give the same crossing.
