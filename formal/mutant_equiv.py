@@ -15,20 +15,15 @@ sys.path.insert(0, str(ROOT / "scripts"))
 from mutants import apply, read_table  # noqa: E402
 
 ROWS = ROOT / "formal" / "mutants"
-TOOLS = ["yosys", "sby", "yosys-smtbmc", "yices-smt2"]
-ENGINE = "smtbmc yices"
+TOOLS = ["yosys", "sby", "yosys-smtbmc", "yices-smt2", "bitwuzla"]
 DEPTH = 2
 LIMIT = 1800
 
 # rows whose module is not equivalent alone are compared in the parent that drives it, or in
 # a harness of formal/mutants that joins the module to the only reader of an output
 SCOPE = {
-    "m45": "dlp_enc_intake",
-    "m64": "dlp_enc_intake",
-    "m65": "dlp_enc_intake",
     "m70": "dlp_regs_jobq_fv",
     "m73": "dlp_rrec",
-    "m74": "dlp_rrec_acc",
 }
 
 # flops of the mutated copy that may differ from their twins, by path below the module
@@ -40,6 +35,9 @@ LOOSE = {
     "m73": [r"g_prio\[\d\]\.u_fetch\.block_beat_q"],
     "m74": [r"s2_q", r"s3_q"],
 }
+
+# Yices had not closed the induction of m74 after 17 minutes, and Bitwuzla closes it in 3 to 7
+ENGINE = {"m74": "smtbmc bitwuzla"}
 
 
 def run(command, log, cwd, deadline):
@@ -299,7 +297,7 @@ def join_const(high, low):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("id")
-    parser.add_argument("--engine", default=ENGINE, help="sby engine line")
+    parser.add_argument("--engine", help="sby engine line in place of the row's own")
     parser.add_argument("--depth", type=int, default=DEPTH, help="k-induction depth")
     parser.add_argument("--limit", type=int, default=LIMIT, help="time limit in seconds")
     args = parser.parse_args()
@@ -316,6 +314,7 @@ def main():
     work.mkdir(parents=True)
     start = time.monotonic()
     deadline = start + args.limit
+    engine = args.engine or ENGINE.get(row["id"], "smtbmc yices")
 
     files = prepare(row, work)
     top = SCOPE.get(row["id"]) or module_of(ROOT / row["file"])
@@ -336,7 +335,7 @@ def main():
     # sby stops its own engines at its time-out, which the wait below only backs up
     remaining = max(1, int(deadline - time.monotonic()))
     options = ["mode prove", f"depth {args.depth}", f"timeout {remaining}"]
-    sby = "\n".join(["[options]", *options, "", "[engines]", args.engine, "", "[script]",
+    sby = "\n".join(["[options]", *options, "", "[engines]", engine, "", "[script]",
                      "read_rtlil miter.il", "prep -top dlp_mutant_miter", "opt -full", "",
                      "[files]", str(work / "miter.il"), ""])
     (work / "equiv.sby").write_text(sby)
@@ -347,7 +346,7 @@ def main():
     if status is None:
         result = "TIMEOUT"
     elapsed = time.monotonic() - start
-    print(f"mutant_equiv: {row['id']} {top} {args.engine} depth {args.depth} {result} "
+    print(f"mutant_equiv: {row['id']} {top} {engine} depth {args.depth} {result} "
           f"{elapsed:.0f} s")
     if result != "PASS":
         print(f"mutant_equiv:   see {work / 'sby.log'}")
