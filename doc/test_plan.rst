@@ -941,6 +941,63 @@ The runner builds the top-level testbench and every unit bench that the table na
 
 On the shared machine of eight cores, with a load average between 24 and 45 from other work, ``MUTANT_JOBS=3 MUTANT_BUILD_JOBS=2 MUTANT_COMPILE_JOBS=3 make mutants-ci`` took 25.8 minutes and 33 CPU-minutes for the table of 70 rows, of which 59 had a named test then. Its largest process took 1.2 GB. The build of the top-level testbench took 13 minutes of it. The unit benches were built one after another beside it, and ``unit-dlp_sched``, the slowest, had passed with no row selected 21 minutes after the start. A row then took up to 21 seconds with a top-level test and up to three minutes with ``unit-dlp_sched``, whose make target builds and runs two benches. The stage has not been timed in CI beside the other stages, so whether it fits the 15 minutes of CI on eight free cores is not known. A second run on the same machine, with the rows of m49, m52, m55 and m57 settled, reached the default stage limit of 1,800 seconds when 14 rows had been killed, and 46 rows did not run to their end, because rows that waited for the run of ``unit-dlp_sched`` with no row selected held their workers. A row now takes a worker only when its test has passed that run. The stage has not been run to its end since that change.
 
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+    python3 formal/mutant_equiv.py m49                 # one row, in build/mutant_equiv/m49
+    BUILD=build/x python3 formal/mutant_equiv.py m49   # the same in build/x/mutant_equiv/m49
+
+``formal/mutant_equiv.py`` copies the shipped build twice, applies the row to the second copy as ``scripts/mutants.py`` does, and renames every module of that copy with the suffix ``_mutant``. A miter feeds both copies the same free inputs, asserts the reset in the first cycle only and asserts that every output is equal in every cycle. SymbiYosys proves the miter by k-induction of depth 2, with Yices or, for m74, Bitwuzla. The script exits with 0 only when the proof passes. A missing tool, an elaboration error, a counterexample, an induction that does not close and the time limit of 1,800 seconds all give a non-zero exit.
+
+Every flop of the mutated copy is asserted to equal its twin in the original, except the loose flops that the script lists for the row. The rest of the mutated copy reads the twin in place of each asserted flop, so that the logic both copies share merges and the solver is left with the cone of the fault. This is sound because in the first cycle in which a flop differs from its twin, its assertion fails before any logic has read the substitute. ``formal/mutants/<id>.sv`` is included in the miter. It gives the conditions under which each loose flop equals its twin, and the row's assumptions. Flops without reset start from the same value in both copies. Each memory of the mutated copy is read from its twin's contents, and its writes are asserted to be the twin's, where a write outside the memory counts as none. Undefined values, such as a read past the end of an array, are taken as zero in both copies.
+
+A row whose module is not equivalent on its own is proved in a larger scope. m73 is proved in ``dlp_rrec``, whose context logic gives the run start that clears ``block_beat_q``. The abort tag of m70 is an output of ``dlp_regs`` that only ``dlp_jobq`` reads, so m70 is proved in ``formal/mutants/dlp_regs_jobq_fv.sv``, which connects the two modules as ``dlp_top`` does and leaves the other ports of ``dlp_jobq`` free. m74 is proved in ``dlp_rrec_acc`` with two assumptions on its inputs. ``dlp_rrec`` takes the buffer size and the HARQ read data from its own inputs, so it would need the same assumptions.
+
+The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the shared eight-core machine at a load average of about 22.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Scope
+     - Loose flops and the condition under which they equal their twins
+     - Assumptions
+     - Result
+   * - m49
+     - ``dlp_enc_wr``
+     - ``held_final_q``, while ``held_valid_q`` is set
+     - none
+     - proved, Yices, 70 s
+   * - m57
+     - ``dlp_enc_cwbuf``
+     - ``copy_rd_buffer_q`` and ``copy_rd_col_q``, while ``copy_rd_q`` is set
+     - none
+     - proved, Yices, 124 s
+   * - m61
+     - ``dlp_sched``
+     - The layer slots. Every field but ``reads_done`` is always equal. ``reads_done`` may be set in the mutated copy alone while the slot is invalid or its last write is in stage 3, 4 or 5, and the write pointer is then one to three slots past it
+     - none
+     - proved, Yices, 349 s
+   * - m70
+     - ``dlp_regs`` joined to ``dlp_jobq``
+     - ``regs_jobq_abort_tag_o``, while an abort valid is set
+     - none
+     - proved, Yices, 101 s
+   * - m73
+     - ``dlp_rrec``
+     - ``block_beat_q`` of each ring, after the ring's first run start. Before it, the run flag of the ring's context is low
+     - none
+     - proved, Yices, 421 s
+   * - m74
+     - ``dlp_rrec_acc``
+     - ``s2_q`` and ``s3_q``. The mutated copy holds all ones in ``s2_q`` in the first cycle after reset and in ``s3_q`` in the second. From then on valid and write enables are equal, and the whole record is equal while either is set. The merge stage never holds the bank address 255 of that record
+     - Every segment ends within the 25,344 LLRs of the soft buffer, as the ncb of every checked descriptor does, and no HARQ base row arrives in the two cycles after reset, because a base row answers a read of a code block. The write ports of the mutated copy carry the reset record in those cycles
+     - proved, Bitwuzla, 197 s
+
+The proofs are checked against rows that tests kill. m59 in ``dlp_enc_wr`` and m60 in ``dlp_regs`` end with an induction that does not close, and the script exits with 1 for both.
+
 Results
 ~~~~~~~
 
@@ -1156,7 +1213,7 @@ Results
      - ``dlp_enc_intake_seg.sv``
      - procedural
      - none
-     - survived ``unit-dlp_enc`` and seven encoder tests, equivalent as far as read
+     - survived ``unit-dlp_enc`` and seven encoder tests, not proved
    * - m46
      - ``dlp_sched.sv``
      - procedural
@@ -1175,8 +1232,8 @@ Results
    * - m49
      - ``dlp_enc_wr.sv``
      - procedural
-     - none
-     - survived ``unit-dlp_enc``, waived as equivalent
+     - ``equivalent``
+     - proved equivalent in ``dlp_enc_wr``, 70 s
    * - m50
      - ``dlp_out_queue.sv``
      - procedural
@@ -1215,8 +1272,8 @@ Results
    * - m57
      - ``dlp_enc_cwbuf.sv``
      - if
-     - none
-     - survived ``unit-dlp_enc``, waived as equivalent
+     - ``equivalent``
+     - proved equivalent in ``dlp_enc_cwbuf``, 124 s
    * - m58
      - ``dlp_jobq_ring.sv``
      - if
@@ -1235,8 +1292,8 @@ Results
    * - m61
      - ``dlp_sched.sv``
      - procedural
-     - none
-     - survived ``unit-dlp_sched``, equivalent as far as read
+     - ``equivalent``
+     - proved equivalent in ``dlp_sched``, 349 s
    * - m62
      - ``dlp_rrec_ctb.sv``
      - procedural
@@ -1251,12 +1308,12 @@ Results
      - ``dlp_enc_intake.sv``
      - continuous
      - none
-     - survived ``unit-dlp_enc`` and seven encoder tests
+     - survived ``unit-dlp_enc`` and seven encoder tests, not proved
    * - m65
      - ``dlp_enc_intake_crc.sv``
      - procedural
      - none
-     - survived ``unit-dlp_enc`` and seven encoder tests, equivalent as far as read
+     - survived ``unit-dlp_enc`` and seven encoder tests, not proved
    * - m66
      - ``dlp_enc_intake_seg.sv``
      - continuous
@@ -1275,8 +1332,8 @@ Results
    * - m70
      - ``dlp_regs.sv``
      - procedural
-     - none
-     - survived six register and abort tests, equivalent as far as read
+     - ``equivalent``
+     - proved equivalent in ``dlp_regs`` joined to ``dlp_jobq``, 101 s
    * - m71
      - ``dlp_rrec_ctx.sv``
      - procedural
@@ -1290,18 +1347,20 @@ Results
    * - m73
      - ``dlp_rrec_fetch.sv``
      - procedural
-     - none
-     - survived ``unit-dlp_rrec``, equivalent as far as read
+     - ``equivalent``
+     - proved equivalent in ``dlp_rrec``, 421 s
    * - m74
      - ``dlp_rrec_acc.sv``
      - procedural
-     - none
-     - survived ``unit-dlp_rrec``, equivalent as far as read
+     - ``equivalent``
+     - proved equivalent in ``dlp_rrec_acc`` under two assumptions, 197 s
 
 
-Of the 69 rows, 60 are killed, two are waived and seven survive. m68 left the table when its line went with the split of ``dlp_llrmem``. m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``. m20 moved when lines were inserted above it in ``dlp_jobq_ring``, and ``prune`` followed it by its text.
+Of the 69 rows, 60 are killed, six are proved equivalent, three survive and none is waived. m68 left the table when its line went with the split of ``dlp_llrmem``. m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``. m20 moved when lines were inserted above it in ``dlp_jobq_ring``, and ``prune`` followed it by its text.
 
-Most survivors of m45 to m74 are faults in reset values, defaults and flop enables that no later cycle reads. They were read against the RTL, and none of them has been proved equivalent with eqy or mcy. An eqy run of m57 on ``dlp_enc_cwbuf`` split the 384-lane read data into 802 partitions at about two seconds each and was stopped.
+m49 and m57 were waived as equivalent by a reading of the RTL until they were proved. An eqy run of m57 on ``dlp_enc_cwbuf`` had split the 384-lane read data into 802 partitions at about two seconds each and was stopped.
+
+The three survivors are faults in the encoder intake. Each of them is equivalent as far as the RTL was read, but only for jobs that pass the descriptor check. A proof in ``dlp_enc_intake`` would need that check as an assumption on ``job_i``, held for the whole job, and invariants that tie the byte count of the segmenter to the chunk count of its CRC stage and to the column writer, so that every code block ends with all its bytes taken. Those invariants have not been written. A descriptor that fails the check never reaches the encoder, so no top-level test can reach the faults either.
 
 .. list-table::
    :header-rows: 1
@@ -1311,33 +1370,16 @@ Most survivors of m45 to m74 are faults in reset values, defaults and flop enabl
      - Why no test sees it
    * - m45
      - ``rem_q`` of ``dlp_enc_intake_seg`` set to all ones at a job start
-     - A chunk taken between the job start and the first ``block_start_i``, which loads ``rem_q``, would be cut wrong. No test has shown one, and whether the next stage can take one there has not been settled
-   * - m49 (waived)
-     - ``held_final_q`` of ``dlp_enc_wr`` reset to 1
-     - It is read only while ``held_valid_q`` is set, and the beat that sets ``held_valid_q`` also writes it
-   * - m57 (waived)
-     - The enable of ``copy_rd_buffer_q`` in ``dlp_enc_cwbuf`` forced on
-     - It is read only in the cycle after ``copy_rd_valid_i``, when both versions hold the buffer of that cycle
-   * - m61
-     - ``reads_done`` of a slot in ``dlp_sched`` left set after its last write
-     - The write pointer has moved on, the slot's ``valid`` clears three cycles later, and a new issue clears ``reads_done``
+     - A chunk taken between the job start and the first ``block_start_i``, which loads ``rem_q``, would be cut wrong. The segmenter's CRC stage takes chunks only between the start and the end of a code block, and the previous block ended with all its bytes taken, so no chunk is taken there
    * - m64
      - The stop term dropped from ``seg_valid`` in ``dlp_enc_intake``
-     - What the segmenter takes while an encode stops is cleared by the next job start, and no test has shown it reaching the output
+     - An encode stops only between code blocks, when the segmenter has no bytes left to send, so what it takes while the encode stops stays in its window, and the next job start clears the window
    * - m65
      - The default of ``crc_o`` in ``dlp_enc_intake_crc`` set to all ones
-     - Every bit of a CRC24 is assigned after the default, and the upper byte of a CRC16 lies beyond the bytes that the segmenter keeps
-   * - m70
-     - ``regs_jobq_abort_tag_o`` of ``dlp_regs`` reset to all ones
-     - The tag is written in the same cycle as the abort request, and the job queue reads it only with that request
-   * - m73
-     - ``block_beat_q`` of ``dlp_rrec_fetch`` reset to 7
-     - Every run start clears it before the first beat
-   * - m74
-     - ``s2_q`` of ``dlp_rrec_acc`` reset to all ones
-     - The write it causes in the first cycle after reset marks a row that the clear at the next load start unmarks before any read
+     - Every bit of a CRC24 is assigned after the default. The ones of a CRC16 land in the byte after the CRC16, which lies beyond the bytes of the code block, because a transport block with a CRC16 always has one code block
 
-At most two rows may be waived. The seven other survivors are listed in ``dv/known_failing.txt``, and ``make mutants-ci`` reports them as known failures until each has a test that kills it or a proof of equivalence.
+The three survivors are listed in ``dv/known_failing.txt``, and ``make mutants-ci`` reports them as known failures until each has a test that kills it or a proof of equivalence.
+
 
 Not covered
 -----------
