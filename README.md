@@ -108,11 +108,11 @@ The encode figures are taken at the encoder's ports and its code-block handoff. 
 
 ## Release 1.0
 
-Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs` and `dlp_cnu_lane` are laid out, `make synth` predates the area cuts of the encoder and of `dlp_llrmem`, seven mutant rows survive, and the test command has not been shown to finish in fifteen minutes. These and the other open points are listed below.
+Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs` and `dlp_cnu_lane` are laid out, `make synth` predates the area cuts of the encoder and of `dlp_llrmem`, three mutant rows survive, and the test command has not been shown to finish in fifteen minutes. These and the other open points are listed below.
 
 ## Known issues
 
-Checks listed in `dv/known_failing.txt` are run and reported as known failures without failing their target. In this release the list holds the seven surviving mutant rows, which `make mutants-ci` runs and reports.
+Checks listed in `dv/known_failing.txt` are run and reported as known failures without failing their target. Among them are the three surviving mutant rows, which `make mutants-ci` runs and reports.
 
 | Issue | Reason |
 |---|---|
@@ -122,7 +122,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. The arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded by name in `dv/coverage/exclusions.txt`. |
-| Seven mutants survive | m45, m61, m64, m65, m70, m73 and m74 are neither killed by a test nor proved equivalent, and at most two rows may be waived, so they are listed in `dv/known_failing.txt` and reported by `make mutants-ci` as known failures. Most are faults in reset values, defaults or flop enables that no later cycle reads. The test plan gives the reason for each. |
+| Three mutants survive | m45, m64 and m65, faults of the encoder intake, are neither killed by a test nor proved equivalent, so they are listed in `dv/known_failing.txt` and reported by `make mutants-ci` as known failures. They are equivalent as far as the RTL was read, for jobs that pass the descriptor check, and a proof needs invariants of the intake that have not been written. m49, m57, m61, m70, m73 and m74 are proved equivalent by `formal/mutant_equiv.py`, and no row is waived. The test plan gives the reason for each. |
 | `make synth` predates the area cuts | The whole-instance figures (1,691,552 cells, 1,237 macros, +98.8 ps) are from tree 1861d45. The encoder and `dlp_llrmem` were cut since then (`make synth-unit` figures in Measured results), and the instance has not been synthesized again. |
 | A held abort can outlive its window | A held abort is dropped only in the few cycles after the last descriptor below its P arrives, one per cycle, and abort writes of its ring delay that window. If the next descriptor of the ring arrives before the drop, the abort stays held and can claim a later job that carries its tag. This needs a failed descriptor fetch just below P and a very short memory round trip, and no test reaches it. |
 | The error-log replay allows two outcomes near the budget | A late completion within a cycle or two of its budget is accepted either way by the port replay, at most eight times per run, because the specification lets a record's `cycles` be taken up to four cycles before its AW, so the clock at the write response is known from the ports only within a few cycles. |
