@@ -321,11 +321,12 @@ def main():
     gold_files = [path for path in files if "/gate/" not in str(path)]
     (work / "miter.sv").write_text(miter(row, top, ports(work, top, gold_files, deadline)))
     read = " ".join(str(path) for path in files + [work / "miter.sv"])
-    yosys(work, "design", f"read_slang --top dlp_mutant_miter {read}\n"
-          "prep -flatten -nomem -top dlp_mutant_miter\nopt_clean\nopt_dff\nmemory -nomap -nordff\n"
-          "memory_map -rom-only\n"
-          "setundef -zero\nopt_clean\n"
-          "write_rtlil design.il\n", deadline)
+    # read registers stay flops, so that they pair with their twins like any other flop
+    script = [f"read_slang --top dlp_mutant_miter {read}",
+              "prep -flatten -nomem -top dlp_mutant_miter", "opt_clean", "opt_dff",
+              "memory -nomap -nordff", "memory_map -rom-only", "setundef -zero", "opt_clean",
+              "write_rtlil design.il"]
+    yosys(work, "design", "\n".join(script) + "\n", deadline)
     text, counts = correspond((work / "design.il").read_text(), LOOSE.get(row["id"], []))
     (work / "miter.il").write_text(text)
     print(f"mutant_equiv: {row['id']} in {top}, {counts['asserted']} flops asserted equal to "
