@@ -79,7 +79,8 @@ TOP_TESTS := \
 	preempt_last_layer \
 	enc_copy_wait \
 	abort_past_p \
-	random_abort
+	random_abort \
+	random_abort_apart
 
 TB_TESTS += $(TOP_TESTS)
 
