@@ -207,3 +207,25 @@ A code review of the landed decode path found the following.
      - CI starts its stages together, and the runs of ``make coverage`` are its test stage, so no test runs twice.
      - ``bash .ci/run``
      - see the README
+
+Job queue, held aborts
+----------------------
+
+A reading of the abort rules against the job queue found the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 16 12
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+     - Status
+   * - 28
+     - A held abort was dropped only in a cycle in which the arrived count equalled its P and no descriptor or abort write of the ring was in flight, while an arriving descriptor was claimed by its tag alone. With a short memory round trip, a failed descriptor fetch just below P and abort writes on consecutive APB transfers, the arrived count could pass P before the drop, and the abort then claimed a later job with its tag that software never aborted.
+     - serious
+     - A held abort claims an arriving descriptor only below its P, compared modulo 2^16. In every cycle the oldest held abort whose P the arrived count has reached is dropped, whatever else happens in that cycle, so the drop comes at most four cycles after the later of its take and the last arrival below P. An abort taken in a cycle with a drop is held, and the outcome where a claim, a drop, a new abort and a full table meet is given in the interface specification, Abort timing.
+     - top-level ``abort_past_p``, ``random_abort`` and ``random_abort_apart``, the port replay in every top-level test, the proof ``jobq_abort_window`` with its checker twin, mutant rows m75 to m79
+     - ``abort_past_p`` passes at seeds 1 and 2 and ``random_abort_apart`` at seeds 1 to 8. ``random_abort`` fails at seed 1 on a rate-recovery assertion (``dv/known_failing.txt``)

@@ -32,7 +32,7 @@ Testbench
    * - ``dv/tb/tb_top.sv``
      - Clock, reset, the design, the bus models and monitors, the vector loader and the APB program interpreter
    * - ``dv/tb/dlp_apb_bfm.sv``
-     - APB4 requester with ``apb_write``, ``apb_write_strb`` and ``apb_read`` tasks that return PSLVERR
+     - APB4 requester with ``apb_write``, ``apb_write_strb`` and ``apb_read`` tasks that return PSLVERR. It leaves one idle cycle between transfers, or none when ``back_to_back`` is set, so that transfers issued one after another have their access cycles three cycles apart
    * - ``dv/tb/dlp_axi_mem_bfm.sv``
      - AXI4 subordinate over a sparse byte memory, with random latency, backpressure, response reordering, read interleaving, SLVERR injection and traffic checks
    * - ``dv/tb/dlp_apb_mon.sv``, ``dv/tb/dlp_axi_mon.sv``
@@ -119,6 +119,10 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``AR_MON``
      - 0
      - Turns on the checks of ``dlp_tb_ar_mon``
+   * - ``tb.apb_back_to_back``
+     - ``APB_BACK_TO_BACK``
+     - 0
+     - APB transfers that the program issues one after another follow without an idle cycle
    * - ``tb.reset_at``, ``tb.reset_hold``
      - ``RESET_AT``, ``RESET_HOLD``
      - none, 4
@@ -130,7 +134,7 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
    * - ``slverr``
      - ``SLVERR_RD<n>``, ``SLVERR_WR<n>``
      - none
-     - Up to four read and four write byte ranges answered with SLVERR
+     - Up to 64 read and 64 write byte ranges answered with SLVERR. ``tb_args.py`` refuses a scenario with more
    * - ``slow_memory``
      - ``ALLOW_OVERRUN``
      - false
@@ -143,6 +147,10 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - none
      - none
      - Jobs (and with ``memory`` set, the memory-model knobs) drawn from the seed by ``dv/tb/expand_case.py``
+   * - ``abort_random``
+     - none
+     - none
+     - Episodes of jobs, aborts, failed descriptor fetches and the memory-model knobs drawn from the seed by ``dv/tb/expand_case.py``
 
 The APB programs are text files of one command per line. ``W <offset> <data>`` writes, ``WS <offset> <data> <strb>`` writes with a strobe, ``R <offset> <data> <mask>`` reads and compares under the mask, and each of them can end in ``OK`` or ``ERR`` to require PSLVERR low or high. ``PIN <hi> <lo> <err>`` compares the interrupt outputs with 0, 1 or ``-`` (not compared). ``AT <cycle>`` waits until that cycle after reset, ``WAITDONE <ring> <count>`` polls the ring's completion index, ``WAITPEND <ring> <count>`` polls until at most that many entries are pending, and ``END`` ends the program. ``MEM <address> <data>`` writes a descriptor into a freed slot. ``ABORTREC <ring> <tag> <offset> <reference> <target>`` writes an abort at the given offset from the cycle at which the target job's record AW is due, taken as the doorbell-to-record-AW time of the reference job added to the target's doorbell, and ``ABORTSPAN <ring> <low> <high>`` fails unless the aborts placed this way hit every offset in that range, measured against the record AW that each target job actually issued. The testbench prints every such abort with its measured offset and its outcome. The model writes the main program, and a scenario adds the prologue and epilogue. Register values in those are taken from the interface specification. ``+TRACE_APB=1`` logs every command.
 
@@ -190,7 +198,7 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
 Port replay
 ~~~~~~~~~~~
 
-``run_test.sh`` runs every test with ``+PORT_TRACE`` and then replays its trace with ``python3 -m dlp_model.errlog <trace>``. The replay applies the rules of Error log timing and Abort timing of the interface specification to the port events alone, cycle by cycle. It finds the error events from the descriptors and the error responses in the trace and from the APB accesses answered with PSLVERR, raises each in its source in the cycle the specification gives, lets the log take one held event per cycle in the rotating source order, and enters, loses and pops entries as specified. Each read of the log is compared with the replayed log at the read's access cycle. Each abort write is taken, claims a job, is held or is dropped by the same rules, and a drop raises its code 7 event. A test fails when the replay differs, and ``--log`` prints every replayed entry and loss.
+``run_test.sh`` runs every test with ``+PORT_TRACE`` and then replays its trace with ``python3 -m dlp_model.errlog <trace>``. The replay applies the rules of Error log timing and Abort timing of the interface specification to the port events alone, cycle by cycle. It finds the error events from the descriptors and the error responses in the trace and from the APB accesses answered with PSLVERR, raises each in its source in the cycle the specification gives, lets the log take one held event per cycle in the rotating source order, and enters, loses and pops entries as specified. Each read of the log is compared with the replayed log at the read's access cycle. Each abort write is taken, claims a job, is held or is dropped by the same rules, and a drop raises its code 7 event. A held abort claims an arriving descriptor only below its P, compared modulo 2^16, and in every cycle the oldest held abort whose P the arrived count has reached is dropped, whatever else happens in that cycle. A held abort dropped more than four cycles after the later of its take and the last arrival below its P is reported as a replay problem, which fails the test, and every held abort that is still held when the descriptor at its P arrives is noted in the log. A test fails when the replay differs, and ``--log`` prints every replayed entry and loss.
 
 A late completion is decided from the record's ``cycles``, its AW and B cycles and the high-ring jobs' clocks, as in the scoreboard. When that leaves the outcome open by a cycle or two, the replay tries both, up to eight such completions per run, and accepts the log if one combination matches.
 
@@ -201,7 +209,7 @@ Tests
 
 The status is that of the current tree under ``make test`` at seed 1, and every test was also run on the vectors of seed 2, the directed tests on those of seeds 3 to 5 and the random regressions at seeds 1 to 36. All of them pass except those listed in ``dv/known_failing.txt``. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. Assertions are switched off over the first clock edge after time zero, because a reset net that starts low sees no falling edge and its flops keep their random value until that edge. They are on for the rest of the reset.
 
-The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer`` and ``enc_copy_wait`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer`` and ``enc_copy_wait``.
+The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait`` and ``abort_past_p`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer`` and ``enc_copy_wait``.
 
 .. list-table::
    :header-rows: 1
@@ -475,6 +483,18 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - Aborts written from 1,200 cycles before to 200 cycles after the record AW of their job, and at every cycle from 30 before to 10 after, over 56 decodes and 56 encodes on the normal ring and 30 decodes on the high ring. Each target is rung alone behind a job that carries the tag of the previous target, and the testbench places the abort against the record time of a reference job of the same kind. For every abort either the job's record says aborted, or the job completed with its complete results and the abort was logged with code 7. The job rung after the abort with the same tag must complete normally, and every offset from 12 cycles before to 4 after the record AW must be hit. On a copy of the tree with ``dlp_jobq_ring`` and ``dlp_jobq_chk`` as they were before the job whose record is granted was left out of the abort search, the three aborts written 2 cycles before the record AW (a decode and an encode on the normal ring, a decode on the high ring) are neither claimed nor logged, and the test fails on the missing code 7 entries
      - review 10, abort against the completion of the same job
      - passes, seeds 1 to 3
+   * - ``abort_past_p``
+     - Thirty-two rounds, 24 on the normal ring and 8 on the high ring, each on an idle instance with memory answering in exactly four cycles and APB transfers back to back. A round rings a job whose descriptor fetch fails (SLVERR on its slot) and writes one to four aborts while ARREADY is held low, so they are held with the failed slot as the last below their P. One of them carries the tag of a job rung right after, past P. When ARREADY rises, four to six more aborts are written on back-to-back transfers, starting from one cycle before to seven cycles after the rise, so that the arrival of the failed descriptor falls on every phase of the burst, including the cycle a + 2 of a write. In four rounds a job with the tag lies below P and is claimed at its arrival by the held abort, and a second abort with that tag stays held beside it. The job past P must complete with its full results and ``aborted`` clear, and every other abort must be logged with code 7. ``ERR_STATUS`` is read on back-to-back transfers after each burst and the log is drained entry by entry after each round, so the port replay checks the cycle of every code 7 entry through the entry counts and the order of the entries. The port events that place a round in the window of the held-abort drop are the error R beat of the failed slot, the abort writes whose cycles a + 2 fall from that arrival to the arrival of the descriptor past P, and the R beat of that descriptor. Its AR comes three cycles after the previous arrival, so at a latency of four cycles it arrives eleven cycles after the failed one. On the tree before the fix the replay found 134 reads that differed at seed 1, among them the read of cycle 1,039 that counted one entry where the drop of cycle 1,036 gives two, because the take of a write in that cycle delayed the drop. The job past P completed with ``aborted`` clear in all 32 rounds there, and also with the latency set to 1 and 2 cycles, so this scenario did not make the old design claim it. The scenario is written by ``dv/tests/gen_cases.py``
+     - abort past P, review 28
+     - passes, seeds 1 and 2
+   * - ``random_abort``
+     - Eight to twelve episodes on the normal ring, the high ring or both, each drained before the next. An episode rings one to four short decodes and encodes per ring with tags drawn from 1 to 4, fails the descriptor fetch of at most one job per ring, and writes bursts of one to six aborts (tags 1 to 4, or tags no job carries) right after a doorbell or up to 400 cycles later, so that the table of four fills and further aborts meet drops and arrivals. ARREADY is held low over the doorbells of half of the episodes. The memory latency (1 to 17 cycles, or 40 to 192), response reordering and back-to-back APB transfers are drawn per seed. Results are compared with the model, every job that an abort may claim shows either ``aborted`` or its full results, and the port replay checks every ``aborted`` flag and the cycle of every code 7 entry. When both rings drop aborts in consecutive cycles, a code 7 event can be lost to a later one of its source, as Error log timing specifies. The port replay predicts these losses, but the model's entry list does not, so the scoreboard then fails on a missing entry and the overflow bit. At seeds 2, 4 and 8 this happened and the replay matched every read. At seed 1 the checker assertion ``a_payload_held`` of the high-ring channel of the rate-recovery fetch fires ten cycles after an abort claims a running high-ring decode whose LLR reads are in flight
+     - abort past P, reused tags, full abort table, review 28
+     - fails at seed 1 (``dv/known_failing.txt``), fails at seeds 2, 4 and 8 on lost code 7 events, passes at seeds 3, 5, 6 and 7
+   * - ``random_abort_apart``
+     - The episodes of ``random_abort`` drawn under their own name, with the second ring of an episode started 1,400 cycles after the first, so that the drops of the two rings do not meet. Seeds 6, 7 and 8 drew latencies of 2 to 14 cycles and the others 56 to 171
+     - abort past P, reused tags, full abort table, review 28
+     - passes, seeds 1 to 8
    * - ``ar_backpressure``
      - Eleven decodes (HARQ combining from a random base, two retransmissions, one to ten code blocks) and eleven encodes (up to ten code blocks) on both rings at the default memory latency, while ARREADY is high in 70 % of cycles and is held low for 350 of every 3,000 cycles, for 200 to 400 cycles from 1 to 101 cycles after a descriptor fetch (16 to 18 such windows per run), from 120 to 520 cycles after each doorbell rung after the start and from 500 cycles before to 200 cycles after each abort. Three normal-ring encodes, two high-ring encodes and a ten-block high-ring decode are aborted while they read, the last encode of each ring on a quiet port so that its own AR waits across the abort write. ``dlp_tb_ar_mon`` checks the read-burst limits, the job of every read and the reads of each aborted job. The run must also contain an AR that waited 200 cycles, a decode and an encode of each ring whose first read waited 64 cycles, a high-ring job whose first read waited beside a normal-ring job of its engine, and an aborted encode of each ring whose AR was waiting at the abort write. Results, records and the error log are compared with the model. At seeds 1 to 8 at most 31 bursts were outstanding, 28 of IDs 1, 3 and 5, four of each encoder ID and 24 of IDs 1 and 3 beside the normal-ring encoder, and an AR waited up to 1,315 cycles. Before the encoder stopped its reads at the end of its running code block, an aborted encode issued one to four reads after the abort for a code block that it had not started, at every seed
      - AXI read-address backpressure, read-burst limits, abort of an encode with reads queued
