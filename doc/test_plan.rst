@@ -1278,7 +1278,7 @@ Results
      - ``dlp_jobq_abort.sv``
      - procedural
      - ``abort_queued``
-     - killed, assertion ``a_abort_resolved``
+     - left the table, because the fix of the held-abort window rewrote its line
    * - m55
      - ``dlp_cmd_queue.sv``
      - procedural
