@@ -192,8 +192,9 @@ def read_stitched(link_path, linked_cells, macro_bits):
             old = cells.get(cell, (0, 0.0))
             cells[cell] = (old[0] + number * run["instances"],
                            old[1] + cell_area * run["instances"])
+        run_macros = {cell: number for cell, (number, _) in run_cells.items() if MACRO.match(cell)}
         rows.append((name, run["instances"], count, area,
-                     read_run_time(pathlib.Path(run["time"]))[:2]))
+                     read_run_time(pathlib.Path(run["time"]))[:2], run_macros))
     totals = (sum(row[1] * row[2] for row in rows), sum(row[1] * row[3] for row in rows))
 
     linked = {}
@@ -264,12 +265,21 @@ def main():
         print("Cells by unit netlist, each without the units it instantiates")
         print(f"  {'netlist':<20} {'instances':>9} {'cells each':>10} {'um2 each':>10} "
               f"{'cells':>10} {'area um2':>11}  {'flow time':>10} {'peak GiB':>8}")
-        for name, instances, count, area, (elapsed, resident) in runs:
+        for name, instances, count, area, (elapsed, resident), _ in runs:
             print(f"  {name:<20} {instances:>9} {count:>10} {area:>10.1f} "
                   f"{instances * count:>10} {instances * area:>11.1f}  {elapsed:>10} "
                   f"{resident / 1048576:>8.1f}")
         print(f"  {'total':<20} {'':>9} {'':>10} {'':>10} {totals[0]:>10} {totals[1]:>11.1f}")
         print(f"  the linked design holds the same {totals[0]} cells, type by type")
+        print()
+        print("Macros by unit netlist, counted in its cells above")
+        holders = [(name, instances, run_macros) for name, instances, _, _, _, run_macros in runs
+                   if run_macros]
+        if not holders:
+            print("  none")
+        for name, instances, run_macros in holders:
+            types = ", ".join(f"{number} {cell}" for cell, number in sorted(run_macros.items()))
+            print(f"  {name:<20} {instances:>9}  {types}")
     else:
         print("Cells by unit (kept modules, each without the units listed below it)")
         print(f"  {'instance':<40} {'module':<16} {'cells':>10} {'area um2':>12}")
