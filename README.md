@@ -70,6 +70,8 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | `make synth-unit UNIT=<unit>` | One unit alone, its ports constrained to 30 % of the period each |
 | `make pnr UNIT=<run>` | Layout of one unit in ASAP7 through detailed routing, timed after routing at both corners; `make pnr` lays out every unit that fits one run, one after another |
 | `make pnr-reset` | The routed `dlp_regs` netlist in Icarus from unknown flops, every output checked after reset |
+| `make netlist-reset` | The linked netlist of `make synth` in Icarus from unknown flops, every control output checked after reset |
+| `make netlist-test` | `example_hi` and `enc_example` in Verilator on a netlist of the `make synth` flow at 96 lanes (`NETLIST_LANES`) |
 | `make model-vectors TEST=<t> SEED=<s>` | Writes one vector set into `build/vectors` |
 
 ## Measured results
@@ -92,11 +94,13 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | Encode per code block, example job (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 2 ceil64(K) = 264, parity NNZ + 64 = 380, copy n_col - 2 = 66, output ceil64(E) + 2 Qm = 208 cycles | intake 123 to 129, parity 315 to 321 (one circulant per cycle), copy 72, output 201 with 192 span reads (61.1 bits per cycle), and 1,777 cycles from the job to its done | `make test TEST=unit-dlp_enc` |
 | Encode per code block, small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200), 200-cycle memory | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
 | Line and branch coverage of the RTL, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,049 of 4,081), 98.4 % of branches (1,683 of 1,711), 307 of 307 cover points | `make coverage` |
-| Clock of the whole 384-lane instance at the slow corner (ASAP7 RVT SS, 0.63 V, 100 C), ideal wires, nets above 16 loads buffered | 3,125 ps (320 MHz) | met: worst slack +98.8 ps, no failing endpoint. The ten worst paths run from `m_axi_arready_i` through the AXI arbiter into the two-entry command queues of the read generators and from `paddr_i` into the register block. Worst slack from flop to flop +707.2 ps. 1,691,552 cells and 455,896 um2, of which 1,237 macros (546 `fakeregfile_64x64`, 410 `fakeregfile_32x46`, 281 `fakeregfile_128x64`) take 236,040 um2 | `make synth`, unit by unit, at tree 1861d45 (54 min, 9.0 GiB peak in the timing run) |
-| The same clock, the instance synthesized in one run | 3,125 ps (320 MHz) | met: worst slack +75.1 ps from `paddr_i` into the register block, then +170.3 ps from `m_axi_arready_i` into the encoder intake's command queue; flop to flop +645.8 ps. 1,680,911 cells, 455,004 um2, the same 1,237 macros | `make synth-flat` at tree 7aaf786, which has the same read generators without the shared queue module and without the encoder's read stop (2 h 31 min of synthesis, 5.6 GiB) |
+| Clock of the whole 384-lane instance at the slow corner (ASAP7 RVT SS, 0.63 V, 100 C), ideal wires, nets above 16 loads buffered | 3,125 ps (320 MHz) | met: worst slack +147.4 ps, no failing endpoint. The ten worst paths run from `paddr_i` into the register block, from `m_axi_arready_i` into the two-entry command queues of the read generators and from `m_axi_awready_i` into the AXI write bookkeeping. Worst slack from flop to flop +757.1 ps, from the rate-recovery fetch into the AXI read bookkeeping. 1,143,744 cells and 341,500 um2, of which 1,013 macros (537 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 410 `fakeregfile_32x46`) take 197,050 um2 (see Area by unit) | `make synth`, unit by unit, at tree 444c2c6 (2 h 0 min on a machine with a load average near 20, 6.3 GiB peak in the timing run) |
+| The same clock, the instance synthesized in one run | 3,125 ps (320 MHz) | met: worst slack +75.1 ps from `paddr_i` into the register block, then +170.3 ps from `m_axi_arready_i` into the encoder intake's command queue; flop to flop +645.8 ps. 1,680,911 cells, 455,004 um2, the same 1,237 macros | `make synth-flat` at tree 7aaf786, before the area cuts of the encoder and of `dlp_llrmem`. That tree has the same read generators without the shared queue module and without the encoder's read stop (2 h 31 min of synthesis, 5.6 GiB) |
 | Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +983.5 ps from port to port, +1,872 ps from flop to flop, no failing endpoint; 173,655 cells, 33,783 um2, of which 34 `fakeregfile_128x64` and 26 `fakeregfile_32x46` take 11,500 um2. After the register cuts (tree 8244e94) the same run gave 157,728 cells, or 141,597 without the 1-bit shifter that `make synth` counts in a run of its own, and its timing is not recorded | `make synth-unit UNIT=dlp_enc` with the stages kept (`syn/README.md`), at tree d6d3748 |
+| Cells of the encoder in the whole instance | below 150,000 cells, the aim of the area cuts | 134,130 cells and 28,088 um2 with its 60 register files, against 501,392 before the cuts. The 1-bit shifter of its parity stage is synthesized in a run of its own and adds 16,165 cells, which gives 150,295 | `make synth` at tree 444c2c6, against tree 7aaf786 |
 | Rate recovery and HARQ alone, ports constrained to 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, `dlp_harq` at least +1,346 ps on its AXI ready inputs after its write commands were queued | `make synth-unit UNIT=<unit>` |
-| Logic of `dlp_llrmem` beside its register files | none in the requirements | 101,905 cells, of which 20,646 flip-flops, against 307,472 before the cuts, and 820 register files (420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46`) instead of 1,060. Standard cells take 17,504 um2 and register files 158,240 um2, against 37,541 um2 and 202,271 um2 | `make synth-unit UNIT=dlp_llrmem` with its function modules kept (see `syn/README.md`), at tree c4a447b against tree d921f84 |
+| Logic of `dlp_llrmem` beside its register files | below 200,000 cells, the aim of the area cuts | 101,905 cells, of which 20,646 flip-flops, against 307,472 before the cuts, and 820 register files (420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46`) instead of 1,060. Standard cells take 17,504 um2 and register files 158,240 um2, against 37,541 um2 and 202,271 um2 | `make synth-unit UNIT=dlp_llrmem` with its function modules kept (see `syn/README.md`), at tree c4a447b against tree d921f84 |
+| Logic of `dlp_llrmem` in the whole instance | below 200,000 cells, the aim of the area cuts | 121,595 cells and 16,622 um2 beside 820 register files of 158,240 um2, against 303,290 cells before the cuts. The single module maps to more cells than the 101,905 of the run with its function modules kept | `make synth` at tree 444c2c6, against tree 7aaf786 |
 | Layout of `dlp_regs`, timed after routing with extracted parasitics | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +570.6 ps, hold at BC +17.1 ps, no failing endpoint among 1,418, no DRC or antenna violation. 7,993 cells, 44.5 % of a 2,325 um2 core on a 2,753 um2 die | `make pnr UNIT=dlp_regs`, its flow started by hand on tree 44a88a5 (1 h 38 min, 3.5 GiB peak) |
 | Layout of `dlp_cnu_lane`, timed after routing with extracted parasitics | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +252.1 ps, hold at BC +0.2 ps, no failing endpoint among 120, no DRC or antenna violation. 1,130 cells, 49.8 % of a 264 um2 core on a 416 um2 die | `make pnr UNIT=dlp_cnu_lane` on tree 897beba (24 min, 1.6 GiB peak) |
 | Layout of `dlp_cnu_lane`, port delays from the clock arrival at a flop of the unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +251.9 ps, hold at BC +15.4 ps, no failing endpoint among 120, no DRC or antenna violation. 1,053 cells, 47.7 % of a 264 um2 core on a 416 um2 die | `make pnr UNIT=dlp_cnu_lane` on tree e4a0c40 (34 min, 1.4 GiB peak) |
@@ -106,9 +110,32 @@ Offset 2 has the smallest gap to sum-product of the offsets 1, 2 and 3 for both 
 
 The encode figures are taken at the encoder's ports and its code-block handoff. Intake spans the source beats of a code block at the read client, and parity runs from the later of its last source beat and the previous handoff to its own handoff. The copy takes one cycle per column, skips filler columns and adds six cycles of codeword-buffer latency and pipeline, which the per-block overhead of the encode budget covers. At small Z the intake writes one column per cycle, so it takes up to 25 cycles where the intake term allows fewer (12 at BG1 Z = 16), while intake and parity together stay below I + P, which is what the budget uses. The decode front end reads at 0.896 beats per cycle beside an encode, which the floor(R / 4) term of the static cap covers down to 0.8.
 
+### Area by unit
+
+The cells and area of each kept unit come from the same `make synth` run at tree 444c2c6 as the whole-instance figures. Each unit is counted without the kept units below it, and a register file counts as one cell with its area included.
+
+| Unit | Cells | Area | Register files |
+|---|---|---|---|
+| `dlp_cnu` with its 384 lanes of 849 cells | 326,192 | 41,376 um2 | none |
+| `dlp_shift`, 10 bits, in the core | 149,404 | 17,661 um2 | none |
+| `dlp_enc` | 134,130 | 28,088 um2 | 34 `fakeregfile_128x64`, 26 `fakeregfile_32x46` |
+| `dlp_rrec` | 124,300 | 32,301 um2 | 64 `fakeregfile_128x64` |
+| `dlp_llrmem` | 122,415 | 174,862 um2 | 420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46` |
+| `dlp_rrec_ctb` | 49,708 | 6,945 um2 | none |
+| `dlp_axi` | 49,012 | 11,818 um2 | 19 `fakeregfile_128x64` |
+| `dlp_jobq` | 44,823 | 6,129 um2 | none |
+| `dlp_sched` | 41,956 | 5,090 um2 | none |
+| `dlp_out` | 39,977 | 7,308 um2 | 26 `fakeregfile_32x46` |
+| `dlp_shift`, 1 bit, two instances in `dlp_out` and `dlp_enc` | 32,330 | 3,792 um2 | none |
+| `dlp_harq` | 12,580 | 3,814 um2 | 24 `fakeregfile_32x46` |
+| `dlp_term` | 9,722 | 1,376 um2 | none |
+| `dlp_regs` | 7,189 | 940 um2 | none |
+| `dlp_rst_sync` and the cells of `dlp_top` itself | 6 | 1 um2 | none |
+| Total | 1,143,744 | 341,500 um2 | 537 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 410 `fakeregfile_32x46` (197,050 um2) |
+
 ## Release 1.0
 
-Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs` and `dlp_cnu_lane` are laid out, `make synth` predates the area cuts of the encoder and of `dlp_llrmem`, three mutant rows survive, and the test command has not been shown to finish in fifteen minutes. These and the other open points are listed below.
+Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs` and `dlp_cnu_lane` are laid out, `make synth` was last run before the latest RTL changes, no top-level test has run on a netlist, three mutant rows survive, and the test command has not been shown to finish in fifteen minutes. These and the other open points are listed below.
 
 ## Known issues
 
@@ -123,7 +150,9 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. The arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded by name in `dv/coverage/exclusions.txt`. |
 | Three mutants survive | m45, m64 and m65, faults of the encoder intake, are neither killed by a test nor proved equivalent, so they are listed in `dv/known_failing.txt` and reported by `make mutants-ci` as known failures. They are equivalent as far as the RTL was read, for jobs that pass the descriptor check, and a proof needs invariants of the intake that have not been written. m49, m57, m61, m70, m73 and m74 are proved equivalent by `formal/mutant_equiv.py`, and no row is waived. The test plan gives the reason for each. |
-| `make synth` predates the area cuts | The whole-instance figures (1,691,552 cells, 1,237 macros, +98.8 ps) are from tree 1861d45. The encoder and `dlp_llrmem` were cut since then (`make synth-unit` figures in Measured results), and the instance has not been synthesized again. |
+| `make synth` was run on tree 444c2c6 | The whole-instance figures and the area by unit are from tree 444c2c6, after the area cuts of the encoder and of `dlp_llrmem`. The held-abort fix in `dlp_jobq_abort`, the write mask of `dlp_ram_1r1w` that replaces `dlp_ram_1r1w_mask` and the shared `dlp_fifo` came later and have not been synthesized. |
+| No top-level test has run on a netlist | `make netlist-test` builds the top-level testbench over the 96-lane netlist of the `make synth` flow (672,983 cells, tree 444c2c6). Its Verilator front end had reached 6.2 GiB after 2 min 21 s when it was stopped, because the timing run of `make synth` needed the memory of the machine, and the build has not been run to its end since. The 384-lane netlist has 1,143,744 cells. The RTL at 96 lanes passes `example_hi` and `enc_example`. |
+| The reset check of the whole netlist has not finished | `make netlist-reset` compiles the linked 384-lane netlist of `make synth` (1,143,744 cells) with the cell models in Icarus. The compile had reached 8.0 GiB after 5 min 13 s when it was stopped to keep the memory of the shared machine, so the check has no result yet (see `syn/README.md`). |
 | A held abort can outlive its window | A held abort is dropped only in the few cycles after the last descriptor below its P arrives, one per cycle, and abort writes of its ring delay that window. If the next descriptor of the ring arrives before the drop, the abort stays held and can claim a later job that carries its tag. This needs a failed descriptor fetch just below P and a very short memory round trip, and no test reaches it. |
 | The error-log replay allows two outcomes near the budget | A late completion within a cycle or two of its budget is accepted either way by the port replay, at most eight times per run, because the specification lets a record's `cycles` be taken up to four cycles before its AW, so the clock at the write response is known from the ports only within a few cycles. |
 | Bounded parts of the proofs | `sched_start` is unbounded only with two layer slots, eight V2C entries and a fetch depth of four. At the product buffer sizes it is the bounded check `sched_start_product` of depth 60. `jobq_progress` has no simulation twin, because its bound assumes memory responses within a bound that a simulation does not keep. |

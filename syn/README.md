@@ -9,7 +9,7 @@ make synth-flat                             # the whole instance in one flow int
 make synth-flat SYNTH_BUILD=build/x         # another build folder
 ```
 
-Both print the same summary: the cells and area of every unit, the macros by type, WNS and TNS, the number of failing endpoints and the ten worst paths, one per pair of start and end registers with bit and instance indices folded. `report.py` exits with an error when a report or one of its sections is missing or cannot be read.
+Both print the same summary: the cells and area of every unit, the macros by type (in `make synth` also those of each unit netlist), WNS and TNS, the number of failing endpoints and the ten worst paths, one per pair of start and end registers with bit and instance indices folded. `report.py` exits with an error when a report or one of its sections is missing or cannot be read.
 
 ## Flow
 
@@ -29,7 +29,7 @@ Both print the same summary: the cells and area of every unit, the macros by typ
 | `pnr_cts.tcl` | Flow hook before CTS that starts timing the reset |
 | `pnr_report.tcl` | Flow hook after the final report that writes the endpoint, area and cell reports of `make pnr` |
 | `layout.py` | Reads the layout reports and prints the summary of `make pnr` |
-| `sim/` | Simulation models of the register-file macros, to run the testbench over the macro mapping, and the gate-level reset bench of `dlp_regs` (`make pnr-reset`) |
+| `sim/` | Simulation models of the register-file macros, to run the testbench over the macro mapping, and the gate-level reset benches of `dlp_regs` (`make pnr-reset`) and `dlp_top` (`make netlist-reset`) |
 | `elab.tcl` | Structural checks of `make elab` (not part of synthesis) |
 
 The design is read by the slang front end with `SYNTHESIS` and `DLP_RAM_MACROS` defined and without the bound checkers. Synthesis is hierarchical. The units (`dlp_regs`, `dlp_jobq`, `dlp_axi`, `dlp_rrec` with `dlp_rrec_ctb`, `dlp_harq`, `dlp_llrmem`, `dlp_sched`, `dlp_shift`, `dlp_cnu` with its lanes, `dlp_term`, `dlp_out`, `dlp_enc`) and the reset synchronizer keep their own modules, and everything else is flattened into its parent. Yosys runs without its internal ABC pass (`SYNTH_ARGS = -noabc`) and without the platform adder map, so ORFS maps the logic in its own ABC step. The flow gives ABC a target period only from `ABC_CLOCK_PERIOD_IN_PS` or from a literal period in the SDC, so `config.mk` sets it to 3,125 ps. The libraries are those of the WC corner (RVT, SS, 0.63 V, 100 C), which is also the corner of the timing run.
@@ -87,6 +87,21 @@ The split run is accepted when its cell total lies within 1 % and its area withi
 | `dlp_rrec` | 1 | 123,671 | 11 min 1 s | 0.8 GiB |
 | `dlp_cnu_lane` | 384 | 849 | 16 s | 0.2 GiB |
 | 12 further runs | 13 | 1 to 49,708 | at most 5 min 49 s | at most 0.5 GiB |
+
+`make synth` was run again at tree 444c2c6, after the area cuts of the encoder and of `dlp_llrmem`. `make synth-flat` was not run on that tree. The machine had a load average near 20 during the run, so its times are not those of an idle machine. The cells and area of each unit are in the README under Area by unit.
+
+| Figure | `make synth` at tree 444c2c6 |
+|---|---|
+| Cells | 1,143,744 |
+| Area | 341,500 um2, of which 197,050 um2 are register files |
+| Macros | 537 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 410 `fakeregfile_32x46` |
+| Worst slack | +147.4 ps, `paddr_i` into the ring-pending register of `dlp_regs` |
+| Failing endpoints | none |
+| Worst slack from flop to flop | +757.1 ps, the rate-recovery fetch into the AXI read bookkeeping |
+| Run time | 1 h 59 min 45 s, of which 14 min 16 s timing |
+| Peak memory | 6.3 GiB in the timing run, 3.0 GiB in the largest unit run (`dlp_llrmem`) |
+
+The longest unit runs were `dlp_llrmem` (1 h 3 min), `dlp_enc` (45 min), `dlp_shift_WIDTH10` (28 min) and `dlp_rrec` (25 min). The ten worst paths start at `paddr_i`, `m_axi_arready_i` or `m_axi_awready_i` and end in `dlp_regs`, in the command queues of the read generators of `dlp_harq`, `dlp_rrec` and the encoder intake, or in the AXI write bookkeeping, with slack between 147 ps and 244 ps. Since that tree the held-abort fix in `dlp_jobq_abort`, the write mask of `dlp_ram_1r1w` that replaces `dlp_ram_1r1w_mask` and the shared `dlp_fifo` have changed the RTL, and these were not synthesized.
 
 ## Constraints
 
@@ -273,6 +288,34 @@ The cells below are those of the `make synth` unit runs on tree e9de66e for the 
 | `dlp_shift_WIDTH10` | 149,404 | above one run, and one module without sub-blocks to split along. Its ten bit planes share one control path, and each has the structure of `dlp_shift_WIDTH1` |
 | `dlp_rrec` | 123,671 without `dlp_rrec_ctb` | above one run, and its sub-modules (context, fetch, segmentation, accumulation, finish) were not laid out in the time available |
 | `dlp_top` | its own logic and the assembly of the units | not part of `make pnr` |
+
+## Netlist tests
+
+Two targets run netlists of the `make synth` flow in simulation, with the platform's RVT cell models and `empty.v` from `$FLOW_HOME/platforms/asap7/verilog/stdcell` and the register-file models in `sim/`. Neither is part of CI.
+
+| Target | Netlist | Simulator | Check |
+|---|---|---|---|
+| `make netlist-reset` | `build/synth-units/link/dlp_top.v` of `make synth` at 384 lanes (`NETLIST_RESET_NETLIST`) | Icarus | The flops start unknown, the bus is idle with every AXI ready high, and the reset is held for four cycles. `pready_o`, `pslverr_o`, the valid and ready outputs of the five AXI channels and the three interrupts must be known on each of the 16 cycles after reset. Payload outputs still unknown at the last cycle are listed and do not fail the check. |
+| `make netlist-test` | `dlp_top` synthesized by the same flow at `NETLIST_LANES` lanes (96) into `build/netlist-lanes96/synth/`, linked but not timed | Verilator | The top-level tests of `NETLIST_TESTS` (`example_hi` and `enc_example`) in the testbench of `make test`, against the vectors of the model |
+
+```
+make netlist-reset
+make netlist-test                            # 96 lanes, build/netlist-lanes96
+make netlist-test NETLIST_LANES=384          # the netlist of make synth
+```
+
+`make netlist-test` builds the testbench without its cover module, because that module reads signals inside `dlp_top` that the netlist does not keep. A lane count below 384 is legal for the core and `dlp_out`, which take `LANES` from `dlp_top`, and limits decodes to Z up to that count. The encoder and the front end take the lane count of `dlp_pkg` and stay at their full size, so `enc_example` still encodes at Z = 384, and 96 lanes are the fewest that hold the Z = 96 decodes of `example_hi`. The RTL at 96 lanes passes both tests (`example_hi` in 6,568 cycles and `enc_example` in 2,340), which was checked with the testbench's `dlp_top` instance given `LANES` 96. The units whose parameters do not depend on the lane count are the same runs as in `make synth`.
+
+### Results
+
+Both netlists are from tree 444c2c6. In the 96-lane build the runs of the units whose parameters do not depend on the lane count were taken from the `make synth` build of the same tree instead of being synthesized again.
+
+| Target | Netlist | Result |
+|---|---|---|
+| `make netlist-reset` | 384 lanes, 1,143,744 cells, 133 MB of Verilog | not finished. The Icarus compile of the netlist had reached 8.0 GiB after 5 min 13 s when it was stopped to keep the memory of the shared machine, and an earlier attempt limited to 6 GiB of address space ran out of memory after 1 min 23 s. |
+| `make netlist-test` | 96 lanes, 672,983 cells, 91 MB of Verilog, linked in 1 min 26 s with 1.9 GiB | not finished. The Verilator front end had reached 6.2 GiB after 2 min 21 s and was stopped, because the timing run of `make synth` needed the memory of the machine at the same time. No test has run on a netlist. |
+
+The testbench of the RTL at 96 lanes took 25 min to build with 1.1 GiB on the same machine.
 
 ## RAM macros
 
