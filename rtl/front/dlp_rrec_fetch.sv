@@ -49,6 +49,7 @@ module dlp_rrec_fetch
   logic raw_done;
   logic raw_fire;
   logic out_fire;
+  logic [FE_LANES-1:0][LLR_W-1:0] next_data;
   logic [2*FE_LANES-1:0][LLR_W-1:0] joined;
   logic [FE_LANES-1:0][LLR_W-1:0] shifted;
   logic [E_W:0] raw_bytes;
@@ -85,7 +86,10 @@ module dlp_rrec_fetch
   assign llr_beat_ready_o = run_i && !raw_done && (!have_prev_q || out_fire);
   assign raw_fire = llr_beat_valid_i && llr_beat_ready_o;
 
-  assign joined = {llr_beat_i.data, prev_q};
+  // The lanes past E of the last beat are zeroed once every beat is read, because the read bus
+  // then carries the beats of other clients and a waiting offer has to hold.
+  assign next_data = raw_done ? '0 : llr_beat_i.data;
+  assign joined = {next_data, prev_q};
   always_comb begin
     for (int lane = 0; lane < FE_LANES; lane++) begin
       shifted[lane] = joined[lane+int'(offset_q)];
