@@ -228,4 +228,4 @@ A reading of the abort rules against the job queue found the following.
      - serious
      - A held abort claims an arriving descriptor only below its P, compared modulo 2^16. In every cycle the oldest held abort whose P the arrived count has reached is dropped, whatever else happens in that cycle, so the drop comes at most four cycles after the later of its take and the last arrival below P. An abort taken in a cycle with a drop is held, and the outcome where a claim, a drop, a new abort and a full table meet is given in the interface specification, Abort timing.
      - top-level ``abort_past_p``, ``random_abort`` and ``random_abort_apart``, the port replay in every top-level test, the proof ``jobq_abort_window`` with its checker twin, mutant rows m75 to m79
-     - ``abort_past_p`` passes at seeds 1 and 2 and ``random_abort_apart`` at seeds 1 to 8. ``random_abort`` fails at seed 1 on a rate-recovery assertion (``dv/known_failing.txt``)
+     - ``abort_past_p`` passes at seeds 1 and 2 and ``random_abort_apart`` at seeds 1 to 8. ``random_abort`` passes at seeds 1 and 3 and fails at seeds 2 and 4 on code 7 events that the model's entry list does not predict
