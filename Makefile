@@ -156,34 +156,20 @@ pnr-reset:
 		syn/sim/dlp_regs_reset_tb.sv $(PNR_RESET_NETLIST) $(ASAP7_MODELS)
 	vvp -n $(BUILD)/pnr-reset/dlp_regs_reset
 
-# netlist tests, not part of CI; make netlist-reset runs the linked netlist of make synth in
-# Icarus from unknown flops, make netlist-test runs top-level tests in Verilator on a netlist of
-# the same flow at NETLIST_LANES lanes
+# netlist tests of the make synth flow at NETLIST_LANES lanes, not part of CI; make netlist-reset
+# runs the linked netlist in Icarus from unknown flops, make netlist-test runs top-level tests on
+# it in Verilator, and NETLIST_LANES=384 takes the netlist of make synth
 SIM_MACROS = syn/sim/fakeregfile_128x64.sv syn/sim/fakeregfile_64x64.sv syn/sim/fakeregfile_32x46.sv
-NETLIST_RESET_NETLIST ?= $(SYNTH_UNITS_BUILD)/link/dlp_top.v
-
-.PHONY: netlist-reset
-netlist-reset:
-	@test -e $(NETLIST_RESET_NETLIST) || \
-		{ echo "netlist-reset: no $(NETLIST_RESET_NETLIST), run make synth"; exit 1; }
-	mkdir -p $(BUILD)/netlist-reset
-	/usr/bin/time -v -o $(BUILD)/netlist-reset/build_time.txt iverilog -g2012 -s dlp_top_reset_tb \
-		-o $(BUILD)/netlist-reset/dlp_top_reset syn/sim/dlp_top_reset_tb.sv $(NETLIST_RESET_NETLIST) \
-		$(SIM_MACROS) $(ASAP7_MODELS)
-	/usr/bin/time -v -o $(BUILD)/netlist-reset/run_time.txt vvp -n $(BUILD)/netlist-reset/dlp_top_reset
-
 NETLIST_LANES ?= 96
 NETLIST_TESTS ?= example_hi enc_example
 NETLIST_JOBS ?= 3
 NETLIST_BUILD ?= $(BUILD)/netlist-lanes$(NETLIST_LANES)
 NETLIST_SYNTH ?= $(if $(filter 384,$(NETLIST_LANES)),$(SYNTH_UNITS_BUILD),$(NETLIST_BUILD)/synth)
 NETLIST ?= $(NETLIST_SYNTH)/link/dlp_top.v
+NETLIST_NEEDS = $(if $(filter 384,$(NETLIST_LANES)),,netlist-synth)
 NETLIST_TB = $(NETLIST_BUILD)/tb/obj/Vtb_top
 
-# the cover module reads signals inside the design, which the netlist does not keep
-NETLIST_TB_SOURCES = $(filter-out dv/tb/dlp_tb_cover.sv,$(TB_SOURCES))
-
-.PHONY: netlist-synth netlist-test
+.PHONY: netlist-synth netlist-reset netlist-test
 netlist-synth:
 	@test -n "$(FLOW_HOME)" || { echo "netlist-synth: FLOW_HOME is not set"; exit 1; }
 	$(MAKE) -f syn/stitch.mk STITCH_BUILD=$(NETLIST_SYNTH) VERILOG_TOP_PARAMS="LANES $(NETLIST_LANES)" \
@@ -191,8 +177,18 @@ netlist-synth:
 	$(MAKE) -f syn/stitch.mk STITCH_BUILD=$(NETLIST_SYNTH) VERILOG_TOP_PARAMS="LANES $(NETLIST_LANES)" \
 		PYTHON=$(PYTHON) -j $(SYNTH_JOBS) link
 
-netlist-test: $(if $(filter 384,$(NETLIST_LANES)),,netlist-synth) \
-		$(foreach test,$(NETLIST_TESTS),tb-vectors-$(test))
+netlist-reset: $(NETLIST_NEEDS)
+	@test -e $(NETLIST) || { echo "netlist-reset: no $(NETLIST)"; exit 1; }
+	mkdir -p $(NETLIST_BUILD)/reset
+	/usr/bin/time -v -o $(NETLIST_BUILD)/reset/build_time.txt iverilog -g2012 -s dlp_top_reset_tb \
+		-o $(NETLIST_BUILD)/reset/dlp_top_reset syn/sim/dlp_top_reset_tb.sv $(NETLIST) $(SIM_MACROS) \
+		$(ASAP7_MODELS)
+	/usr/bin/time -v -o $(NETLIST_BUILD)/reset/run_time.txt vvp -n $(NETLIST_BUILD)/reset/dlp_top_reset
+
+# the cover module reads signals inside the design, which the netlist does not keep
+NETLIST_TB_SOURCES = $(filter-out dv/tb/dlp_tb_cover.sv,$(TB_SOURCES))
+
+netlist-test: $(NETLIST_NEEDS) $(foreach test,$(NETLIST_TESTS),tb-vectors-$(test))
 	@test -e $(NETLIST) || { echo "netlist-test: no $(NETLIST)"; exit 1; }
 	mkdir -p $(NETLIST_BUILD)/tb/obj
 	/usr/bin/time -v -o $(NETLIST_BUILD)/tb/build_time.txt \

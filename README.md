@@ -70,8 +70,8 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | `make synth-unit UNIT=<unit>` | One unit alone, its ports constrained to 30 % of the period each |
 | `make pnr UNIT=<run>` | Layout of one unit in ASAP7 through detailed routing, timed after routing at both corners; `make pnr` lays out every unit that fits one run, one after another |
 | `make pnr-reset` | The routed `dlp_regs` netlist in Icarus from unknown flops, every output checked after reset |
-| `make netlist-reset` | The linked netlist of `make synth` in Icarus from unknown flops, every control output checked after reset |
-| `make netlist-test` | `example_hi` and `enc_example` in Verilator on a netlist of the `make synth` flow at 96 lanes (`NETLIST_LANES`) |
+| `make netlist-reset` | A netlist of the `make synth` flow at 96 lanes (`NETLIST_LANES`) in Icarus from unknown flops, every control output checked after reset |
+| `make netlist-test` | `example_hi` and `enc_example` in Verilator on the same netlist |
 | `make model-vectors TEST=<t> SEED=<s>` | Writes one vector set into `build/vectors` |
 
 ## Measured results
@@ -105,6 +105,7 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | Layout of `dlp_cnu_lane`, timed after routing with extracted parasitics | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +252.1 ps, hold at BC +0.2 ps, no failing endpoint among 120, no DRC or antenna violation. 1,130 cells, 49.8 % of a 264 um2 core on a 416 um2 die | `make pnr UNIT=dlp_cnu_lane` on tree 897beba (24 min, 1.6 GiB peak) |
 | Layout of `dlp_cnu_lane`, port delays from the clock arrival at a flop of the unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +251.9 ps, hold at BC +15.4 ps, no failing endpoint among 120, no DRC or antenna violation. 1,053 cells, 47.7 % of a 264 um2 core on a 416 um2 die | `make pnr UNIT=dlp_cnu_lane` on tree e4a0c40 (34 min, 1.4 GiB peak) |
 | Routed `dlp_regs` netlist in Icarus, flops starting unknown | every control output known after reset | every output known on each of the 16 cycles after reset | `make pnr-reset` on the netlist of that layout |
+| Netlist of the `make synth` flow at 96 lanes (672,983 cells) in Icarus, flops starting unknown | every control output known after reset | met: every control output known on each of the 16 cycles after reset. Nine AXI payload outputs of the AW, W and AR channels were still unknown with their valids low | `make netlist-reset` at tree 444c2c6 (compile 3 min 5 s with 6.8 GiB, run 1 min 50 s with 2.5 GiB) |
 
 Offset 2 has the smallest gap to sum-product of the offsets 1, 2 and 3 for both base graphs. Frames are drawn per grid position, so the sum-product points at the head of every grid of a code decode the same frames in all its runs and give the same crossing.
 
@@ -152,7 +153,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Three mutants survive | m45, m64 and m65, faults of the encoder intake, are neither killed by a test nor proved equivalent, so they are listed in `dv/known_failing.txt` and reported by `make mutants-ci` as known failures. They are equivalent as far as the RTL was read, for jobs that pass the descriptor check, and a proof needs invariants of the intake that have not been written. m49, m57, m61, m70, m73 and m74 are proved equivalent by `formal/mutant_equiv.py`, and no row is waived. The test plan gives the reason for each. |
 | `make synth` was run on tree 444c2c6 | The whole-instance figures and the area by unit are from tree 444c2c6, after the area cuts of the encoder and of `dlp_llrmem`. The held-abort fix in `dlp_jobq_abort`, the write mask of `dlp_ram_1r1w` that replaces `dlp_ram_1r1w_mask` and the shared `dlp_fifo` came later and have not been synthesized. |
 | No top-level test has run on a netlist | `make netlist-test` builds the top-level testbench over the 96-lane netlist of the `make synth` flow (672,983 cells, tree 444c2c6). Its Verilator front end had reached 6.2 GiB after 2 min 21 s when it was stopped, because the timing run of `make synth` needed the memory of the machine, and the build has not been run to its end since. The 384-lane netlist has 1,143,744 cells. The RTL at 96 lanes passes `example_hi` and `enc_example`. |
-| The reset check of the whole netlist has not finished | `make netlist-reset` compiles the linked 384-lane netlist of `make synth` (1,143,744 cells) with the cell models in Icarus. The compile had reached 8.0 GiB after 5 min 13 s when it was stopped to keep the memory of the shared machine, so the check has no result yet (see `syn/README.md`). |
+| The reset check runs at 96 lanes | The Icarus compile of the 384-lane netlist of `make synth` (1,143,744 cells) ran out of memory after 10 min with an 11 GiB limit, and that limit is already half of the machine. `make netlist-reset` therefore checks the netlist of the same flow at 96 lanes, in which the encoder, the front end and the job and bus units are those of the 384-lane instance and the core has 96 lanes. `make netlist-reset NETLIST_LANES=384` runs the full netlist where the memory allows. |
 | A held abort can outlive its window | A held abort is dropped only in the few cycles after the last descriptor below its P arrives, one per cycle, and abort writes of its ring delay that window. If the next descriptor of the ring arrives before the drop, the abort stays held and can claim a later job that carries its tag. This needs a failed descriptor fetch just below P and a very short memory round trip, and no test reaches it. |
 | The error-log replay allows two outcomes near the budget | A late completion within a cycle or two of its budget is accepted either way by the port replay, at most eight times per run, because the specification lets a record's `cycles` be taken up to four cycles before its AW, so the clock at the write response is known from the ports only within a few cycles. |
 | Bounded parts of the proofs | `sched_start` is unbounded only with two layer slots, eight V2C entries and a fetch depth of four. At the product buffer sizes it is the bounded check `sched_start_product` of depth 60. `jobq_progress` has no simulation twin, because its bound assumes memory responses within a bound that a simulation does not keep. |

@@ -295,16 +295,16 @@ Two targets run netlists of the `make synth` flow in simulation, with the platfo
 
 | Target | Netlist | Simulator | Check |
 |---|---|---|---|
-| `make netlist-reset` | `build/synth-units/link/dlp_top.v` of `make synth` at 384 lanes (`NETLIST_RESET_NETLIST`) | Icarus | The flops start unknown, the bus is idle with every AXI ready high, and the reset is held for four cycles. `pready_o`, `pslverr_o`, the valid and ready outputs of the five AXI channels and the three interrupts must be known on each of the 16 cycles after reset. Payload outputs still unknown at the last cycle are listed and do not fail the check. |
-| `make netlist-test` | `dlp_top` synthesized by the same flow at `NETLIST_LANES` lanes (96) into `build/netlist-lanes96/synth/`, linked but not timed | Verilator | The top-level tests of `NETLIST_TESTS` (`example_hi` and `enc_example`) in the testbench of `make test`, against the vectors of the model |
+| `make netlist-reset` | `dlp_top` synthesized by the `make synth` flow at `NETLIST_LANES` lanes (96) into `build/netlist-lanes96/synth/`, linked but not timed | Icarus | The flops start unknown, the bus is idle with every AXI ready high, and the reset is held for four cycles. `pready_o`, `pslverr_o`, the valid and ready outputs of the five AXI channels and the three interrupts must be known on each of the 16 cycles after reset. Payload outputs still unknown at the last cycle are listed and do not fail the check. |
+| `make netlist-test` | the same netlist | Verilator | The top-level tests of `NETLIST_TESTS` (`example_hi` and `enc_example`) in the testbench of `make test`, against the vectors of the model |
 
 ```
-make netlist-reset
-make netlist-test                            # 96 lanes, build/netlist-lanes96
-make netlist-test NETLIST_LANES=384          # the netlist of make synth
+make netlist-reset                           # 96 lanes, build/netlist-lanes96
+make netlist-test
+make netlist-reset NETLIST_LANES=384         # the netlist of make synth
 ```
 
-`make netlist-test` builds the testbench without its cover module, because that module reads signals inside `dlp_top` that the netlist does not keep. A lane count below 384 is legal for the core and `dlp_out`, which take `LANES` from `dlp_top`, and limits decodes to Z up to that count. The encoder and the front end take the lane count of `dlp_pkg` and stay at their full size, so `enc_example` still encodes at Z = 384, and 96 lanes are the fewest that hold the Z = 96 decodes of `example_hi`. The RTL at 96 lanes passes both tests (`example_hi` in 6,568 cycles and `enc_example` in 2,340), which was checked with the testbench's `dlp_top` instance given `LANES` 96. The units whose parameters do not depend on the lane count are the same runs as in `make synth`.
+`make netlist-test` builds the testbench without its cover module, because that module reads signals inside `dlp_top` that the netlist does not keep. A lane count below 384 is legal for the core and `dlp_out`, which take `LANES` from `dlp_top`, and limits decodes to Z up to that count. The encoder and the front end take the lane count of `dlp_pkg` and stay at their full size, so `enc_example` still encodes at Z = 384, and 96 lanes are the fewest that hold the Z = 96 decodes of `example_hi`. Both targets run at 96 lanes because the Icarus compile of the 384-lane netlist ran out of memory (see Results). The RTL at 96 lanes passes both tests (`example_hi` in 6,568 cycles and `enc_example` in 2,340), which was checked with the testbench's `dlp_top` instance given `LANES` 96.
 
 ### Results
 
@@ -312,7 +312,8 @@ Both netlists are from tree 444c2c6. In the 96-lane build the runs of the units 
 
 | Target | Netlist | Result |
 |---|---|---|
-| `make netlist-reset` | 384 lanes, 1,143,744 cells, 133 MB of Verilog | not finished. The Icarus compile of the netlist had reached 8.0 GiB after 5 min 13 s when it was stopped to keep the memory of the shared machine, and an earlier attempt limited to 6 GiB of address space ran out of memory after 1 min 23 s. |
+| `make netlist-reset` | 96 lanes, 672,983 cells, 91 MB of Verilog | every control output known on each of the 16 cycles after reset. The AW, W and AR payloads (`awid`, `awaddr`, `awlen`, `wdata`, `wstrb`, `wlast`, `arid`, `araddr`, `arlen`) were still unknown at cycle 16 with their valids low. The compile took 3 min 5 s with 6.8 GiB and the run 1 min 50 s with 2.5 GiB. |
+| `make netlist-reset NETLIST_LANES=384` | 384 lanes, 1,143,744 cells, 133 MB of Verilog | not finished. The compile ran out of memory after 10 min under an 11 GiB address-space limit, in its code generation. |
 | `make netlist-test` | 96 lanes, 672,983 cells, 91 MB of Verilog, linked in 1 min 26 s with 1.9 GiB | not finished. The Verilator front end had reached 6.2 GiB after 2 min 21 s and was stopped, because the timing run of `make synth` needed the memory of the machine at the same time. No test has run on a netlist. |
 
 The testbench of the RTL at 96 lanes took 25 min to build with 1.1 GiB on the same machine.
