@@ -151,7 +151,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. The arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded by name in `dv/coverage/exclusions.txt`. |
 | Three mutants survive | m45, m64 and m65, faults of the encoder intake, are neither killed by a test nor proved equivalent, so they are listed in `dv/known_failing.txt` and reported by `make mutants-ci` as known failures. They are equivalent as far as the RTL was read, for jobs that pass the descriptor check, and a proof needs invariants of the intake that have not been written. m49, m57, m61, m70, m73 and m74 are proved equivalent by `formal/mutant_equiv.py`, and no row is waived. The test plan gives the reason for each. |
-| `make synth` was run on tree 444c2c6 | The whole-instance figures and the area by unit are from tree 444c2c6, after the area cuts of the encoder and of `dlp_llrmem`. The held-abort fix in `dlp_jobq_abort`, the write mask of `dlp_ram_1r1w` that replaces `dlp_ram_1r1w_mask` and the shared `dlp_fifo` came later and have not been synthesized. |
+| `make synth` was run on tree 444c2c6 | The whole-instance figures and the area by unit are from tree 444c2c6, after the area cuts of the encoder and of `dlp_llrmem`. The held-abort fix in `dlp_jobq_abort`, the write mask of `dlp_ram_1r1w` that replaces `dlp_ram_1r1w_mask` the shared `dlp_fifo` and the last-beat change of the rate-recovery fetch came later and have not been synthesized. |
 | No top-level test has run on a netlist | `make netlist-test` builds the top-level testbench over the 96-lane netlist of the `make synth` flow (672,983 cells, tree 444c2c6). Its Verilator front end had reached 6.2 GiB after 2 min 21 s when it was stopped, because the timing run of `make synth` needed the memory of the machine, and the build has not been run to its end since. The 384-lane netlist has 1,143,744 cells. The RTL at 96 lanes passes `example_hi` and `enc_example`. |
 | The reset check runs at 96 lanes | The Icarus compile of the 384-lane netlist of `make synth` (1,143,744 cells) ran out of memory after 10 min with an 11 GiB limit, and that limit is already half of the machine. `make netlist-reset` therefore checks the netlist of the same flow at 96 lanes, in which the encoder, the front end and the job and bus units are those of the 384-lane instance and the core has 96 lanes. `make netlist-reset NETLIST_LANES=384` runs the full netlist where the memory allows. |
 | A held abort can outlive its window | A held abort is dropped only in the few cycles after the last descriptor below its P arrives, one per cycle, and abort writes of its ring delay that window. If the next descriptor of the ring arrives before the drop, the abort stays held and can claim a later job that carries its tag. This needs a failed descriptor fetch just below P and a very short memory round trip, and no test reaches it. |

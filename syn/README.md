@@ -101,7 +101,7 @@ The split run is accepted when its cell total lies within 1 % and its area withi
 | Run time | 1 h 59 min 45 s, of which 14 min 16 s timing |
 | Peak memory | 6.3 GiB in the timing run, 3.0 GiB in the largest unit run (`dlp_llrmem`) |
 
-The longest unit runs were `dlp_llrmem` (1 h 3 min), `dlp_enc` (45 min), `dlp_shift_WIDTH10` (28 min) and `dlp_rrec` (25 min). The ten worst paths start at `paddr_i`, `m_axi_arready_i` or `m_axi_awready_i` and end in `dlp_regs`, in the command queues of the read generators of `dlp_harq`, `dlp_rrec` and the encoder intake, or in the AXI write bookkeeping, with slack between 147 ps and 244 ps. Since that tree the held-abort fix in `dlp_jobq_abort`, the write mask of `dlp_ram_1r1w` that replaces `dlp_ram_1r1w_mask` and the shared `dlp_fifo` have changed the RTL, and these were not synthesized.
+The longest unit runs were `dlp_llrmem` (1 h 3 min), `dlp_enc` (45 min), `dlp_shift_WIDTH10` (28 min) and `dlp_rrec` (25 min). The ten worst paths start at `paddr_i`, `m_axi_arready_i` or `m_axi_awready_i` and end in `dlp_regs`, in the command queues of the read generators of `dlp_harq`, `dlp_rrec` and the encoder intake, or in the AXI write bookkeeping, with slack between 147 ps and 244 ps. Since that tree the held-abort fix in `dlp_jobq_abort`, the write mask of `dlp_ram_1r1w` that replaces `dlp_ram_1r1w_mask` the shared `dlp_fifo` and the last-beat change of the rate-recovery fetch have changed the RTL, and these were not synthesized.
 
 ## Constraints
 
