@@ -154,7 +154,9 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | `make synth` was run on tree 444c2c6 | The whole-instance figures and the area by unit are from tree 444c2c6, after the area cuts of the encoder and of `dlp_llrmem`. The held-abort fix in `dlp_jobq_abort`, the write mask of `dlp_ram_1r1w` that replaces `dlp_ram_1r1w_mask` the shared `dlp_fifo` and the last-beat change of the rate-recovery fetch came later and have not been synthesized. |
 | No top-level test has run on a netlist | `make netlist-test` builds the top-level testbench over the 96-lane netlist of the `make synth` flow (672,983 cells, tree 444c2c6). Its Verilator front end had reached 6.2 GiB after 2 min 21 s when it was stopped, because the timing run of `make synth` needed the memory of the machine, and the build has not been run to its end since. The 384-lane netlist has 1,143,744 cells. The RTL at 96 lanes passes `example_hi` and `enc_example`. |
 | The reset check runs at 96 lanes | The Icarus compile of the 384-lane netlist of `make synth` (1,143,744 cells) ran out of memory after 10 min with an 11 GiB limit, and that limit is already half of the machine. `make netlist-reset` therefore checks the netlist of the same flow at 96 lanes, in which the encoder, the front end and the job and bus units are those of the 384-lane instance and the core has 96 lanes. `make netlist-reset NETLIST_LANES=384` runs the full netlist where the memory allows. |
-| A held abort can outlive its window | A held abort is dropped only in the few cycles after the last descriptor below its P arrives, one per cycle, and abort writes of its ring delay that window. If the next descriptor of the ring arrives before the drop, the abort stays held and can claim a later job that carries its tag. This needs a failed descriptor fetch just below P and a very short memory round trip, and no test reaches it. |
+| `random_abort` fails at seeds 2, 4 and 8 | When both rings drop aborts in consecutive cycles, some code 7 events are lost to later events of the same source, as Error log timing specifies. The port replay predicts these losses and matches every read of the log and every `aborted` flag, but the scoreboard's list of expected log entries, which the model writes, does not, so the scoreboard reports the lost entries as missing. `make test` runs seed 1, which passes, as do seeds 3, 5, 6 and 7 and `random_abort_apart` at seeds 1 to 8. |
+| Code 7 entries can be lost | A ring drops at most one abort per cycle, so when both rings drop aborts in consecutive cycles the log loses code 7 events as it does for any source that raises events faster than the log takes them, even with an empty log. Software then sees fewer drop entries than aborts that were dropped. |
+| `abort_past_p` does not reach the window of the old held-abort rule | The old rule dropped a held abort only in a cycle without an abort write or arrival of its ring. A ring fetches its descriptors one at a time, so the descriptor past P arrives at least eight cycles after the one before it, and no sequence found at the ports made the old design claim a job past P. The test does tell the old design from the new by the cycle of its code 7 entries (134 log reads differed at seed 1). The rule that no held abort claims a job at or past its P is proved by `jobq_abort_window` and checked by its twin in every simulation. |
 | The error-log replay allows two outcomes near the budget | A late completion within a cycle or two of its budget is accepted either way by the port replay, at most eight times per run, because the specification lets a record's `cycles` be taken up to four cycles before its AW, so the clock at the write response is known from the ports only within a few cycles. |
 | Bounded parts of the proofs | `sched_start` is unbounded only with two layer slots, eight V2C entries and a fetch depth of four. At the product buffer sizes it is the bounded check `sched_start_product` of depth 60. `jobq_progress` has no simulation twin, because its bound assumes memory responses within a bound that a simulation does not keep. |
 | Repeated code | In `rtl/`, the bound checkers and `dlp_top` restate the port lists of the units they check or connect, and units on one interface declare the same ports. The generated table packages hold rows of one shape, and `dlp_sched_lookup_pkg` has one lookup function per generated table, because each table has its own size and entry width. Records and pipeline tags of different interfaces share fields (`dlp_pkg`, `dlp_sched`). The per-ring set and clear flags of `dlp_enc_code` and the queue pointers of `dlp_sched` and `dlp_sched_fetch` have one shape with different signals and conditions. The beat queue of `dlp_enc_wr` writes a held beat into the slot after the queued beats, so it keeps its own pointers beside `dlp_fifo`, and the flop FIFO `dlp_rrec_fifo` shares only its port list with `dlp_fifo`. The MSB-first bit order of the AXI byte lanes is written out in both `dlp_enc_wr` and `dlp_out_queue`, because a shared function would move lines of `dlp_out_queue` that the mutant table names by number. In `dv/` the repeats are the scoreboard's loaders of the vector files, one per file format, and the signal taps of the cover module and the monitors. |
