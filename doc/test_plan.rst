@@ -959,7 +959,7 @@ The runner builds the top-level testbench and every unit bench that the table na
      - 1800
      - Seconds after which no build, test or row starts and a running one ends as a time-out (3600 in CI)
 
-On the shared machine of eight cores, with a load average between 24 and 45 from other work, ``MUTANT_JOBS=3 MUTANT_BUILD_JOBS=2 MUTANT_COMPILE_JOBS=3 make mutants-ci`` took 25.8 minutes and 33 CPU-minutes for the table of 70 rows, of which 59 had a named test then. Its largest process took 1.2 GB. The build of the top-level testbench took 13 minutes of it. The unit benches were built one after another beside it, and ``unit-dlp_sched``, the slowest, had passed with no row selected 21 minutes after the start. A row then took up to 21 seconds with a top-level test and up to three minutes with ``unit-dlp_sched``, whose make target builds and runs two benches. The stage has not been timed in CI beside the other stages, so whether it fits the 15 minutes of CI on eight free cores is not known. A second run on the same machine, with the rows of m49, m52, m55 and m57 settled, reached the default stage limit of 1,800 seconds when 14 rows had been killed, and 46 rows did not run to their end, because rows that waited for the run of ``unit-dlp_sched`` with no row selected held their workers. A row now takes a worker only when its test has passed that run. The stage has not been run to its end since that change.
+In the two-core run of ``bash .ci/run`` on tree ``edc428c`` (see the README), ``make mutants-ci`` took 36.6 minutes after coverage for 67 rows and 16 tests, of which the builds and the runs with no row selected took the first 14 minutes. A row then took at most 68 seconds with a top-level test, except m52 and m55, which run ``random_memory`` to its cycle watchdog in 178 seconds. A row with a build of its own took at most 116 seconds, and m27 took 158 seconds, which only the last run of the product ``dlp_sched`` bench stops. Rows m47 and m67 took 9.6 minutes each to the watchdog of the product bench, and the reduced bench, which now runs first, stops them in 12 seconds. On the loaded eight-core machine, ``make mutants IDS=m13,m27,m46,m47,m67`` with three jobs took 874 seconds with the runner of tree ``444c2c6``, whose rows ran the whole make target, and 465 seconds with that of tree ``fc38594``.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~

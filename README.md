@@ -48,13 +48,13 @@ Dieburg-LDPC is a 3GPP NR (TS 38.212) LDPC codec instance for a 5G base-station 
 
 The test command is `bash .ci/run`. It installs the Python packages it uses (NumPy, py3gpp 0.6.0, pytest) and starts `make lint`, `make elab`, `make formal`, `make coverage` and `make mutants-ci` together, each with its own log. It prints the logs in turn and closes with a line `N passed, N failed`. In CI the runs of `make coverage` are also the test stage. It runs every check of `make test` on builds with coverage and counts their results as `make test` does, so no test runs twice. On fewer than six cores the proofs run first and alone, because their time-outs are wall-clock limits, and the mutants start once coverage is done. The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with the Yices and Bitwuzla solvers, and Python 3.11. `make synth` and `make pnr` need the OpenROAD flow scripts (`FLOW_HOME`) and run outside CI.
 
-The times below were taken with `bash .ci/run` on clean clones. The machine has eight cores and 23 GB, and seven other users and a layout run worked on it at the same time, which kept its load average far above eight, so neither figure is that of an idle machine.
+The times below were taken with `bash .ci/run` on clean clones. The machine has eight cores and 23 GB, and seven other users and a layout run worked on it at the same time, which kept its load average far above eight, so no figure below is that of an idle machine.
 
 | Cores | Tree | Load average of the machine | Time | Result |
 |---|---|---|---|---|
 | 8 | `c4c9073` | 20 to 46 | 21.4 min. The stages took 2.9 min (lint), 17.2 (elab), 8.8 (formal), 21.3 (coverage with the tests) and 18.5 (mutants) side by side. | 553 passed, 32 failed. 30 mutant rows had no test yet, and the proofs `sched_resume` and `jobq_progress` ran past their wall-clock time-outs under the load. |
 | 8 | `7314c6a` | 3 to 40, a second CI run beside it for its first 18 min | 26.4 min. The stages took 3.4 min (lint), 14.5 (elab), 11.0 (formal), 22.5 (coverage with the tests) and 26.4 (mutants) side by side. | 586 passed, 0 failed, 7 known failures (the surviving mutant rows) and 2 waived mutant rows skipped |
-| 2 (`taskset -c 0,1`) | `d27338e` | 12 to 63, an eight-core run included after its first 55 min | not finished | The proofs took 5.6 min and all passed. Elab (13.2 min) and coverage with the tests (32 min) followed side by side and passed, with 502 test checks and 4 coverage checks. The mutants had run 32 min and finished 17 of 72 rows when the run was stopped after 70 min. |
+| 2 (`taskset -c 0,1`, empty `HOME`) | `edc428c` | 10 to 28 in samples, with other work kept off cores 0 and 1 | 80.7 min. The proofs took 4.2 min alone. Lint (2.6 min), elab (15.3) and coverage with the tests (39.7, of which 16.5 for the build of the testbench with coverage) followed side by side, and the mutants (36.6) followed coverage. Rows m47 and m67 ran the product `dlp_sched` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from `fc38594` on and stops both in 12 s. | 597 passed, 1 failed, 7 known failures (the surviving mutant rows) and 2 waived mutant rows skipped. The failure is m54, whose line in `dlp_jobq_abort.sv` is gone from that tree. |
 
 | Target | Function |
 |---|---|
@@ -144,7 +144,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 
 | Issue | Reason |
 |---|---|
-| The test command takes longer than ten minutes | A clean clone's `bash .ci/run` took 21 to 26 minutes on the shared eight-core machine (see Building and testing), against fifteen minutes asked, and it has not been timed on an idle machine. The mutant rows of `unit-dlp_sched` take up to 14 minutes each and end the run. Most of the time goes into the two builds of the 384-lane testbench, one with coverage for the tests and one with the mutant selectors, and into the mutant runs beside them. No test runs twice. |
+| The test command takes longer than ten minutes | A clean clone's `bash .ci/run` took 21 to 26 minutes on the shared eight-core machine and 81 minutes on two of its cores (see Building and testing), against fifteen minutes asked on eight cores and half an hour for the whole run, and it has not been timed on an idle machine. On two cores, coverage with the tests took 40 minutes, of which 16.5 went into the build of the 384-lane testbench with coverage, and the mutants took 37 minutes after it. Two `dlp_sched` rows took 9.6 minutes each of that, which the reduced bench, now run first, cuts to seconds, and the two-core run has not been repeated since. No test runs twice. |
 | Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells, and only `dlp_regs` and `dlp_cnu_lane` were laid out, because the 7,993 cells of `dlp_regs` took 1 h 38 min on a shared machine. `dlp_axi` (49,166 cells), the 1-bit `dlp_shift` (16,165), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_term` (9,722), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. Neither laid-out unit holds a macro, so macro placement is not yet checked by a layout. The one run of a unit with macros, `make pnr UNIT=dlp_harq` (12,580 cells) on tree 44197bc, stopped in CTS: the hold repair at BC found 2,070 failing endpoints, the worst -294.4 ps at the `wdata_in` pins of the `fakeregfile_32x46` macros of the write-back buffers, and reached the flow's buffer limit after 3,534 hold buffers with -210.7 ps left. The fix (the clock arrival at the macro pins against their 50 ps hold, or a register stage in front of the macro write data) has not been tried. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the +98.8 ps of `make synth` on the AXI read-address ready remains a lower bound on the delays after layout. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
