@@ -251,17 +251,18 @@ The remaining failures are real. The register file needs 50 ps of hold, more tha
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `dlp_regs` | 44a88a5 | 7,993 | +570.6 ps, 0 | +17.1 ps, 0 | none of 1,418 | 0 and 0 | 2,753 um2 and 2,325 um2 | 44.5 % | none | 1 h 38 min | 3.5 GiB |
 | `dlp_cnu_lane` | 897beba | 1,130 | +252.1 ps, 0 | +0.2 ps, 0 | none of 120 | 0 and 0 | 416 um2 and 264 um2 | 49.8 % | none | 24 min | 1.6 GiB |
+| `dlp_regs` | e4a0c40 | 7,307 | +511.3 ps, 0 | +1.5 ps, 0 | none of 1,418 | 0 and 0 | 2,753 um2 and 2,325 um2 | 42.3 % | none | 1 h 36 min | 3.2 GiB |
 | `dlp_cnu_lane` | e4a0c40 | 1,053 | +251.9 ps, 0 | +15.4 ps, 0 | none of 120 | 0 and 0 | 416 um2 and 264 um2 | 47.7 % | none | 34 min | 1.4 GiB |
 
 The runs on tree e4a0c40 and later take their port delays from the reference flop, and the earlier ones from the ideal clock edge.
 
-The `dlp_regs` layout was started by hand on tree 44a88a5, with the flow command that `make pnr UNIT=dlp_regs` issues, before the target and its hooks existed. Its constraints timed the reset from the start rather than from CTS, which is stricter before CTS and the same after it. `pnr_report.tcl` was then run on its final database and parasitics and `layout.py` on its reports, and their figures agree with the flow's own final metrics. At the other corners its worst slack was +1,430.6 ps for setup at BC and +62.1 ps for hold at WC. The 213 reset pins are timed with recovery and removal checks, and the worst setup endpoints are the data bits of the error log. The 7,189 cells of synthesis grew by the 693 hold buffers that the repair at CTS inserted for 1,133 endpoints. Detailed routing took 1 h 15 min of the run, on a machine shared with other builds.
+The `dlp_regs` layout was started by hand on tree 44a88a5, with the flow command that `make pnr UNIT=dlp_regs` issues, before the target and its hooks existed. Its constraints timed the reset from the start rather than from CTS, which is stricter before CTS and the same after it. `pnr_report.tcl` was then run on its final database and parasitics and `layout.py` on its reports, and their figures agree with the flow's own final metrics. At the other corners its worst slack was +1,430.6 ps for setup at BC and +62.1 ps for hold at WC. The 213 reset pins are timed with recovery and removal checks, and the worst setup endpoints are the data bits of the error log. The 7,189 cells of synthesis grew by the 693 hold buffers that the repair at CTS inserted for 1,133 endpoints. Detailed routing took 1 h 15 min of the run, on a machine shared with other builds. On tree e4a0c40 no repair found a hold violation, so the unit kept 7,307 cells, and its worst hold endpoint at BC is the removal check of `rst_ni` at the flop `ring_prod_q[3]`, at +1.5 ps. The reference flop sees 66.6 ps of insertion delay there and the checked flop 72.0 ps. That run had +1,408.0 ps for setup at BC and +3.9 ps for hold at WC. Its tree file reads "with local changes", which were edits of this file only.
 
 The check-node lane was laid out by `make pnr UNIT=dlp_cnu_lane` as it stands. Its worst setup endpoints at WC are the bits of the `rd_v2c_s3_o` output, and its worst hold endpoint at BC has +0.2 ps after the 77 hold buffers inserted at CTS. At the other corners its worst slack was +757.9 ps for setup at BC and +3.1 ps for hold at WC. The lane has no reset. Its 849 cells of synthesis grew to 1,130 with the hold buffers, the port buffers and the repairs of the flow. On tree e4a0c40 the repair at CTS found no hold violation, and the lane came out at 1,053 cells with +15.4 ps of hold at BC. At the other corners that run had +758.5 ps for setup at BC and +31.8 ps for hold at WC.
 
 Neither laid-out unit holds a macro, so the macro placement, its halo and the macro grid of the power network are not yet checked by a layout.
 
-`make pnr-reset` runs the routed netlist of `dlp_regs` (`6_final.v`) in Icarus with the platform's RVT cell models. The flops start unknown, the inputs are idle from the first cycle and the reset is held for four cycles. Every output of the unit was known on each of the 16 cycles after reset in the netlist of the run above.
+`make pnr-reset` runs the routed netlist of `dlp_regs` (`6_final.v`) in Icarus with the platform's RVT cell models. The flops start unknown, the inputs are idle from the first cycle and the reset is held for four cycles. Every output of the unit was known on each of the 16 cycles after reset in the netlists of both `dlp_regs` runs above.
 
 ```
 make pnr-reset                                       # build/pnr/dlp_regs/.../6_final.v
