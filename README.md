@@ -160,4 +160,4 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | `abort_past_p` does not reach the window of the old held-abort rule | The old rule dropped a held abort only in a cycle without an abort write or arrival of its ring. A ring fetches its descriptors one at a time, so the descriptor past P arrives at least eight cycles after the one before it, and no sequence found at the ports made the old design claim a job past P. The test does tell the old design from the new by the cycle of its code 7 entries (134 log reads differed at seed 1). The rule that no held abort claims a job at or past its P is proved by `jobq_abort_window` and checked by its twin in every simulation. |
 | The error-log replay allows two outcomes near the budget | A late completion within a cycle or two of its budget is accepted either way by the port replay, at most eight times per run, because the specification lets a record's `cycles` be taken up to four cycles before its AW, so the clock at the write response is known from the ports only within a few cycles. |
 | Bounded parts of the proofs | `sched_start` is unbounded only with two layer slots, eight V2C entries and a fetch depth of four. At the product buffer sizes it is the bounded check `sched_start_product` of depth 60. `jobq_progress` has no simulation twin, because its bound assumes memory responses within a bound that a simulation does not keep. |
-| Repeated code | In `rtl/`, the bound checkers and `dlp_top` restate the port lists of the units they check or connect, and units on one interface declare the same ports. The generated table packages hold rows of one shape, and `dlp_sched_lookup_pkg` has one lookup function per generated table, because each table has its own size and entry width. Records and pipeline tags of different interfaces share fields (`dlp_pkg`, `dlp_sched`). The per-ring set and clear flags of `dlp_enc_code` and the queue pointers of `dlp_sched` and `dlp_sched_fetch` have one shape with different signals and conditions. The beat queue of `dlp_enc_wr` writes a held beat into the slot after the queued beats, so it keeps its own pointers beside `dlp_fifo`, and the flop FIFO `dlp_rrec_fifo` shares only its port list with `dlp_fifo`. The MSB-first bit order of the AXI byte lanes is written out in both `dlp_enc_wr` and `dlp_out_queue`, because a shared function would move lines of `dlp_out_queue` that the mutant table names by number. In `dv/` the repeats are the scoreboard's loaders of the vector files, one per file format, and the signal taps of the cover module and the monitors. |
+| Repeated code | In `rtl/`, the bound checkers and `dlp_top` restate the port lists of the units they check or connect, and units on one interface declare the same ports. The generated table packages hold rows of one shape, and `dlp_sched_lookup_pkg` has one lookup function per generated table, because each table has its own size and entry width. Records and pipeline tags of different interfaces share fields (`dlp_pkg`, `dlp_sched`). The per-ring set and clear flags of `dlp_enc_code` and the queue pointers of `dlp_sched` and `dlp_sched_fetch` have one shape with different signals and conditions. The beat queue of `dlp_enc_wr` writes a held beat into the slot after the queued beats, so it keeps its own pointers beside `dlp_fifo`, and the flop FIFO `dlp_rrec_fifo` shares only its port list with `dlp_fifo`. The MSB-first bit order of the AXI byte lanes is written out in both `dlp_enc_wr` and `dlp_out_queue`, because a shared function would move lines of `dlp_out_queue` that the mutant table names by number. In `dv/` the repeats are the scoreboard's loaders of the vector files, one per file format, and the signal taps of the cover module and the monitors. The netlist reset benches of `dlp_regs` and `dlp_top` in `syn/sim/` share their reset sequence and output check, and the `dlp_top` bench restates the top's port list as the testbench does. The equivalence harness of m70 restates how `dlp_top` joins `dlp_regs` to `dlp_jobq`, and each proved property of the job queue is written twice, in its harness and as its SVA twin in the bound checker, because the proofs read immediate assertions and Verilator reads the concurrent twin. |
