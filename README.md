@@ -146,7 +146,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Issue | Reason |
 |---|---|
 | The test command takes longer than ten minutes | A clean clone's `bash .ci/run` took 21 to 26 minutes on the shared eight-core machine and 81 minutes on two of its cores (see Building and testing), against fifteen minutes asked on eight cores and half an hour for the whole run, and it has not been timed on an idle machine. On two cores, coverage with the tests took 40 minutes, of which 16.5 went into the build of the 384-lane testbench with coverage, and the mutants took 37 minutes after it. Two `dlp_sched` rows took 9.6 minutes each of that, which the reduced bench, now run first, cuts to seconds, and the two-core run has not been repeated since. No test runs twice. |
-| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells, and only `dlp_regs` and `dlp_cnu_lane` were laid out, because the 7,993 cells of `dlp_regs` took 1 h 38 min on a shared machine. `dlp_axi` (49,166 cells), the 1-bit `dlp_shift` (16,165), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_term` (9,722), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. Neither laid-out unit holds a macro, so macro placement is not yet checked by a layout. The first run of a unit with macros, `make pnr UNIT=dlp_harq` (12,580 cells) on tree 44197bc, stopped in CTS, because the hold repair at BC found 2,070 failing endpoints and reached the flow's buffer limit. The paths started at input ports whose 20 ps minimum delay was timed from the ideal clock edge while the register files and flops they end at see about 200 ps of clock insertion delay. `syn/pnr.sdc` now takes every port delay from the clock arrival at a flop of the unit (see `syn/README.md`). With it the repair at CTS of `dlp_harq` on tree e4a0c40 found 635 endpoints, the worst at -43 ps against the register files' 50 ps hold, and fixed them all with 1,009 buffers, and the repair after global routing fixed 145 more with 166 buffers. That run's routed figures are not yet in the results. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the +98.8 ps of `make synth` on the AXI read-address ready remains a lower bound on the delays after layout. |
+| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells, and only `dlp_regs` and `dlp_cnu_lane` were laid out, because the 7,993 cells of `dlp_regs` took 1 h 38 min on a shared machine. `dlp_axi` (49,166 cells), the 1-bit `dlp_shift` (16,165), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_term` (9,722), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. Neither laid-out unit holds a macro, so macro placement is not yet checked by a layout. The first run of a unit with macros, `make pnr UNIT=dlp_harq` (12,580 cells) on tree 44197bc, stopped in CTS, because the hold repair at BC found 2,070 failing endpoints and reached the flow's buffer limit. The paths started at input ports whose 20 ps minimum delay was timed from the ideal clock edge while the register files and flops they end at see about 200 ps of clock insertion delay. `syn/pnr.sdc` now takes every port delay from the clock arrival at a flop of the unit (see `syn/README.md`). With it the repair at CTS of `dlp_harq` on tree e4a0c40 found 635 endpoints, the worst at -43 ps against the register files' 50 ps hold, and fixed them all with 1,009 buffers, and the repair after global routing fixed 145 more with 166 buffers. Its detailed routing was then killed by the kernel when the shared machine ran out of memory (6.6 GiB peak in the router), with 3,226 violations left in the router's first repair pass, so the unit has no routed result yet. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the +98.8 ps of `make synth` on the AXI read-address ready remains a lower bound on the delays after layout. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |

@@ -276,7 +276,7 @@ The cells below are those of the `make synth` unit runs on tree e9de66e for the 
 | Part | Cells | Reason |
 |---|---|---|
 | `dlp_axi` | 49,166 and 19 `fakeregfile_128x64` | fits one run, not run in the time available |
-| `dlp_harq` | 12,580 and 24 `fakeregfile_32x46` | fits one run; the run on tree 44197bc stopped in CTS on hold at the macro write data (see the README known issues) |
+| `dlp_harq` | 12,580 and 24 `fakeregfile_32x46` | fits one run. The run on tree 44197bc stopped in CTS on hold at the macro write data, which came from the port delays of the ideal edge. The run on tree e4a0c40 passed CTS and global routing without a hold or setup violation, and its detailed routing was killed when the machine ran out of memory |
 | `dlp_shift_WIDTH1` | 16,165 | fits one run, not run in the time available |
 | `dlp_jobq` | 44,823 | fits one run, not run in the time available |
 | `dlp_sched` | 41,956 | fits one run, not run in the time available |
