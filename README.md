@@ -55,6 +55,8 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | 8 | `c4c9073` | 20 to 46 | 21.4 min. The stages took 2.9 min (lint), 17.2 (elab), 8.8 (formal), 21.3 (coverage with the tests) and 18.5 (mutants) side by side. | 553 passed, 32 failed. 30 mutant rows had no test yet, and the proofs `sched_resume` and `jobq_progress` ran past their wall-clock time-outs under the load. |
 | 8 | `7314c6a` | 3 to 40, a second CI run beside it for its first 18 min | 26.4 min. The stages took 3.4 min (lint), 14.5 (elab), 11.0 (formal), 22.5 (coverage with the tests) and 26.4 (mutants) side by side. | 586 passed, 0 failed, 7 known failures (the surviving mutant rows) and 2 waived mutant rows skipped |
 | 2 (`taskset -c 0,1`, empty `HOME`) | `edc428c` | 10 to 28 in samples, with other work kept off cores 0 and 1 | 80.7 min. The proofs took 4.2 min alone. Lint (2.6 min), elab (15.3) and coverage with the tests (39.7, of which 16.5 for the build of the testbench with coverage) followed side by side, and the mutants (36.6) followed coverage. Rows m47 and m67 ran the product `dlp_sched` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from `fc38594` on and stops both in 12 s. | 597 passed, 1 failed, 7 known failures (the surviving mutant rows) and 2 waived mutant rows skipped. The failure is m54, whose line in `dlp_jobq_abort.sv` is gone from that tree. |
+| 6 (`taskset -c 2-7`, empty `HOME`) | `f3d292f` | 8 to 34, the two-core run below and a layout beside it | 24.2 min. The stages took 2.6 min (lint), 13.1 (elab), 10.8 (formal), 24.1 (coverage with the tests) and 19.8 (mutants) side by side. | 610 passed, 0 failed, 3 known failures (the surviving mutant rows) |
+| 2 (`taskset -c 0,1`, empty `HOME`) | `f3d292f` | 8 to 34, the six-core run above and a layout beside it, with other work kept off cores 0 and 1 | 68.1 min, 4.6 GiB peak. The proofs took 3.9 min alone. Lint (2.8 min), elab (10.6) and coverage with the tests (35.0) followed side by side, and the mutants (29.1, of which the builds and the runs of the 16 named tests with no row selected take most) followed coverage. | 610 passed, 0 failed, 3 known failures (the surviving mutant rows) |
 
 | Target | Function |
 |---|---|
@@ -137,7 +139,7 @@ The cells and area of each kept unit come from the same `make synth` run at tree
 
 ## Release 1.0
 
-Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs` and `dlp_cnu_lane` are laid out, `make synth` was last run before the latest RTL changes, no top-level test has run on a netlist, three mutant rows survive, and the test command has not been shown to finish in fifteen minutes. These and the other open points are listed below.
+Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs` and `dlp_cnu_lane` are laid out, `make synth` was last run before the latest RTL changes, no top-level test has run on a netlist, three mutant rows survive, and the test command takes 68 minutes on two cores against the half hour aimed at. These and the other open points are listed below.
 
 ## Known issues
 
@@ -145,7 +147,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 
 | Issue | Reason |
 |---|---|
-| The test command takes longer than ten minutes | A clean clone's `bash .ci/run` took 21 to 26 minutes on the shared eight-core machine and 81 minutes on two of its cores (see Building and testing), against fifteen minutes asked on eight cores and half an hour for the whole run, and it has not been timed on an idle machine. On two cores, coverage with the tests took 40 minutes, of which 16.5 went into the build of the 384-lane testbench with coverage, and the mutants took 37 minutes after it. Two `dlp_sched` rows took 9.6 minutes each of that, which the reduced bench, now run first, cuts to seconds, and the two-core run has not been repeated since. No test runs twice. |
+| The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 68 minutes on two cores of the shared machine and 24 minutes on six of them (tree `f3d292f`, see Building and testing), against the half hour that the requirements aim the full run at. It has not been timed on an idle machine. On two cores, coverage with the tests took 35 minutes, of which about 16 go into the build of the 384-lane testbench with coverage, and the mutants took 29 minutes after it, most of it in the selector build and in the runs of the named tests with no row selected. The proofs of the six equivalent mutant rows took 16 CPU-minutes of that stage in the six-core run. No test runs twice on one build. |
 | Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells, and only `dlp_regs` and `dlp_cnu_lane` were laid out, because the 7,993 cells of `dlp_regs` took 1 h 38 min on a shared machine. `dlp_axi` (49,166 cells), the 1-bit `dlp_shift` (16,165), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_term` (9,722), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. Neither laid-out unit holds a macro, so macro placement is not yet checked by a layout. The first run of a unit with macros, `make pnr UNIT=dlp_harq` (12,580 cells) on tree 44197bc, stopped in CTS, because the hold repair at BC found 2,070 failing endpoints and reached the flow's buffer limit. The paths started at input ports whose 20 ps minimum delay was timed from the ideal clock edge while the register files and flops they end at see about 200 ps of clock insertion delay. `syn/pnr.sdc` now takes every port delay from the clock arrival at a flop of the unit (see `syn/README.md`). With it the repair at CTS of `dlp_harq` on tree e4a0c40 found 635 endpoints, the worst at -43 ps against the register files' 50 ps hold, and fixed them all with 1,009 buffers, and the repair after global routing fixed 145 more with 166 buffers. Its detailed routing was then killed by the kernel when the shared machine ran out of memory (6.6 GiB peak in the router), with 3,226 violations left in the router's first repair pass, so the unit has no routed result yet. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the +98.8 ps of `make synth` on the AXI read-address ready remains a lower bound on the delays after layout. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
