@@ -252,6 +252,7 @@ The remaining failures are real. The register file needs 50 ps of hold, more tha
 | `dlp_regs` | 44a88a5 | 7,993 | +570.6 ps, 0 | +17.1 ps, 0 | none of 1,418 | 0 and 0 | 2,753 um2 and 2,325 um2 | 44.5 % | none | 1 h 38 min | 3.5 GiB |
 | `dlp_cnu_lane` | 897beba | 1,130 | +252.1 ps, 0 | +0.2 ps, 0 | none of 120 | 0 and 0 | 416 um2 and 264 um2 | 49.8 % | none | 24 min | 1.6 GiB |
 | `dlp_regs` | e4a0c40 | 7,307 | +511.3 ps, 0 | +1.5 ps, 0 | none of 1,418 | 0 and 0 | 2,753 um2 and 2,325 um2 | 42.3 % | none | 1 h 36 min | 3.2 GiB |
+| `dlp_term` | f853a27 | 11,025 | +958.6 ps, 0 | +2.3 ps, 0 | none of 2,329 | 0 and 0 | 3,926 um2 and 3,417 um2 | 44.2 % | none | 51 min | 4.4 GiB |
 | `dlp_cnu_lane` | e4a0c40 | 1,053 | +251.9 ps, 0 | +15.4 ps, 0 | none of 120 | 0 and 0 | 416 um2 and 264 um2 | 47.7 % | none | 34 min | 1.4 GiB |
 
 The runs on tree e4a0c40 and later take their port delays from the reference flop, and the earlier ones from the ideal clock edge.
