@@ -833,14 +833,26 @@ def cmd_ci(_args):
         stage.record("table", False, note="empty or missing")
     active = [row for row in rows if kind_of_row(row) != "waived"]
 
+    outcomes = {}
+
     def report(row, outcome, test, seconds, log):
         ok = outcome in ("killed", "proved equivalent")
+        outcomes[row["id"]] = outcome if ok else "known" if row["id"] in stage.known else ""
         stage.record(row["id"], ok, None if ok else log, describe(row, outcome, test, seconds))
 
     plans = {row["id"]: [row["test"]] if kind_of_row(row) == "test" and row["test"] else []
              for row in active}
     run_rows(active, plans, report)
-    sys.exit(stage.finish())
+    status = stage.finish()
+
+    # a row without an outcome counts as failed
+    tally = [sum(value == kind for value in outcomes.values())
+             for kind in ("killed", "proved equivalent", "known")]
+    waived_ok = sum(bool(row["test"].partition(":")[2].strip()) for row in waived)
+    failed = len(rows) - sum(tally) - waived_ok
+    print(f"mutant table: {len(rows)} rows, {tally[0]} killed, {tally[1]} proved equivalent, "
+          f"{waived_ok} waived, {tally[2]} known failures, {failed} failed", flush=True)
+    sys.exit(status)
 
 
 def main():
