@@ -791,7 +791,7 @@ The proofs cover one ring, so the fetch and record arbitration between the rings
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds the mutant table. Every row is a deliberate test bug: a one-line fault in the RTL of the shipped build, given as the line's old and new text, and the test that must fail with it. The faults are applied to copies of the committed tree, never to the working tree. Rows are added by draws and never replaced, and a row leaves the table only when it does not build or its line is gone.
+``dv/mutants/mutants.tsv`` holds the mutant table. Every row is a deliberate test bug: a one-line fault in the RTL of the shipped build, given as the line's old and new text, and the test that must fail with it. The faults are applied to copies of the committed tree, never to the working tree. Rows are only added, and an id is never given to a second fault. The rule for the table is that a row leaves it only when its fault does not build or its line is gone. The rows that left, those whose text was rewritten and the faults that came back are listed under Table history.
 
 .. code-block:: text
 
@@ -831,7 +831,7 @@ Each drawn line takes the operator that applies to it and has been used least in
 
 ``draw --at`` adds one row on each named line of the committed shipped build, for example on the new lines of a fix. The named lines are put in order by ``shuf`` with the same random source and each takes its operator by the same rule, but they are not held to the half of control lines. A named line that already has a row, or that has no fault that elaborates, stops the draw with no row added.
 
-m01 to m44 were drawn from ``rtl/core``, ``rtl/front``, ``rtl/job``, ``rtl/out`` and ``rtl/enc`` alone, with the operators of that time, and four of them left the table. m45 to m74 were drawn from the whole shipped build, which had 4,450 lines of logic at the time.
+m01 to m44 were drawn from ``rtl/core``, ``rtl/front``, ``rtl/job``, ``rtl/out`` and ``rtl/enc`` alone, with the operators of that time. m45 to m74 were drawn from the whole shipped build, which had 4,450 lines of logic at the time. The table below counts every row of these draws by unit, including the rows that have since left.
 
 .. list-table::
    :header-rows: 1
@@ -846,11 +846,11 @@ m01 to m44 were drawn from ``rtl/core``, ``rtl/front``, ``rtl/job``, ``rtl/out``
      - 12
    * - ``dlp_jobq``
      - 738
-     - 11
+     - 13
      - 4
    * - ``dlp_rrec``
      - 581
-     - 2
+     - 3
      - 5
    * - ``dlp_sched``
      - 415
@@ -866,7 +866,7 @@ m01 to m44 were drawn from ``rtl/core``, ``rtl/front``, ``rtl/job``, ``rtl/out``
      - 0
    * - ``dlp_regs``
      - 187
-     - 0
+     - 1
      - 2
    * - ``dlp_llrmem``
      - 178
@@ -897,7 +897,7 @@ m01 to m44 were drawn from ``rtl/core``, ``rtl/front``, ``rtl/job``, ``rtl/out``
      - 0
      - 0
 
-``scripts/mutants.py prune`` follows a line that has moved by its text, also into another file of the same unit, and removes a row only when its line is gone.
+``scripts/mutants.py prune`` keeps a row whose line still holds its old text. Otherwise it moves the row to the line of its file that holds that text, when exactly one does, or else to the one other file of the unit that holds the text exactly once. It removes the row when neither is found. A row whose text is repeated in its file is therefore removed when its line moves, although the line is still there. m02 left in this way. The texts of m13, m18, m27, m39, m43, m45, m49, m51, m56 and m80 are each repeated in their files.
 
 Selector copy
 ~~~~~~~~~~~~~
@@ -925,7 +925,7 @@ The runner unpacks the committed tree into ``build/mutants/base`` and rewrites t
 
 Each form is exactly the old statement under any other number and exactly the new one under the row's number, for the following reasons.
 
-* The whole statement is rewritten, from the line after the previous statement's end to its own ``;`` or ``begin``. The new statement is the old one with the row's line replaced, so a fault on a continuation line (m20, m29) changes the expression as the plain fault does, precedence included. Rows on one statement are chained (m07 with m18, m23 with m34).
+* The whole statement is rewritten, from the line after the previous statement's end to its own ``;`` or ``begin``. The new statement is the old one with the row's line replaced, so a fault on a continuation line (m20, m29) changes the expression as the plain fault does, precedence included. Rows on one statement are chained (m07 with m18, m23 with m34, m76 with m83).
 * The rewritten statement is placed on the statement's first line and its other lines are left empty, so every line keeps its number in messages.
 * In the procedural form each branch is the old or the new statement unchanged.
 * The operands of a conditional operator take the width of the assignment, as the right-hand side did before. No operator of the draw makes an expression wider than the assignment, so neither side is evaluated wider than alone. A conditional operator is unsigned unless both operands are signed, so a continuous assignment or case label that names a signed variable, ``$signed`` or a signed literal is not rewritten.
@@ -1274,11 +1274,6 @@ Results
      - procedural
      - ``unit-dlp_enc``
      - killed, assertion ``a_parity_write_own_buffer``
-   * - m54
-     - ``dlp_jobq_abort.sv``
-     - procedural
-     - ``abort_queued``
-     - left the table, because the fix of the held-abort window rewrote its line
    * - m55
      - ``dlp_cmd_queue.sv``
      - procedural
@@ -1374,9 +1369,34 @@ Results
      - procedural
      - ``equivalent``
      - proved equivalent in ``dlp_rrec_acc`` under two assumptions, 197 s
+   * - m75
+     - ``dlp_jobq_abort.sv``
+     - procedural
+     - ``abort_stale``
+     - killed
+   * - m76
+     - ``dlp_jobq_abort.sv``
+     - procedural
+     - ``abort_queued``
+     - killed
+   * - m77
+     - ``dlp_jobq_abort.sv``
+     - procedural
+     - ``abort_stale``
+     - killed
+   * - m78
+     - ``dlp_jobq_abort.sv``
+     - procedural
+     - ``abort_stale``
+     - killed
+   * - m79
+     - ``dlp_jobq_abort.sv``
+     - procedural
+     - ``abort_stale``
+     - killed
 
 
-Of the 69 rows, 60 are killed, six are proved equivalent, three survive and none is waived. m68 left the table when its line went with the split of ``dlp_llrmem``. m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``. m20 moved when lines were inserted above it in ``dlp_jobq_ring``, and ``prune`` followed it by its text.
+Of the 69 rows, 60 are killed, six are proved equivalent, three survive and none is waived. m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
 
 m49 and m57 were waived as equivalent by a reading of the RTL until they were proved. An eqy run of m57 on ``dlp_enc_cwbuf`` had split the 384-lane read data into 802 partitions at about two seconds each and was stopped.
 
@@ -1399,6 +1419,142 @@ The three survivors are faults in the encoder intake. Each of them is equivalent
      - Every bit of a CRC24 is assigned after the default. The ones of a CRC16 land in the byte after the CRC16, which lies beyond the bytes of the code block, because a transport block with a CRC16 always has one code block
 
 The three survivors are listed in ``dv/known_failing.txt``, and ``make mutants-ci`` reports them as known failures until each has a test that kills it or a proof of equivalence.
+
+
+Table history
+~~~~~~~~~~~~~
+
+The rows were added in the commits below. Each commit left the test column of its new rows empty, and the catching tests were recorded in later commits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Commit
+     - Origin
+   * - m01 to m30
+     - ``ea9ae41``
+     - Draw of 30 lines of ``rtl/core``, ``rtl/front``, ``rtl/job`` and ``rtl/out``
+   * - m31
+     - ``6010ae7``
+     - Draw of one line in place of m04
+   * - m32 to m34
+     - ``bc1a857``
+     - Draw of three lines in place of m02, m17 and m25
+   * - m35 to m44
+     - ``004d591``
+     - Draw of ten lines of ``rtl/enc``, five of them control lines
+   * - m45 to m74
+     - ``5fd02c6``
+     - Draw of 30 lines of the whole shipped build
+   * - m75 to m79
+     - ``7d85aa5``
+     - ``draw --at`` on the compare and drop lines of the held-abort fix
+   * - m80 to m84
+     - ``bfcb30f``
+     - Not drawn. The faults of m02, m17, m25, m54 and m68, each on the line that now does the job of its old line
+
+No id has been drawn a second time or given to another fault. Apart from 62 line moves of 34 rows, which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Drawn
+     - Left
+     - Came back as
+     - Text changes
+     - Before leaving
+   * - m02
+     - ``ea9ae41``
+     - ``bc1a857``
+     - m80 (``bfcb30f``)
+     - none
+     - no result recorded
+   * - m04
+     - ``ea9ae41``
+     - ``6010ae7``
+     - not restored
+     - none
+     - no result recorded
+   * - m10
+     - ``ea9ae41``
+     - ``ebabcb4``
+     - m10 (``351f091``)
+     - The dispatch-state term, which the RTL line had lost, removed at its return
+     - killed by ``desc_check``
+   * - m14
+     - ``ea9ae41``
+     - ``0d5adbd``
+     - m14 (``c64f7ce``)
+     - The ``if`` condition of the drain state rewritten as the assignment of ``drain_done_o`` in ``dlp_out_place`` (``1a6b5a0``)
+     - killed by ``example_hi``
+   * - m17
+     - ``ea9ae41``
+     - ``bc1a857``
+     - m81 (``bfcb30f``)
+     - none
+     - no result recorded
+   * - m20
+     - ``ea9ae41``
+     - ``ebabcb4``
+     - m20 (``351f091``)
+     - The queue index ``seq`` renamed ``idx`` at its return
+     - survived its tests
+   * - m21
+     - ``ea9ae41``
+     - ``ebabcb4``
+     - m21 (``351f091``)
+     - The queue index ``seq`` renamed ``idx`` at its return
+     - killed by ``example_hi``
+   * - m23
+     - ``ea9ae41``
+     - ``0d5adbd``
+     - m23 (``c64f7ce``)
+     - The port names of the split of ``dlp_out`` (``1a6b5a0``)
+     - killed by ``example_hi``
+   * - m25
+     - ``ea9ae41``
+     - ``bc1a857``
+     - m82 (``bfcb30f``)
+     - none
+     - no result recorded
+   * - m28
+     - ``ea9ae41``
+     - did not leave
+     - none
+     - ``cmd_valid_q`` renamed ``cmd_valid`` with the shared command queue (``ec7cb11``)
+     - killed by ``harq_rv_sweep`` before the change
+   * - m34
+     - ``bc1a857``
+     - ``0d5adbd``
+     - m34 (``c64f7ce``)
+     - The port names of the split of ``dlp_out`` (``1a6b5a0``)
+     - killed by ``example_hi``
+   * - m54
+     - ``5fd02c6``
+     - ``8d5df53``
+     - m83 (``bfcb30f``)
+     - none
+     - killed by ``abort_queued``, assertion ``a_abort_resolved``
+   * - m68
+     - ``5fd02c6``
+     - ``29133c2``
+     - m84 (``bfcb30f``)
+     - none
+     - killed by ``example_hi``
+
+m02 left although its line was still there. The changes of ``641f727`` had moved it by four lines, and ``prune`` found its text ``if (task_offer) begin`` twice in ``dlp_jobq_ring.sv``. m17 and m25 left in the same commit because ``641f727`` had rewritten their lines, the strobe compare ``4'hF`` as ``'1`` and ``rec_order_q`` as its ``valid`` field. No run of m02, m04, m17 or m25 was recorded before they left, so it is not known whether a test caught them. m80, m81 and m82 carry the same faults on those statements as they read today, m80 in ``dlp_jobq_disp.sv``, which has held the dispatch since the encode jobs were added (``a9207fc``).
+
+m04 is not restored. Its fault broke the compare that let a beat of the row last walked in ``dlp_rrec_seg`` take its walk from the register of the previous beat instead of from the table. ``752fbbc`` (no bypass of finished rows) removed that bypass seven minutes before m04 left, and every beat now reads the table, so no line does the job of the old one.
+
+m10, m20 and m21 left when the encode dispatch renamed the queue index of ``dlp_jobq_ring`` and took the dispatch-state term out of m10's line. They came back under their own ids on the rewritten lines. m20 had survived the tests of that time, and ``err_abort`` was named as its catching test after its return (``194040e``).
+
+m14, m23 and m34 had been rewritten with the split of ``dlp_out`` when a mutant run that had started before the split wrote its older copy of the table back. ``prune`` then found their old texts gone and removed them, and they came back with the texts of the split 17 minutes later. The runner now reads the table again before it records a catching test (``62494b8``).
+
+m54 left when the held-abort fix ``4eab0a3`` rewrote its line. Its fault, the inverted ``job_hit_o == '0`` of ``abort_store``, had already been drawn on the rewritten line as m76, so m83 repeats m76 in file, line, old text and new text. m68 left when the split of ``dlp_llrmem`` (``d921f84``) moved the column select of a load into ``dlp_llrmem_load``, where m84 puts its fault.
+
+Apart from the catching tests that runs recorded, the test column of m49 and m57 changed from a waiver to ``equivalent:`` when their proofs passed (``88d4881``), and the reasons of m70, m73 and m74 were reworded to begin with ``equivalent:`` (``b195fa7``).
 
 
 Not covered
