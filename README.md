@@ -54,7 +54,7 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 |---|---|---|---|---|
 | 8 | `c4c9073` | 20 to 46 | 21.4 min. The stages took 2.9 min (lint), 17.2 (elab), 8.8 (formal), 21.3 (coverage with the tests) and 18.5 (mutants) side by side. | 553 passed, 32 failed. 30 mutant rows had no test yet, and the proofs `sched_resume` and `jobq_progress` ran past their wall-clock time-outs under the load. |
 | 8 | `7314c6a` | 3 to 40, a second CI run beside it for its first 18 min | 26.4 min. The stages took 3.4 min (lint), 14.5 (elab), 11.0 (formal), 22.5 (coverage with the tests) and 26.4 (mutants) side by side. | 586 passed, 0 failed, 7 known failures (the surviving mutant rows) and 2 waived mutant rows skipped |
-| 2 (`taskset -c 0,1`, empty `HOME`) | `edc428c` | 10 to 28 in samples, with other work kept off cores 0 and 1 | 80.7 min. The proofs took 4.2 min alone. Lint (2.6 min), elab (15.3) and coverage with the tests (39.7, of which 16.5 for the build of the testbench with coverage) followed side by side, and the mutants (36.6) followed coverage. Rows m47 and m67 ran the product `dlp_sched` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from `fc38594` on and stops both in 12 s. | 597 passed, 1 failed, 7 known failures (the surviving mutant rows) and 2 waived mutant rows skipped. The failure is m54, whose line in `dlp_jobq_abort.sv` is gone from that tree. |
+| 2 (`taskset -c 0,1`, empty `HOME`) | `edc428c` | 10 to 28 in samples, with other work kept off cores 0 and 1 | 80.7 min. The proofs took 4.2 min alone. Lint (2.6 min), elab (15.3) and coverage with the tests (39.7, of which 16.5 for the build of the testbench with coverage) followed side by side, and the mutants (36.6) followed coverage. Rows m47 and m67 ran the product `dlp_sched` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from `fc38594` on and stops both in 12 s. | 597 passed, 1 failed, 7 known failures (the surviving mutant rows) and 2 waived mutant rows skipped. The failure is m54, whose line in `dlp_jobq_abort.sv` the held-abort fix had rewritten in that tree, so that the runner no longer found its text. |
 | 6 (`taskset -c 2-7`, empty `HOME`) | `f3d292f` | 8 to 34, the two-core run below and a layout beside it | 24.2 min. The stages took 2.6 min (lint), 13.1 (elab), 10.8 (formal), 24.1 (coverage with the tests) and 19.8 (mutants) side by side. | 610 passed, 0 failed, 3 known failures (the surviving mutant rows) |
 | 2 (`taskset -c 0,1`, empty `HOME`) | `f3d292f` | 8 to 34, the six-core run above and a layout beside it, with other work kept off cores 0 and 1 | 68.1 min, 4.6 GiB peak. The proofs took 3.9 min alone. Lint (2.8 min), elab (10.6) and coverage with the tests (35.0) followed side by side, and the mutants (29.1, of which the builds and the runs of the 16 named tests with no row selected take most) followed coverage. | 610 passed, 0 failed, 3 known failures (the surviving mutant rows) |
 
