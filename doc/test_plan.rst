@@ -1232,8 +1232,8 @@ Results
    * - m45
      - ``dlp_enc_intake_seg.sv``
      - procedural
-     - none
-     - survived ``unit-dlp_enc`` and seven encoder tests, not proved
+     - ``equivalent``
+     - proved equivalent in ``dlp_enc_intake`` under two assumptions, 109 s
    * - m46
      - ``dlp_sched.sv``
      - procedural
@@ -1408,9 +1408,6 @@ The three survivors are faults in the encoder intake. Each of them is equivalent
    * - Row
      - Fault
      - Why no test sees it
-   * - m45
-     - ``rem_q`` of ``dlp_enc_intake_seg`` set to all ones at a job start
-     - A chunk taken between the job start and the first ``block_start_i``, which loads ``rem_q``, would be cut wrong. The segmenter's CRC stage takes chunks only between the start and the end of a code block, and the previous block ended with all its bytes taken, so no chunk is taken there
    * - m64
      - The stop term dropped from ``seg_valid`` in ``dlp_enc_intake``
      - An encode stops only between code blocks, when the segmenter has no bytes left to send, so what it takes while the encode stops stays in its window, and the next job start clears the window

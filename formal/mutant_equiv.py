@@ -22,12 +22,14 @@ LIMIT = 1800
 # rows whose module is not equivalent alone are compared in the parent that drives it, or in
 # a harness of formal/mutants that joins the module to the only reader of an output
 SCOPE = {
+    "m45": "dlp_enc_intake",
     "m70": "dlp_regs_jobq_fv",
     "m73": "dlp_rrec",
 }
 
 # flops of the mutated copy that may differ from their twins, by path below the module
 LOOSE = {
+    "m45": [r"u_seg\.rem_q"],
     "m49": [r"held_final_q"],
     "m57": [r"copy_rd_buffer_q", r"copy_rd_col_q"],
     "m61": [r"slot_q"],
