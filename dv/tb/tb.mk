@@ -80,7 +80,11 @@ TOP_TESTS := \
 	enc_copy_wait \
 	abort_past_p \
 	random_abort \
-	random_abort_apart
+	random_abort_apart \
+	enc_intake_sizes \
+	enc_crc_span \
+	enc_abort_sweep \
+	enc_preempt_boundary
 
 TB_TESTS += $(TOP_TESTS)
 
