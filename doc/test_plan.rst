@@ -1394,6 +1394,31 @@ Results
      - procedural
      - ``abort_stale``
      - killed
+   * - m80
+     - ``dlp_jobq_disp.sv``
+     - if condition
+     - ``example_hi``
+     - killed, assertion ``a_cb_done_owner``
+   * - m81
+     - ``dlp_regs.sv``
+     - procedural
+     - ``example_hi``
+     - killed, register read compare
+   * - m82
+     - ``dlp_jobq.sv``
+     - continuous
+     - ``example_hi``
+     - killed, assertion ``a_record_in_order``
+   * - m83
+     - ``dlp_jobq_abort.sv``
+     - procedural
+     - ``abort_queued``
+     - killed, assertion ``a_abort_resolved``
+   * - m84
+     - ``dlp_llrmem_load.sv``
+     - procedural
+     - ``example_hi``
+     - killed, output compare
 
 
 Of the 69 rows, 60 are killed, six are proved equivalent, three survive and none is waived. m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
