@@ -1322,8 +1322,8 @@ Results
    * - m64
      - ``dlp_enc_intake.sv``
      - continuous
-     - none
-     - survived ``unit-dlp_enc`` and seven encoder tests, not proved
+     - ``equivalent``
+     - proved equivalent in ``dlp_enc_intake`` under three assumptions, 105 s
    * - m65
      - ``dlp_enc_intake_crc.sv``
      - procedural
@@ -1433,9 +1433,6 @@ The three survivors are faults in the encoder intake. Each of them is equivalent
    * - Row
      - Fault
      - Why no test sees it
-   * - m64
-     - The stop term dropped from ``seg_valid`` in ``dlp_enc_intake``
-     - An encode stops only between code blocks, when the segmenter has no bytes left to send, so what it takes while the encode stops stays in its window, and the next job start clears the window
    * - m65
      - The default of ``crc_o`` in ``dlp_enc_intake_crc`` set to all ones
      - Every bit of a CRC24 is assigned after the default. The ones of a CRC16 land in the byte after the CRC16, which lies beyond the bytes of the code block, because a transport block with a CRC16 always has one code block

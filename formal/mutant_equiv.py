@@ -33,13 +33,16 @@ LOOSE = {
     "m49": [r"held_final_q"],
     "m57": [r"copy_rd_buffer_q", r"copy_rd_col_q"],
     "m61": [r"slot_q"],
+    "m64": [r"u_seg\.(count_q|window_q)",
+            r"u_tb_crc\.(state_q|left_q|out_valid_q|out_data_q|spill_q)"],
     "m70": [r"u_regs\.regs_jobq_abort_tag_o"],
     "m73": [r"g_prio\[\d\]\.u_fetch\.block_beat_q"],
     "m74": [r"s2_q", r"s3_q"],
 }
 
-# Yices had not closed the induction of m74 after 17 minutes, and Bitwuzla closes it in 3 to 7
-ENGINE = {"m74": "smtbmc bitwuzla"}
+# Yices had not closed the induction of m74 after 17 minutes, and Bitwuzla closes it in 3 to 7.
+# Bitwuzla also closes m64 in about a third of the time Yices takes.
+ENGINE = {"m64": "smtbmc bitwuzla", "m74": "smtbmc bitwuzla"}
 
 
 def run(command, log, cwd, deadline):
