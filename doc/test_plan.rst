@@ -209,7 +209,7 @@ Tests
 
 The status is that of the current tree under ``make test`` at seed 1, and every test was also run on the vectors of seed 2, the directed tests on those of seeds 3 to 5 and the random regressions at seeds 1 to 36. All of them pass except those listed in ``dv/known_failing.txt``. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. Assertions are switched off over the first clock edge after time zero, because a reset net that starts low sees no falling edge and its flops keep their random value until that edge. They are on for the rest of the reset.
 
-The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait`` and ``abort_past_p`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer`` and ``enc_copy_wait``.
+The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait`` and ``abort_past_p`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer`` and ``enc_copy_wait``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep`` and ``enc_preempt_boundary`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
 .. list-table::
    :header-rows: 1
@@ -507,6 +507,22 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - A normal-ring block of exactly 16 output beats with no flush claim and a high-ring block of 15 beats with a claiming flush, while the write channel is held off from cycle 0 for 10,000 of every 16,000 cycles, so that the code-block record request of ``dlp_out`` waits for its beat slot on each ring. Results byte-exact
      - output unit, record request against a full beat queue
      - passes, seeds 1, 2, 3 and 7
+   * - ``enc_intake_sizes``
+     - Twenty-two encodes on each ring, all rung at once, so that every encode starts as the one before it leaves. They hold CRC16 single blocks with no fillers (base graph 1 at Z = 8 and 160, base graph 2 at Z = 384 with A = 3,824), with the fewest fillers of odd lifting sizes (two and six), with the most fillers (A = 8 at Z = 11, where K' = 24 is just above 2Z, and at Z = 2) and with K' on a column boundary (base graph 2, Z = 64, K' = 576). A = 3,824 and 3,832 sit on both sides of the CRC switch on both base graphs, where base graph 2 also goes from one to two code blocks. A = 8,424 and 8,440 and A = 16,824 and 16,848 are the sizes at which base graph 1 goes from one to two and from two to three code blocks, and A = 7,608 and 7,632 those at which base graph 2 goes from two to three, with no fillers at A = 8,424, 16,824 and 7,608. One job has ten blocks of 49 bytes. Each transport block ends at a chosen byte of its 64-byte word (the first, the last or an inner byte), the high ring at the mirrored byte, and three multi-block jobs split E unevenly. The memory answers in 16 to 120 cycles with ARREADY high in 60 % of cycles and low for 90 of every 1,700, R gaps in 30 % of cycles and R beats of different IDs interleaved. Results byte-exact
+     - encoder intake, CRC attachment and segmentation at the filler and code-block-count edges, unaligned transport blocks under read backpressure
+     - passes, seeds 1 to 3, 23,859 cycles at seed 1
+   * - ``enc_crc_span``
+     - A normal-ring encode of 241 code blocks of base graph 2 at Z = 4 with K' = K = 40 (A = 3,832, 16 payload bits per block), so that the first byte of the CRC24A ends block 239 and its other two bytes are the payload of block 240. A high-ring encode is rung in its middle, and a two-block encode of the same A is queued behind it. The memory answers in 16 to 120 cycles with R gaps in 20 % of cycles. Results byte-exact
+     - transport-block CRC across a code-block boundary, no fillers, 241 code blocks
+     - passes, seeds 1 to 3, 49,959 cycles at seed 1
+   * - ``enc_abort_sweep``
+     - Rounds of a victim encode and a follower encode rung together on an idle ring, 22 rounds on the normal ring and 16 on the high ring, with the memory answering in exactly 32 cycles. The victim has three code blocks of base graph 2 at Z = 144 and K' = 1,320, 162 bytes each from byte 5 of a beat, so that both block boundaries lie inside a beat. Its abort is placed against the record AW of a reference victim, as in ``abort_at_record``, once right after the doorbell, so that it is held until the descriptor arrives, and at every cycle of a window of seven (normal ring) or five (high ring) cycles around the last abort that claims the victim before it starts, before its second block starts and before its third block starts. Six more victims get a read error on one beat of their source instead, in each code block. The followers are small single blocks, every third one a base graph 1 block of A = 3,880, and they are compared byte for byte. Each victim must show ``aborted`` or its full results, and the port replay checks its ``aborted`` flag. At seed 1 each window held both outcomes. Measured as the access cycle of the abort write after that of the doorbell, the normal-ring victim started with the abort at 73 cycles and not at 72, and its second and third blocks started with the abort at 149 and 404 cycles and not at 148 and 403. The high-ring victim started at 73 and not 72, and its later blocks at 404 and 695 and not at 403 and 694
+     - abort of encodes at their code-block starts, held aborts, read errors in each code block, the encode queued behind a stopped one
+     - passes, seeds 1 to 3, 49,434 cycles at seed 1
+   * - ``enc_preempt_boundary``
+     - Twenty-nine pairs on an idle instance with the memory answering in exactly 32 cycles. Each pair rings the three-block victim of ``enc_abort_sweep`` on the normal ring with a follower queued behind it, and a high-ring encode 4 cycles before to 329 cycles after it. Rung alone, an encode starts about 73 cycles after its doorbell with its first source beat about 37 cycles later, and the victim starts its second and third blocks about 150 and 405 cycles after its doorbell. The high-ring doorbell therefore starts both encodes together in five pairs, and in steps of three cycles moves the high-ring start and its first source beats across the start of the second victim block (40 to 73 cycles) and of the third (296 to 329 cycles). Every fourth high-ring encode has two code blocks. Every third victim is aborted 70 cycles after the high-ring doorbell. The high-ring encodes, the followers and the victims that were not aborted are compared byte for byte
+     - encoder preemption at code-block starts, a high-ring start against an abort and against a follower start
+     - passes, seeds 1 to 3, 55,966 cycles at seed 1
 
 Measured latency
 ----------------

@@ -68,7 +68,7 @@ ERROR_BEATS = {"lo": [0, 3, 4, 7], "hi": [1, 6]}
 
 # enc_preempt_boundary: rung alone at the same latency, an encode starts about 73 cycles after its doorbell
 # and its first source beat arrives about 37 cycles later, and the victim starts its second and third blocks
-# 148 and 404 cycles after its doorbell. These delays of the high-ring doorbell make the two encodes start
+# about 150 and 405 cycles after its doorbell. These delays of the high-ring doorbell make the two encodes start
 # together and move the high-ring start and its first beats across the starts of the later victim blocks.
 PREEMPT_DELTAS = list(range(-4, 5, 2)) + list(range(40, 76, 3)) + list(range(296, 332, 3))
 PREEMPT_ABORT_LAG = 70
