@@ -211,8 +211,40 @@ def enc_preempt_boundary():
         ("jobs", "aborts"), GENERATOR)
 
 
+def enc_desc_crc16_split():
+    """Descriptors with C > 1 and A <= 3824 that meet every other rule of the check, C (K' - 24) = A + 24 among
+    them, so that they carry a CRC16 split over several code blocks. The check must reject each one, and a valid
+    job of the same ring behind it must run."""
+    split = [
+        ("lo", "enc", 1, 26, 1000, 2, 536),
+        ("hi", "enc", 2, 208, 3816, 2, 1944),
+        ("lo", "dec", 2, 56, 1000, 2, 536),
+        ("hi", "dec", 1, 26, 2024, 4, 536),
+        ("lo", "enc", 2, 384, 3816, 2, 1944),
+    ]
+    jobs = []
+    for number, (ring, op, bg, z, tbs, c, kp) in enumerate(split):
+        index = 2 * number
+        job = {"ring": ring, "op": op, "tag": 0x30 + number, "bg": bg, "z": z, "c": c, "kp": kp, "tbs": tbs,
+               "e": 1200, "rv": 0, "qm": 2, "ncb": "full", "budget": 40000, "doorbell_at": 1500 * number}
+        valid = {"ring": ring, "op": op, "tag": 0x50 + number, "bg": 2, "z": 16, "tbs": 96, "e": 240,
+                 "rv": number % 4, "qm": 2, "ncb": "full", "budget": 40000, "doorbell_at": 1500 * number}
+        for entry, offset in ((job, index), (valid, index + 1)):
+            if op == "enc":
+                entry.update({"src": address(0xC0000000 + offset * 0x1000 + 3 * offset),
+                              "out": address(0xD0000000 + offset * 0x1000 + offset)})
+            else:
+                entry.update({"max_it": 4, "harq_combine": 0, "harq_write": 0, "snr_db": 3.0,
+                              "llr": address(0xA0000000 + offset * 0x1000), "out": address(0xB0000000 + offset * 0x1000),
+                              "status": address(0xB1000000 + offset * 0x100)})
+        jobs += [job, valid]
+    jobs = [job for job in jobs if job["ring"] == "hi"] + [job for job in jobs if job["ring"] == "lo"]
+    write("enc_desc_crc16_split", {"mem_latency": 200, "oms_offset": [2, 2], "rings": RINGS, "jobs": jobs,
+                                   "aborts": []}, ("jobs",), GENERATOR)
+
+
 WRITERS = {"enc_intake_sizes": enc_intake_sizes, "enc_crc_span": enc_crc_span, "enc_abort_sweep": enc_abort_sweep,
-           "enc_preempt_boundary": enc_preempt_boundary}
+           "enc_preempt_boundary": enc_preempt_boundary, "enc_desc_crc16_split": enc_desc_crc16_split}
 
 if __name__ == "__main__":
     for name in sys.argv[1:] or list(WRITERS):
