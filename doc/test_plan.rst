@@ -1344,7 +1344,7 @@ Results
      - ``dlp_enc_intake_crc.sv``
      - procedural
      - none
-     - survived ``unit-dlp_enc`` and seven encoder tests, not proved
+     - survived ``unit-dlp_enc`` and seven encoder tests, not equivalent for a descriptor that ``dlp_jobq_setup`` passes against the specification, proved equivalent in ``dlp_enc_intake`` with that descriptor refused, 193 s
    * - m66
      - ``dlp_enc_intake_seg.sv``
      - continuous
@@ -1451,7 +1451,7 @@ The three survivors are faults in the encoder intake. Each of them is equivalent
      - Why no test sees it
    * - m65
      - The default of ``crc_o`` in ``dlp_enc_intake_crc`` set to all ones
-     - Every bit of a CRC24 is assigned after the default. The ones of a CRC16 land in the byte after the CRC16, which lies beyond the bytes of the code block, because a transport block with a CRC16 always has one code block
+     - Every bit of a CRC24 is assigned after the default. The ones of a CRC16 land in the byte after the CRC16, which lies beyond the code block when C = 1. The descriptor check of the specification refuses C > 1 for A <= 3824, but ``dlp_jobq_setup`` passes such a descriptor when C (K' - 24) = A + 24, and its last code block then ends with that byte. A bounded run of ``formal/mutant_equiv.py`` with base graph 2, Z = 4, A = 8, C = 2 and K' = 40 held on ``job_i`` reached a segmenter chunk of the second code block that differs, 27 cycles after reset. The model refuses the descriptor, so no test has expected values for it. With the rule of the specification assumed, ``formal/mutants/m65.sv`` proves the row equivalent
 
 The three survivors are listed in ``dv/known_failing.txt``, and ``make mutants-ci`` reports them as known failures until each has a test that kills it or a proof of equivalence.
 

@@ -23,6 +23,7 @@ LIMIT = 1800
 # a harness of formal/mutants that joins the module to the only reader of an output
 SCOPE = {
     "m45": "dlp_enc_intake",
+    "m65": "dlp_enc_intake",
     "m70": "dlp_regs_jobq_fv",
     "m73": "dlp_rrec",
 }
@@ -35,14 +36,15 @@ LOOSE = {
     "m61": [r"slot_q"],
     "m64": [r"u_seg\.(count_q|window_q)",
             r"u_tb_crc\.(state_q|left_q|out_valid_q|out_data_q|spill_q)"],
+    "m65": [r"u_tb_crc\.(crc_q|spill_q|out_data_q)", r"u_seg\.window_q"],
     "m70": [r"u_regs\.regs_jobq_abort_tag_o"],
     "m73": [r"g_prio\[\d\]\.u_fetch\.block_beat_q"],
     "m74": [r"s2_q", r"s3_q"],
 }
 
 # Yices had not closed the induction of m74 after 17 minutes, and Bitwuzla closes it in 3 to 7.
-# Bitwuzla also closes m64 in about a third of the time Yices takes.
-ENGINE = {"m64": "smtbmc bitwuzla", "m74": "smtbmc bitwuzla"}
+# Bitwuzla also closes m64 and m65 three to four times faster than Yices.
+ENGINE = {"m64": "smtbmc bitwuzla", "m65": "smtbmc bitwuzla", "m74": "smtbmc bitwuzla"}
 
 
 def run(command, log, cwd, deadline):
