@@ -84,7 +84,8 @@ TOP_TESTS := \
 	enc_intake_sizes \
 	enc_crc_span \
 	enc_abort_sweep \
-	enc_preempt_boundary
+	enc_preempt_boundary \
+	enc_desc_crc16_split
 
 TB_TESTS += $(TOP_TESTS)
 

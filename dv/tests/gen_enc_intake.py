@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Write the scenarios of enc_intake_sizes, enc_crc_span, enc_abort_sweep and enc_preempt_boundary.
+"""Write the scenarios of enc_intake_sizes, enc_crc_span, enc_abort_sweep, enc_preempt_boundary and
+enc_desc_crc16_split.
 
 usage: gen_enc_intake.py [case ...]    (all of them when none is named)
 
@@ -235,7 +236,8 @@ def enc_desc_crc16_split():
                               "out": address(0xD0000000 + offset * 0x1000 + offset)})
             else:
                 entry.update({"max_it": 4, "harq_combine": 0, "harq_write": 0, "snr_db": 3.0,
-                              "llr": address(0xA0000000 + offset * 0x1000), "out": address(0xB0000000 + offset * 0x1000),
+                              "llr": address(0xA0000000 + offset * 0x1000),
+                              "out": address(0xB0000000 + offset * 0x1000),
                               "status": address(0xB1000000 + offset * 0x100)})
         jobs += [job, valid]
     jobs = [job for job in jobs if job["ring"] == "hi"] + [job for job in jobs if job["ring"] == "lo"]
