@@ -1441,11 +1441,11 @@ Results
      - killed, output compare
 
 
-Of the 69 rows, 60 are killed, six are proved equivalent, three survive and none is waived. m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
+Of the 78 rows, 69 are killed, eight are proved equivalent, m65 survives and none is waived. ``make mutants-ci`` last ran over the whole table on tree ``f3d292f``, which held 73 rows, before m80 to m84 were added and m45 and m64 were proved. The results of those rows were taken row by row. m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
 
 m49 and m57 were waived as equivalent by a reading of the RTL until they were proved. An eqy run of m57 on ``dlp_enc_cwbuf`` had split the 384-lane read data into 802 partitions at about two seconds each and was stopped.
 
-The three survivors are faults in the encoder intake. Each of them is equivalent as far as the RTL was read, but only for jobs that pass the descriptor check. A proof in ``dlp_enc_intake`` would need that check as an assumption on ``job_i``, held for the whole job, and invariants that tie the byte count of the segmenter to the chunk count of its CRC stage and to the column writer, so that every code block ends with all its bytes taken. Those invariants have not been written. A descriptor that fails the check never reaches the encoder, so no top-level test can reach the faults either.
+The survivor is a fault of the encoder intake, which only jobs that pass the descriptor check reach. The table below gives why no test sees it.
 
 .. list-table::
    :header-rows: 1
@@ -1457,7 +1457,7 @@ The three survivors are faults in the encoder intake. Each of them is equivalent
      - The default of ``crc_o`` in ``dlp_enc_intake_crc`` set to all ones
      - Every bit of a CRC24 is assigned after the default. The ones of a CRC16 land in the byte after the CRC16, which lies beyond the code block when C = 1. The descriptor check of the specification refuses C > 1 for A <= 3824, but ``dlp_jobq_setup`` passes such a descriptor when C (K' - 24) = A + 24, and its last code block then ends with that byte. A bounded run of ``formal/mutant_equiv.py`` with base graph 2, Z = 4, A = 8, C = 2 and K' = 40 held on ``job_i`` reached a segmenter chunk of the second code block that differs, 27 cycles after reset. The model refuses the descriptor, so no test has expected values for it. With the rule of the specification assumed, ``formal/mutants/m65.sv`` proves the row equivalent
 
-The three survivors are listed in ``dv/known_failing.txt``, and ``make mutants-ci`` reports them as known failures until each has a test that kills it or a proof of equivalence.
+m65 is listed in ``dv/known_failing.txt``, and ``make mutants-ci`` reports it as a known failure until a test kills it or it is proved equivalent.
 
 
 Table history
