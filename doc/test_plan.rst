@@ -1038,6 +1038,24 @@ The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the s
 
 The proofs are checked against rows that tests kill. m59 in ``dlp_enc_wr`` and m60 in ``dlp_regs`` end with an induction that does not close, and the script exits with 1 for both.
 
+eqy was tried on m49, m57 and m70 and proves none of them in a time comparable to ``formal/mutant_equiv.py``, so that script proves every row. ``python3 formal/mutant_equiv_eqy.py <id>`` gives eqy the row's scope with the same reset, depth and engine. It matches only the ports, the flops outside the row's loose list and the wires of ``formal/mutants/<id>_eqy.sv``, which hold each loose flop masked by its condition, and it merges all partitions into one, so that the matched flops of the earlier cycles form the induction hypothesis. Memories are mapped to flops, and flops without reset start from zero in both copies. eqy compares a bit only where the original is not x. With xprop off, SymbiYosys gives that x a free value in every cycle, so the comparisons of the earlier cycles constrain nothing, and the induction of m49 failed after 149 s. With xprop on, Yices has to match the two copies bit by bit, because nothing merges their shared logic as the substituted twins of ``formal/mutant_equiv.py`` do. With the default match of every name, the partitioning of ``dlp_enc_wr`` alone had not finished after 10 minutes. m61, m73 and m74 were not tried with eqy, because the three smaller rows already took more than ten times as long. m61 and m73 would also need invariants of the original alone, and a match in eqy can only state that two nets are equal. The times below were taken on the shared eight-core machine at a load average between 4 and 29.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - ``formal/mutant_equiv.py``
+     - ``formal/mutant_equiv_eqy.py`` with xprop on
+   * - m49
+     - proved, 15 s
+     - base case passed after 36 s, induction not closed when stopped at 25 minutes
+   * - m57
+     - proved, 64 s
+     - model built in 14 minutes, base case passed, induction not closed when stopped at 25 minutes
+   * - m70
+     - proved, 72 s
+     - base case passed after 10 minutes, induction not closed at the limit of 800 s
+
 Results
 ~~~~~~~
 
