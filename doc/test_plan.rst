@@ -209,7 +209,7 @@ Tests
 
 The status is that of the current tree under ``make test`` at seed 1, and every test was also run on the vectors of seed 2, the directed tests on those of seeds 3 to 5 and the random regressions at seeds 1 to 36. All of them pass except those listed in ``dv/known_failing.txt``. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. Assertions are switched off over the first clock edge after time zero, because a reset net that starts low sees no falling edge and its flops keep their random value until that edge. They are on for the rest of the reset.
 
-The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait`` and ``abort_past_p`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer`` and ``enc_copy_wait``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary`` and ``enc_desc_crc16_split`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
+The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait`` and ``abort_past_p`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer`` and ``enc_copy_wait``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
 .. list-table::
    :header-rows: 1
@@ -527,6 +527,10 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - Five descriptors with C > 1 and A <= 3,824 that meet every other rule of the check, C (K' - 24) = A + 24 included, so that they would split a transport block with a CRC16 over several code blocks: encodes of base graph 1 at Z = 26 (A = 1,000, C = 2, K' = 536) and of base graph 2 at Z = 208 and 384 (A = 3,816, C = 2, K' = 1,944), and decodes of base graph 2 at Z = 56 (A = 1,000, C = 2) and of base graph 1 at Z = 26 (A = 2,024, C = 4). Each is rung on its own, on both rings, with a valid job of the same ring behind it. Each must complete with ``desc_error``, a code 8 entry and no data traffic, and the valid job must run
      - descriptor check of the transport-block CRC rule for several code blocks
      - fails, seeds 1 and 2: all five run as jobs. The first error is at cycle 1,150 of seed 1, the output write at 0xD0000000 of the normal-ring encode with tag 0x30, which the model expects to be rejected. Its record reads 0x40 in byte 2 where the model expects 0x48 (``desc_error`` clear), the two decodes report cap 4 where the model expects 0, and the five code 8 entries are missing
+   * - ``enc_desc_rules``
+     - Fourteen encode descriptors on the normal ring and seven of them again on the high ring, each breaking one rule of the check and each followed by a valid encode: A = 0, C = 0, C > 1 with K' - 24 not a multiple of 8 and with C (K' - 24) other than A + 24, K' = 2Z, K' = K + 8, Ncb = N + 1 and K - 2Z - 1, ``e1`` = 0 and ``e0`` = 0 where they are in use, ``e1`` not a multiple of Qm, ``e0_count`` = C + 1, Qm = 5 and Z = 385. Each must complete with ``desc_error``, a code 8 entry and no data traffic, and the error log is drained between the rings. Results byte-exact
+     - descriptor check of encodes
+     - passes, seeds 1 to 3, 14,325 cycles at seed 1
 
 Measured latency
 ----------------

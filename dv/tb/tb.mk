@@ -85,7 +85,8 @@ TOP_TESTS := \
 	enc_crc_span \
 	enc_abort_sweep \
 	enc_preempt_boundary \
-	enc_desc_crc16_split
+	enc_desc_crc16_split \
+	enc_desc_rules
 
 TB_TESTS += $(TOP_TESTS)
 

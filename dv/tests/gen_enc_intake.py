@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Write the scenarios of enc_intake_sizes, enc_crc_span, enc_abort_sweep, enc_preempt_boundary and
-enc_desc_crc16_split.
+"""Write the scenarios of enc_intake_sizes, enc_crc_span, enc_abort_sweep, enc_preempt_boundary,
+enc_desc_crc16_split and enc_desc_rules.
 
 usage: gen_enc_intake.py [case ...]    (all of them when none is named)
 
@@ -245,8 +245,53 @@ def enc_desc_crc16_split():
                                    "aborts": []}, ("jobs",), GENERATOR)
 
 
+# encode descriptors that break one rule of the check each, as raw fields over a small valid encode
+REJECTED = [
+    {"tbs": 0, "c": 1, "kp": 16, "z": 16},
+    {"tbs": 96, "c": 0, "kp": 112, "z": 16},
+    {"bg": 2, "tbs": 3856, "c": 2, "kp": 1964, "z": 208},
+    {"bg": 2, "tbs": 3848, "c": 2, "kp": 1968, "z": 208},
+    {"bg": 2, "tbs": 112, "c": 1, "kp": 128, "z": 64},
+    {"bg": 2, "tbs": 112, "c": 1, "kp": 128, "z": 12},
+    {"tbs": 96, "c": 1, "kp": 112, "z": 16, "ncb": 801},
+    {"bg": 1, "tbs": 200, "c": 1, "kp": 216, "z": 16, "ncb": 319},
+    {"bg": 2, "tbs": 3832, "c": 2, "kp": 1952, "z": 208, "e0": 1200, "e0_count": 1, "e1": 0},
+    {"bg": 2, "tbs": 3832, "c": 2, "kp": 1952, "z": 208, "e0": 0, "e0_count": 1, "e1": 1200},
+    {"bg": 2, "tbs": 3832, "c": 2, "kp": 1952, "z": 208, "qm": 4, "e0": 1200, "e0_count": 1, "e1": 1202},
+    {"bg": 2, "tbs": 3832, "c": 2, "kp": 1952, "z": 208, "e0": 1200, "e0_count": 3, "e1": 1200},
+    {"tbs": 96, "c": 1, "kp": 112, "z": 16, "qm": 5, "e": 240},
+    {"tbs": 96, "c": 1, "kp": 112, "z": 385},
+]
+
+
+def enc_desc_rules():
+    """Every encode descriptor of REJECTED on the normal ring and every other one again on the high ring, each
+    followed by a valid encode, with the error log drained between the rings."""
+    jobs = []
+    for ring, rules, at in (("lo", REJECTED, 0), ("hi", REJECTED[1::2], 8000)):
+        for number, rule in enumerate(rules):
+            index = len(jobs)
+            job = {"ring": ring, "op": "enc", "tag": index + 1, "bg": 2, "e": 240, "rv": number % 4, "qm": 2,
+                   "ncb": "full", "budget": 40000, "src": address(0xC0000000 + index * 0x1000 + index % 64),
+                   "out": address(0xD0000000 + index * 0x1000 + index % 3), "doorbell_at": at}
+            job.update(rule)
+            if "e0" in rule:
+                job.pop("e")
+            jobs.append(job)
+            valid = {"ring": ring, "op": "enc", "tag": 0x80 + index, "bg": 2, "z": 16, "tbs": 96, "e": 240,
+                     "rv": number % 4, "qm": 2, "ncb": "full", "budget": 40000,
+                     "src": address(0xC8000000 + index * 0x1000 + index % 61),
+                     "out": address(0xD8000000 + index * 0x1000 + index % 5), "doorbell_at": at}
+            jobs.append(valid)
+    jobs = [job for job in jobs if job["ring"] == "hi"] + [job for job in jobs if job["ring"] == "lo"]
+    commands = [{"at": 7000, "cmds": [f"WAITDONE lo {2 * len(REJECTED)}", "ERRLOG"]}]
+    write("enc_desc_rules", {"mem_latency": 200, "oms_offset": [2, 2], "rings": RINGS, "jobs": jobs, "aborts": [],
+                             "apb_at": commands}, ("jobs", "apb_at"), GENERATOR)
+
+
 WRITERS = {"enc_intake_sizes": enc_intake_sizes, "enc_crc_span": enc_crc_span, "enc_abort_sweep": enc_abort_sweep,
-           "enc_preempt_boundary": enc_preempt_boundary, "enc_desc_crc16_split": enc_desc_crc16_split}
+           "enc_preempt_boundary": enc_preempt_boundary, "enc_desc_crc16_split": enc_desc_crc16_split,
+           "enc_desc_rules": enc_desc_rules}
 
 if __name__ == "__main__":
     for name in sys.argv[1:] or list(WRITERS):
