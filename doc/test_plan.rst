@@ -1463,7 +1463,7 @@ Results
      - killed, output compare
 
 
-Of the 78 rows, 69 are killed, eight are proved equivalent, m65 survives and none is waived. ``make mutants-ci`` last ran over the whole table on tree ``f3d292f``, which held 73 rows, before m80 to m84 were added and m45 and m64 were proved. The results of those rows were taken row by row. m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
+Of the 78 rows, 69 are killed, eight are proved equivalent, m65 survives and none is waived. These are the counts of ``make mutants-ci`` over the whole table on tree ``d6fe094``, whose last line reads ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
 
 m49 and m57 were waived as equivalent by a reading of the RTL until they were proved. An eqy run of m57 on ``dlp_enc_cwbuf`` had split the 384-lane read data into 802 partitions at about two seconds each and was stopped.
 
