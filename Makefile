@@ -156,20 +156,22 @@ pnr-reset:
 		syn/sim/dlp_regs_reset_tb.sv $(PNR_RESET_NETLIST) $(ASAP7_MODELS)
 	vvp -n $(BUILD)/pnr-reset/dlp_regs_reset
 
-# netlist tests of the make synth flow at NETLIST_LANES lanes, not part of CI; make netlist-reset
-# runs the linked netlist in Icarus from unknown flops, make netlist-test runs top-level tests on
-# it in Verilator, and NETLIST_LANES=384 takes the netlist of make synth
+# netlist tests of the make synth flow at NETLIST_LANES lanes, not part of CI; make netlist-rtl
+# runs the tests of make netlist-test on the RTL at that lane count, and NETLIST_LANES=384 takes
+# the netlist of make synth
 SIM_MACROS = syn/sim/fakeregfile_128x64.sv syn/sim/fakeregfile_64x64.sv syn/sim/fakeregfile_32x46.sv
-NETLIST_LANES ?= 96
-NETLIST_TESTS ?= example_hi enc_example
-NETLIST_JOBS ?= 3
+NETLIST_LANES ?= 24
+NETLIST_TESTS ?= harq_sat4_bg1 enc_example
+NETLIST_JOBS ?= 2
 NETLIST_BUILD ?= $(BUILD)/netlist-lanes$(NETLIST_LANES)
 NETLIST_SYNTH ?= $(if $(filter 384,$(NETLIST_LANES)),$(SYNTH_UNITS_BUILD),$(NETLIST_BUILD)/synth)
 NETLIST ?= $(NETLIST_SYNTH)/link/dlp_top.v
 NETLIST_NEEDS = $(if $(filter 384,$(NETLIST_LANES)),,netlist-synth)
 NETLIST_TB = $(NETLIST_BUILD)/tb/obj/Vtb_top
+NETLIST_RTL_TB = $(NETLIST_BUILD)/rtl/tb/obj/Vtb_top
+NETLIST_VECTORS = $(foreach test,$(NETLIST_TESTS),tb-vectors-$(test))
 
-.PHONY: netlist-synth netlist-reset netlist-test
+.PHONY: netlist-synth netlist-reset netlist-test netlist-rtl
 netlist-synth:
 	@test -n "$(FLOW_HOME)" || { echo "netlist-synth: FLOW_HOME is not set"; exit 1; }
 	$(MAKE) -f syn/stitch.mk STITCH_BUILD=$(NETLIST_SYNTH) VERILOG_TOP_PARAMS="LANES $(NETLIST_LANES)" \
@@ -188,16 +190,60 @@ netlist-reset: $(NETLIST_NEEDS)
 # the cover module reads signals inside the design, which the netlist does not keep
 NETLIST_TB_SOURCES = $(filter-out dv/tb/dlp_tb_cover.sv,$(TB_SOURCES))
 
-netlist-test: $(NETLIST_NEEDS) $(foreach test,$(NETLIST_TESTS),tb-vectors-$(test))
+NETLIST_TB_DIR = $(NETLIST_BUILD)/tb
+NETLIST_CXX = -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Every unit below dlp_top is verilated into a library of its own, and the testbench is built
+# over dlp_top with the wrappers of these libraries. One Verilator run over the whole netlist, or
+# its hierarchical mode, needs more memory than one job may take. The lock lets one unit verilate
+# at a time while the libraries of the others compile. The C++ is compiled without optimization
+# to keep the compile short.
+$(NETLIST_TB_DIR)/%.done:
+	flock $(NETLIST_TB_DIR)/verilate.lock /usr/bin/time -v -o $(NETLIST_TB_DIR)/$*_verilate.txt \
+		verilator --cc --timescale 1ns/1ps -Wno-fatal --x-assign unique --x-initial unique \
+		--lib-create $* --top-module $* $(NETLIST_TB_DIR)/netlist/$*.v -y $(NETLIST_TB_DIR)/netlist \
+		$(SIM_MACROS) $(ASAP7_MODELS) -Mdir $(NETLIST_TB_DIR)/$* > $(NETLIST_TB_DIR)/$*.log 2>&1 \
+		|| { tail -20 $(NETLIST_TB_DIR)/$*.log; exit 1; }
+	/usr/bin/time -v -o $(NETLIST_TB_DIR)/$*_compile.txt $(MAKE) -C $(NETLIST_TB_DIR)/$* -f V$*.mk \
+		OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >> $(NETLIST_TB_DIR)/$*.log 2>&1 \
+		|| { tail -20 $(NETLIST_TB_DIR)/$*.log; exit 1; }
+	touch $@
+
+netlist-test: $(NETLIST_NEEDS) $(NETLIST_VECTORS)
 	@test -e $(NETLIST) || { echo "netlist-test: no $(NETLIST)"; exit 1; }
-	mkdir -p $(NETLIST_BUILD)/tb/obj
-	/usr/bin/time -v -o $(NETLIST_BUILD)/tb/build_time.txt \
-		verilator $(subst -j $(TB_JOBS),-j $(NETLIST_JOBS),$(TB_FLAGS)) $(NETLIST) $(SIM_MACROS) \
+	rm -rf $(NETLIST_TB_DIR)
+	mkdir -p $(NETLIST_TB_DIR)/netlist $(NETLIST_TB_DIR)/obj
+	awk '/^module / {name = $$2; sub(/\(.*/, "", name); file = dir "/" name ".v"} \
+		file {print > file} /^endmodule/ {close(file); file = ""}' dir=$(NETLIST_TB_DIR)/netlist \
+		$(NETLIST)
+	sed -n 's/^  \(dlp_[A-Za-z0-9_]*\) .*($$/\1/p' $(NETLIST_TB_DIR)/netlist/dlp_top.v | sort -u \
+		| grep -v -x dlp_rst_sync > $(NETLIST_TB_DIR)/units.txt
+	/usr/bin/time -v -o $(NETLIST_TB_DIR)/units_time.txt $(MAKE) -j $(NETLIST_JOBS) \
+		NETLIST_BUILD=$(NETLIST_BUILD) $$(sed 's#.*#$(NETLIST_TB_DIR)/&.done#' $(NETLIST_TB_DIR)/units.txt)
+	/usr/bin/time -v -o $(NETLIST_TB_DIR)/build_time.txt \
+		verilator $(subst -j $(TB_JOBS),-j $(NETLIST_JOBS),$(TB_FLAGS)) $(NETLIST_CXX) \
+		$(NETLIST_TB_DIR)/netlist/dlp_top.v $(NETLIST_TB_DIR)/netlist/dlp_rst_sync.v \
+		$$(sed 's#.*#$(NETLIST_TB_DIR)/&/&.sv $(NETLIST_TB_DIR)/&/lib&.a#' $(NETLIST_TB_DIR)/units.txt) \
 		$(ASAP7_MODELS) $(NETLIST_TB_SOURCES) \
-		--top-module tb_top -Mdir $(NETLIST_BUILD)/tb/obj -o Vtb_top > $(NETLIST_BUILD)/tb/build.log 2>&1 \
-		|| { tail -20 $(NETLIST_BUILD)/tb/build.log; exit 1; }
+		--top-module tb_top -Mdir $(NETLIST_TB_DIR)/obj -o Vtb_top > $(NETLIST_TB_DIR)/build.log 2>&1 \
+		|| { tail -20 $(NETLIST_TB_DIR)/build.log; exit 1; }
 	failed=0; for test in $(NETLIST_TESTS); do \
-		dv/tb/run_test.sh $(NETLIST_TB) $$test $(SEED) $(VECTOR_DIR)/$${test}_s$(SEED) \
+		/usr/bin/time -v -o $(NETLIST_TB_DIR)/$${test}_time.txt \
+			dv/tb/run_test.sh $(NETLIST_TB) $$test $(SEED) $(VECTOR_DIR)/$${test}_s$(SEED) \
+			$(TB_BUILD)/cases/$${test}_s$(SEED)/$$test.json || failed=1; \
+	done; exit $$failed
+
+netlist-rtl: $(NETLIST_VECTORS)
+	mkdir -p $(NETLIST_BUILD)/rtl/tb/obj
+	sed 's/^  dlp_top u_dut (/  dlp_top #(.LANES($(NETLIST_LANES))) u_dut (/' dv/tb/tb_top.sv \
+		> $(NETLIST_BUILD)/rtl/tb_top.sv
+	grep -q 'LANES($(NETLIST_LANES))' $(NETLIST_BUILD)/rtl/tb_top.sv \
+		|| { echo "netlist-rtl: no dlp_top instance in dv/tb/tb_top.sv"; exit 1; }
+	verilator $(subst -j $(TB_JOBS),-j $(NETLIST_JOBS),$(TB_FLAGS)) -f $(TB_LIST) \
+		$(filter-out dv/tb/tb_top.sv,$(TB_SOURCES)) $(NETLIST_BUILD)/rtl/tb_top.sv \
+		--top-module tb_top -Mdir $(NETLIST_BUILD)/rtl/tb/obj -o Vtb_top
+	failed=0; for test in $(NETLIST_TESTS); do \
+		dv/tb/run_test.sh $(NETLIST_RTL_TB) $$test $(SEED) $(VECTOR_DIR)/$${test}_s$(SEED) \
 			$(TB_BUILD)/cases/$${test}_s$(SEED)/$$test.json || failed=1; \
 	done; exit $$failed
 
