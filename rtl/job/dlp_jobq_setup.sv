@@ -149,7 +149,7 @@ module dlp_jobq_setup
       && (!desc_i.harq_write || desc_i.harq_out_addr[BEAT_BYTES_W-1:0] == '0)
       && desc_i.status_addr[1:0] == '0);
   assign seg_ok = (desc_i.c == CB_W'(1)) ? (A_W + 1)'(desc_i.kp) == tb_plus_crc
-      : desc_i.kp >= KP_W'(CB_CRC_BITS) && desc_i.kp[2:0] == '0;
+      : desc_i.kp >= KP_W'(CB_CRC_BITS) && desc_i.kp[2:0] == '0 && desc_i.tbs > A_W'(TB_CRC16_MAX);
   assign fields_ok = code_ok && ncb_ok && e_ok && addr_ok && seg_ok;
 
   // cost terms
