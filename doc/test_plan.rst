@@ -526,7 +526,7 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
    * - ``enc_desc_crc16_split``
      - Five descriptors with C > 1 and A <= 3,824 that meet every other rule of the check, C (K' - 24) = A + 24 included, so that they would split a transport block with a CRC16 over several code blocks: encodes of base graph 1 at Z = 26 (A = 1,000, C = 2, K' = 536) and of base graph 2 at Z = 208 and 384 (A = 3,816, C = 2, K' = 1,944), and decodes of base graph 2 at Z = 56 (A = 1,000, C = 2) and of base graph 1 at Z = 26 (A = 2,024, C = 4). Each is rung on its own, on both rings, with a valid job of the same ring behind it. Each must complete with ``desc_error``, a code 8 entry and no data traffic, and the valid job must run
      - descriptor check of the transport-block CRC rule for several code blocks
-     - fails, seeds 1 and 2: all five run as jobs. The first error is at cycle 1,150 of seed 1, the output write at 0xD0000000 of the normal-ring encode with tag 0x30, which the model expects to be rejected. Its record reads 0x40 in byte 2 where the model expects 0x48 (``desc_error`` clear), the two decodes report cap 4 where the model expects 0, and the five code 8 entries are missing
+     - passes, seeds 1 and 2. Before ``dlp_jobq_setup`` applied the rule, all five ran as jobs
    * - ``enc_desc_rules``
      - Fourteen encode descriptors on the normal ring and seven of them again on the high ring, each breaking one rule of the check and each followed by a valid encode: A = 0, C = 0, C > 1 with K' - 24 not a multiple of 8 and with C (K' - 24) other than A + 24, K' = 2Z, K' = K + 8, Ncb = N + 1 and K - 2Z - 1, ``e1`` = 0 and ``e0`` = 0 where they are in use, ``e1`` not a multiple of Qm, ``e0_count`` = C + 1, Qm = 5 and Z = 385. Each must complete with ``desc_error``, a code 8 entry and no data traffic, and the error log is drained between the rings. Results byte-exact
      - descriptor check of encodes
@@ -1369,8 +1369,8 @@ Results
    * - m65
      - ``dlp_enc_intake_crc.sv``
      - procedural
-     - none
-     - survived ``unit-dlp_enc`` and seven encoder tests, not equivalent for a descriptor that ``dlp_jobq_setup`` passes against the specification, proved equivalent in ``dlp_enc_intake`` with that descriptor refused, 193 s
+     - ``equivalent``
+     - proved equivalent in ``dlp_enc_intake`` under two assumptions, 127 s, once ``dlp_jobq_setup`` refused C > 1 for A <= 3824
    * - m66
      - ``dlp_enc_intake_seg.sv``
      - continuous
@@ -1463,23 +1463,11 @@ Results
      - killed, output compare
 
 
-Of the 78 rows, 69 are killed, eight are proved equivalent, m65 survives and none is waived. These are the counts of ``make mutants-ci`` over the whole table on tree ``d6fe094``, whose last line reads ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
+Of the 78 rows, 69 are killed, nine are proved equivalent, and none survives or is waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
 
 m49 and m57 were waived as equivalent by a reading of the RTL until they were proved. An eqy run of m57 on ``dlp_enc_cwbuf`` had split the 384-lane read data into 802 partitions at about two seconds each and was stopped.
 
-The survivor is a fault of the encoder intake, which only jobs that pass the descriptor check reach. The table below gives why no test sees it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Fault
-     - Why no test sees it
-   * - m65
-     - The default of ``crc_o`` in ``dlp_enc_intake_crc`` set to all ones
-     - Every bit of a CRC24 is assigned after the default. The ones of a CRC16 land in the byte after the CRC16, which lies beyond the code block when C = 1. The descriptor check of the specification refuses C > 1 for A <= 3824, but ``dlp_jobq_setup`` passes such a descriptor when C (K' - 24) = A + 24, and its last code block then ends with that byte. A bounded run of ``formal/mutant_equiv.py`` with base graph 2, Z = 4, A = 8, C = 2 and K' = 40 held on ``job_i`` reached a segmenter chunk of the second code block that differs, 27 cycles after reset. The model refuses the descriptor, so no test has expected values for it. With the rule of the specification assumed, ``formal/mutants/m65.sv`` proves the row equivalent
-
-m65 is listed in ``dv/known_failing.txt``, and ``make mutants-ci`` reports it as a known failure until a test kills it or it is proved equivalent.
+m65, the default of ``crc_o`` in ``dlp_enc_intake_crc`` set to all ones, survived every test until the descriptor check was fixed. Every bit of a CRC24 is assigned after the default, and the ones of a CRC16 land in the byte after the CRC16. The specification refuses C > 1 for A <= 3824, so that byte lies beyond the only code block. ``dlp_jobq_setup`` passed such a descriptor when C (K' - 24) = A + 24, and its last code block then ended with that byte. A bounded run of ``formal/mutant_equiv.py`` with base graph 2, Z = 4, A = 8, C = 2 and K' = 40 held on ``job_i`` reached a segmenter chunk of the second code block that differed, 27 cycles after reset, and ``enc_desc_crc16_split`` showed five such descriptors running as jobs. With the rule added to the check in ``dlp_jobq_setup``, the row is proved equivalent under the same two assumptions as m45. The fix was made because the specification requires the refusal, and the test fails without it.
 
 
 Table history

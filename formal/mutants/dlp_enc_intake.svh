@@ -21,7 +21,8 @@ function automatic logic job_checked(input dlp_pkg::dlp_enc_job_t job);
   return dlp_pkg::z_legal(job.z) && job.c != '0 && job.tbs != '0 && job.tbs[2:0] == '0
       && 16'(job.kp) <= full_k && job.kp > (14'(job.z) << 1)
       && ((job.c == 8'd1) ? 22'(job.kp) == tb_plus_crc
-          : job.kp >= 14'd24 && job.kp[2:0] == '0 && product == 32'(job.tbs) + 32'd24);
+          : job.kp >= 14'd24 && job.kp[2:0] == '0 && job.tbs > 21'd3824
+              && product == 32'(job.tbs) + 32'd24);
 endfunction
 
 // The job record has passed the descriptor check, and dlp_enc_code holds it from the start

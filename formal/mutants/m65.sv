@@ -1,14 +1,5 @@
 `include "dlp_enc_intake.svh"
 
-// The descriptor check of the specification refuses C > 1 for A <= 3824, so a transport
-// block with a CRC16 is one code block. dlp_jobq_setup does not apply this rule, and a
-// descriptor that breaks it lets the last code block take the byte after the CRC16.
-always_comb begin
-  if (gold.state_q != IN_IDLE && job.c != 8'd1) begin
-    assume (job.tbs > 21'd3824);
-  end
-end
-
 // b position of the byte after a CRC16, where the mutated remainder puts its ones
 logic        crc16;
 logic [23:0] ones_byte;
