@@ -140,11 +140,11 @@ The cells and area of each kept unit come from the same `make synth` run at tree
 
 ## Release 1.0
 
-Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs`, `dlp_cnu_lane` and `dlp_term` are laid out, `make synth` was last run before the latest RTL changes, no top-level test has run on a netlist, mutant row m65 survives, and the test command takes 68 minutes on two cores against the half hour aimed at. These and the other open points are listed below.
+Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs`, `dlp_cnu_lane` and `dlp_term` are laid out, `make synth` was last run before the latest RTL changes, no top-level test has run on a netlist, and the test command takes 68 minutes on two cores against the half hour aimed at. These and the other open points are listed below.
 
 ## Known issues
 
-Checks listed in `dv/known_failing.txt` are run and reported as known failures without failing their target. Among them is the surviving mutant row m65, which `make mutants-ci` runs and reports.
+Checks listed in `dv/known_failing.txt` are run and reported as known failures without failing their target.
 
 | Issue | Reason |
 |---|---|
@@ -155,7 +155,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. The arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded by name in `dv/coverage/exclusions.txt`. |
-| A mutant survives | m65, the default of `crc_o` in `dlp_enc_intake_crc` set to all ones, is neither killed by a test nor proved equivalent, so it is listed in `dv/known_failing.txt` and reported by `make mutants-ci` as a known failure. `formal/mutant_equiv.py` proves it equivalent only with the specification's refusal of C > 1 for A <= 3824, which `dlp_jobq_setup` does not apply (`enc_desc_crc16_split`). m45, m49, m57, m61, m64, m70, m73 and m74 are proved equivalent by `formal/mutant_equiv.py`, and no row is waived. eqy was tried on m49, m57 and m70 and had not closed the induction of any of them at more than ten times the time of `formal/mutant_equiv.py`, so it proves no row. Of the 78 rows of the table, the other 69 are killed. m02, m04, m17, m25, m54 and m68 left the table, and m80 to m84 carry the faults of all but m04 on the lines that now do their jobs. The test plan gives the reason for each row and the history of the table. |
+| Mutant proofs rest on input assumptions, and eqy proves none | No row survives and none is waived. m45, m49, m57, m61, m64, m65, m70, m73 and m74 are proved equivalent by `formal/mutant_equiv.py`, a Yosys miter of the committed and the mutated module proved by SymbiYosys. The proofs of m45, m64 and m65 in `dlp_enc_intake` assume that the job record passes the descriptor check and holds for the whole job (m64 also that read beats arrive only for open bursts), and that of m74 assumes two properties of its inputs. m65 was proved once `dlp_jobq_setup` refused C > 1 for A <= 3824, which the specification requires and `enc_desc_crc16_split` checks. eqy was tried on m49, m57 and m70 and had not closed the induction of any of them at more than ten times the time of `formal/mutant_equiv.py`, so it proves no row. Of the 78 rows of the table, the other 69 are killed. m02, m04, m17, m25, m54 and m68 left the table, and m80 to m84 carry the faults of all but m04 on the lines that now do their jobs. The test plan gives the reason for each row and the history of the table. |
 | `make synth` was run on tree 444c2c6 | The whole-instance figures and the area by unit are from tree 444c2c6, after the area cuts of the encoder and of `dlp_llrmem`. The held-abort fix in `dlp_jobq_abort`, the write mask of `dlp_ram_1r1w` that replaces `dlp_ram_1r1w_mask` the shared `dlp_fifo` and the last-beat change of the rate-recovery fetch came later and have not been synthesized. |
 | No top-level test has run on a netlist | `make netlist-test` builds the top-level testbench over the 96-lane netlist of the `make synth` flow (672,983 cells, tree 444c2c6). Its Verilator front end had reached 6.2 GiB after 2 min 21 s when it was stopped, because the timing run of `make synth` needed the memory of the machine, and the build has not been run to its end since. The 384-lane netlist has 1,143,744 cells. The RTL at 96 lanes passes `example_hi` and `enc_example`. |
 | The reset check runs at 96 lanes | The Icarus compile of the 384-lane netlist of `make synth` (1,143,744 cells) ran out of memory after 10 min with an 11 GiB limit, and that limit is already half of the machine. `make netlist-reset` therefore checks the netlist of the same flow at 96 lanes, in which the encoder, the front end and the job and bus units are those of the 384-lane instance and the core has 96 lanes. `make netlist-reset NETLIST_LANES=384` runs the full netlist where the memory allows. |
