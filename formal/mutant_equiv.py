@@ -301,27 +301,32 @@ def join_const(high, low):
     return f"{len(joined)}'{joined}"
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+def start_row(name, description, tools):
+    """The row named on the command line, its empty work folder, the deadline and the engine."""
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("id")
     parser.add_argument("--engine", help="sby engine line in place of the row's own")
     parser.add_argument("--depth", type=int, default=DEPTH, help="k-induction depth")
     parser.add_argument("--limit", type=int, default=LIMIT, help="time limit in seconds")
     args = parser.parse_args()
 
-    missing = [tool for tool in TOOLS if shutil.which(tool) is None]
+    missing = [tool for tool in tools if shutil.which(tool) is None]
     if missing:
-        sys.exit(f"mutant_equiv: missing tool {', '.join(missing)}, no proof was run")
+        sys.exit(f"{name}: missing tool {', '.join(missing)}, no proof was run")
     rows = [row for row in read_table() if row["id"] == args.id]
     if not rows:
-        sys.exit(f"mutant_equiv: {args.id} is not in the mutant table")
+        sys.exit(f"{name}: {args.id} is not in the mutant table")
     row = rows[0]
-    work = ROOT / os.environ.get("BUILD", "build") / "mutant_equiv" / row["id"]
+    work = ROOT / os.environ.get("BUILD", "build") / name / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     start = time.monotonic()
-    deadline = start + args.limit
     engine = args.engine or ENGINE.get(row["id"], "smtbmc yices")
+    return args, row, work, start, start + args.limit, engine
+
+
+def main():
+    args, row, work, start, deadline, engine = start_row("mutant_equiv", __doc__, TOOLS)
 
     files = prepare(row, work)
     top = SCOPE.get(row["id"]) or module_of(ROOT / row["file"])

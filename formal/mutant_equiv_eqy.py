@@ -1,18 +1,16 @@
 #!/usr/bin/env python3
 """Prove one row of the mutant table equivalent to the committed RTL with eqy."""
 
-import argparse
-import os
 import re
 import shutil
 import sys
 import time
 
-from mutant_equiv import DEPTH, ENGINE, LIMIT, LOOSE, ROOT, ROWS, SCOPE, module_of, ports, run, \
-    sources, yosys
+from mutant_equiv import LOOSE, ROOT, ROWS, SCOPE, module_of, ports, run, sources, start_row, \
+    yosys
 
 sys.path.insert(0, str(ROOT / "scripts"))
-from mutants import apply, read_table  # noqa: E402
+from mutants import apply  # noqa: E402
 
 TOOLS = ["yosys", "eqy", "sby", "yosys-smtbmc", "yices-smt2", "bitwuzla"]
 
@@ -66,26 +64,7 @@ def flops(text):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("id")
-    parser.add_argument("--engine", help="sby engine line in place of the row's own")
-    parser.add_argument("--depth", type=int, default=DEPTH, help="k-induction depth")
-    parser.add_argument("--limit", type=int, default=LIMIT, help="time limit in seconds")
-    args = parser.parse_args()
-
-    missing = [tool for tool in TOOLS if shutil.which(tool) is None]
-    if missing:
-        sys.exit(f"mutant_equiv_eqy: missing tool {', '.join(missing)}, no proof was run")
-    rows = [row for row in read_table() if row["id"] == args.id]
-    if not rows:
-        sys.exit(f"mutant_equiv_eqy: {args.id} is not in the mutant table")
-    row = rows[0]
-    work = ROOT / os.environ.get("BUILD", "build") / "mutant_equiv_eqy" / row["id"]
-    shutil.rmtree(work, ignore_errors=True)
-    work.mkdir(parents=True)
-    start = time.monotonic()
-    deadline = start + args.limit
-    engine = args.engine or ENGINE.get(row["id"], "smtbmc yices")
+    args, row, work, start, deadline, engine = start_row("mutant_equiv_eqy", __doc__, TOOLS)
 
     names = copies(row, work)
     top = SCOPE.get(row["id"]) or module_of(ROOT / row["file"])
