@@ -526,7 +526,7 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
    * - ``enc_desc_crc16_split``
      - Five descriptors with C > 1 and A <= 3,824 that meet every other rule of the check, C (K' - 24) = A + 24 included, so that they would split a transport block with a CRC16 over several code blocks: encodes of base graph 1 at Z = 26 (A = 1,000, C = 2, K' = 536) and of base graph 2 at Z = 208 and 384 (A = 3,816, C = 2, K' = 1,944), and decodes of base graph 2 at Z = 56 (A = 1,000, C = 2) and of base graph 1 at Z = 26 (A = 2,024, C = 4). Each is rung on its own, on both rings, with a valid job of the same ring behind it. Each must complete with ``desc_error``, a code 8 entry and no data traffic, and the valid job must run
      - descriptor check of the transport-block CRC rule for several code blocks
-     - passes, seeds 1 and 2. Before ``dlp_jobq_setup`` applied the rule, all five ran as jobs
+     - passes, seeds 1 to 3, 7,497 cycles at seed 1. Before ``dlp_jobq_setup`` applied the rule, all five ran as jobs
    * - ``enc_desc_rules``
      - Fourteen encode descriptors on the normal ring and seven of them again on the high ring, each breaking one rule of the check and each followed by a valid encode: A = 0, C = 0, C > 1 with K' - 24 not a multiple of 8 and with C (K' - 24) other than A + 24, K' = 2Z, K' = K + 8, Ncb = N + 1 and K - 2Z - 1, ``e1`` = 0 and ``e0`` = 0 where they are in use, ``e1`` not a multiple of Qm, ``e0_count`` = C + 1, Qm = 5 and Z = 385. Each must complete with ``desc_error``, a code 8 entry and no data traffic, and the error log is drained between the rings. Results byte-exact
      - descriptor check of encodes
