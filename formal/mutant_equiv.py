@@ -74,9 +74,8 @@ def module_of(path):
     return match.group(1)
 
 
-def prepare(row, work):
-    """Copies of the modules: gold as committed, gate with the row applied and every module
-    renamed with the suffix _mutant."""
+def copies(row, work):
+    """The shipped build twice, as committed in gold and with the row applied in gate."""
     packages, modules = sources()
     if row["file"] not in modules:
         sys.exit(f"mutant_equiv: {row['file']} is not a module file of the shipped build")
@@ -87,6 +86,12 @@ def prepare(row, work):
             shutil.copyfile(ROOT / name, target)
     if not apply(row, work / "gate"):
         sys.exit(f"mutant_equiv: the old text of {row['id']} is not in {row['file']}")
+    return packages, modules
+
+
+def prepare(row, work):
+    """Both copies, every module of gate renamed with the suffix _mutant."""
+    packages, modules = copies(row, work)
     declared = [module_of(work / "gate" / name) for name in modules]
     pattern = re.compile(r"\b(" + "|".join(map(re.escape, declared)) + r")\b")
     for name in modules:

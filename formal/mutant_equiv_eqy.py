@@ -2,31 +2,12 @@
 """Prove one row of the mutant table equivalent to the committed RTL with eqy."""
 
 import re
-import shutil
 import sys
 import time
 
-from mutant_equiv import LOOSE, ROOT, ROWS, SCOPE, module_of, ports, run, sources, start_row, \
-    yosys
-
-sys.path.insert(0, str(ROOT / "scripts"))
-from mutants import apply  # noqa: E402
+from mutant_equiv import LOOSE, ROOT, ROWS, SCOPE, copies, module_of, ports, run, start_row, yosys
 
 TOOLS = ["yosys", "eqy", "sby", "yosys-smtbmc", "yices-smt2", "bitwuzla"]
-
-
-def copies(row, work):
-    packages, modules = sources()
-    if row["file"] not in modules:
-        sys.exit(f"mutant_equiv_eqy: {row['file']} is not a module file of the shipped build")
-    for side in ("gold", "gate"):
-        for name in packages + modules:
-            target = work / side / name
-            target.parent.mkdir(parents=True, exist_ok=True)
-            shutil.copyfile(ROOT / name, target)
-    if not apply(row, work / "gate"):
-        sys.exit(f"mutant_equiv_eqy: the old text of {row['id']} is not in {row['file']}")
-    return packages + modules
 
 
 def wrapper(row, top, port_list):
@@ -66,7 +47,7 @@ def flops(text):
 def main():
     args, row, work, start, deadline, engine = start_row("mutant_equiv_eqy", __doc__, TOOLS)
 
-    names = copies(row, work)
+    names = sum(copies(row, work), [])
     top = SCOPE.get(row["id"]) or module_of(ROOT / row["file"])
     port_list = ports(work, top, [work / "gold" / name for name in names], deadline)
     (work / "top.sv").write_text(wrapper(row, top, port_list))
