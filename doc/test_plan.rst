@@ -921,7 +921,7 @@ m01 to m44 were drawn from ``rtl/core``, ``rtl/front``, ``rtl/job``, ``rtl/out``
      - 0
      - 0
 
-``scripts/mutants.py prune`` keeps a row whose line still holds its old text. Otherwise it moves the row to the line of its file that holds that text, when exactly one does, or else to the one other file of the unit that holds the text exactly once. It removes the row when neither is found. A row whose text is repeated in its file is therefore removed when its line moves, although the line is still there. m02 left in this way. The texts of m13, m18, m27, m39, m43, m45, m49, m51, m56 and m80 are each repeated in their files.
+``scripts/mutants.py prune`` keeps a row whose line still holds its old text. Otherwise it moves the row to the line of its file that holds that text, the one nearest the old number when several do, or else to the one other file of the unit that holds the text. It removes the row when neither is found. Until the nearest line was taken, a row whose text is repeated in its file was removed when its line moved, although the line was still there, and m02 left in this way. The texts of m13, m18, m27, m39, m43, m45, m49, m51, m56 and m80 are each repeated in their files, so a large move of one of their lines can put the row on another copy of its text.
 
 Selector copy
 ~~~~~~~~~~~~~

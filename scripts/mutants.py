@@ -358,8 +358,9 @@ def locate(row, lines):
     number = int(row["line"])
     if number <= len(lines) and lines[number - 1].strip() == row["old"]:
         return number
+    # a text that stands on several lines follows the line nearest its old number
     matching = [i for i, line in enumerate(lines, start=1) if line.strip() == row["old"]]
-    return matching[0] if len(matching) == 1 else None
+    return min(matching, key=lambda i: abs(i - number)) if matching else None
 
 
 def cmd_prune(_args):
