@@ -149,7 +149,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Issue | Reason |
 |---|---|
 | The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 68 minutes on two cores of the shared machine and 24 minutes on six of them (tree `f3d292f`, see Building and testing), against the half hour that the requirements aim the full run at. It has not been timed on an idle machine. On two cores, coverage with the tests took 35 minutes, of which about 16 go into the build of the 384-lane testbench with coverage, and the mutants took 29 minutes after it, most of it in the selector build and in the runs of the named tests with no row selected. The proofs of the six equivalent mutant rows took 16 CPU-minutes of that stage in the six-core run. No test runs twice on one build. |
-| The mutant runner is not a short script | `scripts/mutants.py` has 867 lines for the draw of rows, the selector copy that turns each row on at run time, the runs with and without a row, and the report, against the few short scripts that the requirements ask for. The other check scripts are 183 (`run_checks.py`), 344 (`coverage.py`) and 194 (`checks_common.py`, shared) lines. |
+| The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw of rows, the selector copy that turns each row on at run time, the runs with and without a row, and the report, against the few short scripts that the requirements ask for. The other check scripts are 183 (`run_checks.py`), 344 (`coverage.py`) and 194 (`checks_common.py`, shared) lines. |
 | Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells, and only `dlp_regs`, `dlp_cnu_lane` and `dlp_term` were laid out, because the 7,993 cells of `dlp_regs` took 1 h 38 min on a shared machine. `dlp_axi` (49,166 cells), the 1-bit `dlp_shift` (16,165), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. Neither laid-out unit holds a macro, so macro placement is not yet checked by a layout. The first run of a unit with macros, `make pnr UNIT=dlp_harq` (12,580 cells) on tree 44197bc, stopped in CTS, because the hold repair at BC found 2,070 failing endpoints and reached the flow's buffer limit. The paths started at input ports whose 20 ps minimum delay was timed from the ideal clock edge while the register files and flops they end at see about 200 ps of clock insertion delay. `syn/pnr.sdc` now takes every port delay from the clock arrival at a flop of the unit (see `syn/README.md`). With it the repair at CTS of `dlp_harq` on tree e4a0c40 found 635 endpoints, the worst at -43 ps against the register files' 50 ps hold, and fixed them all with 1,009 buffers, and the repair after global routing fixed 145 more with 166 buffers. Its detailed routing was then killed by the kernel when the shared machine ran out of memory (6.6 GiB peak in the router), with 3,226 violations left in the router's first repair pass, so the unit has no routed result yet. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the +98.8 ps of `make synth` on the AXI read-address ready remains a lower bound on the delays after layout. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
