@@ -211,19 +211,22 @@ $(NETLIST_TB_DIR)/%.done:
 
 netlist-test: $(NETLIST_NEEDS) $(NETLIST_VECTORS)
 	@test -e $(NETLIST) || { echo "netlist-test: no $(NETLIST)"; exit 1; }
-	rm -rf $(NETLIST_TB_DIR)
-	mkdir -p $(NETLIST_TB_DIR)/netlist $(NETLIST_TB_DIR)/obj
-	awk '/^module / {name = $$2; sub(/\(.*/, "", name); file = dir "/" name ".v"} \
-		file {print > file} /^endmodule/ {close(file); file = ""}' dir=$(NETLIST_TB_DIR)/netlist \
-		$(NETLIST)
-	sed -n 's/^  \(dlp_[A-Za-z0-9_]*\) .*($$/\1/p' $(NETLIST_TB_DIR)/netlist/dlp_top.v | sort -u \
-		| grep -v -x dlp_rst_sync > $(NETLIST_TB_DIR)/units.txt
+	# the unit libraries are kept while the netlist is the same
+	cmp -s $(NETLIST) $(NETLIST_TB_DIR)/dlp_top.v || { rm -rf $(NETLIST_TB_DIR) && \
+		mkdir -p $(NETLIST_TB_DIR)/netlist && \
+		awk '/^module / {name = $$2; sub(/\(.*/, "", name); file = dir "/" name ".v"} \
+			file {print > file} /^endmodule/ {close(file); file = ""}' \
+			dir=$(NETLIST_TB_DIR)/netlist $(NETLIST) && \
+		sed -n 's/^  \(dlp_[A-Za-z0-9_]*\) .*($$/\1/p' $(NETLIST_TB_DIR)/netlist/dlp_top.v | sort -u \
+			| grep -v -x dlp_rst_sync > $(NETLIST_TB_DIR)/units.txt && \
+		cp $(NETLIST) $(NETLIST_TB_DIR)/dlp_top.v; }
+	rm -rf $(NETLIST_TB_DIR)/obj
 	/usr/bin/time -v -o $(NETLIST_TB_DIR)/units_time.txt $(MAKE) -j $(NETLIST_JOBS) \
 		NETLIST_BUILD=$(NETLIST_BUILD) $$(sed 's#.*#$(NETLIST_TB_DIR)/&.done#' $(NETLIST_TB_DIR)/units.txt)
 	/usr/bin/time -v -o $(NETLIST_TB_DIR)/build_time.txt \
 		verilator $(subst -j $(TB_JOBS),-j $(NETLIST_JOBS),$(TB_FLAGS)) $(NETLIST_CXX) \
 		$(NETLIST_TB_DIR)/netlist/dlp_top.v $(NETLIST_TB_DIR)/netlist/dlp_rst_sync.v \
-		$$(sed 's#.*#$(NETLIST_TB_DIR)/&/&.sv $(NETLIST_TB_DIR)/&/lib&.a#' $(NETLIST_TB_DIR)/units.txt) \
+		$$(sed 's#.*#$(NETLIST_TB_DIR)/&/&.sv $(abspath $(NETLIST_TB_DIR))/&/lib&.a#' $(NETLIST_TB_DIR)/units.txt) \
 		$(ASAP7_MODELS) $(NETLIST_TB_SOURCES) \
 		--top-module tb_top -Mdir $(NETLIST_TB_DIR)/obj -o Vtb_top > $(NETLIST_TB_DIR)/build.log 2>&1 \
 		|| { tail -20 $(NETLIST_TB_DIR)/build.log; exit 1; }
