@@ -52,5 +52,8 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT ?= 100
 export SKIP_LAST_GASP ?= 1
+# hold is repaired to 15 ps above zero, because the extraction after detailed routing took up to
+# 8.3 ps of hold slack off register-file inputs that the repairs had left just above zero
+export HOLD_SLACK_MARGIN ?= 15
 export PRE_CTS_TCL = $(DLP_ROOT)/syn/pnr_cts.tcl
 export POST_FINAL_REPORT_TCL = $(DLP_ROOT)/syn/pnr_report.tcl

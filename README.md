@@ -108,6 +108,7 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | Layout of `dlp_regs`, port delays from the clock arrival at a flop of the unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +511.3 ps, hold at BC +1.5 ps, no failing endpoint among 1,418, no DRC or antenna violation. 7,307 cells, 42.3 % of a 2,325 um2 core on a 2,753 um2 die | `make pnr UNIT=dlp_regs` on tree e4a0c40 (1 h 36 min, 3.2 GiB peak) |
 | Layout of `dlp_term`, port delays from the clock arrival at a flop of the unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +958.6 ps, hold at BC +2.3 ps, no failing endpoint among 2,329, no DRC or antenna violation. 11,025 cells, 44.2 % of a 3,417 um2 core on a 3,926 um2 die. At the other corners +1,522.5 ps for setup at BC and +10.9 ps for hold at WC | `make pnr UNIT=dlp_term` on tree f853a27 (51 min, 4.4 GiB peak) |
 | Layout of `dlp_cnu_lane`, port delays from the clock arrival at a flop of the unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +251.9 ps, hold at BC +15.4 ps, no failing endpoint among 120, no DRC or antenna violation. 1,053 cells, 47.7 % of a 264 um2 core on a 416 um2 die | `make pnr UNIT=dlp_cnu_lane` on tree e4a0c40 (34 min, 1.4 GiB peak) |
+| Layout of `dlp_harq` with its 24 register files, port delays from the clock arrival at a flop of the unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | not met: hold at BC -8.3 ps, TNS -12.2 ps, 6 of 5,810 endpoints failing, five of them at the write pins of two register files. Setup at WC +834.7 ps, no DRC or antenna violation. 17,811 cells, 44.5 % of a 10,671 um2 core on a 11,563 um2 die. At the other corners +1,024.5 ps for setup at BC and +15.2 ps for hold at WC | `make pnr UNIT=dlp_harq` on tree f853a27, its detailed routing resumed after the machine ran out of memory (2 h 48 min of flow steps, 6.7 GiB peak) |
 | Routed `dlp_regs` netlist in Icarus, flops starting unknown | every control output known after reset | every output known on each of the 16 cycles after reset | `make pnr-reset` on the netlists of both layouts of `dlp_regs` |
 | Netlist of the `make synth` flow at 96 lanes (672,983 cells) in Icarus, flops starting unknown | every control output known after reset | met: every control output known on each of the 16 cycles after reset. Nine AXI payload outputs of the AW, W and AR channels were still unknown with their valids low | `make netlist-reset` at tree 444c2c6 (compile 3 min 5 s with 6.8 GiB, run 1 min 50 s with 2.5 GiB) |
 
@@ -150,7 +151,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 |---|---|
 | The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 68 minutes on two cores of the shared machine and 24 minutes on six of them (tree `f3d292f`, see Building and testing), against the half hour that the requirements aim the full run at. It has not been timed on an idle machine. On two cores, coverage with the tests took 35 minutes, of which about 16 go into the build of the 384-lane testbench with coverage, and the mutants took 29 minutes after it, most of it in the selector build and in the runs of the named tests with no row selected. The proofs of the six equivalent mutant rows took 16 CPU-minutes of that stage in the six-core run. No test runs twice on one build. |
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw of rows, the selector copy that turns each row on at run time, the runs with and without a row, and the report, against the few short scripts that the requirements ask for. The other check scripts are 183 (`run_checks.py`), 344 (`coverage.py`) and 194 (`checks_common.py`, shared) lines. |
-| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells, and only `dlp_regs`, `dlp_cnu_lane` and `dlp_term` were laid out, because the 7,993 cells of `dlp_regs` took 1 h 38 min on a shared machine. `dlp_axi` (49,166 cells), the 1-bit `dlp_shift` (16,165), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. Neither laid-out unit holds a macro, so macro placement is not yet checked by a layout. The first run of a unit with macros, `make pnr UNIT=dlp_harq` (12,580 cells) on tree 44197bc, stopped in CTS, because the hold repair at BC found 2,070 failing endpoints and reached the flow's buffer limit. The paths started at input ports whose 20 ps minimum delay was timed from the ideal clock edge while the register files and flops they end at see about 200 ps of clock insertion delay. `syn/pnr.sdc` now takes every port delay from the clock arrival at a flop of the unit (see `syn/README.md`). With it the repair at CTS of `dlp_harq` on tree e4a0c40 found 635 endpoints, the worst at -43 ps against the register files' 50 ps hold, and fixed them all with 1,009 buffers, and the repair after global routing fixed 145 more with 166 buffers. Its detailed routing was then killed by the kernel when the shared machine ran out of memory (6.6 GiB peak in the router), with 3,226 violations left in the router's first repair pass, so the unit has no routed result yet. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the +98.8 ps of `make synth` on the AXI read-address ready remains a lower bound on the delays after layout. |
+| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells. `dlp_regs`, `dlp_cnu_lane` and `dlp_term` are laid out and meet every check. `dlp_harq`, the first unit with register files, is routed without a DRC or antenna violation and meets setup, but 6 of its 5,810 endpoints fail hold at BC by up to 8.3 ps, five at the write pins of two register files and one at a flop (see `syn/README.md`). The repairs at CTS and after global routing had left them at or just above zero with estimated parasitics, and the extraction after detailed routing took that away. `syn/config.mk` now asks the repairs for a 15 ps hold margin, and no layout has used it yet, so `dlp_harq` has not had its second run. The 1-bit `dlp_shift` (16,165 cells) has no result yet. `dlp_axi` (49,166 cells), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run in the time available, because each must run alone on the shared machine and `dlp_harq` alone took 2 h 48 min of flow steps. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the slack of `make synth` remains a lower bound on the delays after layout. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |

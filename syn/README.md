@@ -211,6 +211,7 @@ The flow takes about 18 GB for 60,000 cells, so `PNR_UNITS` holds the kept units
 | Placement density | 0.60 |
 | Macros | placed by the flow with a 2 um halo, their M4 power pins tied to the M5 stripes by the platform's macro grid |
 | Timing repair | every failing endpoint after CTS and after global routing (`TNS_END_PERCENT` 100), no last-gasp pass |
+| Hold repair margin | 15 ps (`HOLD_SLACK_MARGIN`) |
 | Corners | WC (RVT SS, 0.63 V, 100 C) and BC (RVT FF, 0.77 V, 0 C), both seen by every repair |
 | Threads and time limit | 4 (`PNR_CORES`) and 3 h (`PNR_TIMEOUT`) |
 | Hooks | `pnr_cts.tcl` before CTS, `pnr_report.tcl` after the final report |
@@ -254,14 +255,28 @@ The remaining failures are real. The register file needs 50 ps of hold, more tha
 | `dlp_regs` | e4a0c40 | 7,307 | +511.3 ps, 0 | +1.5 ps, 0 | none of 1,418 | 0 and 0 | 2,753 um2 and 2,325 um2 | 42.3 % | none | 1 h 36 min | 3.2 GiB |
 | `dlp_term` | f853a27 | 11,025 | +958.6 ps, 0 | +2.3 ps, 0 | none of 2,329 | 0 and 0 | 3,926 um2 and 3,417 um2 | 44.2 % | none | 51 min | 4.4 GiB |
 | `dlp_cnu_lane` | e4a0c40 | 1,053 | +251.9 ps, 0 | +15.4 ps, 0 | none of 120 | 0 and 0 | 416 um2 and 264 um2 | 47.7 % | none | 34 min | 1.4 GiB |
+| `dlp_harq` | f853a27 | 17,811 | +834.7 ps, 0 | -8.3 ps, -12.2 ps | 6 of 5,810 | 0 and 0 | 11,563 um2 and 10,671 um2 | 44.5 % | 24 `fakeregfile_32x46` | 2 h 48 min | 6.7 GiB |
 
-The runs on tree e4a0c40 and later take their port delays from the reference flop, and the earlier ones from the ideal clock edge.
+The runs on tree e4a0c40 and later take their port delays from the reference flop, and the earlier ones from the ideal clock edge. No run in the table had the hold repair margin, which was added after the run of `dlp_harq`.
 
 The `dlp_regs` layout was started by hand on tree 44a88a5, with the flow command that `make pnr UNIT=dlp_regs` issues, before the target and its hooks existed. Its constraints timed the reset from the start rather than from CTS, which is stricter before CTS and the same after it. `pnr_report.tcl` was then run on its final database and parasitics and `layout.py` on its reports, and their figures agree with the flow's own final metrics. At the other corners its worst slack was +1,430.6 ps for setup at BC and +62.1 ps for hold at WC. The 213 reset pins are timed with recovery and removal checks, and the worst setup endpoints are the data bits of the error log. The 7,189 cells of synthesis grew by the 693 hold buffers that the repair at CTS inserted for 1,133 endpoints. Detailed routing took 1 h 15 min of the run, on a machine shared with other builds. On tree e4a0c40 no repair found a hold violation, so the unit kept 7,307 cells, and its worst hold endpoint at BC is the removal check of `rst_ni` at the flop `ring_prod_q[3]`, at +1.5 ps. The reference flop sees 66.6 ps of insertion delay there and the checked flop 72.0 ps. That run had +1,408.0 ps for setup at BC and +3.9 ps for hold at WC. Its tree file reads "with local changes", which were edits of this file only.
 
 The check-node lane was laid out by `make pnr UNIT=dlp_cnu_lane` as it stands. Its worst setup endpoints at WC are the bits of the `rd_v2c_s3_o` output, and its worst hold endpoint at BC has +0.2 ps after the 77 hold buffers inserted at CTS. At the other corners its worst slack was +757.9 ps for setup at BC and +3.1 ps for hold at WC. The lane has no reset. Its 849 cells of synthesis grew to 1,130 with the hold buffers, the port buffers and the repairs of the flow. On tree e4a0c40 the repair at CTS found no hold violation, and the lane came out at 1,053 cells with +15.4 ps of hold at BC. At the other corners that run had +758.5 ps for setup at BC and +31.8 ps for hold at WC.
 
-Neither laid-out unit holds a macro, so the macro placement, its halo and the macro grid of the power network are not yet checked by a layout.
+`dlp_harq` is the first laid-out unit with macros. The flow placed its 24 register files with their halo, and the unit was routed with the macro grid of the power network and without a DRC or antenna violation. The repair at CTS found 833 hold endpoints at BC and inserted 1,481 hold buffers, and the repair after global routing fixed one more endpoint with one buffer. After detailed routing and extraction, 6 endpoints failed hold at BC. Five are write pins of two register files in the priority-0 queue (`g_prio[0].u_fifo`), and one is a flop of the priority-0 read generator:
+
+| Endpoint at BC | Start | Slack |
+|---|---|---|
+| `waddr_in[1]` of column 2 | `write_ptr_q[1]` | -8.3 ps |
+| `wdata_in[39]` of column 6 | `rrec_harq_wr_data_i[315]` | -2.0 ps |
+| `waddr_in[0]` of column 2 | `write_ptr_q[0]` | -0.9 ps |
+| `wdata_in[34]` of column 6 | `rrec_harq_wr_data_i[310]` | -0.6 ps |
+| `wdata_in[17]` of column 6 | `rrec_harq_wr_data_i[293]` | -0.3 ps |
+| `next_addr_o[13]` flop of the priority-0 read generator | not in the path report | -0.1 ps |
+
+Every one of them met hold after the repair at global routing, so the parasitics extracted after detailed routing cost them up to 8.3 ps against the estimates of the repairs. The hold repair margin of 15 ps in `config.mk` was added for this reason and has not yet been used by a layout. At the other corners the run had +1,024.5 ps for setup at BC and +15.2 ps for hold at WC. The worst setup endpoints at WC are the `harq_rrec_wr_idle_o` outputs.
+
+The steps of this run up to global routing ran on tree f853a27. Its detailed routing was killed once when the machine ran out of memory, and was then resumed from the global route on tree 4e76e41, which has the RTL and flow files of f853a27, so its summary names that tree. The run time is the sum of the flow steps (14 min up to global routing, 2 h 32 min of detailed routing and 2 min for the rest) without the killed attempt, and the peak memory is that of the router.
 
 `make pnr-reset` runs the routed netlist of `dlp_regs` (`6_final.v`) in Icarus with the platform's RVT cell models. The flops start unknown, the inputs are idle from the first cycle and the reset is held for four cycles. Every output of the unit was known on each of the 16 cycles after reset in the netlists of both `dlp_regs` runs above.
 
@@ -277,11 +292,9 @@ The cells below are those of the `make synth` unit runs on tree e9de66e for the 
 | Part | Cells | Reason |
 |---|---|---|
 | `dlp_axi` | 49,166 and 19 `fakeregfile_128x64` | fits one run, not run in the time available |
-| `dlp_harq` | 12,580 and 24 `fakeregfile_32x46` | fits one run. The run on tree 44197bc stopped in CTS on hold at the macro write data, which came from the port delays of the ideal edge. The run on tree e4a0c40 passed CTS and global routing without a hold or setup violation, and its detailed routing was killed when the machine ran out of memory |
 | `dlp_shift_WIDTH1` | 16,165 | fits one run, not run in the time available |
 | `dlp_jobq` | 44,823 | fits one run, not run in the time available |
 | `dlp_sched` | 41,956 | fits one run, not run in the time available |
-| `dlp_term` | 9,722 | fits one run, not run in the time available |
 | `dlp_out` with its 1-bit shifter | 56,142 (39,977 and 16,165) and 26 `fakeregfile_32x46` | fits one run, not run in the time available |
 | `dlp_rrec_ctb` | 49,708 | fits one run, not run in the time available |
 | `dlp_enc` | 501,392 | above one run, and its RTL is being reworked for area |
