@@ -222,11 +222,13 @@ netlist-test: $(NETLIST_NEEDS) $(NETLIST_VECTORS)
 		cp $(NETLIST) $(NETLIST_TB_DIR)/dlp_top.v; }
 	rm -rf $(NETLIST_TB_DIR)/obj
 	/usr/bin/time -v -o $(NETLIST_TB_DIR)/units_time.txt $(MAKE) -j $(NETLIST_JOBS) \
-		NETLIST_BUILD=$(NETLIST_BUILD) $$(sed 's#.*#$(NETLIST_TB_DIR)/&.done#' $(NETLIST_TB_DIR)/units.txt)
+		NETLIST_BUILD=$(NETLIST_BUILD) \
+		$$(sed 's#.*#$(NETLIST_TB_DIR)/&.done#' $(NETLIST_TB_DIR)/units.txt)
 	/usr/bin/time -v -o $(NETLIST_TB_DIR)/build_time.txt \
 		verilator $(subst -j $(TB_JOBS),-j $(NETLIST_JOBS),$(TB_FLAGS)) $(NETLIST_CXX) \
 		$(NETLIST_TB_DIR)/netlist/dlp_top.v $(NETLIST_TB_DIR)/netlist/dlp_rst_sync.v \
-		$$(sed 's#.*#$(NETLIST_TB_DIR)/&/&.sv $(abspath $(NETLIST_TB_DIR))/&/lib&.a#' $(NETLIST_TB_DIR)/units.txt) \
+		$$(sed 's#.*#$(NETLIST_TB_DIR)/&/&.sv $(abspath $(NETLIST_TB_DIR))/&/lib&.a#' \
+			$(NETLIST_TB_DIR)/units.txt) \
 		$(ASAP7_MODELS) $(NETLIST_TB_SOURCES) \
 		--top-module tb_top -Mdir $(NETLIST_TB_DIR)/obj -o Vtb_top > $(NETLIST_TB_DIR)/build.log 2>&1 \
 		|| { tail -20 $(NETLIST_TB_DIR)/build.log; exit 1; }

@@ -306,32 +306,36 @@ The cells below are those of the `make synth` unit runs on tree e9de66e for the 
 
 ## Netlist tests
 
-Two targets run netlists of the `make synth` flow in simulation, with the platform's RVT cell models and `empty.v` from `$FLOW_HOME/platforms/asap7/verilog/stdcell` and the register-file models in `sim/`. Neither is part of CI.
+Three targets check `dlp_top` at `NETLIST_LANES` lanes (24 by default), synthesized by the `make synth` flow into `build/netlist-lanes24/synth/` and linked but not timed. None is part of CI. The netlist simulations use the platform's RVT cell models with `empty.v` from `$FLOW_HOME/platforms/asap7/verilog/stdcell` and the register-file models in `sim/`.
 
-| Target | Netlist | Simulator | Check |
+| Target | Design | Simulator | Check |
 |---|---|---|---|
-| `make netlist-reset` | `dlp_top` synthesized by the `make synth` flow at `NETLIST_LANES` lanes (96) into `build/netlist-lanes96/synth/`, linked but not timed | Icarus | The flops start unknown, the bus is idle with every AXI ready high, and the reset is held for four cycles. `pready_o`, `pslverr_o`, the valid and ready outputs of the five AXI channels and the three interrupts must be known on each of the 16 cycles after reset. Payload outputs still unknown at the last cycle are listed and do not fail the check. |
-| `make netlist-test` | the same netlist | Verilator | The top-level tests of `NETLIST_TESTS` (`example_hi` and `enc_example`) in the testbench of `make test`, against the vectors of the model |
+| `make netlist-rtl` | the RTL, with the testbench's `dlp_top` instance given `LANES` | Verilator | The top-level tests of `NETLIST_TESTS` (`harq_sat4_bg1` and `enc_example`) in the testbench of `make test`, against the vectors of the model |
+| `make netlist-reset` | the netlist | Icarus | The flops start unknown, the bus is idle with every AXI ready high, and the reset is held for four cycles. `pready_o`, `pslverr_o`, the valid and ready outputs of the five AXI channels and the three interrupts must be known on each of the 16 cycles after reset. Payload outputs still unknown at the last cycle are listed and do not fail the check. |
+| `make netlist-test` | the netlist | Verilator | The tests of `make netlist-rtl` |
 
 ```
-make netlist-reset                           # 96 lanes, build/netlist-lanes96
+make netlist-rtl                             # 24 lanes, build/netlist-lanes24/rtl
+make netlist-reset                           # synthesizes build/netlist-lanes24/synth first
 make netlist-test
 make netlist-reset NETLIST_LANES=384         # the netlist of make synth
 ```
 
-`make netlist-test` builds the testbench without its cover module, because that module reads signals inside `dlp_top` that the netlist does not keep. A lane count below 384 is legal for the core and `dlp_out`, which take `LANES` from `dlp_top`, and limits decodes to Z up to that count. The encoder and the front end take the lane count of `dlp_pkg` and stay at their full size, so `enc_example` still encodes at Z = 384, and 96 lanes are the fewest that hold the Z = 96 decodes of `example_hi`. Both targets run at 96 lanes because the Icarus compile of the 384-lane netlist ran out of memory (see Results). The RTL at 96 lanes passes both tests (`example_hi` in 6,568 cycles and `enc_example` in 2,340), which was checked with the testbench's `dlp_top` instance given `LANES` 96.
+A lane count below 384 is legal for the core and `dlp_out`, which take `LANES` from `dlp_top`, and limits decodes to Z up to that count. The encoder and the front end take the lane count of `dlp_pkg` and stay at their full size, so `enc_example` still encodes at Z = 384. The lane count is the smallest that holds every decode of one top-level case. The case with the smallest largest Z is `abort_past_p` (Z = 16), an abort scenario of about 95,000 cycles. The next is `harq_sat4_bg1`, whose eight BG1 decodes of 504-bit transport blocks have Z = 24, so the netlist checks run at 24 lanes. 16 lanes would save about 12,000 cells, 2 % of the netlist.
+
+`make netlist-test` builds the testbench without its cover module, because that module reads signals inside `dlp_top` that the netlist does not keep. It splits the netlist into one file per module and verilates every unit below `dlp_top` into a library of its own (`--lib-create`), nested units included, one unit at a time while the libraries of the others compile. The testbench is then built over `dlp_top` and the reset synchronizer with the wrappers of these libraries. The C++ is compiled with `-O0`. One Verilator run over the whole netlist does not fit in 8 GiB. Over the 96-lane netlist of tree 444c2c6 it held 6.2 GiB for 10 min without leaving its front end and was stopped. A run over `dlp_axi` of that netlist alone (49,012 cells) grew from 0.5 GiB to 1.2 GiB between module inlining and scope creation, so the whole netlist would need well over 8 GiB. Verilator's hierarchical mode held 5.7 GiB in its first run over the 24-lane netlist while it started the block runs, each of which reads the whole netlist again, so it was stopped as well.
 
 ### Results
 
-Both netlists are from tree 444c2c6. In the 96-lane build the runs of the units whose parameters do not depend on the lane count were taken from the `make synth` build of the same tree instead of being synthesized again.
+The runs below are from tree dfdc32b, made on the shared machine with the address space of every process limited to 8,000,000 KiB (`ulimit -v 8000000`). `make netlist-synth NETLIST_LANES=24` took 1 h 3 min with two unit runs at a time (`SYNTH_JOBS=2`), the longest being `dlp_enc` (28 min) and `dlp_rrec` (24 min), and its largest process took 1.7 GiB.
 
-| Target | Netlist | Result |
+| Target | Design | Result |
 |---|---|---|
-| `make netlist-reset` | 96 lanes, 672,983 cells, 91 MB of Verilog | every control output known on each of the 16 cycles after reset. The AW, W and AR payloads (`awid`, `awaddr`, `awlen`, `wdata`, `wstrb`, `wlast`, `arid`, `araddr`, `arlen`) were still unknown at cycle 16 with their valids low. The compile took 3 min 5 s with 6.8 GiB and the run 1 min 50 s with 2.5 GiB. |
-| `make netlist-reset NETLIST_LANES=384` | 384 lanes, 1,143,744 cells, 133 MB of Verilog | not finished. The compile ran out of memory after 10 min under an 11 GiB address-space limit, in its code generation. |
-| `make netlist-test` | 96 lanes, 672,983 cells, 91 MB of Verilog, linked in 1 min 26 s with 1.9 GiB | not finished. The Verilator front end had reached 6.2 GiB after 2 min 21 s and was stopped, because the timing run of `make synth` needed the memory of the machine at the same time. No test has run on a netlist. |
+| `make netlist-rtl` | RTL at 24 lanes | `harq_sat4_bg1` passed at cycle 10,526 and `enc_example` at cycle 2,340. The build took 11 min with 1.1 GiB. |
+| `make netlist-reset` | 24 lanes, 562,602 cells with 144 `fakeregfile_128x64` and 109 `fakeregfile_32x46`, 81 MB of Verilog | every control output known on each of the 16 cycles after reset. The AW, W and AR payloads (`awid`, `awaddr`, `awlen`, `wdata`, `wstrb`, `wlast`, `arid`, `araddr`, `arlen`) were still unknown at cycle 16 with their valids low. The compile took 2 min 50 s with 5.7 GiB and the run 2 min 54 s with 2.1 GiB. |
+| `make netlist-test` | the same netlist | both tests fail (see the known issues in the README). `enc_example` stopped at cycle 731 after 47 s with 17 errors, and `harq_sat4_bg1` was stopped past cycle 17,600 after 23 min, at 6 to 13 cycles per second. The twelve unit libraries took 47 min with three jobs (`NETLIST_JOBS=3`), the longest verilations being `dlp_rrec` with `dlp_rrec_ctb` (19 min, 4.1 GiB) and `dlp_enc` (9 min, 3.3 GiB), and the testbench over them took 49 s with 0.3 GiB. |
 
-The testbench of the RTL at 96 lanes took 25 min to build with 1.1 GiB on the same machine.
+The 96-lane netlist of tree 444c2c6 (672,983 cells) passed `make netlist-reset` as well (compile 3 min 5 s with 6.8 GiB, run 1 min 50 s with 2.5 GiB). The compile of the 384-lane netlist of `make synth` at that tree (1,143,744 cells, 133 MB of Verilog) ran out of memory after 10 min under an 11 GiB limit, in its code generation.
 
 ## RAM macros
 
