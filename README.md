@@ -153,7 +153,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 |---|---|
 | The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 68 minutes on two cores of the shared machine and 24 minutes on six of them (tree `f3d292f`, see Building and testing), against the half hour that the requirements aim the full run at. It has not been timed on an idle machine. On two cores, coverage with the tests took 35 minutes, of which about 16 go into the build of the 384-lane testbench with coverage, and the mutants took 29 minutes after it, most of it in the selector build and in the runs of the named tests with no row selected. The proofs of the six equivalent mutant rows took 16 CPU-minutes of that stage in the six-core run. No test runs twice on one build. |
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw of rows, the selector copy that turns each row on at run time, the runs with and without a row, and the report, against the few short scripts that the requirements ask for. The other check scripts are 183 (`run_checks.py`), 344 (`coverage.py`) and 194 (`checks_common.py`, shared) lines. |
-| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells. `dlp_regs`, `dlp_cnu_lane` and `dlp_term` are laid out and meet every check. `dlp_harq`, the first unit with register files, is routed without a DRC or antenna violation and meets setup, but 6 of its 5,810 endpoints fail hold at BC by up to 8.3 ps, five at the write pins of two register files and one at a flop (see `syn/README.md`). The repairs at CTS and after global routing had left them at or just above zero with estimated parasitics, and the extraction after detailed routing took that away. `syn/config.mk` now asks the repairs for a 15 ps hold margin, and no layout has used it yet, so `dlp_harq` has not had its second run. The 1-bit `dlp_shift` (16,165 cells) has no result yet. `dlp_axi` (49,166 cells), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run in the time available, because each must run alone on the shared machine and `dlp_harq` alone took 2 h 48 min of flow steps. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the slack of `make synth` remains a lower bound on the delays after layout. |
+| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells. `dlp_regs`, `dlp_cnu_lane` and `dlp_term` are laid out and meet every check. `dlp_harq`, the first unit with register files, is routed without a DRC or antenna violation and meets setup, but 6 of its 5,810 endpoints fail hold at BC by up to 8.3 ps, five at the write pins of two register files and one at a flop (see `syn/README.md`). The repairs at CTS and after global routing had left them at or just above zero with estimated parasitics, and the extraction after detailed routing took that away. `syn/config.mk` now asks the repairs for a 15 ps hold margin, and no layout has used it yet, so `dlp_harq` has not had its second run. The 1-bit `dlp_shift` (16,165 cells) passed CTS and global routing with one hold buffer and no setup or hold violation left, but its detailed routing ran past the 3 h limit of the flow on tree 4e76e41, with 1,539 violations left after the router's third pass (peak 6.1 GiB), so it has no routed result. `dlp_axi` (49,166 cells), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run in the time available, because each must run alone on the shared machine and `dlp_harq` alone took 2 h 48 min of flow steps. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the slack of `make synth` remains a lower bound on the delays after layout. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |

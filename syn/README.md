@@ -292,7 +292,7 @@ The cells below are those of the `make synth` unit runs on tree e9de66e for the 
 | Part | Cells | Reason |
 |---|---|---|
 | `dlp_axi` | 49,166 and 19 `fakeregfile_128x64` | fits one run, not run in the time available |
-| `dlp_shift_WIDTH1` | 16,165 | fits one run, not run in the time available |
+| `dlp_shift_WIDTH1` | 16,165 | fits one run. The run on tree 4e76e41 passed CTS and global routing without a setup or hold violation, and its detailed routing ran past the 3 h limit with 1,539 violations left after the router's third pass |
 | `dlp_jobq` | 44,823 | fits one run, not run in the time available |
 | `dlp_sched` | 41,956 | fits one run, not run in the time available |
 | `dlp_out` with its 1-bit shifter | 56,142 (39,977 and 16,165) and 26 `fakeregfile_32x46` | fits one run, not run in the time available |
