@@ -57,6 +57,8 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | 2 (`taskset -c 0,1`, empty `HOME`) | `edc428c` | 10 to 28 in samples, with other work kept off cores 0 and 1 | 80.7 min. The proofs took 4.2 min alone. Lint (2.6 min), elab (15.3) and coverage with the tests (39.7, of which 16.5 for the build of the testbench with coverage) followed side by side, and the mutants (36.6) followed coverage. Rows m47 and m67 ran the product `dlp_sched` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from `fc38594` on and stops both in 12 s. | 597 passed, 1 failed, 7 known failures (the surviving mutant rows) and 2 waived mutant rows skipped. The failure is m54, whose line in `dlp_jobq_abort.sv` the held-abort fix had rewritten in that tree, so that the runner no longer found its text. |
 | 6 (`taskset -c 2-7`, empty `HOME`) | `f3d292f` | 8 to 34, the two-core run below and a layout beside it | 24.2 min. The stages took 2.6 min (lint), 13.1 (elab), 10.8 (formal), 24.1 (coverage with the tests) and 19.8 (mutants) side by side. | 610 passed, 0 failed, 3 known failures (the surviving mutant rows) |
 | 2 (`taskset -c 0,1`, empty `HOME`) | `f3d292f` | 8 to 34, the six-core run above and a layout beside it, with other work kept off cores 0 and 1 | 68.1 min, 4.6 GiB peak. The proofs took 3.9 min alone. Lint (2.8 min), elab (10.6) and coverage with the tests (35.0) followed side by side, and the mutants (29.1, of which the builds and the runs of the 16 named tests with no row selected take most) followed coverage. | 610 passed, 0 failed, 3 known failures (the surviving mutant rows) |
+| 2 (`taskset -c 0,1`, empty `HOME`) | `b6bad40` | 13 to 14 in two samples, two layouts, a netlist build and the six-core run below beside it for its last 16 min, with other work kept off cores 0 and 1 | 71.2 min, 4.6 GiB peak. The proofs took 4.6 min alone. Lint (2.8 min), elab (15.0) and coverage with the tests (39.0) followed side by side, and the mutants (27.6) followed coverage. | 630 passed, 0 failed. The mutant stage closed with `mutant table: 78 rows, 69 killed, 9 proved equivalent, 0 waived, 0 known failures, 0 failed`. |
+| 6 (`taskset -c 2-7`, empty `HOME`) | `091a891` | not sampled, two layouts and the two-core run above beside it for its first 16 min | 29.1 min. The stages took 2.4 min (lint), 15.6 (elab), 12.3 (formal), 29.1 (coverage with the tests) and 24.8 (mutants) side by side. | 630 passed, 0 failed, with the same mutant counts |
 
 | Target | Function |
 |---|---|
@@ -143,7 +145,7 @@ The cells and area of each kept unit come from the same `make synth` run at tree
 
 ## Release 1.0
 
-Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs`, `dlp_cnu_lane` and `dlp_term` are laid out, `make synth` was last run before the latest RTL changes, the top-level tests fail on the netlist, and the test command takes 68 minutes on two cores against the half hour aimed at. These and the other open points are listed below.
+Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs`, `dlp_cnu_lane` and `dlp_term` are laid out and meet every check, `dlp_harq` is routed but fails hold at BC by 8.3 ps, `make synth` was last run before the latest RTL changes, the top-level tests fail on the netlist in Verilator, and the test command takes 71 minutes on two cores against the half hour aimed at. These and the other open points are listed below.
 
 ## Known issues
 
@@ -151,7 +153,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 
 | Issue | Reason |
 |---|---|
-| The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 68 minutes on two cores of the shared machine and 24 minutes on six of them (tree `f3d292f`, see Building and testing), against the half hour that the requirements aim the full run at. It has not been timed on an idle machine. On two cores, coverage with the tests took 35 minutes, of which about 16 go into the build of the 384-lane testbench with coverage, and the mutants took 29 minutes after it, most of it in the selector build and in the runs of the named tests with no row selected. The proofs of the six equivalent mutant rows took 16 CPU-minutes of that stage in the six-core run. No test runs twice on one build. |
+| The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 71 minutes on two cores of the shared machine (tree `b6bad40`) and 29 minutes on six of them (tree `091a891`, see Building and testing), against the half hour that the requirements aim the full run at. It has not been timed on an idle machine. On two cores, coverage with the tests took 39 minutes, of which about 16 go into the build of the 384-lane testbench with coverage, and the mutants took 28 minutes after it, most of it in the selector build and in the runs of the named tests with no row selected. The proofs of the six equivalent mutant rows took 16 CPU-minutes of that stage in the six-core run. No test runs twice on one build. |
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw of rows, the selector copy that turns each row on at run time, the runs with and without a row, and the report, against the few short scripts that the requirements ask for. The other check scripts are 183 (`run_checks.py`), 344 (`coverage.py`) and 194 (`checks_common.py`, shared) lines. |
 | Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells. `dlp_regs`, `dlp_cnu_lane` and `dlp_term` are laid out and meet every check. `dlp_harq`, the first unit with register files, is routed without a DRC or antenna violation and meets setup, but 6 of its 5,810 endpoints fail hold at BC by up to 8.3 ps, five at the write pins of two register files and one at a flop (see `syn/README.md`). The repairs at CTS and after global routing had left them at or just above zero with estimated parasitics, and the extraction after detailed routing took that away. `syn/config.mk` now asks the repairs for a 15 ps hold margin, and no layout has used it yet, so `dlp_harq` has not had its second run. The 1-bit `dlp_shift` (16,165 cells) passed CTS and global routing with one hold buffer and no setup or hold violation left, but its detailed routing ran past the 3 h limit of the flow on tree 4e76e41, with 1,539 violations left after the router's third pass (peak 6.1 GiB), so it has no routed result. `dlp_axi` (49,166 cells), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run in the time available, because each must run alone on the shared machine and `dlp_harq` alone took 2 h 48 min of flow steps. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the slack of `make synth` remains a lower bound on the delays after layout. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
@@ -160,7 +162,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. The arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded by name in `dv/coverage/exclusions.txt`. |
 | Mutant proofs rest on input assumptions, and eqy proves none | No row survives and none is waived. m45, m49, m57, m61, m64, m65, m70, m73 and m74 are proved equivalent by `formal/mutant_equiv.py`, a Yosys miter of the committed and the mutated module proved by SymbiYosys. The proofs of m45, m64 and m65 in `dlp_enc_intake` assume that the job record passes the descriptor check and holds for the whole job (m64 also that read beats arrive only for open bursts), and that of m74 assumes two properties of its inputs. m65 was proved once `dlp_jobq_setup` refused C > 1 for A <= 3824, which the specification requires and `enc_desc_crc16_split` checks. eqy was tried on m49, m57 and m70 and had not closed the induction of any of them at more than ten times the time of `formal/mutant_equiv.py`, so it proves no row. Of the 78 rows of the table, the other 69 are killed. m02, m04, m17, m25, m54 and m68 left the table, and m80 to m84 carry the faults of all but m04 on the lines that now do their jobs. The test plan gives the reason for each row and the history of the table. |
 | `make synth` was run on tree 444c2c6 | The whole-instance figures and the area by unit are from tree 444c2c6, after the area cuts of the encoder and of `dlp_llrmem`. The held-abort fix in `dlp_jobq_abort`, the write mask of `dlp_ram_1r1w` that replaces `dlp_ram_1r1w_mask` the shared `dlp_fifo` and the last-beat change of the rate-recovery fetch came later and have not been synthesized. |
-| The top-level tests fail on the netlist | `make netlist-test` built the testbench over the 24-lane netlist of tree dfdc32b and ran both tests, and both fail. In `enc_example` the encode (tag 1, budget 4,000) completed at once after its descriptor fetch, with `budget_hit` set, a cap of 0 and no data read (record written at cycle 212), where the RTL encodes the job and writes its 73 output beats. The testbench stopped at cycle 731 with 17 errors and 4,582 mismatching bytes. In `harq_sat4_bg1` the first seven of the eight decodes completed the same way between cycles 212 and 692, and the eighth read its data from cycle 824 but had not completed when the run was stopped past cycle 17,600. The RTL at 24 lanes passes both tests (`make netlist-rtl`). With the RTL of `dlp_jobq` built in place of its netlist library and every other unit from the netlist, the encode of `enc_example` was no longer cut. It read its source from cycle 219 (218 in the RTL) and wrote its output beats, so the fault is in the netlist of `dlp_jobq` or in the evaluation of its library. That run was stopped past cycle 1,435, before the testbench's own check, and the cause was not narrowed further. |
+| The top-level tests fail on the netlist | `make netlist-test` built the testbench over the 24-lane netlist of tree dfdc32b and ran both tests, and both fail. In `enc_example` the encode (tag 1, budget 4,000) completed at once after its descriptor fetch, with `budget_hit` set, a cap of 0 and no data read (record written at cycle 212), where the RTL encodes the job and writes its 73 output beats. The testbench stopped at cycle 731 with 17 errors and 4,582 mismatching bytes. In `harq_sat4_bg1` the first seven of the eight decodes completed the same way between cycles 212 and 692, and the eighth read its data from cycle 824 but had not completed when the run was stopped past cycle 17,600. The RTL at 24 lanes passes both tests (`make netlist-rtl`). With the RTL of `dlp_jobq` built in place of its netlist library and every other unit from the netlist, the encode of `enc_example` was no longer cut. It read its source from cycle 219 (218 in the RTL) and wrote its output beats, so the fault is in the netlist of `dlp_jobq` or in the evaluation of its library. That run was stopped past cycle 1,435, before the testbench's own check. The cause lies in the simulation of the cell models, not in the netlist. The flops of the `dlp_jobq` netlist (`DFFHQx4_ASAP7_75t_R`, `DFFASRHQNx1_ASAP7_75t_R`) are modelled in the platform's sequential RVT file with UDP tables, which Verilator 5.052 reads without an error but simulates wrongly. In a bench of `dlp_jobq_setup` alone on the descriptor of `enc_example`, the mapped netlist with these models finished its cost steps four cycles early and left the budget check clear for some random start states, while the same netlist with behavioural models of the two flops, Icarus with the UDP models, and a generic Yosys netlist of the same source all matched the RTL. `make netlist-test` still reads the UDP models. Behavioural models of the sequential cells in `syn/sim/`, in place of that file, are the planned fix, and the test has not been rerun with them. |
 | The netlist checks run at 24 lanes | The Icarus compile of the 384-lane netlist of `make synth` (1,143,744 cells) ran out of memory after 10 min with an 11 GiB limit, and one Verilator run over a netlist of that size does not fit in 8 GiB. `make netlist-reset` and `make netlist-test` therefore check the netlist of the same flow at 24 lanes, the fewest that hold the decodes of `harq_sat4_bg1`. In it the encoder, the front end and the job and bus units are those of the 384-lane instance, and the core and `dlp_out` have 24 lanes. `make netlist-reset NETLIST_LANES=384` runs the full netlist where the memory allows. |
 | `random_abort` fails at seeds 2, 4 and 8 | When both rings drop aborts in consecutive cycles, some code 7 events are lost to later events of the same source, as Error log timing specifies. The port replay predicts these losses and matches every read of the log and every `aborted` flag, but the scoreboard's list of expected log entries, which the model writes, does not, so the scoreboard reports the lost entries as missing. `make test` runs seed 1, which passes, as do seeds 3, 5, 6 and 7 and `random_abort_apart` at seeds 1 to 8. |
 | Code 7 entries can be lost | A ring drops at most one abort per cycle, so when both rings drop aborts in consecutive cycles the log loses code 7 events as it does for any source that raises events faster than the log takes them, even with an empty log. Software then sees fewer drop entries than aborts that were dropped. |
