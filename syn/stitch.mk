@@ -17,6 +17,7 @@ FLOW_VARIABLES = DESIGN_NAME VERILOG_TOP_PARAMS DLP_KEEP_UNITS VERILOG_FILES VER
 
 OUT := $(abspath $(STITCH_BUILD))
 -include $(OUT)/flow.mk $(OUT)/plan.mk
+include syn/pnr_runs.mk
 
 results = $(OUT)/$(1)/results/asap7/$($(1)_MODULE)/base
 LINK = $(OUT)/link
@@ -74,7 +75,8 @@ $(addprefix layout-,$(STITCH_RUNS)): layout-%:
 		echo ' with local changes')" > $(OUT)/$*/flow_tree.txt
 	/usr/bin/time -v -o $(OUT)/$*/flow_time.txt timeout $(PNR_TIMEOUT) $(FLOW) \
 		WORK_HOME=$(OUT)/$* DESIGN_NAME=$($*_MODULE) VERILOG_TOP_PARAMS="$($*_PARAMS)" \
-		SDC_FILE=$(abspath syn/pnr.sdc) NUM_CORES=$(PNR_CORES) > $(OUT)/$*/flow.log 2>&1 || true
+		SDC_FILE=$(abspath syn/pnr.sdc) NUM_CORES=$(PNR_CORES) $($*_SETTINGS) \
+		> $(OUT)/$*/flow.log 2>&1 || true
 	# a rerun that finds the layout up to date keeps the time and tree of the run that made it
 	final=$(OUT)/$*/results/asap7/$($*_MODULE)/base/6_final.odb; \
 	if [ ! -e $$final ] || [ ! -e $(OUT)/$*/time.txt ] || [ $$final -nt $(OUT)/$*/time.txt ]; then \
