@@ -106,12 +106,6 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | Rate recovery and HARQ alone, ports constrained to 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, `dlp_harq` at least +1,346 ps on its AXI ready inputs after its write commands were queued | `make synth-unit UNIT=<unit>` |
 | Logic of `dlp_llrmem` beside its register files | below 200,000 cells, the aim of the area cuts | 101,905 cells, of which 20,646 flip-flops, against 307,472 before the cuts, and 820 register files (420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46`) instead of 1,060. Standard cells take 17,504 um2 and register files 158,240 um2, against 37,541 um2 and 202,271 um2 | `make synth-unit UNIT=dlp_llrmem` with its function modules kept (see `syn/README.md`), at tree c4a447b against tree d921f84 |
 | Logic of `dlp_llrmem` in the whole instance | below 200,000 cells, the aim of the area cuts | 121,595 cells and 16,622 um2 beside 820 register files of 158,240 um2, against 303,290 cells before the cuts. The single module maps to more cells than the 101,905 of the run with its function modules kept | `make synth` at tree 444c2c6, against tree 7aaf786 |
-| Layout of `dlp_regs`, timed after routing with extracted parasitics | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +570.6 ps, hold at BC +17.1 ps, no failing endpoint among 1,418, no DRC or antenna violation. 7,993 cells, 44.5 % of a 2,325 um2 core on a 2,753 um2 die | `make pnr UNIT=dlp_regs`, its flow started by hand on tree 44a88a5 (1 h 38 min, 3.5 GiB peak) |
-| Layout of `dlp_cnu_lane`, timed after routing with extracted parasitics | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +252.1 ps, hold at BC +0.2 ps, no failing endpoint among 120, no DRC or antenna violation. 1,130 cells, 49.8 % of a 264 um2 core on a 416 um2 die | `make pnr UNIT=dlp_cnu_lane` on tree 897beba (24 min, 1.6 GiB peak) |
-| Layout of `dlp_regs`, port delays from the clock arrival at a flop of the unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +511.3 ps, hold at BC +1.5 ps, no failing endpoint among 1,418, no DRC or antenna violation. 7,307 cells, 42.3 % of a 2,325 um2 core on a 2,753 um2 die | `make pnr UNIT=dlp_regs` on tree e4a0c40 (1 h 36 min, 3.2 GiB peak) |
-| Layout of `dlp_term`, port delays from the clock arrival at a flop of the unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +958.6 ps, hold at BC +2.3 ps, no failing endpoint among 2,329, no DRC or antenna violation. 11,025 cells, 44.2 % of a 3,417 um2 core on a 3,926 um2 die. At the other corners +1,522.5 ps for setup at BC and +10.9 ps for hold at WC | `make pnr UNIT=dlp_term` on tree f853a27 (51 min, 4.4 GiB peak) |
-| Layout of `dlp_cnu_lane`, port delays from the clock arrival at a flop of the unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | met: setup at WC +251.9 ps, hold at BC +15.4 ps, no failing endpoint among 120, no DRC or antenna violation. 1,053 cells, 47.7 % of a 264 um2 core on a 416 um2 die | `make pnr UNIT=dlp_cnu_lane` on tree e4a0c40 (34 min, 1.4 GiB peak) |
-| Layout of `dlp_harq` with its 24 register files, port delays from the clock arrival at a flop of the unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, 3,125 ps | not met: hold at BC -8.3 ps, TNS -12.2 ps, 6 of 5,810 endpoints failing, five of them at the write pins of two register files. Setup at WC +834.7 ps, no DRC or antenna violation. 17,811 cells, 44.5 % of a 10,671 um2 core on a 11,563 um2 die. At the other corners +1,024.5 ps for setup at BC and +15.2 ps for hold at WC | `make pnr UNIT=dlp_harq` on tree f853a27, its detailed routing resumed after the machine ran out of memory (2 h 48 min of flow steps, 6.7 GiB peak) |
 | Routed `dlp_regs` netlist in Icarus, flops starting unknown | every control output known after reset | every output known on each of the 16 cycles after reset | `make pnr-reset` on the netlists of both layouts of `dlp_regs` |
 | Netlist of the `make synth` flow at 24 lanes (562,602 cells) in Icarus, flops starting unknown | every control output known after reset | met: every control output known on each of the 16 cycles after reset. Nine AXI payload outputs of the AW, W and AR channels were still unknown with their valids low | `make netlist-reset` at tree dfdc32b (compile 2 min 50 s with 5.7 GiB, run 2 min 54 s with 2.1 GiB) |
 | Top-level tests on the same netlist in Verilator, against the model | one top-level test passes | not met: `enc_example` and `harq_sat4_bg1` fail (see Known issues) | `make netlist-test` at tree dfdc32b (unit libraries 47 min with 4.1 GiB at most, testbench 49 s, `enc_example` 47 s) |
@@ -119,6 +113,24 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 Offset 2 has the smallest gap to sum-product of the offsets 1, 2 and 3 for both base graphs. Frames are drawn per grid position, so the sum-product points at the head of every grid of a code decode the same frames in all its runs and give the same crossing.
 
 The encode figures are taken at the encoder's ports and its code-block handoff. Intake spans the source beats of a code block at the read client, and parity runs from the later of its last source beat and the previous handoff to its own handoff. The copy takes one cycle per column, skips filler columns and adds six cycles of codeword-buffer latency and pipeline, which the per-block overhead of the encode budget covers. At small Z the intake writes one column per cycle, so it takes up to 25 cycles where the intake term allows fewer (12 at BG1 Z = 16), while intake and parity together stay below I + P, which is what the budget uses. The decode front end reads at 0.896 beats per cycle beside an encode, which the floor(R / 4) term of the static cap covers down to 0.8.
+
+### Place and route
+
+The target of every layout is that of the requirements: every net routed, no DRC violation left by the router, and no negative setup or hold slack at the slow and fast corners at 3,125 ps. A run is counted as met when it has no DRC or antenna violation and no failing setup or hold endpoint at either corner. `syn/layout.py` prints one row of this table for each run of `make pnr`, and `syn/README.md` describes the flow and each run.
+
+| Run | Tree | Make target | Setup slack at WC | Hold slack at BC | Failing setup and hold endpoints | DRC | Antenna | Cells | Core area and utilization | Wall time | Peak memory | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `dlp_regs`, default parameters | 44a88a5 | flow of `make pnr UNIT=dlp_regs`, started by hand | +570.6 ps | +17.1 ps | 0 and 0 of 1,418 | 0 | 0 | 7,993 | 2,325 um2, 44.5 % | 1 h 38 min | 3.5 GiB | met |
+| `dlp_cnu_lane`, default parameters | 897beba | `make pnr UNIT=dlp_cnu_lane` | +252.1 ps | +0.2 ps | 0 and 0 of 120 | 0 | 0 | 1,130 | 264 um2, 49.8 % | 24 min | 1.6 GiB | met |
+| `dlp_regs`, default parameters | e4a0c40 with local changes | `make pnr UNIT=dlp_regs PNR_CORES=3` | +511.3 ps | +1.5 ps | 0 and 0 of 1,418 | 0 | 0 | 7,307 | 2,325 um2, 42.3 % | 1 h 36 min | 3.2 GiB | met |
+| `dlp_cnu_lane`, default parameters | e4a0c40 | `make pnr UNIT=dlp_cnu_lane PNR_CORES=3` | +251.9 ps | +15.4 ps | 0 and 0 of 120 | 0 | 0 | 1,053 | 264 um2, 47.7 % | 34 min | 1.4 GiB | met |
+| `dlp_term`, LANES=384 | f853a27 | `make pnr UNIT=dlp_term PNR_CORES=3` | +958.6 ps | +2.3 ps | 0 and 0 of 2,329 | 0 | 0 | 11,025 | 3,417 um2, 44.2 % | 51 min | 4.4 GiB | met |
+| `dlp_harq`, ROWS_W=9 WR_DEPTH=32 | f853a27, detailed routing resumed on 4e76e41 | `make pnr UNIT=dlp_harq PNR_CORES=3` | +834.7 ps | -8.3 ps | 0 and 6 of 5,810 | 0 | 0 | 17,811 | 10,671 um2, 44.5 % | 2 h 48 min of flow steps | 6.7 GiB | not met |
+| `dlp_shift_WIDTH1`, LANES=384 WIDTH=1 | 4e76e41 | `make pnr UNIT=dlp_shift_WIDTH1 PNR_CORES=3` | not reached | not reached | - | - | - | - | - | 3 h 0 min | 6.0 GiB | not finished |
+
+The runs on tree e4a0c40 and later take their port delays from the clock arrival at a reference flop of the unit, and the two earlier runs from the ideal clock edge. None of them used the 15 ps hold repair margin that the flow now has. Setup at BC and hold at WC were positive in every finished run, at least +757.9 ps and +3.1 ps (both in the lane on tree 897beba). The local changes of tree e4a0c40 were edits of documentation only.
+
+The `dlp_regs` layout on tree 44a88a5 ran the flow command of `make pnr UNIT=dlp_regs` before the target and its hooks existed, and its reports were written on its final database afterwards. The run of `dlp_harq` lost its first detailed routing when the machine ran out of memory. The routing was resumed from the global route on tree 4e76e41, which has the RTL and flow files of f853a27, so its wall time is the sum of the flow steps without the lost attempt (2 h 34 min in its last launch). `dlp_shift_WIDTH1` reached the 3 h limit of the flow in detailed routing, after passing CTS and global routing with 16,374 instances at 40.7 % of a 4,718 um2 core and no setup or hold violation. Its router had 1,539 violations at the end of its second optimization iteration and 1,198 at 30 % of the third. Its peak memory is that of the router, from its own log, because the router was stopped before `time -v` could count it.
 
 ### Area by unit
 
@@ -155,7 +167,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 |---|---|
 | The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 71 minutes on two cores of the shared machine (tree `b6bad40`) and 29 minutes on six of them (tree `091a891`, see Building and testing), against the half hour that the requirements aim the full run at. It has not been timed on an idle machine. On two cores, coverage with the tests took 39 minutes, of which about 16 go into the build of the 384-lane testbench with coverage, and the mutants took 28 minutes after it, most of it in the selector build and in the runs of the named tests with no row selected. The proofs of the six equivalent mutant rows took 16 CPU-minutes of that stage in the six-core run. No test runs twice on one build. |
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw of rows, the selector copy that turns each row on at run time, the runs with and without a row, and the report, against the few short scripts that the requirements ask for. The other check scripts are 183 (`run_checks.py`), 344 (`coverage.py`) and 194 (`checks_common.py`, shared) lines. |
-| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells. `dlp_regs`, `dlp_cnu_lane` and `dlp_term` are laid out and meet every check. `dlp_harq`, the first unit with register files, is routed without a DRC or antenna violation and meets setup, but 6 of its 5,810 endpoints fail hold at BC by up to 8.3 ps, five at the write pins of two register files and one at a flop (see `syn/README.md`). The repairs at CTS and after global routing had left them at or just above zero with estimated parasitics, and the extraction after detailed routing took that away. `syn/config.mk` now asks the repairs for a 15 ps hold margin, and no layout has used it yet, so `dlp_harq` has not had its second run. The 1-bit `dlp_shift` (16,165 cells) passed CTS and global routing with one hold buffer and no setup or hold violation left, but its detailed routing ran past the 3 h limit of the flow on tree 4e76e41, with 1,539 violations left after the router's third pass (peak 6.1 GiB), so it has no routed result. `dlp_axi` (49,166 cells), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run in the time available, because each must run alone on the shared machine and `dlp_harq` alone took 2 h 48 min of flow steps. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the slack of `make synth` remains a lower bound on the delays after layout. |
+| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells, and the runs so far are listed under Place and route. Only `dlp_regs`, `dlp_cnu_lane` and `dlp_term` meet every check. `dlp_harq` fails hold at BC by up to 8.3 ps at 6 endpoints and has not been laid out again with the 15 ps hold margin that the flow now has. The 1-bit `dlp_shift` ran past the 3 h limit in detailed routing and has not been laid out again on the 25 % core that `syn/pnr_runs.mk` now gives it. These parts were not laid out: `dlp_axi` (49,166 cells), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run in the time available, because each must run alone on the shared machine and `dlp_harq` alone took 2 h 48 min of flow steps. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the slack of `make synth` remains a lower bound on the delays after layout. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |

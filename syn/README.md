@@ -244,7 +244,7 @@ The remaining failures are real. The register file needs 50 ps of hold, more tha
 
 ### Summary
 
-`pnr_report.tcl` runs in the flow's final step, after extraction, and writes into `reports/asap7/<module>/base/layout/` every setup and hold endpoint at both corners in the end format of `report_checks`, the five worst paths of setup at WC and hold at BC, and the die and core area, utilization, cells and macros by type. `layout.py` reads these reports, the router's violation report (checked against the router's last count in the route log), the antenna check after routing, `time.txt` and `tree.txt`. It prints for every run the setup WNS and TNS at WC, the hold WNS and TNS at BC, the same figures for the other two checks, the failing endpoints, the DRC and antenna counts, the areas, cells and macros, the run time and the peak memory, and closes with one line per run. A run fails when a report or one of its figures is missing, when a line cannot be read, or when the flow exited with an error or ran past `PNR_TIMEOUT`.
+`pnr_report.tcl` runs in the flow's final step, after extraction, and writes into `reports/asap7/<module>/base/layout/` every setup and hold endpoint at both corners in the end format of `report_checks`, the five worst paths of setup at WC and hold at BC, and the die and core area, utilization, cells and macros by type. `layout.py` reads these reports, the router's violation report (checked against the router's last count in the route log), the antenna check after routing, `time.txt` and `tree.txt`. It prints for every run its make target, parameters, run settings from `pnr_runs.mk` and time limit, the setup WNS and TNS at WC, the hold WNS and TNS at BC, the same figures for the other two checks, the failing endpoints, the DRC and antenna counts, the areas, cells and macros, the run time and the peak memory. It closes with one row per run in the columns of the place-and-route table of the top-level README, with the result met, not met or not finished. A run that stopped early (time limit, killed, or a failed step) is reported with its reason, the last step it reached and, in detailed routing, the router's last violation counts from the route log, and the script then exits with an error. The peak memory is the largest of `time.txt`, the step logs and the router's own figures, because a stopped router is not counted by `time -v`. For a run resumed from a later step the run time is the sum of its step times. A run whose flow finished fails when a report or one of its figures is missing or when a line cannot be read, and a run folder without a step log fails as well.
 
 ### Results
 
