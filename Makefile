@@ -127,11 +127,12 @@ synth-unit:
 		--run-time $(UNIT_BUILD)/synth_time.txt \
 		| tee $(UNIT_BUILD)/summary.txt
 
-# layout of the kept units that fit one run, one after another, or of one planned run with
-# make pnr UNIT=<run>; not part of CI
+# layout of the kept units that fit one run and of the parts of the larger ones, one after another,
+# or of one run with make pnr UNIT=<run>; not part of CI
+include syn/pnr_runs.mk
 PNR_BUILD ?= $(BUILD)/pnr
 PNR_UNITS ?= dlp_regs dlp_axi dlp_harq dlp_cnu_lane dlp_shift_WIDTH1 dlp_jobq dlp_sched dlp_term \
-	dlp_out dlp_rrec_ctb
+	dlp_out dlp_rrec_ctb $(PNR_PARTS)
 PNR_RUNS = $(or $(UNIT),$(PNR_UNITS))
 
 .PHONY: pnr

@@ -3,3 +3,45 @@
 # the 1-bit shifter's nine mux levels cross up to 256 lanes, and at 40 % its detailed routing
 # still had 1,539 violations after three passes, so it gets a larger core
 dlp_shift_WIDTH1_SETTINGS := CORE_UTILIZATION=25 PLACE_DENSITY=0.50
+
+# parts of the units above one run, each a run of its own beside those of the plan; a sub-module
+# gets the parameters its parent passes it in the 384-lane instance, and a reduced size says so
+# in its name
+PNR_PARTS := dlp_llrmem_load dlp_llrmem_app dlp_llrmem_fwd dlp_llrmem_rec \
+	dlp_enc_intake dlp_enc_parity dlp_enc_cwbuf dlp_enc_copy dlp_enc_rm dlp_enc_wr \
+	dlp_rrec_ctx dlp_rrec_fetch dlp_rrec_seg dlp_rrec_fin \
+	dlp_cnu_LANES32 dlp_shift_WIDTH10_LANES64
+
+# decoder memories by function
+dlp_llrmem_load_MODULE := dlp_llrmem_load
+dlp_llrmem_load_PARAMS := LANES 384
+dlp_llrmem_app_MODULE := dlp_llrmem_app
+dlp_llrmem_app_PARAMS := LANES 384
+dlp_llrmem_fwd_MODULE := dlp_llrmem_fwd
+dlp_llrmem_fwd_PARAMS := LANES 384
+dlp_llrmem_rec_MODULE := dlp_llrmem_rec
+dlp_llrmem_rec_PARAMS := LANES 384 SLOTS 8
+
+# encoder stages, the parity stage with its 1-bit shifter
+dlp_enc_intake_MODULE := dlp_enc_intake
+dlp_enc_parity_MODULE := dlp_enc_parity
+dlp_enc_cwbuf_MODULE := dlp_enc_cwbuf
+dlp_enc_copy_MODULE := dlp_enc_copy
+dlp_enc_rm_MODULE := dlp_enc_rm
+dlp_enc_wr_MODULE := dlp_enc_wr
+dlp_enc_wr_PARAMS := BEAT_DEPTH 16
+
+# rate recovery, one context and fetch per priority
+dlp_rrec_ctx_MODULE := dlp_rrec_ctx
+dlp_rrec_ctx_PARAMS := QM_MAX 8 ROWS_W 9
+dlp_rrec_fetch_MODULE := dlp_rrec_fetch
+dlp_rrec_seg_MODULE := dlp_rrec_seg
+dlp_rrec_seg_PARAMS := QM_MAX 8
+dlp_rrec_fin_MODULE := dlp_rrec_fin
+dlp_rrec_fin_PARAMS := ROWS_W 9 OUT_DEPTH 4
+
+# reduced lane counts
+dlp_cnu_LANES32_MODULE := dlp_cnu
+dlp_cnu_LANES32_PARAMS := LANES 32
+dlp_shift_WIDTH10_LANES64_MODULE := dlp_shift
+dlp_shift_WIDTH10_LANES64_PARAMS := LANES 64 WIDTH 10

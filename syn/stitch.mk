@@ -1,6 +1,6 @@
 # make synth: every kept unit synthesized once per parameter set, the top with the units as black
 # boxes, then the netlists linked, timed and summarized as one design; make pnr: the layout of
-# one planned run, its units included
+# one run, its units included
 SHELL := /bin/bash
 PYTHON ?= python3
 STITCH_BUILD ?= build/synth-units
@@ -22,7 +22,7 @@ include syn/pnr_runs.mk
 results = $(OUT)/$(1)/results/asap7/$($(1)_MODULE)/base
 LINK = $(OUT)/link
 
-.PHONY: all plan report sta link $(STITCH_RUNS) $(addprefix layout-,$(STITCH_RUNS))
+.PHONY: all plan report sta link $(STITCH_RUNS) $(addprefix layout-,$(STITCH_RUNS) $(PNR_PARTS))
 
 all:
 	$(MAKE) -f syn/stitch.mk plan
@@ -68,8 +68,9 @@ report: sta
 		--link $(LINK)/link.json --linked-cells $(LINK)/cells.txt \
 		--sta-time $(OUT)/sta_time.txt | tee $(OUT)/summary.txt
 
-# the whole flow on one run; a failed or timed-out flow is left to syn/layout.py to report
-$(addprefix layout-,$(STITCH_RUNS)): layout-%:
+# the whole flow on one run of the plan or of pnr_runs.mk; a failed or timed-out flow is left to
+# syn/layout.py to report
+$(addprefix layout-,$(STITCH_RUNS) $(PNR_PARTS)): layout-%:
 	mkdir -p $(OUT)/$*
 	echo "$$(git rev-parse --short HEAD)$$(git status --porcelain -- rtl syn | grep -q . && \
 		echo ' with local changes')" > $(OUT)/$*/flow_tree.txt
