@@ -7,7 +7,7 @@ dlp_shift_WIDTH1_SETTINGS := CORE_UTILIZATION=25 PLACE_DENSITY=0.50
 # parts of the units above one run, each a run of its own beside those of the plan; a sub-module
 # gets the parameters its parent passes it in the 384-lane instance, and a reduced size says so
 # in its name
-PNR_PARTS := dlp_llrmem_load dlp_llrmem_app dlp_llrmem_fwd dlp_llrmem_rec \
+PNR_PARTS := dlp_llrmem_load dlp_llrmem_app dlp_llrmem_fwd dlp_llrmem_rec_LANES96 \
 	dlp_enc_intake dlp_enc_parity dlp_enc_cwbuf dlp_enc_copy dlp_enc_rm dlp_enc_wr \
 	dlp_rrec_ctx dlp_rrec_fetch dlp_rrec_seg dlp_rrec_fin \
 	dlp_cnu_LANES32 dlp_shift_WIDTH10_LANES64
@@ -19,8 +19,6 @@ dlp_llrmem_app_MODULE := dlp_llrmem_app
 dlp_llrmem_app_PARAMS := LANES 384
 dlp_llrmem_fwd_MODULE := dlp_llrmem_fwd
 dlp_llrmem_fwd_PARAMS := LANES 384
-dlp_llrmem_rec_MODULE := dlp_llrmem_rec
-dlp_llrmem_rec_PARAMS := LANES 384 SLOTS 8
 
 # encoder stages, the parity stage with its 1-bit shifter
 dlp_enc_intake_MODULE := dlp_enc_intake
@@ -40,7 +38,10 @@ dlp_rrec_seg_PARAMS := QM_MAX 8
 dlp_rrec_fin_MODULE := dlp_rrec_fin
 dlp_rrec_fin_PARAMS := ROWS_W 9 OUT_DEPTH 4
 
-# reduced lane counts
+# reduced lane counts, the record module among them because it maps to 133,472 cells at 384
+# lanes
+dlp_llrmem_rec_LANES96_MODULE := dlp_llrmem_rec
+dlp_llrmem_rec_LANES96_PARAMS := LANES 96 SLOTS 8
 dlp_cnu_LANES32_MODULE := dlp_cnu
 dlp_cnu_LANES32_PARAMS := LANES 32
 dlp_shift_WIDTH10_LANES64_MODULE := dlp_shift
