@@ -195,7 +195,7 @@ What remains serves the decode pipeline at one circulant per cycle. The record p
 
 ## Layout
 
-`make pnr UNIT=<run>` takes one run of the plan of `make synth` through the whole ORFS flow on the ASAP7 platform: synthesis, floorplan, macro placement, placement, CTS, global and detailed routing, and the final report on parasitics extracted by OpenRCX. The run names and parameters are those of `plan.py` (`dlp_shift_WIDTH1` is the 1-bit shifter), but nothing is black-boxed, so a run holds every unit below it. `make pnr` without `UNIT` lays out the runs of `PNR_UNITS` one after another and prints one summary of all of them. A run writes into `build/pnr/<run>/` in the ORFS layout, with the flow log, the output of `time -v` and the commit of the tree beside it. The target needs `FLOW_HOME` and is not part of CI.
+`make pnr UNIT=<run>` takes one run of the plan of `make synth`, or one part of a unit above one run, through the whole ORFS flow on the ASAP7 platform: synthesis, floorplan, macro placement, placement, CTS, global and detailed routing, and the final report on parasitics extracted by OpenRCX. The run names and parameters are those of `plan.py` (`dlp_shift_WIDTH1` is the 1-bit shifter) and, for the parts, those of `pnr_runs.mk`, but nothing is black-boxed, so a run holds every unit below it. `make pnr` without `UNIT` lays out the runs of `PNR_UNITS` one after another and prints one summary of all of them. A run writes into `build/pnr/<run>/` in the ORFS layout, with the flow log, the output of `time -v` and the commit of the tree beside it. The target needs `FLOW_HOME` and is not part of CI.
 
 ```
 make pnr UNIT=dlp_axi                                 # into build/pnr/dlp_axi
@@ -203,7 +203,7 @@ make pnr                                              # every run of PNR_UNITS, 
 make pnr UNIT=dlp_harq PNR_CORES=2 PNR_TIMEOUT=2h
 ```
 
-The flow takes about 18 GB for 60,000 cells, so `PNR_UNITS` holds the kept units below that size. The larger ones are listed with their reasons under the results.
+The flow takes about 18 GB for 60,000 cells, so `PNR_UNITS` holds the kept units below that size and the parts of the larger ones. What is not laid out is listed with its reason under the results.
 
 | Setting (layout block of `config.mk`) | Value |
 |---|---|
@@ -245,6 +245,47 @@ The remaining failures are real. The register file needs 50 ps of hold, more tha
 ### Summary
 
 `pnr_report.tcl` runs in the flow's final step, after extraction, and writes into `reports/asap7/<module>/base/layout/` every setup and hold endpoint at both corners in the end format of `report_checks`, the five worst paths of setup at WC and hold at BC, and the die and core area, utilization, cells and macros by type. `layout.py` reads these reports, the router's violation report (checked against the router's last count in the route log), the antenna check after routing, `time.txt` and `tree.txt`. It prints for every run its make target, parameters, run settings from `pnr_runs.mk` and time limit, the setup WNS and TNS at WC, the hold WNS and TNS at BC, the same figures for the other two checks, the failing endpoints, the DRC and antenna counts, the areas, cells and macros, the run time and the peak memory. It closes with one row per run in the columns of the place-and-route table of the top-level README, with the result met, not met or not finished. A run that stopped early (time limit, killed, or a failed step) is reported with its reason, the last step it reached and, in detailed routing, the router's last violation counts from the route log, and the script then exits with an error. The peak memory is the largest of `time.txt`, the step logs and the router's own figures, because a stopped router is not counted by `time -v`. For a run resumed from a later step the run time is the sum of its step times. A run whose flow finished fails when a report or one of its figures is missing or when a line cannot be read, and a run folder without a step log fails as well.
+
+### Sub-blocks and reduced sizes
+
+The units above one run are laid out in parts of fewer than 40,000 cells. `PNR_PARTS` in `pnr_runs.mk` names these runs and gives each its module (`<run>_MODULE`) and parameters (`<run>_PARAMS`). A sub-module is laid out with the parameters that its parent passes it in the 384-lane instance, and a run at a reduced lane count is named after it. The parts use the same `config.mk`, `pnr.sdc` and hooks as the units, and `make pnr` without `UNIT` lays them out after the units.
+
+```
+make pnr UNIT=dlp_enc_parity                          # the parity stage with its 1-bit shifter
+make pnr UNIT=dlp_cnu_LANES32                         # dlp_cnu at 32 lanes
+```
+
+The cells are those of the synthesis step of each run's own layout flow, on tree 839d9de (f9e6a61 for the record module at 96 lanes). They are standard cells, with the register files counted apart.
+
+| Run | Module and parameters | Part of | Cells | Register files |
+|---|---|---|---|---|
+| `dlp_llrmem_load` | `dlp_llrmem_load`, `LANES` 384 | `dlp_llrmem`, load port | 12,754 | none |
+| `dlp_llrmem_app` | `dlp_llrmem_app`, `LANES` 384 | `dlp_llrmem`, the three APP banks with their write and read selects and the readout | 24,868 | 180 `fakeregfile_128x64` |
+| `dlp_llrmem_fwd` | `dlp_llrmem_fwd`, `LANES` 384 | `dlp_llrmem`, forwarding | 23,534 | none |
+| `dlp_llrmem_rec_LANES96` | `dlp_llrmem_rec`, `LANES` 96, `SLOTS` 8 | `dlp_llrmem`, record queue and the record of the write phase, at a quarter of its lanes | 33,298 | 84 `fakeregfile_32x46` |
+| `dlp_enc_intake` | `dlp_enc_intake` | `dlp_enc`, one of the two intakes | 17,841 | none |
+| `dlp_enc_parity` | `dlp_enc_parity` | `dlp_enc`, parity with its 1-bit `dlp_shift` | 32,879 | none |
+| `dlp_enc_cwbuf` | `dlp_enc_cwbuf` | `dlp_enc`, codeword buffers | 8,690 | 18 `fakeregfile_128x64` |
+| `dlp_enc_copy` | `dlp_enc_copy` | `dlp_enc`, copy | 14,973 | none |
+| `dlp_enc_rm` | `dlp_enc_rm` | `dlp_enc`, rate matching and circular buffers | 15,420 | 16 `fakeregfile_128x64` |
+| `dlp_enc_wr` | `dlp_enc_wr`, `BEAT_DEPTH` 16 | `dlp_enc`, one of the two writers | 21,183 | 13 `fakeregfile_32x46` |
+| `dlp_rrec_ctx` | `dlp_rrec_ctx`, `QM_MAX` 8, `ROWS_W` 9 | `dlp_rrec`, context of one priority | 6,546 | none |
+| `dlp_rrec_fetch` | `dlp_rrec_fetch` | `dlp_rrec`, fetch of one priority | 18,107 | none |
+| `dlp_rrec_seg` | `dlp_rrec_seg`, `QM_MAX` 8 | `dlp_rrec`, segmentation | 8,094 | none |
+| `dlp_rrec_fin` | `dlp_rrec_fin`, `ROWS_W` 9, `OUT_DEPTH` 4 | `dlp_rrec`, finish | 15,866 | none |
+| `dlp_cnu_LANES32` | `dlp_cnu`, `LANES` 32 | `dlp_cnu`, the array of lanes with its broadcast logic, at 32 of 384 lanes | 27,322 | none |
+| `dlp_shift_WIDTH10_LANES64` | `dlp_shift`, `LANES` 64, `WIDTH` 10 | `dlp_shift_WIDTH10` at 64 of 384 lanes | 16,847 | none |
+
+The reduced lane counts are lifting sizes, so each is a configuration that the RTL supports. The ten-bit shifter runs at 64 lanes, the size of the reduced build of the core's unit bench, because at 128 lanes it maps to 40,056 cells. `dlp_cnu` grows by 849 cells a lane and would stay below 40,000 cells up to 46 lanes. It runs at 32, for which the layout flow needs an estimated 11 GB. The record module maps to 133,138 cells and 334 `fakeregfile_32x46` at 384 lanes in a run of its own, almost eight cells of logic beside the flop for each of the 15,360 bits of its record select and register, against the 35,865 cells of the same module in the function table above. The cause of the difference was not looked into.
+
+These parts have no run:
+
+| Part | Cells | Reason |
+|---|---|---|
+| `dlp_rrec_acc` | 54,244 and 64 `fakeregfile_128x64` | above one run, and no parameter reduces it. Its datapath has the 64 lanes of the front end (`FE_LANES` in `dlp_pkg`), and `ROWS` only sets the depth of its banks and its row flags |
+| Bank states, message store and V2C buffer of `dlp_llrmem` | 4,901 in the function table, 240 `fakeregfile_128x64` and 66 `fakeregfile_64x64` | logic of `dlp_llrmem` itself, and register files without logic of their own beside the tile select of the wrapper |
+| Job and code-block control of `dlp_enc` | 5,393 in the table of the encoder stages | logic of `dlp_enc`, `dlp_enc_code` and `dlp_enc_rate` themselves |
+| Logic of `dlp_rrec` around its sub-modules | not measured | logic of `dlp_rrec` itself. `dlp_rrec_ctb` is a unit run of its own |
 
 ### Results
 
