@@ -26,6 +26,7 @@ Both print the same summary: the cells and area of every unit, the macros by typ
 | `report.py` | Reads the synthesis and timing reports and prints the summary of `make synth` |
 | `reports.py` | Readers of the flow's reports, shared by `report.py` and `layout.py` |
 | `pnr.sdc` | Clock, port delays and reset of `make pnr` |
+| `pnr_runs.mk` | Flow settings of single layout runs, and the module and parameters of each part of a unit above one run |
 | `pnr_cts.tcl` | Flow hook before CTS that starts timing the reset |
 | `pnr_report.tcl` | Flow hook after the final report that writes the endpoint, area and cell reports of `make pnr` |
 | `layout.py` | Reads the layout reports and prints the summary of `make pnr` |
