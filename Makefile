@@ -172,7 +172,16 @@ NETLIST_TB = $(NETLIST_BUILD)/tb/obj/Vtb_top
 NETLIST_RTL_TB = $(NETLIST_BUILD)/rtl/tb/obj/Vtb_top
 NETLIST_VECTORS = $(foreach test,$(NETLIST_TESTS),tb-vectors-$(test))
 
-.PHONY: netlist-synth netlist-reset netlist-test netlist-rtl
+# Verilator reads the UDP tables of the platform's sequential cells without an error but does not
+# simulate them as written, so the netlist runs in Verilator take behavioural models of these cells
+ASAP7_SEQ_UDP = $(filter %_SEQ_RVT_TT_220101.v,$(ASAP7_MODELS))
+NETLIST_MODELS = $(filter-out $(ASAP7_SEQ_UDP),$(ASAP7_MODELS)) syn/sim/asap7_seq.v
+NETLIST_CELLS = $(NETLIST_BUILD)/cells
+NETLIST_JOBQ = $(NETLIST_BUILD)/jobq
+NETLIST_JOBQ_RTL = $(filter-out rtl/checkers/%,$(shell cat rtl/job/dlp_job.f))
+NETLIST_SAMPLES = grep -E '^([0-9]+ |asap7_seq_tb:)'
+
+.PHONY: netlist-synth netlist-reset netlist-test netlist-rtl netlist-cells netlist-jobq
 netlist-synth:
 	@test -n "$(FLOW_HOME)" || { echo "netlist-synth: FLOW_HOME is not set"; exit 1; }
 	$(MAKE) -f syn/stitch.mk STITCH_BUILD=$(NETLIST_SYNTH) VERILOG_TOP_PARAMS="LANES $(NETLIST_LANES)" \
@@ -180,6 +189,7 @@ netlist-synth:
 	$(MAKE) -f syn/stitch.mk STITCH_BUILD=$(NETLIST_SYNTH) VERILOG_TOP_PARAMS="LANES $(NETLIST_LANES)" \
 		PYTHON=$(PYTHON) -j $(SYNTH_JOBS) link
 
+# the reset check keeps the platform's UDP models, because it checks their unknown states
 netlist-reset: $(NETLIST_NEEDS)
 	@test -e $(NETLIST) || { echo "netlist-reset: no $(NETLIST)"; exit 1; }
 	mkdir -p $(NETLIST_BUILD)/reset
@@ -199,18 +209,18 @@ NETLIST_CXX = -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # its hierarchical mode, needs more memory than one job may take. The lock lets one unit verilate
 # at a time while the libraries of the others compile. The C++ is compiled without optimization
 # to keep the compile short.
-$(NETLIST_TB_DIR)/%.done:
+$(NETLIST_TB_DIR)/%.done: syn/sim/asap7_seq.v
 	flock $(NETLIST_TB_DIR)/verilate.lock /usr/bin/time -v -o $(NETLIST_TB_DIR)/$*_verilate.txt \
 		verilator --cc --timescale 1ns/1ps -Wno-fatal --x-assign unique --x-initial unique \
 		--lib-create $* --top-module $* $(NETLIST_TB_DIR)/netlist/$*.v -y $(NETLIST_TB_DIR)/netlist \
-		$(SIM_MACROS) $(ASAP7_MODELS) -Mdir $(NETLIST_TB_DIR)/$* > $(NETLIST_TB_DIR)/$*.log 2>&1 \
+		$(SIM_MACROS) $(NETLIST_MODELS) -Mdir $(NETLIST_TB_DIR)/$* > $(NETLIST_TB_DIR)/$*.log 2>&1 \
 		|| { tail -20 $(NETLIST_TB_DIR)/$*.log; exit 1; }
 	/usr/bin/time -v -o $(NETLIST_TB_DIR)/$*_compile.txt $(MAKE) -C $(NETLIST_TB_DIR)/$* -f V$*.mk \
 		OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >> $(NETLIST_TB_DIR)/$*.log 2>&1 \
 		|| { tail -20 $(NETLIST_TB_DIR)/$*.log; exit 1; }
 	touch $@
 
-netlist-test: $(NETLIST_NEEDS) $(NETLIST_VECTORS)
+netlist-test: $(NETLIST_NEEDS) $(NETLIST_VECTORS) netlist-cells
 	@test -e $(NETLIST) || { echo "netlist-test: no $(NETLIST)"; exit 1; }
 	# the unit libraries are kept while the netlist is the same
 	cmp -s $(NETLIST) $(NETLIST_TB_DIR)/dlp_top.v || { rm -rf $(NETLIST_TB_DIR) && \
@@ -230,7 +240,7 @@ netlist-test: $(NETLIST_NEEDS) $(NETLIST_VECTORS)
 		$(NETLIST_TB_DIR)/netlist/dlp_top.v $(NETLIST_TB_DIR)/netlist/dlp_rst_sync.v \
 		$$(sed 's#.*#$(NETLIST_TB_DIR)/&/&.sv $(abspath $(NETLIST_TB_DIR))/&/lib&.a#' \
 			$(NETLIST_TB_DIR)/units.txt) \
-		$(ASAP7_MODELS) $(NETLIST_TB_SOURCES) \
+		$(NETLIST_MODELS) $(NETLIST_TB_SOURCES) \
 		--top-module tb_top -Mdir $(NETLIST_TB_DIR)/obj -o Vtb_top > $(NETLIST_TB_DIR)/build.log 2>&1 \
 		|| { tail -20 $(NETLIST_TB_DIR)/build.log; exit 1; }
 	failed=0; for test in $(NETLIST_TESTS); do \
@@ -238,6 +248,51 @@ netlist-test: $(NETLIST_NEEDS) $(NETLIST_VECTORS)
 			dv/tb/run_test.sh $(NETLIST_TB) $$test $(SEED) $(VECTOR_DIR)/$${test}_s$(SEED) \
 			$(TB_BUILD)/cases/$${test}_s$(SEED)/$$test.json || failed=1; \
 	done; exit $$failed
+
+# the cell bench on the UDP tables in Icarus and on the behavioural models in Icarus and Verilator,
+# which must give the same trace
+netlist-cells:
+	@test -n "$(ASAP7_SEQ_UDP)" || { echo "netlist-cells: no sequential cell models in FLOW_HOME"; exit 1; }
+	mkdir -p $(NETLIST_CELLS)
+	iverilog -g2012 -s asap7_seq_tb -o $(NETLIST_CELLS)/udp syn/sim/asap7_seq_tb.sv $(ASAP7_SEQ_UDP) \
+		2> $(NETLIST_CELLS)/udp.log
+	set -o pipefail; vvp -n $(NETLIST_CELLS)/udp | $(NETLIST_SAMPLES) > $(NETLIST_CELLS)/udp.txt
+	iverilog -g2012 -s asap7_seq_tb -o $(NETLIST_CELLS)/model syn/sim/asap7_seq_tb.sv syn/sim/asap7_seq.v
+	set -o pipefail; vvp -n $(NETLIST_CELLS)/model | $(NETLIST_SAMPLES) > $(NETLIST_CELLS)/model.txt
+	verilator --binary --timing --timescale 1ns/1ps -Wno-fatal --x-assign unique --x-initial unique \
+		syn/sim/asap7_seq_tb.sv syn/sim/asap7_seq.v --top-module asap7_seq_tb -Mdir $(NETLIST_CELLS)/obj \
+		-o Vasap7_seq_tb > $(NETLIST_CELLS)/build.log 2>&1 || { tail -20 $(NETLIST_CELLS)/build.log; exit 1; }
+	set -o pipefail; $(NETLIST_CELLS)/obj/Vasap7_seq_tb +verilator+rand+reset+2 | $(NETLIST_SAMPLES) \
+		> $(NETLIST_CELLS)/verilator.txt
+	grep -q '^asap7_seq_tb: [1-9][0-9]* samples$$' $(NETLIST_CELLS)/udp.txt \
+		|| { echo "netlist-cells: no samples of the UDP tables"; exit 1; }
+	! grep -q '^[0-9]* .*[xz]' $(NETLIST_CELLS)/udp.txt \
+		|| { echo "netlist-cells: unknown outputs of the UDP tables after the warm-up"; exit 1; }
+	cmp $(NETLIST_CELLS)/udp.txt $(NETLIST_CELLS)/model.txt
+	cmp $(NETLIST_CELLS)/udp.txt $(NETLIST_CELLS)/verilator.txt
+	@echo "netlist-cells: $$(tail -1 $(NETLIST_CELLS)/udp.txt | cut -d' ' -f2) samples, models equal to the UDP tables"
+
+# dlp_jobq of the netlist beside its RTL, on random traffic and the descriptors of the netlist
+# tests; both start with every flop at zero, so that the flops without reset agree
+netlist-jobq: $(NETLIST_NEEDS) $(NETLIST_VECTORS)
+	@test -e $(NETLIST) || { echo "netlist-jobq: no $(NETLIST)"; exit 1; }
+	mkdir -p $(NETLIST_JOBQ)
+	awk '/^module dlp_jobq\(/ {sub(/^module dlp_jobq\(/, "module dlp_jobq_netlist("); keep = 1} \
+		keep {print} keep && /^endmodule/ {exit}' $(NETLIST) > $(NETLIST_JOBQ)/dlp_jobq_netlist.v
+	grep -q '^module dlp_jobq_netlist(' $(NETLIST_JOBQ)/dlp_jobq_netlist.v \
+		|| { echo "netlist-jobq: no dlp_jobq in $(NETLIST)"; exit 1; }
+	for test in $(NETLIST_TESTS); do \
+		awk 'FNR == NR {slot[$$2] = 1; next} ($$1 in slot) {print $$2}' \
+			$(VECTOR_DIR)/$${test}_s$(SEED)/jobs.txt $(VECTOR_DIR)/$${test}_s$(SEED)/mem.hex || exit 1; \
+	done > $(NETLIST_JOBQ)/descriptors.hex
+	/usr/bin/time -v -o $(NETLIST_JOBQ)/build_time.txt \
+		verilator --binary --timing --timescale 1ns/1ps -Wno-fatal -j $(NETLIST_JOBS) $(NETLIST_CXX) \
+		--x-assign 0 --x-initial 0 $(NETLIST_JOBQ_RTL) $(NETLIST_JOBQ)/dlp_jobq_netlist.v \
+		$(NETLIST_MODELS) syn/sim/dlp_jobq_netlist_tb.sv --top-module dlp_jobq_netlist_tb \
+		-Mdir $(NETLIST_JOBQ)/obj -o Vdlp_jobq_netlist_tb > $(NETLIST_JOBQ)/build.log 2>&1 \
+		|| { tail -20 $(NETLIST_JOBQ)/build.log; exit 1; }
+	/usr/bin/time -v -o $(NETLIST_JOBQ)/run_time.txt $(NETLIST_JOBQ)/obj/Vdlp_jobq_netlist_tb \
+		+descriptors=$(abspath $(NETLIST_JOBQ))/descriptors.hex
 
 netlist-rtl: $(NETLIST_VECTORS)
 	mkdir -p $(NETLIST_BUILD)/rtl/tb/obj

@@ -30,7 +30,7 @@ Both print the same summary: the cells and area of every unit, the macros by typ
 | `pnr_cts.tcl` | Flow hook before CTS that starts timing the reset |
 | `pnr_report.tcl` | Flow hook after the final report that writes the endpoint, area and cell reports of `make pnr` |
 | `layout.py` | Reads the layout reports and prints the summary of `make pnr` |
-| `sim/` | Simulation models of the register-file macros, to run the testbench over the macro mapping, and the gate-level reset benches of `dlp_regs` (`make pnr-reset`) and `dlp_top` (`make netlist-reset`) |
+| `sim/` | Simulation models of the register-file macros, to run the testbench over the macro mapping, behavioural models of the ASAP7 sequential cells for the netlist runs in Verilator with their cell bench (`make netlist-cells`), the gate-level reset benches of `dlp_regs` (`make pnr-reset`) and `dlp_top` (`make netlist-reset`), and the bench of the `dlp_jobq` netlist beside its RTL (`make netlist-jobq`) |
 | `elab.tcl` | Structural checks of `make elab` (not part of synthesis) |
 
 The design is read by the slang front end with `SYNTHESIS` and `DLP_RAM_MACROS` defined and without the bound checkers. Synthesis is hierarchical. The units (`dlp_regs`, `dlp_jobq`, `dlp_axi`, `dlp_rrec` with `dlp_rrec_ctb`, `dlp_harq`, `dlp_llrmem`, `dlp_sched`, `dlp_shift`, `dlp_cnu` with its lanes, `dlp_term`, `dlp_out`, `dlp_enc`) and the reset synchronizer keep their own modules, and everything else is flattened into its parent. Yosys runs without its internal ABC pass (`SYNTH_ARGS = -noabc`) and without the platform adder map, so ORFS maps the logic in its own ABC step. The flow gives ABC a target period only from `ABC_CLOCK_PERIOD_IN_PS` or from a literal period in the SDC, so `config.mk` sets it to 3,125 ps. The libraries are those of the WC corner (RVT, SS, 0.63 V, 100 C), which is also the corner of the timing run.
