@@ -252,16 +252,19 @@ netlist-test: $(NETLIST_NEEDS) $(NETLIST_VECTORS) netlist-cells
 # the cell bench on the UDP tables in Icarus and on the behavioural models in Icarus and Verilator,
 # which must give the same trace
 netlist-cells:
-	@test -n "$(ASAP7_SEQ_UDP)" || { echo "netlist-cells: no sequential cell models in FLOW_HOME"; exit 1; }
+	@test -n "$(ASAP7_SEQ_UDP)" \
+		|| { echo "netlist-cells: no sequential cell models in FLOW_HOME"; exit 1; }
 	mkdir -p $(NETLIST_CELLS)
-	iverilog -g2012 -s asap7_seq_tb -o $(NETLIST_CELLS)/udp syn/sim/asap7_seq_tb.sv $(ASAP7_SEQ_UDP) \
-		2> $(NETLIST_CELLS)/udp.log
+	iverilog -g2012 -s asap7_seq_tb -o $(NETLIST_CELLS)/udp syn/sim/asap7_seq_tb.sv \
+		$(ASAP7_SEQ_UDP) 2> $(NETLIST_CELLS)/udp.log
 	set -o pipefail; vvp -n $(NETLIST_CELLS)/udp | $(NETLIST_SAMPLES) > $(NETLIST_CELLS)/udp.txt
-	iverilog -g2012 -s asap7_seq_tb -o $(NETLIST_CELLS)/model syn/sim/asap7_seq_tb.sv syn/sim/asap7_seq.v
+	iverilog -g2012 -s asap7_seq_tb -o $(NETLIST_CELLS)/model syn/sim/asap7_seq_tb.sv \
+		syn/sim/asap7_seq.v
 	set -o pipefail; vvp -n $(NETLIST_CELLS)/model | $(NETLIST_SAMPLES) > $(NETLIST_CELLS)/model.txt
 	verilator --binary --timing --timescale 1ns/1ps -Wno-fatal --x-assign unique --x-initial unique \
-		syn/sim/asap7_seq_tb.sv syn/sim/asap7_seq.v --top-module asap7_seq_tb -Mdir $(NETLIST_CELLS)/obj \
-		-o Vasap7_seq_tb > $(NETLIST_CELLS)/build.log 2>&1 || { tail -20 $(NETLIST_CELLS)/build.log; exit 1; }
+		syn/sim/asap7_seq_tb.sv syn/sim/asap7_seq.v --top-module asap7_seq_tb \
+		-Mdir $(NETLIST_CELLS)/obj -o Vasap7_seq_tb > $(NETLIST_CELLS)/build.log 2>&1 \
+		|| { tail -20 $(NETLIST_CELLS)/build.log; exit 1; }
 	set -o pipefail; $(NETLIST_CELLS)/obj/Vasap7_seq_tb +verilator+rand+reset+2 | $(NETLIST_SAMPLES) \
 		> $(NETLIST_CELLS)/verilator.txt
 	grep -q '^asap7_seq_tb: [1-9][0-9]* samples$$' $(NETLIST_CELLS)/udp.txt \
@@ -270,7 +273,8 @@ netlist-cells:
 		|| { echo "netlist-cells: unknown outputs of the UDP tables after the warm-up"; exit 1; }
 	cmp $(NETLIST_CELLS)/udp.txt $(NETLIST_CELLS)/model.txt
 	cmp $(NETLIST_CELLS)/udp.txt $(NETLIST_CELLS)/verilator.txt
-	@echo "netlist-cells: $$(tail -1 $(NETLIST_CELLS)/udp.txt | cut -d' ' -f2) samples, models equal to the UDP tables"
+	@echo "netlist-cells: $$(tail -1 $(NETLIST_CELLS)/udp.txt | cut -d' ' -f2) samples," \
+		"models equal to the UDP tables"
 
 # dlp_jobq of the netlist beside its RTL, on random traffic and the descriptors of the netlist
 # tests; both start with every flop at zero, so that the flops without reset agree

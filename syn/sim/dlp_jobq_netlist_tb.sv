@@ -78,25 +78,25 @@ module dlp_jobq_netlist_tb
     int unsigned           due;
   } pending_t;
 
-  logic                        clk;
-  logic                        rst_n;
-  stimulus_t                   stim;
-  response_t                   rtl_out;
-  response_t                   netlist_out;
-  logic      [           63:0] random_state;
-  logic      [AXI_DATA_W-1:0]  desc_pool            [DESC_MAX];
-  int unsigned                 desc_count;
-  int unsigned                 cycle;
-  int unsigned                 mismatches;
-  int unsigned                 fetches;
-  int unsigned                 enc_jobs;
-  int unsigned                 tasks;
-  int unsigned                 records;
-  int unsigned                 errors;
-  pending_t                    enc_pending          [$];
-  pending_t                    task_pending         [$];
-  int unsigned                 beats_due            [$];
-  int unsigned                 resps_due            [$];
+  logic                         clk;
+  logic                         rst_n;
+  stimulus_t                    stim;
+  response_t                    rtl_out;
+  response_t                    netlist_out;
+  logic        [          63:0] random_state;
+  logic        [AXI_DATA_W-1:0] desc_pool    [DESC_MAX];
+  int unsigned                  desc_count;
+  int unsigned                  cycle;
+  int unsigned                  mismatches;
+  int unsigned                  fetches;
+  int unsigned                  enc_jobs;
+  int unsigned                  tasks;
+  int unsigned                  records;
+  int unsigned                  errors;
+  pending_t                     enc_pending  [       $];
+  pending_t                     task_pending [       $];
+  int unsigned                  beats_due    [       $];
+  int unsigned                  resps_due    [       $];
 
   dlp_jobq u_rtl (
       .clk_i                   (clk),
@@ -273,12 +273,14 @@ module dlp_jobq_netlist_tb
     logic [63:0] value;
     value = draw();
     if (segment % 2 == 0) begin
-      stim.ring_base = {32'h8000_0000, 32'h8001_0000};
-      stim.ring_size = {RING_IDX_W'(64), RING_IDX_W'(64)};
+      stim.ring_base   = {32'h8000_0000, 32'h8001_0000};
+      stim.ring_size   = {RING_IDX_W'(64), RING_IDX_W'(64)};
       stim.mem_latency = 16'd200;
     end else begin
       stim.ring_base = {value[63:38], 6'd0, value[31:6], 6'd0};
-      stim.ring_size = {RING_IDX_W'(value[36:32]) + RING_IDX_W'(1), RING_IDX_W'(value[4:0]) + RING_IDX_W'(1)};
+      stim.ring_size = {
+        RING_IDX_W'(value[36:32]) + RING_IDX_W'(1), RING_IDX_W'(value[4:0]) + RING_IDX_W'(1)
+      };
       stim.mem_latency = LATENCY_W'(value[47:40]);
     end
     stim.oms_offset = {OFFSET_W'(2), OFFSET_W'(2)};
@@ -322,16 +324,16 @@ module dlp_jobq_netlist_tb
       end else begin
         stim.rd_beat.data = noise;
       end
-      stim.rd_beat.err = rare(6);
+      stim.rd_beat.err  = rare(6);
       stim.rd_beat.last = 1'b1;
     end
 
     stim.wr_resp_valid = 1'b0;
-    stim.wr_resp_err = 1'b0;
+    stim.wr_resp_err   = 1'b0;
     if (resps_due.size() != 0 && resps_due[0] <= cycle) begin
       void'(resps_due.pop_front());
       stim.wr_resp_valid = 1'b1;
-      stim.wr_resp_err = rare(6);
+      stim.wr_resp_err   = rare(6);
     end
 
     // code blocks and encodes end in the order they were handed out
@@ -382,15 +384,15 @@ module dlp_jobq_netlist_tb
     for (int unsigned prio = 0; prio < 2; prio++) begin
       if (rtl_out.task_valid[prio] && stim.task_ready[prio]) begin
         task_pending.push_back('{prio: prio[0], seq: rtl_out.task_info[prio].seq,
-                                 last_cb: rtl_out.task_info[prio].last_cb,
-                                 slot: rtl_out.task_info[prio].slot,
-                                 due: cycle + 20 + int'(value[15:8])});
+                               last_cb: rtl_out.task_info[prio].last_cb,
+                               slot: rtl_out.task_info[prio].slot,
+                               due: cycle + 20 + int'(value[15:8])});
         tasks++;
       end
       if (rtl_out.enc_job_valid[prio] && stim.enc_job_ready[prio]) begin
         enc_pending.push_back('{prio: prio[0], seq: 1'b0, last_cb: 1'b1,
-                                slot: rtl_out.enc_job[prio].slot,
-                                due: cycle + 20 + int'(value[23:16])});
+                              slot: rtl_out.enc_job[prio].slot,
+                              due: cycle + 20 + int'(value[23:16])});
         enc_jobs++;
       end
     end
@@ -399,8 +401,7 @@ module dlp_jobq_netlist_tb
     end
   endtask
 
-  task automatic report(input string name, input logic [1023:0] expected,
-                        input logic [1023:0] got);
+  task automatic report(input string name, input logic [1023:0] expected, input logic [1023:0] got);
     if (expected != got) begin
       if (mismatches < REPORT_MAX) begin
         $display("dlp_jobq netlist: cycle %0d %s rtl %0h netlist %0h", cycle, name, expected, got);
@@ -425,13 +426,11 @@ module dlp_jobq_netlist_tb
     report("jobq_enc_done_ready_o", 1024'(rtl_out.enc_done_ready),
            1024'(netlist_out.enc_done_ready));
     report("jobq_axi_enc_lo_busy_o", 1024'(rtl_out.enc_lo_busy), 1024'(netlist_out.enc_lo_busy));
-    report("jobq_axi_rd_cmd_valid_o", 1024'(rtl_out.rd_cmd_valid),
-           1024'(netlist_out.rd_cmd_valid));
+    report("jobq_axi_rd_cmd_valid_o", 1024'(rtl_out.rd_cmd_valid), 1024'(netlist_out.rd_cmd_valid));
     report("jobq_axi_desc_hi_o", 1024'(rtl_out.desc_hi), 1024'(netlist_out.desc_hi));
     report("jobq_axi_rd_beat_ready_o", 1024'(rtl_out.rd_beat_ready),
            1024'(netlist_out.rd_beat_ready));
-    report("jobq_axi_wr_cmd_valid_o", 1024'(rtl_out.wr_cmd_valid),
-           1024'(netlist_out.wr_cmd_valid));
+    report("jobq_axi_wr_cmd_valid_o", 1024'(rtl_out.wr_cmd_valid), 1024'(netlist_out.wr_cmd_valid));
     report("jobq_axi_rec_hi_o", 1024'(rtl_out.rec_hi), 1024'(netlist_out.rec_hi));
     report("jobq_axi_wr_beat_valid_o", 1024'(rtl_out.wr_beat_valid),
            1024'(netlist_out.wr_beat_valid));
@@ -487,8 +486,10 @@ module dlp_jobq_netlist_tb
         draw_inputs();
       end
     end
-    $display("dlp_jobq netlist: %0d cycles, %0d descriptor fetches, %0d code-block tasks, %0d encode jobs, %0d record writes, %0d error entries",
-             cycle, fetches, tasks, enc_jobs, records, errors);
+    $display("dlp_jobq netlist: %0d cycles, %0d descriptor fetches, %0d code-block tasks,", cycle,
+             fetches, tasks);
+    $display("dlp_jobq netlist: %0d encode jobs, %0d record writes, %0d error entries", enc_jobs,
+             records, errors);
     if (mismatches != 0) begin
       $fatal(1, "dlp_jobq netlist: %0d output mismatches against the RTL", mismatches);
     end
