@@ -305,18 +305,22 @@ The `dlp_regs` layout was started by hand on tree 44a88a5, with the flow command
 
 The check-node lane was laid out by `make pnr UNIT=dlp_cnu_lane` as it stands. Its worst setup endpoints at WC are the bits of the `rd_v2c_s3_o` output, and its worst hold endpoint at BC has +0.2 ps after the 77 hold buffers inserted at CTS. At the other corners its worst slack was +757.9 ps for setup at BC and +3.1 ps for hold at WC. The lane has no reset. Its 849 cells of synthesis grew to 1,130 with the hold buffers, the port buffers and the repairs of the flow. On tree e4a0c40 the repair at CTS found no hold violation, and the lane came out at 1,053 cells with +15.4 ps of hold at BC. At the other corners that run had +758.5 ps for setup at BC and +31.8 ps for hold at WC.
 
-`dlp_harq` is the first laid-out unit with macros. The flow placed its 24 register files with their halo, and the unit was routed with the macro grid of the power network and without a DRC or antenna violation. The repair at CTS found 833 hold endpoints at BC and inserted 1,481 hold buffers, and the repair after global routing fixed one more endpoint with one buffer. After detailed routing and extraction, 6 endpoints failed hold at BC. Five are write pins of two register files in the priority-0 queue (`g_prio[0].u_fifo`), and one is a flop of the priority-0 read generator:
+`dlp_harq` is the first laid-out unit with macros. The flow placed its 24 register files with their halo, and the unit was routed with the macro grid of the power network and without a DRC or antenna violation. The repair at CTS found 833 hold endpoints at BC and inserted 1,481 hold buffers, and the repair after global routing fixed one more endpoint with one buffer. After detailed routing and extraction, 6 endpoints failed hold at BC. Five are write pins of columns 2 and 6 of the register files in the priority-0 queue (`g_prio[0].u_fifo`), and one is a flop of the priority-0 read generator. At the other corners the run had +1,024.5 ps for setup at BC and +15.2 ps for hold at WC. The worst setup endpoints at WC are the `harq_rrec_wr_idle_o` outputs.
 
-| Endpoint at BC | Start | Slack |
-|---|---|---|
-| `waddr_in[1]` of column 2 | `write_ptr_q[1]` | -8.3 ps |
-| `wdata_in[39]` of column 6 | `rrec_harq_wr_data_i[315]` | -2.0 ps |
-| `waddr_in[0]` of column 2 | `write_ptr_q[0]` | -0.9 ps |
-| `wdata_in[34]` of column 6 | `rrec_harq_wr_data_i[310]` | -0.6 ps |
-| `wdata_in[17]` of column 6 | `rrec_harq_wr_data_i[293]` | -0.3 ps |
-| `next_addr_o[13]` flop of the priority-0 read generator | not in the path report | -0.1 ps |
+The register file needs 50 ps of hold at its write pins against `wclk`, independent of slew. The flow reads the same macro library at both corners, so the 50 ps also holds at BC, where the flop in the last row of the table needs 12.4 ps. The clock arrivals below are those after extraction. A path that starts at a port is launched at the clock pin of the reference flop (`g_prio[0].cmd_addr_q[0]`), plus the 20 ps minimum input delay.
 
-Every one of them met hold after the repair at global routing, so the parasitics extracted after detailed routing cost them up to 8.3 ps against the estimates of the repairs. The hold repair margin of 15 ps in `config.mk` was added for this reason and has not yet been used by a layout. At the other corners the run had +1,024.5 ps for setup at BC and +15.2 ps for hold at WC. The worst setup endpoints at WC are the `harq_rrec_wr_idle_o` outputs.
+| Endpoint at BC | Start | Launch clock | Capture clock | Slack, global-route estimate | Slack, extracted |
+|---|---|---|---|---|---|
+| `waddr_in[1]` of column 2 | `write_ptr_q[1]` | 137.9 ps | 151.3 ps | +0.1 ps | -8.3 ps |
+| `wdata_in[39]` of column 6 | `rrec_harq_wr_data_i[315]` | 144.2 ps | 148.3 ps | +6.4 ps | -2.0 ps |
+| `waddr_in[0]` of column 2 | `write_ptr_q[0]` | 138.5 ps | 151.3 ps | +7.4 ps | -0.9 ps |
+| `wdata_in[34]` of column 6 | `rrec_harq_wr_data_i[310]` | 144.2 ps | 148.3 ps | +7.9 ps | -0.6 ps |
+| `wdata_in[17]` of column 6 | `rrec_harq_wr_data_i[293]` | 144.2 ps | 148.3 ps | +8.4 ps | -0.3 ps |
+| `next_addr_o[13]` of the read generator | `rrec_harq_rd_addr_i[13]` | 144.2 ps | 159.7 ps | +6.3 ps | -0.1 ps |
+
+The wire capacitance extracted after detailed routing is lower than the estimate of the global route, so every path at BC came out faster. The clock arrived 28 ps earlier at the register files of column 2, 24 ps earlier at those of column 6 and 27 ps to 31 ps earlier at the flops. On the two write-pointer paths the launch and capture clocks moved together, and the data path got 8.2 ps and 9.1 ps faster, 5 ps to 6 ps of it in the inverter that drives the write address into six register files (24 fF of load estimated, 17.5 fF and 18.1 fF extracted). On the three write-data paths the clock of the reference flop moved 6.6 ps more than that of the register file, and the data path got another 1.9 ps to 2.1 ps faster. The read-generator flop lost 3.9 ps of slack to the clocks and 2.7 ps to the data path. Its launch and capture clocks share the trunk down to `clkbuf_3_7_0_clk_i_regs`, where the early and late pin capacitance of the clock buffers already puts the capture 5.0 ps after the launch. The report removes none of this as reconvergence pessimism, so the slack of this endpoint is pessimistic by up to 5.0 ps.
+
+The six paths lost 6.5 ps to 8.7 ps between the estimate and the extraction, so a repair to the 15 ps margin would have left each of them at +6.3 ps or more. Of the 713 endpoints with less than 30 ps at the estimate, 15 lost more than 10 ps and 2 more than 15 ps. The largest loss was 16.7 ps, at `wdata_in[30]` of column 9 in the priority-1 queue (+23.6 ps estimated, +7.0 ps extracted). The margin therefore covers the failures of this run, but a write pin that the repair leaves at exactly 15 ps would still fail by 1.7 ps if it lost as much as the worst one here. The figures of this paragraph come from timing the run's databases at BC in OpenROAD, the global-route database (`5_1_grt.odb`) with the flow's estimate of `estimate_parasitics -global_routing` and the final database with `6_final.spef`. They reproduce the +0.07 ps of the flow's global-route report and the -8.3 ps of its final report.
 
 The steps of this run up to global routing ran on tree f853a27. Its detailed routing was killed once when the machine ran out of memory, and was then resumed from the global route on tree 4e76e41, which has the RTL and flow files of f853a27, so its summary names that tree. The run time is the sum of the flow steps (14 min up to global routing, 2 h 32 min of detailed routing and 2 min for the rest) without the killed attempt, and the peak memory is that of the router.
 
