@@ -76,7 +76,9 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | `make pnr-reset` | The routed `dlp_regs` netlist in Icarus from unknown flops, every output checked after reset |
 | `make netlist-rtl` | `harq_sat4_bg1` and `enc_example` on the RTL with `dlp_top` at 24 lanes (`NETLIST_LANES`), the lane count of the netlist checks |
 | `make netlist-reset` | A netlist of the `make synth` flow at 24 lanes in Icarus from unknown flops, every control output checked after reset |
-| `make netlist-test` | `harq_sat4_bg1` and `enc_example` in Verilator on the same netlist, each unit verilated into a library of its own |
+| `make netlist-test` | `harq_sat4_bg1` and `enc_example` in Verilator on the same netlist, each unit verilated into a library of its own, with the behavioural models of the sequential cells in `syn/sim/asap7_seq.v` |
+| `make netlist-cells` | The behavioural sequential cell models against the platform's UDP tables, in Icarus and Verilator |
+| `make netlist-jobq` | The 24-lane `dlp_jobq` netlist beside its RTL, outputs compared on every cycle |
 | `make model-vectors TEST=<t> SEED=<s>` | Writes one vector set into `build/vectors` |
 
 ## Measured results
@@ -107,8 +109,10 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | Logic of `dlp_llrmem` beside its register files | below 200,000 cells, the aim of the area cuts | 101,905 cells, of which 20,646 flip-flops, against 307,472 before the cuts, and 820 register files (420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46`) instead of 1,060. Standard cells take 17,504 um2 and register files 158,240 um2, against 37,541 um2 and 202,271 um2 | `make synth-unit UNIT=dlp_llrmem` with its function modules kept (see `syn/README.md`), at tree c4a447b against tree d921f84 |
 | Logic of `dlp_llrmem` in the whole instance | below 200,000 cells, the aim of the area cuts | 121,595 cells and 16,622 um2 beside 820 register files of 158,240 um2, against 303,290 cells before the cuts. The single module maps to more cells than the 101,905 of the run with its function modules kept | `make synth` at tree 444c2c6, against tree 7aaf786 |
 | Routed `dlp_regs` netlist in Icarus, flops starting unknown | every control output known after reset | every output known on each of the 16 cycles after reset | `make pnr-reset` on the netlists of both layouts of `dlp_regs` |
-| Netlist of the `make synth` flow at 24 lanes (562,602 cells) in Icarus, flops starting unknown | every control output known after reset | met: every control output known on each of the 16 cycles after reset. Nine AXI payload outputs of the AW, W and AR channels were still unknown with their valids low | `make netlist-reset` at tree dfdc32b (compile 2 min 50 s with 5.7 GiB, run 2 min 54 s with 2.1 GiB) |
-| Top-level tests on the same netlist in Verilator, against the model | one top-level test passes | not met: `enc_example` and `harq_sat4_bg1` fail (see Known issues) | `make netlist-test` at tree dfdc32b (unit libraries 47 min with 4.1 GiB at most, testbench 49 s, `enc_example` 47 s) |
+| Netlist of the `make synth` flow at 24 lanes (562,170 cells) in Icarus, flops starting unknown | every control output known after reset | met: every control output known on each of the 16 cycles after reset. Nine AXI payload outputs of the AW, W and AR channels were still unknown with their valids low | `make netlist-reset` at tree 61845e4, whose RTL is that of e485ae2 (compile 1 min 56 s with 5.7 GiB, run 1 min 37 s with 2.0 GiB) |
+| Top-level tests on the same netlist in Verilator, against the model | one top-level test passes | met: `harq_sat4_bg1` (eight decodes, passed at cycle 10,526) and `enc_example` (73 output beats, no mismatching byte, passed at cycle 2,340) both pass. Every pass line, record cycle and budget figure is the same as in `make netlist-rtl` | `make netlist-test` at tree 61845e4 (28 min 46 s in all, of which 25 min 13 s for the unit libraries, 3.0 GiB peak) |
+| ASAP7 sequential cell models against the platform's UDP tables | the models used by `make netlist-test` give the function of the tables | met: 79,952 samples of the 33 sequential cells equal in Icarus and Verilator to the UDP tables in Icarus | `make netlist-cells` at tree 61845e4 (33 s) |
+| `dlp_jobq` netlist beside its RTL, on the descriptors of both netlist tests | outputs equal on every cycle | met: 64,000 cycles equal, with 1,766 descriptor fetches, 1,005 code-block tasks, 81 encode jobs and 1,047 error entries. Both copies start with every flop at zero, and payload outputs are compared while their valid is high | `make netlist-jobq` at tree 61845e4 (build 2 min 6 s, run 18 s, 0.9 GiB) |
 
 Offset 2 has the smallest gap to sum-product of the offsets 1, 2 and 3 for both base graphs. Frames are drawn per grid position, so the sum-product points at the head of every grid of a code decode the same frames in all its runs and give the same crossing.
 
@@ -157,7 +161,7 @@ The cells and area of each kept unit come from the same `make synth` run at tree
 
 ## Release 1.0
 
-Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs`, `dlp_cnu_lane` and `dlp_term` are laid out and meet every check, `dlp_harq` is routed but fails hold at BC by 8.3 ps, `make synth` was last run before the latest RTL changes, the top-level tests fail on the netlist in Verilator, and the test command takes 71 minutes on two cores against the half hour aimed at. These and the other open points are listed below.
+Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs`, `dlp_cnu_lane` and `dlp_term` are laid out and meet every check, `dlp_harq` is routed but fails hold at BC by 8.3 ps, `make synth` was last run before the latest RTL changes, and the test command takes 71 minutes on two cores against the half hour aimed at. These and the other open points are listed below.
 
 ## Known issues
 
@@ -174,8 +178,8 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. The arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded by name in `dv/coverage/exclusions.txt`. |
 | Mutant proofs rest on input assumptions, and eqy proves none | No row survives and none is waived. m45, m49, m57, m61, m64, m65, m70, m73 and m74 are proved equivalent by `formal/mutant_equiv.py`, a Yosys miter of the committed and the mutated module proved by SymbiYosys. The proofs of m45, m64 and m65 in `dlp_enc_intake` assume that the job record passes the descriptor check and holds for the whole job (m64 also that read beats arrive only for open bursts), and that of m74 assumes two properties of its inputs. m65 was proved once `dlp_jobq_setup` refused C > 1 for A <= 3824, which the specification requires and `enc_desc_crc16_split` checks. eqy was tried on m49, m57 and m70 and had not closed the induction of any of them at more than ten times the time of `formal/mutant_equiv.py`, so it proves no row. Of the 78 rows of the table, the other 69 are killed. m02, m04, m17, m25, m54 and m68 left the table, and m80 to m84 carry the faults of all but m04 on the lines that now do their jobs. The test plan gives the reason for each row and the history of the table. |
 | `make synth` was run on tree 444c2c6 | The whole-instance figures and the area by unit are from tree 444c2c6, after the area cuts of the encoder and of `dlp_llrmem`. The held-abort fix in `dlp_jobq_abort`, the write mask of `dlp_ram_1r1w` that replaces `dlp_ram_1r1w_mask` the shared `dlp_fifo` and the last-beat change of the rate-recovery fetch came later and have not been synthesized. |
-| The top-level tests fail on the netlist | `make netlist-test` built the testbench over the 24-lane netlist of tree dfdc32b and ran both tests, and both fail. In `enc_example` the encode (tag 1, budget 4,000) completed at once after its descriptor fetch, with `budget_hit` set, a cap of 0 and no data read (record written at cycle 212), where the RTL encodes the job and writes its 73 output beats. The testbench stopped at cycle 731 with 17 errors and 4,582 mismatching bytes. In `harq_sat4_bg1` the first seven of the eight decodes completed the same way between cycles 212 and 692, and the eighth read its data from cycle 824 but had not completed when the run was stopped past cycle 17,600. The RTL at 24 lanes passes both tests (`make netlist-rtl`). With the RTL of `dlp_jobq` built in place of its netlist library and every other unit from the netlist, the encode of `enc_example` was no longer cut. It read its source from cycle 219 (218 in the RTL) and wrote its output beats, so the fault is in the netlist of `dlp_jobq` or in the evaluation of its library. That run was stopped past cycle 1,435, before the testbench's own check. The cause lies in the simulation of the cell models, not in the netlist. The flops of the `dlp_jobq` netlist (`DFFHQx4_ASAP7_75t_R`, `DFFASRHQNx1_ASAP7_75t_R`) are modelled in the platform's sequential RVT file with UDP tables, which Verilator 5.052 reads without an error but simulates wrongly. In a bench of `dlp_jobq_setup` alone on the descriptor of `enc_example`, the mapped netlist with these models finished its cost steps four cycles early and left the budget check clear for some random start states, while the same netlist with behavioural models of the two flops, Icarus with the UDP models, and a generic Yosys netlist of the same source all matched the RTL. `make netlist-test` still reads the UDP models. Behavioural models of the sequential cells in `syn/sim/`, in place of that file, are the planned fix, and the test has not been rerun with them. |
 | The netlist checks run at 24 lanes | The Icarus compile of the 384-lane netlist of `make synth` (1,143,744 cells) ran out of memory after 10 min with an 11 GiB limit, and one Verilator run over a netlist of that size does not fit in 8 GiB. `make netlist-reset` and `make netlist-test` therefore check the netlist of the same flow at 24 lanes, the fewest that hold the decodes of `harq_sat4_bg1`. In it the encoder, the front end and the job and bus units are those of the 384-lane instance, and the core and `dlp_out` have 24 lanes. `make netlist-reset NETLIST_LANES=384` runs the full netlist where the memory allows. |
+| The netlist tests use cell models of their own | Verilator 5.052 reads the UDP tables of the platform's sequential cell models without an error but does not simulate them as written. With those models the `dlp_jobq` netlist of tree dfdc32b left its RTL at cycle 61 of the `make netlist-jobq` bench, and both netlist tests failed. `make netlist-test` therefore takes the behavioural models of `syn/sim/asap7_seq.v`, which `make netlist-cells` compares with the tables. That bench does not reproduce the fault of Verilator, which shows only on whole netlists. Releasing the set and reset of `DFFASRHQNx1_ASAP7_75t_R` in the same step is a race in the table itself and is left out of the bench, and every such flop of the netlist has its set tied high. `make netlist-reset` keeps the platform's models in Icarus, because it checks their unknown states. |
 | `random_abort` fails at seeds 2, 4 and 8 | When both rings drop aborts in consecutive cycles, some code 7 events are lost to later events of the same source, as Error log timing specifies. The port replay predicts these losses and matches every read of the log and every `aborted` flag, but the scoreboard's list of expected log entries, which the model writes, does not, so the scoreboard reports the lost entries as missing. `make test` runs seed 1, which passes, as do seeds 3, 5, 6 and 7 and `random_abort_apart` at seeds 1 to 8. |
 | Code 7 entries can be lost | A ring drops at most one abort per cycle, so when both rings drop aborts in consecutive cycles the log loses code 7 events as it does for any source that raises events faster than the log takes them, even with an empty log. Software then sees fewer drop entries than aborts that were dropped. |
 | `abort_past_p` does not reach the window of the old held-abort rule | The old rule dropped a held abort only in a cycle without an abort write or arrival of its ring. A ring fetches its descriptors one at a time, so the descriptor past P arrives at least eight cycles after the one before it, and no sequence found at the ports made the old design claim a job past P. The test does tell the old design from the new by the cycle of its code 7 entries (134 log reads differed at seed 1). The rule that no held abort claims a job at or past its P is proved by `jobq_abort_window` and checked by its twin in every simulation. |
