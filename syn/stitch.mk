@@ -9,6 +9,8 @@ SYNTH_JOBS ?= 4
 STITCH_SDC ?= syn/constraints.sdc
 PNR_CORES ?= 4
 PNR_TIMEOUT ?= 3h
+# empty for the whole flow, or grt to stop after global routing
+PNR_STOP ?=
 
 FLOW = env MAKEFLAGS= TMPDIR=/tmp make -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath $(SYNTH_CONFIG))
@@ -68,17 +70,20 @@ report: sta
 		--link $(LINK)/link.json --linked-cells $(LINK)/cells.txt \
 		--sta-time $(OUT)/sta_time.txt | tee $(OUT)/summary.txt
 
-# the whole flow on one run of the plan or of pnr_runs.mk; a failed or timed-out flow is left to
-# syn/layout.py to report
+# the whole flow on one run of the plan or of pnr_runs.mk, or the flow up to global routing with
+# PNR_STOP=grt; a failed or timed-out flow is left to syn/layout.py to report
+$(if $(filter-out grt,$(PNR_STOP)),$(error PNR_STOP is $(PNR_STOP), expected grt or nothing))
+PNR_LAST = $(if $(PNR_STOP),5_1_grt,6_final)
+
 $(addprefix layout-,$(STITCH_RUNS) $(PNR_PARTS)): layout-%:
 	mkdir -p $(OUT)/$*
 	echo "$$(git rev-parse --short HEAD)$$(git status --porcelain -- rtl syn | grep -q . && \
 		echo ' with local changes')" > $(OUT)/$*/flow_tree.txt
 	/usr/bin/time -v -o $(OUT)/$*/flow_time.txt timeout $(PNR_TIMEOUT) $(FLOW) \
 		WORK_HOME=$(OUT)/$* DESIGN_NAME=$($*_MODULE) VERILOG_TOP_PARAMS="$($*_PARAMS)" \
-		SDC_FILE=$(abspath syn/pnr.sdc) NUM_CORES=$(PNR_CORES) $($*_SETTINGS) \
+		SDC_FILE=$(abspath syn/pnr.sdc) NUM_CORES=$(PNR_CORES) $($*_SETTINGS) $(PNR_STOP) \
 		> $(OUT)/$*/flow.log 2>&1 || true
 	# a rerun that finds the layout up to date keeps the time and tree of the run that made it
-	final=$(OUT)/$*/results/asap7/$($*_MODULE)/base/6_final.odb; \
+	final=$(OUT)/$*/results/asap7/$($*_MODULE)/base/$(PNR_LAST).odb; \
 	if [ ! -e $$final ] || [ ! -e $(OUT)/$*/time.txt ] || [ $$final -nt $(OUT)/$*/time.txt ]; then \
 		cp $(OUT)/$*/flow_time.txt $(OUT)/$*/time.txt; cp $(OUT)/$*/flow_tree.txt $(OUT)/$*/tree.txt; fi
