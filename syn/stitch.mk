@@ -74,6 +74,9 @@ report: sta
 # PNR_STOP=grt; a failed or timed-out flow is left to syn/layout.py to report
 $(if $(filter-out grt,$(PNR_STOP)),$(error PNR_STOP is $(PNR_STOP), expected grt or nothing))
 PNR_LAST = $(if $(PNR_STOP),5_1_grt,6_final)
+# a stopped run writes the reports of pnr_report.tcl on the global route, since it has no final
+# report
+PNR_STOP_ARGS = $(if $(PNR_STOP),POST_GLOBAL_ROUTE_TCL=$(abspath syn/pnr_report.tcl) $(PNR_STOP))
 
 $(addprefix layout-,$(STITCH_RUNS) $(PNR_PARTS)): layout-%:
 	mkdir -p $(OUT)/$*
@@ -81,7 +84,7 @@ $(addprefix layout-,$(STITCH_RUNS) $(PNR_PARTS)): layout-%:
 		echo ' with local changes')" > $(OUT)/$*/flow_tree.txt
 	/usr/bin/time -v -o $(OUT)/$*/flow_time.txt timeout $(PNR_TIMEOUT) $(FLOW) \
 		WORK_HOME=$(OUT)/$* DESIGN_NAME=$($*_MODULE) VERILOG_TOP_PARAMS="$($*_PARAMS)" \
-		SDC_FILE=$(abspath syn/pnr.sdc) NUM_CORES=$(PNR_CORES) $($*_SETTINGS) $(PNR_STOP) \
+		SDC_FILE=$(abspath syn/pnr.sdc) NUM_CORES=$(PNR_CORES) $($*_SETTINGS) $(PNR_STOP_ARGS) \
 		> $(OUT)/$*/flow.log 2>&1 || true
 	# a rerun that finds the layout up to date keeps the time and tree of the run that made it
 	final=$(OUT)/$*/results/asap7/$($*_MODULE)/base/$(PNR_LAST).odb; \
