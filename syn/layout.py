@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Summarize layout runs of make pnr: timing after route at both corners, DRC, area, run time,
-and for a run that stopped early the step it reached."""
+for a run stopped after global routing its timing on the global route, and for a run that
+stopped early the step it reached."""
 
 import argparse
 import pathlib
@@ -30,15 +31,27 @@ ROUTER_PROGRESS = re.compile(r"^\[INFO DRT-0195\] Start (\d+)\w* optimization it
                              r"|^\s+Completing (\d+)% with (\d+) violations\.$"
                              r"|^\[INFO DRT-0199\]\s+Number of violations = (\d+)\.$", re.M)
 STITCH_DEFAULT = re.compile(r"^(PNR_CORES|PNR_TIMEOUT) \?= (\S+)$", re.M)
+STOP_TARGET = re.compile(r" (grt)$")
+GRT_SECTION = re.compile(r"^={20,}\n(.*)\n-{20,}\n", re.M)
+GRT_FIGURES = {"report_tns": re.compile(rf"^tns max (-?{NUMBER})$"),
+               "report_worst_slack": re.compile(rf"^worst slack max (-?{NUMBER})$"),
+               "setup_violation_count": re.compile(r"^setup violation count (\d+)$"),
+               "hold_violation_count": re.compile(r"^hold violation count (\d+)$"),
+               "report_checks -path_delay min": re.compile(
+                   r"^(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)$")}
 
 # flow variables that every layout run passes, so they are not settings of the run
 FLOW_VARIABLES = {"MAKEFLAGS", "TMPDIR", "DESIGN_CONFIG", "WORK_HOME", "DESIGN_NAME",
-                  "VERILOG_TOP_PARAMS", "SDC_FILE", "NUM_CORES"}
+                  "VERILOG_TOP_PARAMS", "SDC_FILE", "NUM_CORES", "POST_GLOBAL_ROUTE_TCL"}
 STAGES = (("1", "synthesis"), ("2", "floorplan"), ("3", "placement"), ("4", "CTS"),
           ("5_1", "global routing"), ("5_2", "detailed routing"), ("5_3", "fill cells"),
           ("6", "final report"))
 TIMED_OUT = 124
 ROUTE_STEP = "5_2_route"
+GRT_STEP = "5_1_grt"
+STOPPED = "stopped after global routing"
+# the flow's report gives two decimals and the endpoint reports one
+SLACK_TOLERANCE = 0.06
 COLUMNS = ("Run", "Tree", "Make target", "Setup slack at WC", "Hold slack at BC",
            "Failing setup and hold endpoints", "DRC", "Antenna", "Cells",
            "Core area and utilization", "Wall time", "Peak memory", "Result")
@@ -86,6 +99,62 @@ def route_checks(reports, logs):
     if set(antenna) != {"net", "pin"}:
         raise ReportError(f"no antenna check after routing in {log_path}")
     return count, antenna
+
+
+def grt_report(path):
+    """Worst setup slack, setup TNS, worst hold slack and the failing endpoint counts of the
+    flow's own report after global routing."""
+    text = read_text(path)
+    titles = GRT_SECTION.findall(text)
+    bodies = GRT_SECTION.split(text)[2::2]
+    figures = {}
+    for name, pattern in GRT_FIGURES.items():
+        title = f"global route {name}"
+        if title not in titles:
+            raise ReportError(f"{path} has no '{title}' section")
+        found = [pattern.match(line.strip()) for line in bodies[titles.index(title)].splitlines()]
+        found = [float(match.group(1)) for match in found if match]
+        # report_checks gives the worst path of each path group
+        if not found or (len(found) > 1 and not name.startswith("report_checks")):
+            raise ReportError(f"cannot read the '{title}' section of {path}")
+        figures[name] = min(found)
+    return figures
+
+
+def combined(first, second):
+    """Worst slack of every endpoint over both corners, and the endpoints failing at either."""
+    worst, failing = {}, set()
+    for path in (first, second):
+        for name, slack, fails in read_endpoints(path):
+            worst[name] = min(slack, worst.get(name, slack))
+            if fails:
+                failing.add(name)
+    return worst, failing
+
+
+def check_grt(logs, reports, layout, figures):
+    """The endpoint reports written after global routing must agree with the flow's own report
+    and metrics of that step, which time both corners together."""
+    flow = grt_report(reports / "5_global_route.rpt")
+    setup, setup_failing = combined(layout / "setup_WC.txt", layout / "setup_BC.txt")
+    hold, hold_failing = combined(layout / "hold_WC.txt", layout / "hold_BC.txt")
+    tns = sum(min(slack, 0.0) for slack in setup.values())
+    pairs = (("worst setup slack", flow["report_worst_slack"], min(setup.values()),
+              SLACK_TOLERANCE),
+             ("setup TNS", flow["report_tns"], tns, SLACK_TOLERANCE * (1 + len(setup))),
+             ("worst hold slack", flow["report_checks -path_delay min"], min(hold.values()),
+              SLACK_TOLERANCE),
+             ("failing setup endpoints", flow["setup_violation_count"], len(setup_failing), 0),
+             ("failing hold endpoints", flow["hold_violation_count"], len(hold_failing), 0))
+    for what, expected, found, tolerance in pairs:
+        if abs(expected - found) > tolerance:
+            raise ReportError(f"{layout}: {what} {found:g} differs from {expected:g} in the "
+                              f"flow's global-route report")
+    metrics = read_json(logs / f"{GRT_STEP}.json")
+    core = metrics.get("globalroute__design__core__area")
+    if core is None or abs(core - figures["core_area"]) > 0.1:
+        raise ReportError(f"{layout}: core area {figures['core_area']} differs from {core} in the "
+                          f"metrics of {GRT_STEP}")
 
 
 def design(path):
@@ -144,8 +213,10 @@ def stitch_defaults():
     return dict(STITCH_DEFAULT.findall(read_text(path)))
 
 
-def make_target(name, settings, limit, defaults):
+def make_target(name, settings, limit, defaults, stop):
     words = [f"make pnr UNIT={name}"]
+    if stop:
+        words.append(f"PNR_STOP={stop}")
     if settings.get("NUM_CORES") and settings["NUM_CORES"] != defaults.get("PNR_CORES"):
         words.append(f"PNR_CORES={settings['NUM_CORES']}")
     if limit and limit != defaults.get("PNR_TIMEOUT"):
@@ -232,6 +303,10 @@ def read_run(run, defaults):
     if not run.is_dir():
         raise ReportError(f"no run folder {run}")
     timed = launch(run)
+    stop = STOP_TARGET.search(timed["command"]) if timed else None
+    if stop:
+        timed["command"] = timed["command"][:stop.start()]
+    stop = stop.group(1) if stop else None
     settings = command_settings(timed["command"]) if timed else {}
     limit = TIME_LIMIT.match(timed["command"]) if timed else None
     limit = limit.group(1) if limit else None
@@ -248,7 +323,7 @@ def read_run(run, defaults):
     tree = read_text(run / ("tree.txt" if timed else "flow_tree.txt")).strip()
     steps_time, steps_peak = step_figures(steps)
     result = {"tree": tree, "settings": settings, "limit": limit,
-              "target": make_target(run.name, settings, limit, defaults),
+              "target": make_target(run.name, settings, limit, defaults, stop), "stop": stop,
               "size": settings.get("VERILOG_TOP_PARAMS", "") if timed else None,
               "elapsed": timed["elapsed"] if timed else None, "steps_time": steps_time,
               "peak": max(timed["resident"] if timed else 0, steps_peak) / 1048576}
@@ -266,13 +341,27 @@ def read_run(run, defaults):
         return result
 
     reports = run / "reports" / "asap7" / logs.parent.name / "base"
-    drc, antenna = route_checks(reports, logs)
-    figures, macros = design(reports / "layout" / "design.txt")
+    if stop:
+        # the flow ended where it was asked to, with the endpoint reports of pnr_report.tcl
+        # written on the global route
+        last = list(steps)[-1]
+        if last != GRT_STEP or "log" not in steps[last]:
+            raise ReportError(f"{run} was stopped after global routing but its last step log is "
+                              f"{last}")
+        figures, macros = design(reports / "layout" / "design.txt")
+        check_grt(logs, reports, reports / "layout", figures)
+        drc, antenna = None, None
+    else:
+        drc, antenna = route_checks(reports, logs)
+        figures, macros = design(reports / "layout" / "design.txt")
     result.update(finished=True, drc=drc, antenna=antenna, figures=figures, macros=macros,
                   setup=timing(reports / "layout" / "setup_WC.txt"),
                   hold=timing(reports / "layout" / "hold_BC.txt"),
                   setup_fast=timing(reports / "layout" / "setup_BC.txt"),
                   hold_slow=timing(reports / "layout" / "hold_WC.txt"))
+    if stop:
+        result["result"] = STOPPED
+        return result
     checks = (result["setup"], result["hold"], result["setup_fast"], result["hold_slow"])
     clean = drc == 0 and sum(antenna.values()) == 0 and all(c["failing"] == 0 for c in checks)
     result["result"] = "met" if clean else "not met"
@@ -349,12 +438,16 @@ def print_run(name, run):
         print(f"  run time {wall_time(run)}, peak memory {run['peak']:.1f} GiB")
         return
     figures = run["figures"]
+    if run["stop"]:
+        print(f"  {STOPPED}: timing on the parasitics estimated from the global route, no "
+              f"detailed routing, DRC or antenna check")
     for label, check in (("setup at WC", run["setup"]), ("hold at BC", run["hold"]),
                          ("setup at BC", run["setup_fast"]), ("hold at WC", run["hold_slow"])):
         print(f"  {label}: WNS {check['wns']:+.1f} ps, TNS {check['tns']:.1f} ps, "
               f"{check['failing']} of {check['endpoints']} endpoints failing")
-    print(f"  DRC violations {run['drc']}, antenna violations {run['antenna']['net']} nets "
-          f"and {run['antenna']['pin']} pins")
+    if not run["stop"]:
+        print(f"  DRC violations {run['drc']}, antenna violations {run['antenna']['net']} nets "
+              f"and {run['antenna']['pin']} pins")
     print(f"  die {figures['die_area']:.1f} um2, core {figures['core_area']:.1f} um2, "
           f"cells and macros {figures['design_area']:.1f} um2, utilization "
           f"{figures['utilization']:.1f} %")
@@ -379,9 +472,10 @@ def table_row(name, run):
     if not run["finished"]:
         return head + ["not reached"] * 2 + ["-"] * 5 + tail + ["not finished"]
     figures = run["figures"]
+    routed = [str(run["drc"]), str(run["antenna"]["net"] + run["antenna"]["pin"])] \
+        if not run["stop"] else ["not routed"] * 2
     return head + [f"{run['setup']['wns']:+.1f} ps", f"{run['hold']['wns']:+.1f} ps",
-                   failing_text(run["setup"], run["hold"]), str(run["drc"]),
-                   str(run["antenna"]["net"] + run["antenna"]["pin"]), f"{figures['cells']:,}",
+                   failing_text(run["setup"], run["hold"])] + routed + [f"{figures['cells']:,}",
                    f"{figures['core_area']:,.0f} um2, {figures['utilization']:.1f} %"] + tail + \
         [run["result"]]
 

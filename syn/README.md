@@ -202,6 +202,7 @@ What remains serves the decode pipeline at one circulant per cycle. The record p
 make pnr UNIT=dlp_axi                                 # into build/pnr/dlp_axi
 make pnr                                              # every run of PNR_UNITS, one at a time
 make pnr UNIT=dlp_harq PNR_CORES=2 PNR_TIMEOUT=2h
+make pnr UNIT=dlp_axi PNR_STOP=grt                    # up to global routing
 ```
 
 The flow takes about 18 GB for 60,000 cells, so `PNR_UNITS` holds the kept units below that size and the parts of the larger ones. What is not laid out is listed with its reason under the results.
@@ -246,6 +247,10 @@ The remaining failures are real. The register file needs 50 ps of hold, more tha
 ### Summary
 
 `pnr_report.tcl` runs in the flow's final step, after extraction, and writes into `reports/asap7/<module>/base/layout/` every setup and hold endpoint at both corners in the end format of `report_checks`, the five worst paths of setup at WC and hold at BC, and the die and core area, utilization, cells and macros by type. `layout.py` reads these reports, the router's violation report (checked against the router's last count in the route log), the antenna check after routing, `time.txt` and `tree.txt`. It prints for every run its make target, parameters, run settings from `pnr_runs.mk` and time limit, the setup WNS and TNS at WC, the hold WNS and TNS at BC, the same figures for the other two checks, the failing endpoints, the DRC and antenna counts, the areas, cells and macros, the run time and the peak memory. It closes with one row per run in the columns of the place-and-route table of the top-level README, with the result met, not met or not finished. A run that stopped early (time limit, killed, or a failed step) is reported with its reason, the last step it reached and, in detailed routing, the router's last violation counts from the route log, and the script then exits with an error. The peak memory is the largest of `time.txt`, the step logs and the router's own figures, because a stopped router is not counted by `time -v`. For a run resumed from a later step the run time is the sum of its step times. A run whose flow finished fails when a report or one of its figures is missing or when a line cannot be read, and a run folder without a step log fails as well.
+
+### Runs stopped after global routing
+
+`PNR_STOP=grt` ends the flow after global routing, which needs far less memory than detailed routing. The repairs at CTS and after global routing are made as in a whole run. The stopped run passes `pnr_report.tcl` to the flow as its hook after global routing (`POST_GLOBAL_ROUTE_TCL`), so the endpoint, area and cell reports are written on the global route with the parasitics that the flow estimates from it. `layout.py` reads them as for a whole run and checks them against the flow's own report of that step (`5_global_route.rpt`), which times both corners together. The worst setup slack, the setup TNS, the worst hold slack and the failing setup and hold endpoints must agree with its sections, and the core area with the metrics of the step. Such a run has no DRC or antenna figures, and its result is "stopped after global routing". Its slack is that of the estimate, which differs from the extracted slack after detailed routing as shown for `dlp_harq` under Results.
 
 ### Sub-blocks and reduced sizes
 
