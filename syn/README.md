@@ -102,7 +102,26 @@ The split run is accepted when its cell total lies within 1 % and its area withi
 | Run time | 1 h 59 min 45 s, of which 14 min 16 s timing |
 | Peak memory | 6.3 GiB in the timing run, 3.0 GiB in the largest unit run (`dlp_llrmem`) |
 
-The longest unit runs were `dlp_llrmem` (1 h 3 min), `dlp_enc` (45 min), `dlp_shift_WIDTH10` (28 min) and `dlp_rrec` (25 min). The ten worst paths start at `paddr_i`, `m_axi_arready_i` or `m_axi_awready_i` and end in `dlp_regs`, in the command queues of the read generators of `dlp_harq`, `dlp_rrec` and the encoder intake, or in the AXI write bookkeeping, with slack between 147 ps and 244 ps. Since that tree the held-abort fix in `dlp_jobq_abort`, the write mask of `dlp_ram_1r1w` that replaces `dlp_ram_1r1w_mask` the shared `dlp_fifo` and the last-beat change of the rate-recovery fetch have changed the RTL, and these were not synthesized.
+The longest unit runs were `dlp_llrmem` (1 h 3 min), `dlp_enc` (45 min), `dlp_shift_WIDTH10` (28 min) and `dlp_rrec` (25 min). The ten worst paths start at `paddr_i`, `m_axi_arready_i` or `m_axi_awready_i` and end in `dlp_regs`, in the command queues of the read generators of `dlp_harq`, `dlp_rrec` and the encoder intake, or in the AXI write bookkeeping, with slack between 147 ps and 244 ps.
+
+`make synth` was run a third time at tree e485ae2, with two unit runs at a time (`SYNTH_JOBS=2`) on a machine with a load average between 9 and 17. Five commits after tree 444c2c6 change synthesized RTL: the held-abort rule of `dlp_jobq_abort`, the refusal of C > 1 for A up to 3,824 in `dlp_jobq_setup`, the write mask of `dlp_ram_1r1w` that replaces `dlp_ram_1r1w_mask`, the shared `dlp_fifo` that replaces the identical `dlp_enc_wr_fifo` and `dlp_out_fifo`, and the zeroed lanes past E of the last beat of the rate-recovery fetch.
+
+| Figure | `make synth` at tree e485ae2 |
+|---|---|
+| Cells | 1,145,972 |
+| Area | 341,659 um2, of which 197,050 um2 are register files |
+| Macros | 537 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 410 `fakeregfile_32x46` |
+| Worst slack | +136.9 ps, `m_axi_arready_i` into the spare command register of a read generator of `dlp_harq` |
+| Failing endpoints | none |
+| Worst slack from flop to flop | +651.9 ps, the rate-recovery fetch into the AXI read bookkeeping |
+| Run time | 1 h 46 min 51 s, of which 23 min 40 s timing |
+| Peak memory | 6.3 GiB in the timing run, 3.0 GiB in the largest unit run (`dlp_llrmem`) |
+
+The longest unit runs were `dlp_llrmem` (34 min), `dlp_shift_WIDTH10` (26 min), `dlp_rrec` (22 min) and `dlp_enc` (17 min). The ten worst paths start at `m_axi_arready_i`, `paddr_i` or `m_axi_wready_i` and end in the command queues of the read generators of `dlp_harq`, `dlp_rrec` and the encoder intake, in `dlp_regs`, or in the read pointer of the priority-0 write queue of `dlp_harq`, with slack between 137 ps and 227 ps.
+
+Against tree 444c2c6 the instance has 2,228 more cells (0.19 %) and about 160 um2 more area, with the same register files, and no unit changed by more than 2 % (see Area by unit in the README). `dlp_jobq` grew by 483 cells (1.1 %), 7 of them flip-flops, with the held-abort rule and the descriptor check. `dlp_enc` (+881 cells), `dlp_rrec` (+669), `dlp_out` (+106) and `dlp_axi` (+89) have the same flip-flops as before and differ only in their mapped logic, by less than 0.7 %. Of these only `dlp_rrec` has new logic, in its fetch. The others share the rewritten RAM wrapper, and the encoder and `dlp_out` also the shared FIFO, which keep their function but hand ABC a different netlist. Which of the two moved each mapping was not checked. Every other unit maps to the same cells as before. In `dlp_harq` the only difference is the write mask of the padding bits of a partly used register-file column, which the wrapper now ties low.
+
+The worst slack fell by 10.5 ps. The path from `paddr_i` into `dlp_regs` kept its +147.4 ps, because `dlp_regs` maps to the same netlist. The path from `m_axi_arready_i` through `dlp_axi` into `dlp_harq` had +167.3 ps at tree 444c2c6 and now has +136.9 ps, so its 30.4 ps were lost in `dlp_axi` and the fanout buffers of the path. The worst flop-to-flop path lost 105.2 ps, 64 ps of them inside `dlp_rrec` and 41 ps inside `dlp_axi`. The run times of the two trees are not comparable, because both runs shared the machine under different loads.
 
 ## Constraints
 
