@@ -101,13 +101,13 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | Encode per code block, example job (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 2 ceil64(K) = 264, parity NNZ + 64 = 380, copy n_col - 2 = 66, output ceil64(E) + 2 Qm = 208 cycles | intake 123 to 129, parity 315 to 321 (one circulant per cycle), copy 72, output 201 with 192 span reads (61.1 bits per cycle), and 1,777 cycles from the job to its done | `make test TEST=unit-dlp_enc` |
 | Encode per code block, small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200), 200-cycle memory | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
 | Line and branch coverage of the RTL, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,049 of 4,081), 98.4 % of branches (1,683 of 1,711), 307 of 307 cover points | `make coverage` |
-| Clock of the whole 384-lane instance at the slow corner (ASAP7 RVT SS, 0.63 V, 100 C), ideal wires, nets above 16 loads buffered | 3,125 ps (320 MHz) | met: worst slack +147.4 ps, no failing endpoint. The ten worst paths run from `paddr_i` into the register block, from `m_axi_arready_i` into the two-entry command queues of the read generators and from `m_axi_awready_i` into the AXI write bookkeeping. Worst slack from flop to flop +757.1 ps, from the rate-recovery fetch into the AXI read bookkeeping. 1,143,744 cells and 341,500 um2, of which 1,013 macros (537 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 410 `fakeregfile_32x46`) take 197,050 um2 (see Area by unit) | `make synth`, unit by unit, at tree 444c2c6 (2 h 0 min on a machine with a load average near 20, 6.3 GiB peak in the timing run) |
+| Clock of the whole 384-lane instance at the slow corner (ASAP7 RVT SS, 0.63 V, 100 C), ideal wires, nets above 16 loads buffered | 3,125 ps (320 MHz) | met: worst slack +136.9 ps, no failing endpoint. The ten worst paths run from `m_axi_arready_i` into the two-entry command queues of the read generators, from `paddr_i` into the register block and from `m_axi_wready_i` into a write queue of the HARQ unit. Worst slack from flop to flop +651.9 ps, from the rate-recovery fetch into the AXI read bookkeeping. 1,145,972 cells and 341,659 um2, of which 1,013 macros (537 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 410 `fakeregfile_32x46`) take 197,050 um2 (see Area by unit) | `make synth`, unit by unit, at tree e485ae2 (1 h 47 min with two unit runs at a time on a machine with a load average between 9 and 17, 6.3 GiB peak in the timing run) |
 | The same clock, the instance synthesized in one run | 3,125 ps (320 MHz) | met: worst slack +75.1 ps from `paddr_i` into the register block, then +170.3 ps from `m_axi_arready_i` into the encoder intake's command queue; flop to flop +645.8 ps. 1,680,911 cells, 455,004 um2, the same 1,237 macros | `make synth-flat` at tree 7aaf786, before the area cuts of the encoder and of `dlp_llrmem`. That tree has the same read generators without the shared queue module and without the encoder's read stop (2 h 31 min of synthesis, 5.6 GiB) |
 | Encoder alone, ports constrained to 70 % of the period | 3,125 ps | +983.5 ps from port to port, +1,872 ps from flop to flop, no failing endpoint; 173,655 cells, 33,783 um2, of which 34 `fakeregfile_128x64` and 26 `fakeregfile_32x46` take 11,500 um2. After the register cuts (tree 8244e94) the same run gave 157,728 cells, or 141,597 without the 1-bit shifter that `make synth` counts in a run of its own, and its timing is not recorded | `make synth-unit UNIT=dlp_enc` with the stages kept (`syn/README.md`), at tree d6d3748 |
-| Cells of the encoder in the whole instance | below 150,000 cells, the aim of the area cuts | 134,130 cells and 28,088 um2 with its 60 register files, against 501,392 before the cuts. The 1-bit shifter of its parity stage is synthesized in a run of its own and adds 16,165 cells, which gives 150,295 | `make synth` at tree 444c2c6, against tree 7aaf786 |
+| Cells of the encoder in the whole instance | below 150,000 cells, the aim of the area cuts | 135,011 cells and 28,142 um2 with its 60 register files, against 501,392 before the cuts. The 1-bit shifter of its parity stage is synthesized in a run of its own and adds 16,165 cells, which gives 151,176, so the encoder is below the aim without the shifter and above it with the shifter | `make synth` at tree e485ae2, against tree 7aaf786 |
 | Rate recovery and HARQ alone, ports constrained to 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, `dlp_harq` at least +1,346 ps on its AXI ready inputs after its write commands were queued | `make synth-unit UNIT=<unit>` |
 | Logic of `dlp_llrmem` beside its register files | below 200,000 cells, the aim of the area cuts | 101,905 cells, of which 20,646 flip-flops, against 307,472 before the cuts, and 820 register files (420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46`) instead of 1,060. Standard cells take 17,504 um2 and register files 158,240 um2, against 37,541 um2 and 202,271 um2 | `make synth-unit UNIT=dlp_llrmem` with its function modules kept (see `syn/README.md`), at tree c4a447b against tree d921f84 |
-| Logic of `dlp_llrmem` in the whole instance | below 200,000 cells, the aim of the area cuts | 121,595 cells and 16,622 um2 beside 820 register files of 158,240 um2, against 303,290 cells before the cuts. The single module maps to more cells than the 101,905 of the run with its function modules kept | `make synth` at tree 444c2c6, against tree 7aaf786 |
+| Logic of `dlp_llrmem` in the whole instance | below 200,000 cells, the aim of the area cuts | 121,595 cells and 16,622 um2 beside 820 register files of 158,240 um2, against 303,290 cells before the cuts. The single module maps to more cells than the 101,905 of the run with its function modules kept | `make synth` at trees 444c2c6 and e485ae2, which give the same cells, against tree 7aaf786 |
 | Routed `dlp_regs` netlist in Icarus, flops starting unknown | every control output known after reset | every output known on each of the 16 cycles after reset | `make pnr-reset` on the netlists of both layouts of `dlp_regs` |
 | Netlist of the `make synth` flow at 24 lanes (562,170 cells) in Icarus, flops starting unknown | every control output known after reset | met: every control output known on each of the 16 cycles after reset. Nine AXI payload outputs of the AW, W and AR channels were still unknown with their valids low | `make netlist-reset` at tree 61845e4, whose RTL is that of e485ae2 (compile 1 min 56 s with 5.7 GiB, run 1 min 37 s with 2.0 GiB) |
 | Top-level tests on the same netlist in Verilator, against the model | one top-level test passes | met: `harq_sat4_bg1` (eight decodes, passed at cycle 10,526) and `enc_example` (73 output beats, no mismatching byte, passed at cycle 2,340) both pass. Every pass line, record cycle and budget figure is the same as in `make netlist-rtl` | `make netlist-test` at tree 61845e4 (28 min 46 s in all, of which 25 min 13 s for the unit libraries, 3.0 GiB peak) |
@@ -138,30 +138,30 @@ The `dlp_regs` layout on tree 44a88a5 ran the flow command of `make pnr UNIT=dlp
 
 ### Area by unit
 
-The cells and area of each kept unit come from the same `make synth` run at tree 444c2c6 as the whole-instance figures. Each unit is counted without the kept units below it, and a register file counts as one cell with its area included.
+The cells and area of each kept unit come from the same `make synth` run at tree e485ae2 as the whole-instance figures, beside the cells of the run at tree 444c2c6. Each unit is counted without the kept units below it, and a register file counts as one cell with its area included. No unit changed by more than 2 % between the two trees, and `syn/README.md` gives the changes.
 
-| Unit | Cells | Area | Register files |
-|---|---|---|---|
-| `dlp_cnu` with its 384 lanes of 849 cells | 326,192 | 41,376 um2 | none |
-| `dlp_shift`, 10 bits, in the core | 149,404 | 17,661 um2 | none |
-| `dlp_enc` | 134,130 | 28,088 um2 | 34 `fakeregfile_128x64`, 26 `fakeregfile_32x46` |
-| `dlp_rrec` | 124,300 | 32,301 um2 | 64 `fakeregfile_128x64` |
-| `dlp_llrmem` | 122,415 | 174,862 um2 | 420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46` |
-| `dlp_rrec_ctb` | 49,708 | 6,945 um2 | none |
-| `dlp_axi` | 49,012 | 11,818 um2 | 19 `fakeregfile_128x64` |
-| `dlp_jobq` | 44,823 | 6,129 um2 | none |
-| `dlp_sched` | 41,956 | 5,090 um2 | none |
-| `dlp_out` | 39,977 | 7,308 um2 | 26 `fakeregfile_32x46` |
-| `dlp_shift`, 1 bit, two instances in `dlp_out` and `dlp_enc` | 32,330 | 3,792 um2 | none |
-| `dlp_harq` | 12,580 | 3,814 um2 | 24 `fakeregfile_32x46` |
-| `dlp_term` | 9,722 | 1,376 um2 | none |
-| `dlp_regs` | 7,189 | 940 um2 | none |
-| `dlp_rst_sync` and the cells of `dlp_top` itself | 6 | 1 um2 | none |
-| Total | 1,143,744 | 341,500 um2 | 537 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 410 `fakeregfile_32x46` (197,050 um2) |
+| Unit | Cells | Area | Register files | Cells at tree 444c2c6 |
+|---|---|---|---|---|
+| `dlp_cnu` with its 384 lanes of 849 cells | 326,192 | 41,376 um2 | none | 326,192 |
+| `dlp_shift`, 10 bits, in the core | 149,404 | 17,661 um2 | none | 149,404 |
+| `dlp_enc` | 135,011 | 28,142 um2 | 34 `fakeregfile_128x64`, 26 `fakeregfile_32x46` | 134,130 |
+| `dlp_rrec` | 124,969 | 32,370 um2 | 64 `fakeregfile_128x64` | 124,300 |
+| `dlp_llrmem` | 122,415 | 174,862 um2 | 420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46` | 122,415 |
+| `dlp_rrec_ctb` | 49,708 | 6,945 um2 | none | 49,708 |
+| `dlp_axi` | 49,101 | 11,824 um2 | 19 `fakeregfile_128x64` | 49,012 |
+| `dlp_jobq` | 45,306 | 6,169 um2 | none | 44,823 |
+| `dlp_sched` | 41,956 | 5,090 um2 | none | 41,956 |
+| `dlp_out` | 40,083 | 7,297 um2 | 26 `fakeregfile_32x46` | 39,977 |
+| `dlp_shift`, 1 bit, two instances in `dlp_out` and `dlp_enc` | 32,330 | 3,792 um2 | none | 32,330 |
+| `dlp_harq` | 12,580 | 3,814 um2 | 24 `fakeregfile_32x46` | 12,580 |
+| `dlp_term` | 9,722 | 1,376 um2 | none | 9,722 |
+| `dlp_regs` | 7,189 | 940 um2 | none | 7,189 |
+| `dlp_rst_sync` and the cells of `dlp_top` itself | 6 | 1 um2 | none | 6 |
+| Total | 1,145,972 | 341,659 um2 | 537 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 410 `fakeregfile_32x46` (197,050 um2) | 1,143,744 |
 
 ## Release 1.0
 
-Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs`, `dlp_cnu_lane` and `dlp_term` are laid out and meet every check, `dlp_harq` is routed but fails hold at BC by 8.3 ps, `make synth` was last run before the latest RTL changes, and the test command takes 71 minutes on two cores against the half hour aimed at. These and the other open points are listed below.
+Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs`, `dlp_cnu_lane` and `dlp_term` are laid out and meet every check, `dlp_harq` is routed but fails hold at BC by 8.3 ps, and the test command takes 71 minutes on two cores against the half hour aimed at. These and the other open points are listed below.
 
 ## Known issues
 
@@ -177,7 +177,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. The arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded by name in `dv/coverage/exclusions.txt`. |
 | Mutant proofs rest on input assumptions, and eqy proves none | No row survives and none is waived. m45, m49, m57, m61, m64, m65, m70, m73 and m74 are proved equivalent by `formal/mutant_equiv.py`, a Yosys miter of the committed and the mutated module proved by SymbiYosys. The proofs of m45, m64 and m65 in `dlp_enc_intake` assume that the job record passes the descriptor check and holds for the whole job (m64 also that read beats arrive only for open bursts), and that of m74 assumes two properties of its inputs. m65 was proved once `dlp_jobq_setup` refused C > 1 for A <= 3824, which the specification requires and `enc_desc_crc16_split` checks. eqy was tried on m49, m57 and m70 and had not closed the induction of any of them at more than ten times the time of `formal/mutant_equiv.py`, so it proves no row. Of the 78 rows of the table, the other 69 are killed. m02, m04, m17, m25, m54 and m68 left the table, and m80 to m84 carry the faults of all but m04 on the lines that now do their jobs. The test plan gives the reason for each row and the history of the table. |
-| `make synth` was run on tree 444c2c6 | The whole-instance figures and the area by unit are from tree 444c2c6, after the area cuts of the encoder and of `dlp_llrmem`. The held-abort fix in `dlp_jobq_abort`, the write mask of `dlp_ram_1r1w` that replaces `dlp_ram_1r1w_mask` the shared `dlp_fifo` and the last-beat change of the rate-recovery fetch came later and have not been synthesized. |
+| `make synth` was run on tree e485ae2 | The whole-instance figures and the area by unit are from tree e485ae2. The RTL did not change between that tree and tree 11a7beb, and an RTL change after that is not in these figures. `make synth-flat` was last run on tree 7aaf786, before the area cuts of the encoder and of `dlp_llrmem`. |
 | The netlist checks run at 24 lanes | The Icarus compile of the 384-lane netlist of `make synth` (1,143,744 cells) ran out of memory after 10 min with an 11 GiB limit, and one Verilator run over a netlist of that size does not fit in 8 GiB. `make netlist-reset` and `make netlist-test` therefore check the netlist of the same flow at 24 lanes, the fewest that hold the decodes of `harq_sat4_bg1`. In it the encoder, the front end and the job and bus units are those of the 384-lane instance, and the core and `dlp_out` have 24 lanes. `make netlist-reset NETLIST_LANES=384` runs the full netlist where the memory allows. |
 | The netlist tests use cell models of their own | Verilator 5.052 reads the UDP tables of the platform's sequential cell models without an error but does not simulate them as written. With those models the `dlp_jobq` netlist of tree dfdc32b left its RTL at cycle 61 of the `make netlist-jobq` bench, and both netlist tests failed. `make netlist-test` therefore takes the behavioural models of `syn/sim/asap7_seq.v`, which `make netlist-cells` compares with the tables. That bench does not reproduce the fault of Verilator, which shows only on whole netlists. Releasing the set and reset of `DFFASRHQNx1_ASAP7_75t_R` in the same step is a race in the table itself and is left out of the bench, and every such flop of the netlist has its set tied high. `make netlist-reset` keeps the platform's models in Icarus, because it checks their unknown states. |
 | `random_abort` fails at seeds 2, 4 and 8 | When both rings drop aborts in consecutive cycles, some code 7 events are lost to later events of the same source, as Error log timing specifies. The port replay predicts these losses and matches every read of the log and every `aborted` flag, but the scoreboard's list of expected log entries, which the model writes, does not, so the scoreboard reports the lost entries as missing. `make test` runs seed 1, which passes, as do seeds 3, 5, 6 and 7 and `random_abort_apart` at seeds 1 to 8. |
