@@ -331,7 +331,7 @@ The check-node lane was laid out by `make pnr UNIT=dlp_cnu_lane` as it stands. I
 
 `dlp_harq` is the first laid-out unit with macros. The flow placed its 24 register files with their halo, and the unit was routed with the macro grid of the power network and without a DRC or antenna violation. The repair at CTS found 833 hold endpoints at BC and inserted 1,481 hold buffers, and the repair after global routing fixed one more endpoint with one buffer. After detailed routing and extraction, 6 endpoints failed hold at BC. Five are write pins of columns 2 and 6 of the register files in the priority-0 queue (`g_prio[0].u_fifo`), and one is a flop of the priority-0 read generator. At the other corners the run had +1,024.5 ps for setup at BC and +15.2 ps for hold at WC. The worst setup endpoints at WC are the `harq_rrec_wr_idle_o` outputs.
 
-The register file needs 50 ps of hold at its write pins against `wclk`, independent of slew. The flow reads the same macro library at both corners, so the 50 ps also holds at BC, where the flop in the last row of the table needs 12.4 ps. The clock arrivals below are those after extraction. A path that starts at a port is launched at the clock pin of the reference flop (`g_prio[0].cmd_addr_q[0]`), plus the 20 ps minimum input delay.
+The register file needs 50 ps of hold at every input against its clock (`wclk` or `rclk`), independent of slew. The flow reads the same macro library at both corners, so the 50 ps also holds at BC, where the flop in the last row of the table needs 12.4 ps. The clock arrivals below are those after extraction. A path that starts at a port is launched at the clock pin of the reference flop (`g_prio[0].cmd_addr_q[0]`), plus the 20 ps minimum input delay.
 
 | Endpoint at BC | Start | Launch clock | Capture clock | Slack, global-route estimate | Slack, extracted |
 |---|---|---|---|---|---|
@@ -344,9 +344,23 @@ The register file needs 50 ps of hold at its write pins against `wclk`, independ
 
 The wire capacitance extracted after detailed routing is lower than the estimate of the global route, so every path at BC came out faster. The clock arrived 28 ps earlier at the register files of column 2, 24 ps earlier at those of column 6 and 27 ps to 31 ps earlier at the flops. On the two write-pointer paths the launch and capture clocks moved together, and the data path got 8.2 ps and 9.1 ps faster, 5 ps to 6 ps of it in the inverter that drives the write address into six register files (24 fF of load estimated, 17.5 fF and 18.1 fF extracted). On the three write-data paths the clock of the reference flop moved 6.6 ps more than that of the register file, and the data path got another 1.9 ps to 2.1 ps faster. The read-generator flop lost 3.9 ps of slack to the clocks and 2.7 ps to the data path. Its launch and capture clocks share the trunk down to `clkbuf_3_7_0_clk_i_regs`, where the early and late pin capacitance of the clock buffers already puts the capture 5.0 ps after the launch. The report removes none of this as reconvergence pessimism, so the slack of this endpoint is pessimistic by up to 5.0 ps.
 
-The six paths lost 6.5 ps to 8.7 ps between the estimate and the extraction, so a repair to the 15 ps margin would have left each of them at +6.3 ps or more. Of the 713 endpoints with less than 30 ps at the estimate, 15 lost more than 10 ps and 2 more than 15 ps. The largest loss was 16.7 ps, at `wdata_in[30]` of column 9 in the priority-1 queue (+23.6 ps estimated, +7.0 ps extracted). The margin therefore covers the failures of this run, but a write pin that the repair leaves at exactly 15 ps would still fail by 1.7 ps if it lost as much as the worst one here. The figures of this paragraph come from timing the run's databases at BC in OpenROAD, the global-route database (`5_1_grt.odb`) with the flow's estimate of `estimate_parasitics -global_routing` and the final database with `6_final.spef`. They reproduce the +0.07 ps of the flow's global-route report and the -8.3 ps of its final report.
+The six paths lost 6.5 ps to 8.7 ps between the estimate and the extraction, so a repair to the 15 ps margin would have left each of them at +6.3 ps or more. Of the 713 endpoints with less than 30 ps at the estimate, 15 lost more than 10 ps and 2 more than 15 ps. The largest loss was 16.7 ps, at `wdata_in[30]` of column 9 in the priority-1 queue (+23.6 ps estimated, +7.0 ps extracted). The margin therefore covers the failures of the first run, but a write pin that the repair leaves at exactly 15 ps would still fail by 1.7 ps if it lost as much as the worst one here. The figures of this paragraph come from timing the run's databases at BC in OpenROAD, the global-route database (`5_1_grt.odb`) with the flow's estimate of `estimate_parasitics -global_routing` and the final database with `6_final.spef`. They reproduce the +0.07 ps of the flow's global-route report and the -8.3 ps of its final report.
 
-The steps of this run up to global routing ran on tree f853a27. Its detailed routing was killed once when the machine ran out of memory, and was then resumed from the global route on tree 4e76e41, which has the RTL and flow files of f853a27, so its summary names that tree. The run time is the sum of the flow steps (14 min up to global routing, 2 h 32 min of detailed routing and 2 min for the rest) without the killed attempt, and the peak memory is that of the router.
+A second layout on tree e485ae2 used the 15 ps margin and was otherwise the same flow. Its databases are identical to those of the first run up to detailed placement, so both repairs at CTS started from the same violations, with a worst hold slack of -59.7 ps. It met hold at every endpoint:
+
+| Step | First run, no margin | Second run, 15 ps margin |
+|---|---|---|
+| Repair at CTS | 833 endpoints, 1,481 hold buffers, worst +0.01 ps | 1,034 endpoints, 2,236 hold buffers, worst +15.02 ps |
+| Repair after global routing | 1 endpoint, 1 hold buffer, worst +0.07 ps | 1 endpoint, 1 hold buffer, worst +15.84 ps |
+| Hold at BC after extraction | -8.3 ps and -12.2 ps TNS, 6 of 5,810 failing | +11.8 ps, none of 5,810 failing |
+| Hold at WC | +15.2 ps | +39.3 ps |
+| Setup at WC and at BC | +834.7 ps and +1,024.5 ps | +831.5 ps and +1,027.1 ps |
+| Cells and utilization | 17,811 and 44.5 % | 18,566 and 45.1 % |
+| Run time and peak memory | 2 h 48 min and 6.7 GiB | 2 h 27 min and 7.7 GiB |
+
+The figures after extraction are those of `make pnr UNIT=dlp_harq`, and those of the repairs are from the flow's logs and its reports at CTS and global routing. In the second run the six endpoints that failed before ended between +13.8 ps (`next_addr_o[13]`) and +40.0 ps (`waddr_in[1]`). The worst hold endpoint is `raddr_in[4]` of column 2 in the priority-0 queue, launched by `read_ptr_q[4]` at 138.4 ps and captured at `rclk` at 152.2 ps, with +11.8 ps. It had +23.5 ps at the global-route estimate, timed in the same way as above, and its loss of 11.7 ps is the largest among the 318 endpoints with less than 30 ps there. Five endpoints are left below 15 ps. The loss stayed below the margin in this run, but it came to 16.7 ps at one write pin in the first run, so the margin would have to grow to about 20 ps if a later layout of the unit fails hold again.
+
+The steps of the first run up to global routing ran on tree f853a27. Its detailed routing was killed once when the machine ran out of memory, and was then resumed from the global route on tree 4e76e41, which has the RTL and flow files of f853a27, so its summary names that tree. The run time is the sum of the flow steps (14 min up to global routing, 2 h 32 min of detailed routing and 2 min for the rest) without the killed attempt, and the peak memory is that of the router.
 
 `make pnr-reset` runs the routed netlist of `dlp_regs` (`6_final.v`) in Icarus with the platform's RVT cell models. The flops start unknown, the inputs are idle from the first cycle and the reset is held for four cycles. Every output of the unit was known on each of the 16 cycles after reset in the netlists of both `dlp_regs` runs above.
 
