@@ -312,6 +312,20 @@ These parts have no run:
 | Job and code-block control of `dlp_enc` | 5,393 in the table of the encoder stages | logic of `dlp_enc`, `dlp_enc_code` and `dlp_enc_rate` themselves |
 | Logic of `dlp_rrec` around its sub-modules | not measured | logic of `dlp_rrec` itself. `dlp_rrec_ctb` is a unit run of its own |
 
+Some parts have more ports than a 40 % core has pin positions on its edge, about ten per micrometre with the pin layers of the platform. Their runs get a larger core in `pnr_runs.mk`: 20 % for `dlp_llrmem_load` and `dlp_cnu_LANES32`, 25 % for `dlp_llrmem_rec_LANES96` and 4 % for `dlp_llrmem_fwd`, whose 11,541 ports face 23,534 cells. The first run of `dlp_llrmem_load` at 40 % stopped in pin placement with 3,288 pins for 2,380 positions.
+
+The parts were laid out one at a time, smallest first, with `PNR_CORES=2 PNR_TIMEOUT=2h`, beside three other layout and timing flows on the shared machine. The synthesis step of `dlp_rrec_ctx` and `dlp_enc_cwbuf` ran before their layout in the same build folder, for under a minute each, and is not in their run time.
+
+| Run | Tree | Cells | Setup at WC, WNS and TNS | Hold at BC, WNS and TNS | Failing endpoints | DRC and antenna violations | Die and core | Utilization | Macros | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `dlp_rrec_ctx` | 839d9de | 9,030 | +973.0 ps, 0 | +14.0 ps, 0 | none of 3,533 | 0 and 0 | 2,738 um2 and 2,320 um2 | 48.5 % | none | 38 min | 2.9 GiB |
+| `dlp_rrec_seg` | 750fbf2 | 11,149 | +175.8 ps, 0 | +10.6 ps, 0 | none of 2,710 | 0 and 0 | 3,224 um2 and 2,761 um2 | 49.5 % | none | 57 min | 3.6 GiB |
+| `dlp_enc_cwbuf` | 750fbf2 | not reached | not reached | not reached | not reached | not reached | 15,325 um2 core | 41.2 % after placement | 18 `fakeregfile_128x64` | 15 min, stopped in CTS | 0.6 GiB |
+
+At the other corners `dlp_rrec_ctx` had +1,097.9 ps for setup at BC and +27.9 ps for hold at WC, and `dlp_rrec_seg` +733.8 ps and +32.1 ps. The worst setup endpoints at WC are outputs, `harq_rd_start_o` in the context and `in_ready_o` in the segmentation, whose next endpoints have more than +380 ps.
+
+The run of `dlp_enc_cwbuf` stopped in the hold repair at CTS. It found 1,226 endpoints failing hold at BC, the worst at -93.8 ps on a write-data pin of a register file, inserted 2,414 hold buffers and then stopped at the resizer's limit on inserted buffers (RSZ-0060) with -76.7 ps left. The write data of its register files comes from the unit's inputs through one select and no flop, so the hold check there depends on the minimum input delay and on how late the register-file clock pins arrive. `dlp_llrmem_app` and `dlp_llrmem_rec_LANES96` also write data from their inputs into register files without a flop.
+
 ### Results
 
 | Run | Tree | Cells | Setup at WC, WNS and TNS | Hold at BC, WNS and TNS | Failing endpoints | DRC and antenna violations | Die and core | Utilization | Macros | Run time | Peak memory |
