@@ -132,6 +132,7 @@ The target of every layout is that of the requirements: every net routed, no DRC
 | `dlp_harq`, ROWS_W=9 WR_DEPTH=32 | f853a27, detailed routing resumed on 4e76e41 | `make pnr UNIT=dlp_harq PNR_CORES=3` | +834.7 ps | -8.3 ps | 0 and 6 of 5,810 | 0 | 0 | 17,811 | 10,671 um2, 44.5 % | 2 h 48 min of flow steps | 6.7 GiB | not met |
 | `dlp_shift_WIDTH1`, LANES=384 WIDTH=1 | 4e76e41 | `make pnr UNIT=dlp_shift_WIDTH1 PNR_CORES=3` | not reached | not reached | - | - | - | - | - | 3 h 0 min | 6.0 GiB | not finished |
 | `dlp_harq`, ROWS_W=9 WR_DEPTH=32 | e485ae2 | `make pnr UNIT=dlp_harq PNR_TIMEOUT=4h PNR_CORES=4` | +831.5 ps | +11.8 ps | 0 and 0 of 5,810 | 0 | 0 | 18,566 | 10,671 um2, 45.1 % | 2 h 27 min | 7.7 GiB | met |
+| `dlp_shift_WIDTH1`, LANES=384 WIDTH=1, on a 25 % core | f58c136 | `make pnr UNIT=dlp_shift_WIDTH1 PNR_CORES=3 PNR_TIMEOUT=210m` | +1,040.8 ps | +17.9 ps | 0 and 0 of 1,564 | 0 | 0 | 15,623 | 7,540 um2, 25.7 % | 2 h 49 min | 6.8 GiB | met |
 
 The runs on tree e4a0c40 and later take their port delays from the clock arrival at a reference flop of the unit, and the two earlier runs from the ideal clock edge. Only the second run of `dlp_harq` used the 15 ps hold repair margin that the flow now has. Its repairs left every hold endpoint at +15 ps or more with estimated parasitics, and the extraction after detailed routing took up to 11.7 ps of that away (`syn/README.md` compares the two runs). Setup at BC and hold at WC were positive in every finished run, at least +757.9 ps and +3.1 ps (both in the lane on tree 897beba). The local changes of tree e4a0c40 were edits of documentation only.
 
@@ -162,7 +163,7 @@ The cells and area of each kept unit come from the same `make synth` run at tree
 
 ## Release 1.0
 
-Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs`, `dlp_cnu_lane`, `dlp_term` and `dlp_harq` are laid out whole and meet every check, and the test command takes 71 minutes on two cores against the half hour aimed at. These and the other open points are listed below.
+Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs`, `dlp_cnu_lane`, `dlp_term`, `dlp_harq` and the 1-bit `dlp_shift` are laid out whole and meet every check, and the test command takes 71 minutes on two cores against the half hour aimed at. These and the other open points are listed below.
 
 ## Known issues
 
@@ -172,7 +173,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 |---|---|
 | The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 71 minutes on two cores of the shared machine (tree `b6bad40`) and 29 minutes on six of them (tree `091a891`, see Building and testing), against the half hour that the requirements aim the full run at. It has not been timed on an idle machine. On two cores, coverage with the tests took 39 minutes, of which about 16 go into the build of the 384-lane testbench with coverage, and the mutants took 28 minutes after it, most of it in the selector build and in the runs of the named tests with no row selected. The proofs of the six equivalent mutant rows took 16 CPU-minutes of that stage in the six-core run. No test runs twice on one build. |
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw of rows, the selector copy that turns each row on at run time, the runs with and without a row, and the report, against the few short scripts that the requirements ask for. The other check scripts are 183 (`run_checks.py`), 344 (`coverage.py`) and 194 (`checks_common.py`, shared) lines. |
-| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells, and the runs so far are listed under Place and route. Only `dlp_regs`, `dlp_cnu_lane`, `dlp_term` and `dlp_harq` meet every check. `dlp_harq` failed hold at BC by up to 8.3 ps in its first run and met it with +11.8 ps in its second, with the 15 ps hold margin. The 1-bit `dlp_shift` ran past the 3 h limit in detailed routing and has not been laid out again on the 25 % core that `syn/pnr_runs.mk` now gives it. These parts were not laid out: `dlp_axi` (49,166 cells), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run in the time available, because each must run alone on the shared machine and `dlp_harq` alone took 2 h 48 min of flow steps. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the slack of `make synth` remains a lower bound on the delays after layout. |
+| Most units are not laid out | `make pnr` lays out one unit per run, up to about 60,000 cells, and the runs so far are listed under Place and route. Only `dlp_regs`, `dlp_cnu_lane`, `dlp_term`, `dlp_harq` and the 1-bit `dlp_shift` meet every check whole. `dlp_harq` failed hold at BC by up to 8.3 ps in its first run and met it with +11.8 ps in its second, with the 15 ps hold margin. The 1-bit `dlp_shift` ran past the 3 h limit in detailed routing on a 40 % core and met every check on the 25 % core that `syn/pnr_runs.mk` now gives it (`CORE_UTILIZATION=25 PLACE_DENSITY=0.50`). These parts were not laid out: `dlp_axi` (49,166 cells), `dlp_jobq` (44,823), `dlp_sched` (41,956), `dlp_out` with its shifter (56,142) and `dlp_rrec_ctb` (49,708) fit one run each but were not run in the time available, because each must run alone on the shared machine and `dlp_harq` alone took 2 h 48 min of flow steps. `dlp_enc` (157,728 cells after its cuts) and `dlp_llrmem` (101,905 cells of logic after its cuts) are above one run, and their stages and function modules, which would be the sub-blocks, were not laid out. `dlp_cnu` (326,192 cells) is above one run, and only its lane is laid out. The ten-bit `dlp_shift` (149,404 cells) is above one run and is one module without sub-blocks to split along. `dlp_rrec` (123,671 cells without `dlp_rrec_ctb`) is above one run and would be laid out along its sub-modules, which was not done. The assembly of the units into `dlp_top` is not laid out. For the units not laid out, the slack of `make synth` remains a lower bound on the delays after layout. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |
