@@ -336,8 +336,10 @@ The run of `dlp_enc_cwbuf` stopped in the hold repair at CTS. It found 1,226 end
 | `dlp_term` | f853a27 | 11,025 | +958.6 ps, 0 | +2.3 ps, 0 | none of 2,329 | 0 and 0 | 3,926 um2 and 3,417 um2 | 44.2 % | none | 51 min | 4.4 GiB |
 | `dlp_cnu_lane` | e4a0c40 | 1,053 | +251.9 ps, 0 | +15.4 ps, 0 | none of 120 | 0 and 0 | 416 um2 and 264 um2 | 47.7 % | none | 34 min | 1.4 GiB |
 | `dlp_harq` | f853a27 | 17,811 | +834.7 ps, 0 | -8.3 ps, -12.2 ps | 6 of 5,810 | 0 and 0 | 11,563 um2 and 10,671 um2 | 44.5 % | 24 `fakeregfile_32x46` | 2 h 48 min | 6.7 GiB |
+| `dlp_harq` | e485ae2 | 18,566 | +831.5 ps, 0 | +11.8 ps, 0 | none of 5,810 | 0 and 0 | 11,563 um2 and 10,671 um2 | 45.1 % | 24 `fakeregfile_32x46` | 2 h 27 min | 7.7 GiB |
+| `dlp_shift_WIDTH1` | f58c136 | 15,623 | +1,040.8 ps, 0 | +17.9 ps, 0 | none of 1,564 | 0 and 0 | 8,297 um2 and 7,540 um2 | 25.7 % | none | 2 h 49 min | 6.8 GiB |
 
-The runs on tree e4a0c40 and later take their port delays from the reference flop, and the earlier ones from the ideal clock edge. No run in the table had the hold repair margin, which was added after the run of `dlp_harq`.
+The runs on tree e4a0c40 and later take their port delays from the reference flop, and the earlier ones from the ideal clock edge. The hold repair margin was added after the first run of `dlp_harq`, and only the runs on trees e485ae2 and f58c136 had it. The 1-bit shifter on tree f58c136 ran on the 25 % core of `pnr_runs.mk`, and at the other corners it had +1,594.6 ps for setup at BC and +53.9 ps for hold at WC. Its worst setup endpoints at WC are the data flops of its second stage (`up_data_s2`). Its first run on tree 4e76e41, on a 40 % core, passed CTS and global routing without a setup or hold violation, and its detailed routing ran past the 3 h limit with 1,539 violations after the router's third pass and 1,198 partway through its fourth. On the 25 % core the router's passes ended with 7,700, 1,532, 1,299, 33 and 0 violations.
 
 The `dlp_regs` layout was started by hand on tree 44a88a5, with the flow command that `make pnr UNIT=dlp_regs` issues, before the target and its hooks existed. Its constraints timed the reset from the start rather than from CTS, which is stricter before CTS and the same after it. `pnr_report.tcl` was then run on its final database and parasitics and `layout.py` on its reports, and their figures agree with the flow's own final metrics. At the other corners its worst slack was +1,430.6 ps for setup at BC and +62.1 ps for hold at WC. The 213 reset pins are timed with recovery and removal checks, and the worst setup endpoints are the data bits of the error log. The 7,189 cells of synthesis grew by the 693 hold buffers that the repair at CTS inserted for 1,133 endpoints. Detailed routing took 1 h 15 min of the run, on a machine shared with other builds. On tree e4a0c40 no repair found a hold violation, so the unit kept 7,307 cells, and its worst hold endpoint at BC is the removal check of `rst_ni` at the flop `ring_prod_q[3]`, at +1.5 ps. The reference flop sees 66.6 ps of insertion delay there and the checked flop 72.0 ps. That run had +1,408.0 ps for setup at BC and +3.9 ps for hold at WC. Its tree file reads "with local changes", which were edits of this file only.
 
@@ -390,7 +392,6 @@ The cells below are those of the `make synth` unit runs on tree e9de66e for the 
 | Part | Cells | Reason |
 |---|---|---|
 | `dlp_axi` | 49,166 and 19 `fakeregfile_128x64` | fits one run, not run in the time available |
-| `dlp_shift_WIDTH1` | 16,165 | fits one run. The run on tree 4e76e41 passed CTS and global routing without a setup or hold violation, and its detailed routing ran past the 3 h limit with 1,539 violations left after the router's third pass |
 | `dlp_jobq` | 44,823 | fits one run, not run in the time available |
 | `dlp_sched` | 41,956 | fits one run, not run in the time available |
 | `dlp_out` with its 1-bit shifter | 56,142 (39,977 and 16,165) and 26 `fakeregfile_32x46` | fits one run, not run in the time available |
