@@ -320,9 +320,10 @@ The parts were laid out one at a time, smallest first, with `PNR_CORES=2 PNR_TIM
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `dlp_rrec_ctx` | 839d9de | 9,030 | +973.0 ps, 0 | +14.0 ps, 0 | none of 3,533 | 0 and 0 | 2,738 um2 and 2,320 um2 | 48.5 % | none | 38 min | 2.9 GiB |
 | `dlp_rrec_seg` | 750fbf2 | 11,149 | +175.8 ps, 0 | +10.6 ps, 0 | none of 2,710 | 0 and 0 | 3,224 um2 and 2,761 um2 | 49.5 % | none | 57 min | 3.6 GiB |
-| `dlp_enc_cwbuf` | 750fbf2 | not reached | not reached | not reached | not reached | not reached | 15,325 um2 core | 41.2 % after placement | 18 `fakeregfile_128x64` | 15 min, stopped in CTS | 0.6 GiB |
+| `dlp_llrmem_load`, 20 % core | fadf265 | 14,756 | +11.7 ps, 0 | +17.4 ps, 0 | none of 2,210 | 0 and 0 | 6,604 um2 and 5,938 um2 | 23.3 % | none | 1 h 8 min | 5.7 GiB |
+| `dlp_enc_cwbuf` | 750fbf2 | 12,024 after placement | not reached | not reached | not reached | not reached | 15,325 um2 core | 41.2 % after placement | 18 `fakeregfile_128x64` | 15 min, stopped in CTS | 0.6 GiB |
 
-At the other corners `dlp_rrec_ctx` had +1,097.9 ps for setup at BC and +27.9 ps for hold at WC, and `dlp_rrec_seg` +733.8 ps and +32.1 ps. The worst setup endpoints at WC are outputs, `harq_rd_start_o` in the context and `in_ready_o` in the segmentation, whose next endpoints have more than +380 ps.
+At the other corners `dlp_rrec_ctx` had +1,097.9 ps for setup at BC and +27.9 ps for hold at WC, `dlp_rrec_seg` +733.8 ps and +32.1 ps, and `dlp_llrmem_load` +641.5 ps and +43.6 ps. The worst setup endpoints at WC are outputs, `harq_rd_start_o` in the context, `in_ready_o` in the segmentation, whose next endpoints have more than +380 ps, and the bits of the lane mask `load_wr_mask_o` in the load port, between +11.7 ps and +18.0 ps for the worst five. The run time of `dlp_llrmem_load` is the sum of its flow steps after synthesis.
 
 The run of `dlp_enc_cwbuf` stopped in the hold repair at CTS. It found 1,226 endpoints failing hold at BC, the worst at -93.8 ps on a write-data pin of a register file, inserted 2,414 hold buffers and then stopped at the resizer's limit on inserted buffers (RSZ-0060) with -76.7 ps left. The write data of its register files comes from the unit's inputs through one select and no flop, so the hold check there depends on the minimum input delay and on how late the register-file clock pins arrive. `dlp_llrmem_app` and `dlp_llrmem_rec_LANES96` also write data from their inputs into register files without a flop.
 
@@ -396,11 +397,11 @@ The cells below are those of the `make synth` unit runs on tree e9de66e for the 
 | `dlp_sched` | 41,956 | fits one run, not run in the time available |
 | `dlp_out` with its 1-bit shifter | 56,142 (39,977 and 16,165) and 26 `fakeregfile_32x46` | fits one run, not run in the time available |
 | `dlp_rrec_ctb` | 49,708 | fits one run, not run in the time available |
-| `dlp_enc` | 501,392 | above one run, and its RTL is being reworked for area |
-| `dlp_llrmem` | 144,546 and 820 register files after its cuts | above one run, and its RTL is being reworked for area |
-| `dlp_cnu` | 326,192 (384 lanes of 849 and 176 of its own) | above one run, and only its lane is laid out (`dlp_cnu_lane`), not the array of lanes with its broadcast logic |
-| `dlp_shift_WIDTH10` | 149,404 | above one run, and one module without sub-blocks to split along. Its ten bit planes share one control path, and each has the structure of `dlp_shift_WIDTH1` |
-| `dlp_rrec` | 123,671 without `dlp_rrec_ctb` | above one run, and its sub-modules (context, fetch, segmentation, accumulation, finish) were not laid out in the time available |
+| `dlp_enc` | 501,392 | above one run, and laid out by stage (see Sub-blocks and reduced sizes). The codeword buffers stopped in CTS, the copy stage is not finished in these results, and the intake, parity, rate matching and writer were not run in the time available |
+| `dlp_llrmem` | 144,546 and 820 register files after its cuts | above one run, and laid out by function. The load port meets every check, and the APP banks, the forwarding and the record module at 96 lanes were not run in the time available |
+| `dlp_cnu` | 326,192 (384 lanes of 849 and 176 of its own) | above one run, and only its lane is laid out (`dlp_cnu_lane`). The array of lanes with its broadcast logic at 32 lanes (`dlp_cnu_LANES32`) was not run in the time available |
+| `dlp_shift_WIDTH10` | 149,404 | above one run, and one module without sub-blocks to split along. Its ten bit planes share one control path, and each has the structure of `dlp_shift_WIDTH1`. The run at 64 lanes (`dlp_shift_WIDTH10_LANES64`) was not run in the time available |
+| `dlp_rrec` | 123,671 without `dlp_rrec_ctb` | above one run, and laid out by sub-module. The context and the segmentation meet every check, the fetch and the finish were not run in the time available, and the accumulation (54,244 cells) has no run |
 | `dlp_top` | its own logic and the assembly of the units | not part of `make pnr` |
 
 ## Netlist tests
