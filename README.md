@@ -133,6 +133,10 @@ The target of every layout is that of the requirements: every net routed, no DRC
 | `dlp_shift_WIDTH1`, LANES=384 WIDTH=1 | 4e76e41 | `make pnr UNIT=dlp_shift_WIDTH1 PNR_CORES=3` | not reached | not reached | - | - | - | - | - | 3 h 0 min | 6.0 GiB | not finished |
 | `dlp_harq`, ROWS_W=9 WR_DEPTH=32 | e485ae2 | `make pnr UNIT=dlp_harq PNR_TIMEOUT=4h PNR_CORES=4` | +831.5 ps | +11.8 ps | 0 and 0 of 5,810 | 0 | 0 | 18,566 | 10,671 um2, 45.1 % | 2 h 27 min | 7.7 GiB | met |
 | `dlp_shift_WIDTH1`, LANES=384 WIDTH=1, on a 25 % core | f58c136 | `make pnr UNIT=dlp_shift_WIDTH1 PNR_CORES=3 PNR_TIMEOUT=210m` | +1,040.8 ps | +17.9 ps | 0 and 0 of 1,564 | 0 | 0 | 15,623 | 7,540 um2, 25.7 % | 2 h 49 min | 6.8 GiB | met |
+| `dlp_rrec_ctx` of `dlp_rrec`, QM_MAX=8 ROWS_W=9 | 839d9de | `make pnr UNIT=dlp_rrec_ctx PNR_CORES=2 PNR_TIMEOUT=2h` | +973.0 ps | +14.0 ps | 0 and 0 of 3,533 | 0 | 0 | 9,030 | 2,320 um2, 48.5 % | 38 min | 2.9 GiB | met |
+| `dlp_rrec_seg` of `dlp_rrec`, QM_MAX=8 | 750fbf2 | `make pnr UNIT=dlp_rrec_seg PNR_CORES=2 PNR_TIMEOUT=2h` | +175.8 ps | +10.6 ps | 0 and 0 of 2,710 | 0 | 0 | 11,149 | 2,761 um2, 49.5 % | 57 min | 3.6 GiB | met |
+| `dlp_llrmem_load` of `dlp_llrmem`, LANES=384, on a 20 % core | fadf265 | `make pnr UNIT=dlp_llrmem_load PNR_CORES=2 PNR_TIMEOUT=2h` | +11.7 ps | +17.4 ps | 0 and 0 of 2,210 | 0 | 0 | 14,756 | 5,938 um2, 23.3 % | 1 h 8 min of flow steps | 5.7 GiB | met |
+| `dlp_enc_cwbuf` of `dlp_enc`, with its 18 `fakeregfile_128x64` | 750fbf2 | `make pnr UNIT=dlp_enc_cwbuf PNR_CORES=2 PNR_TIMEOUT=2h` | not reached | not reached | - | - | - | - | - | 15 min | 0.6 GiB | not finished, stopped in the hold repair at CTS |
 
 The runs on tree e4a0c40 and later take their port delays from the clock arrival at a reference flop of the unit, and the two earlier runs from the ideal clock edge. Only the second run of `dlp_harq` used the 15 ps hold repair margin that the flow now has. Its repairs left every hold endpoint at +15 ps or more with estimated parasitics, and the extraction after detailed routing took up to 11.7 ps of that away (`syn/README.md` compares the two runs). Setup at BC and hold at WC were positive in every finished run, at least +757.9 ps and +3.1 ps (both in the lane on tree 897beba). The local changes of tree e4a0c40 were edits of documentation only.
 
