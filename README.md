@@ -59,6 +59,7 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | 2 (`taskset -c 0,1`, empty `HOME`) | `f3d292f` | 8 to 34, the six-core run above and a layout beside it, with other work kept off cores 0 and 1 | 68.1 min, 4.6 GiB peak. The proofs took 3.9 min alone. Lint (2.8 min), elab (10.6) and coverage with the tests (35.0) followed side by side, and the mutants (29.1, of which the builds and the runs of the 16 named tests with no row selected take most) followed coverage. | 610 passed, 0 failed, 3 known failures (the surviving mutant rows) |
 | 2 (`taskset -c 0,1`, empty `HOME`) | `b6bad40` | 13 to 14 in two samples, two layouts, a netlist build and the six-core run below beside it for its last 16 min, with other work kept off cores 0 and 1 | 71.2 min, 4.6 GiB peak. The proofs took 4.6 min alone. Lint (2.8 min), elab (15.0) and coverage with the tests (39.0) followed side by side, and the mutants (27.6) followed coverage. | 630 passed, 0 failed. The mutant stage closed with `mutant table: 78 rows, 69 killed, 9 proved equivalent, 0 waived, 0 known failures, 0 failed`. |
 | 6 (`taskset -c 2-7`, empty `HOME`) | `091a891` | not sampled, two layouts and the two-core run above beside it for its first 16 min | 29.1 min. The stages took 2.4 min (lint), 15.6 (elab), 12.3 (formal), 29.1 (coverage with the tests) and 24.8 (mutants) side by side. | 630 passed, 0 failed, with the same mutant counts |
+| 2 (`taskset -c 0,1`, empty `HOME`) | `2b98f68` | 10 to 14, a layout, two layouts of parts and one taken to global routing beside it, with other work kept off cores 0 and 1 | 62.0 min, 4.6 GiB peak. The proofs took 4.5 min alone. Lint (2.1 min), elab (12.8) and coverage with the tests (33.8) followed side by side, and the mutants (23.7) followed coverage. | 630 passed, 0 failed, with the same mutant counts |
 
 | Target | Function |
 |---|---|
@@ -167,7 +168,7 @@ The cells and area of each kept unit come from the same `make synth` run at tree
 
 ## Release 1.0
 
-Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs`, `dlp_cnu_lane`, `dlp_term`, `dlp_harq` and the 1-bit `dlp_shift` are laid out whole and meet every check, and the test command takes 71 minutes on two cores against the half hour aimed at. These and the other open points are listed below.
+Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The figures in Measured results were taken by the make target named in each row, on the tree it gives where the row gives one and otherwise on the trees of this release. The release criteria of the requirements are not all met. Only `dlp_regs`, `dlp_cnu_lane`, `dlp_term`, `dlp_harq` and the 1-bit `dlp_shift` are laid out whole and meet every check, and the test command takes 62 minutes on two cores against the half hour aimed at. These and the other open points are listed below.
 
 ## Known issues
 
@@ -175,7 +176,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 
 | Issue | Reason |
 |---|---|
-| The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 71 minutes on two cores of the shared machine (tree `b6bad40`) and 29 minutes on six of them (tree `091a891`, see Building and testing), against the half hour that the requirements aim the full run at. It has not been timed on an idle machine. On two cores, coverage with the tests took 39 minutes, of which about 16 go into the build of the 384-lane testbench with coverage, and the mutants took 28 minutes after it, most of it in the selector build and in the runs of the named tests with no row selected. The proofs of the six equivalent mutant rows took 16 CPU-minutes of that stage in the six-core run. No test runs twice on one build. |
+| The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 62 minutes on two cores of the shared machine (tree `2b98f68`) and 29 minutes on six of them (tree `091a891`, see Building and testing), against the half hour that the requirements aim the full run at. It has not been timed on an idle machine. On two cores, coverage with the tests took 34 minutes, much of it in the build of the 384-lane testbench with coverage, and the mutants took 24 minutes after it, most of it in the selector build and in the runs of the named tests with no row selected. The proofs of the six equivalent mutant rows took 16 CPU-minutes of that stage in the six-core run. No test runs twice on one build. |
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw of rows, the selector copy that turns each row on at run time, the runs with and without a row, and the report, against the few short scripts that the requirements ask for. The other check scripts are 183 (`run_checks.py`), 344 (`coverage.py`) and 194 (`checks_common.py`, shared) lines. |
 | Most units are not laid out whole | `make pnr` lays out one unit per run, up to about 60,000 cells, or one part of a larger unit (`syn/pnr_runs.mk`), and every run is listed under Place and route. `dlp_regs`, `dlp_cnu_lane`, `dlp_term`, `dlp_harq` and the 1-bit `dlp_shift` are laid out whole and meet every check. `dlp_harq` failed hold at BC by up to 8.3 ps in its first run and met it with +11.8 ps in its second, with the 15 ps hold margin, and the 1-bit `dlp_shift` ran past the 3 h limit in detailed routing on a 40 % core and met every check on a 25 % core. Of the parts of the units above one run, the context and segmentation of `dlp_rrec` and the load port of `dlp_llrmem` meet every check. The codeword buffers of `dlp_enc` stopped in the hold repair at CTS with 1,226 endpoints failing hold at BC, the worst -93.8 ps at a register-file write-data pin fed from the inputs of the part without a flop, and have had one attempt. Not laid out, because each needs the shared machine alone for about three hours with about 15 to 18 GB: `dlp_axi` (49,101 cells in `make synth` on tree e485ae2), `dlp_jobq` (45,306), `dlp_sched` (41,956), `dlp_out` with its 1-bit shifter (56,248) and `dlp_rrec_ctb` (49,708), which fit one run each. Not laid out in the time available: the APP banks, forwarding and 96-lane record module of `dlp_llrmem`, the intake, parity, copy, rate-matching and writer stages of `dlp_enc`, the fetch and finish of `dlp_rrec`, `dlp_cnu` at 32 lanes and the ten-bit `dlp_shift` at 64 lanes. These runs are defined in `syn/pnr_runs.mk`. Without a run: the accumulation of `dlp_rrec` (54,244 cells and 64 `fakeregfile_128x64`, above one run, with no parameter that reduces it), the logic of `dlp_llrmem`, `dlp_enc` and `dlp_rrec` around their parts, and the assembly of the units into `dlp_top`. For the parts not laid out, the slack of `make synth` remains a lower bound on the delays after layout (`syn/README.md` lists each part with its cells and reason). |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
