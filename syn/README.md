@@ -314,16 +314,17 @@ These parts have no run:
 
 Some parts have more ports than a 40 % core has pin positions on its edge, about ten per micrometre with the pin layers of the platform. Their runs get a larger core in `pnr_runs.mk`: 20 % for `dlp_llrmem_load` and `dlp_cnu_LANES32`, 25 % for `dlp_llrmem_rec_LANES96` and 4 % for `dlp_llrmem_fwd`, whose 11,541 ports face 23,534 cells. The first run of `dlp_llrmem_load` at 40 % stopped in pin placement with 3,288 pins for 2,380 positions.
 
-The parts were laid out one at a time, smallest first, with `PNR_CORES=2 PNR_TIMEOUT=2h`, beside three other layout and timing flows on the shared machine. The synthesis step of `dlp_rrec_ctx` and `dlp_enc_cwbuf` ran before their layout in the same build folder, for under a minute each, and is not in their run time.
+The parts were laid out one at a time, smallest first, with `PNR_CORES=2 PNR_TIMEOUT=2h`, beside three other layout and timing flows on the shared machine. The synthesis step of every run except `dlp_rrec_seg` ran before its layout in the same build folder, for under three minutes each, and is not in its run time.
 
 | Run | Tree | Cells | Setup at WC, WNS and TNS | Hold at BC, WNS and TNS | Failing endpoints | DRC and antenna violations | Die and core | Utilization | Macros | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `dlp_rrec_ctx` | 839d9de | 9,030 | +973.0 ps, 0 | +14.0 ps, 0 | none of 3,533 | 0 and 0 | 2,738 um2 and 2,320 um2 | 48.5 % | none | 38 min | 2.9 GiB |
 | `dlp_rrec_seg` | 750fbf2 | 11,149 | +175.8 ps, 0 | +10.6 ps, 0 | none of 2,710 | 0 and 0 | 3,224 um2 and 2,761 um2 | 49.5 % | none | 57 min | 3.6 GiB |
 | `dlp_llrmem_load`, 20 % core | fadf265 | 14,756 | +11.7 ps, 0 | +17.4 ps, 0 | none of 2,210 | 0 and 0 | 6,604 um2 and 5,938 um2 | 23.3 % | none | 1 h 8 min | 5.7 GiB |
+| `dlp_enc_copy` | 3cb14c4 | 15,237 | +1,081.2 ps, 0 | +14.9 ps, 0 | none of 1,830 | 0 and 0 | 4,813 um2 and 4,248 um2 | 41.9 % | none | 1 h 8 min | 4.7 GiB |
 | `dlp_enc_cwbuf` | 750fbf2 | 12,024 after placement | not reached | not reached | not reached | not reached | 15,325 um2 core | 41.2 % after placement | 18 `fakeregfile_128x64` | 15 min, stopped in CTS | 0.6 GiB |
 
-At the other corners `dlp_rrec_ctx` had +1,097.9 ps for setup at BC and +27.9 ps for hold at WC, `dlp_rrec_seg` +733.8 ps and +32.1 ps, and `dlp_llrmem_load` +641.5 ps and +43.6 ps. The worst setup endpoints at WC are outputs, `harq_rd_start_o` in the context, `in_ready_o` in the segmentation, whose next endpoints have more than +380 ps, and the bits of the lane mask `load_wr_mask_o` in the load port, between +11.7 ps and +18.0 ps for the worst five. The run time of `dlp_llrmem_load` is the sum of its flow steps after synthesis.
+At the other corners `dlp_rrec_ctx` had +1,097.9 ps for setup at BC and +27.9 ps for hold at WC, `dlp_rrec_seg` +733.8 ps and +32.1 ps, `dlp_llrmem_load` +641.5 ps and +43.6 ps, and `dlp_enc_copy` +1,675.2 ps and +48.2 ps. The worst setup endpoints at WC are outputs, `harq_rd_start_o` in the context, `in_ready_o` in the segmentation, whose next endpoints have more than +380 ps, and the bits of the lane mask `load_wr_mask_o` in the load port, between +11.7 ps and +18.0 ps for the worst five.
 
 The run of `dlp_enc_cwbuf` stopped in the hold repair at CTS. It found 1,226 endpoints failing hold at BC, the worst at -93.8 ps on a write-data pin of a register file, inserted 2,414 hold buffers and then stopped at the resizer's limit on inserted buffers (RSZ-0060) with -76.7 ps left. The write data of its register files comes from the unit's inputs through one select and no flop, so the hold check there depends on the minimum input delay and on how late the register-file clock pins arrive. `dlp_llrmem_app` and `dlp_llrmem_rec_LANES96` also write data from their inputs into register files without a flop.
 
@@ -397,7 +398,7 @@ The cells below are those of the `make synth` unit runs on tree e9de66e for the 
 | `dlp_sched` | 41,956 | fits one run, not run in the time available |
 | `dlp_out` with its 1-bit shifter | 56,142 (39,977 and 16,165) and 26 `fakeregfile_32x46` | fits one run, not run in the time available |
 | `dlp_rrec_ctb` | 49,708 | fits one run, not run in the time available |
-| `dlp_enc` | 501,392 | above one run, and laid out by stage (see Sub-blocks and reduced sizes). The codeword buffers stopped in CTS, the copy stage is not finished in these results, and the intake, parity, rate matching and writer were not run in the time available |
+| `dlp_enc` | 501,392 | above one run, and laid out by stage (see Sub-blocks and reduced sizes). The copy stage meets every check, the codeword buffers stopped in CTS, and the intake, parity, rate matching and writer were not run in the time available |
 | `dlp_llrmem` | 144,546 and 820 register files after its cuts | above one run, and laid out by function. The load port meets every check, and the APP banks, the forwarding and the record module at 96 lanes were not run in the time available |
 | `dlp_cnu` | 326,192 (384 lanes of 849 and 176 of its own) | above one run, and only its lane is laid out (`dlp_cnu_lane`). The array of lanes with its broadcast logic at 32 lanes (`dlp_cnu_LANES32`) was not run in the time available |
 | `dlp_shift_WIDTH10` | 149,404 | above one run, and one module without sub-blocks to split along. Its ten bit planes share one control path, and each has the structure of `dlp_shift_WIDTH1`. The run at 64 lanes (`dlp_shift_WIDTH10_LANES64`) was not run in the time available |
