@@ -137,6 +137,7 @@ The target of every layout is that of the requirements: every net routed, no DRC
 | `dlp_rrec_ctx` of `dlp_rrec`, QM_MAX=8 ROWS_W=9 | 839d9de | `make pnr UNIT=dlp_rrec_ctx PNR_CORES=2 PNR_TIMEOUT=2h` | +973.0 ps | +14.0 ps | 0 and 0 of 3,533 | 0 | 0 | 9,030 | 2,320 um2, 48.5 % | 38 min | 2.9 GiB | met |
 | `dlp_rrec_seg` of `dlp_rrec`, QM_MAX=8 | 750fbf2 | `make pnr UNIT=dlp_rrec_seg PNR_CORES=2 PNR_TIMEOUT=2h` | +175.8 ps | +10.6 ps | 0 and 0 of 2,710 | 0 | 0 | 11,149 | 2,761 um2, 49.5 % | 57 min | 3.6 GiB | met |
 | `dlp_llrmem_load` of `dlp_llrmem`, LANES=384, on a 20 % core | fadf265 | `make pnr UNIT=dlp_llrmem_load PNR_CORES=2 PNR_TIMEOUT=2h` | +11.7 ps | +17.4 ps | 0 and 0 of 2,210 | 0 | 0 | 14,756 | 5,938 um2, 23.3 % | 1 h 8 min of flow steps | 5.7 GiB | met |
+| `dlp_enc_copy` of `dlp_enc` | 3cb14c4 | `make pnr UNIT=dlp_enc_copy PNR_CORES=2 PNR_TIMEOUT=2h` | +1,081.2 ps | +14.9 ps | 0 and 0 of 1,830 | 0 | 0 | 15,237 | 4,248 um2, 41.9 % | 1 h 8 min | 4.7 GiB | met |
 | `dlp_enc_cwbuf` of `dlp_enc`, with its 18 `fakeregfile_128x64` | 750fbf2 | `make pnr UNIT=dlp_enc_cwbuf PNR_CORES=2 PNR_TIMEOUT=2h` | not reached | not reached | - | - | - | - | - | 15 min | 0.6 GiB | not finished, stopped in the hold repair at CTS |
 
 The runs on tree e4a0c40 and later take their port delays from the clock arrival at a reference flop of the unit, and the two earlier runs from the ideal clock edge. Only the second run of `dlp_harq` used the 15 ps hold repair margin that the flow now has. Its repairs left every hold endpoint at +15 ps or more with estimated parasitics, and the extraction after detailed routing took up to 11.7 ps of that away (`syn/README.md` compares the two runs). Setup at BC and hold at WC were positive in every finished run, at least +757.9 ps and +3.1 ps (both in the lane on tree 897beba). The local changes of tree e4a0c40 were edits of documentation only.
@@ -178,7 +179,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 |---|---|
 | The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 62 minutes on two cores of the shared machine (tree `2b98f68`) and 29 minutes on six of them (tree `091a891`, see Building and testing), against the half hour that the requirements aim the full run at. It has not been timed on an idle machine. On two cores, coverage with the tests took 34 minutes, much of it in the build of the 384-lane testbench with coverage, and the mutants took 24 minutes after it, most of it in the selector build and in the runs of the named tests with no row selected. The proofs of the six equivalent mutant rows took 16 CPU-minutes of that stage in the six-core run. No test runs twice on one build. |
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw of rows, the selector copy that turns each row on at run time, the runs with and without a row, and the report, against the few short scripts that the requirements ask for. The other check scripts are 183 (`run_checks.py`), 344 (`coverage.py`) and 194 (`checks_common.py`, shared) lines. |
-| Most units are not laid out whole | `make pnr` lays out one unit per run, up to about 60,000 cells, or one part of a larger unit (`syn/pnr_runs.mk`), and every run is listed under Place and route. `dlp_regs`, `dlp_cnu_lane`, `dlp_term`, `dlp_harq` and the 1-bit `dlp_shift` are laid out whole and meet every check. `dlp_harq` failed hold at BC by up to 8.3 ps in its first run and met it with +11.8 ps in its second, with the 15 ps hold margin, and the 1-bit `dlp_shift` ran past the 3 h limit in detailed routing on a 40 % core and met every check on a 25 % core. Of the parts of the units above one run, the context and segmentation of `dlp_rrec` and the load port of `dlp_llrmem` meet every check. The codeword buffers of `dlp_enc` stopped in the hold repair at CTS with 1,226 endpoints failing hold at BC, the worst -93.8 ps at a register-file write-data pin fed from the inputs of the part without a flop, and have had one attempt. Not laid out, because each needs the shared machine alone for about three hours with about 15 to 18 GB: `dlp_axi` (49,101 cells in `make synth` on tree e485ae2), `dlp_jobq` (45,306), `dlp_sched` (41,956), `dlp_out` with its 1-bit shifter (56,248) and `dlp_rrec_ctb` (49,708), which fit one run each. `make pnr UNIT=dlp_axi PNR_STOP=grt PNR_TIMEOUT=2h dlp_axi_SETTINGS=CORE_UTILIZATION=22` on tree 55ff4cc took `dlp_axi` through placement and CTS (its 9,496 ports need the larger core, and the setting is not yet in `syn/pnr_runs.mk`). After CTS it had +43.3 ps of setup at WC and +15.0 ps of hold at BC with placement parasitics, after 3,109 hold buffers. Its global routing reached the 2 h limit in the 24th of 30 congestion iterations, with about 1,600 overflowing gcells left around the read-slot register files and the client beat buses, so it has no figure after global routing. Not laid out in the time available: the APP banks, forwarding and 96-lane record module of `dlp_llrmem`, the intake, parity, copy, rate-matching and writer stages of `dlp_enc`, the fetch and finish of `dlp_rrec`, `dlp_cnu` at 32 lanes and the ten-bit `dlp_shift` at 64 lanes. These runs are defined in `syn/pnr_runs.mk`. Without a run: the accumulation of `dlp_rrec` (54,244 cells and 64 `fakeregfile_128x64`, above one run, with no parameter that reduces it), the logic of `dlp_llrmem`, `dlp_enc` and `dlp_rrec` around their parts, and the assembly of the units into `dlp_top`. For the parts not laid out, the slack of `make synth` remains a lower bound on the delays after layout (`syn/README.md` lists each part with its cells and reason). |
+| Most units are not laid out whole | `make pnr` lays out one unit per run, up to about 60,000 cells, or one part of a larger unit (`syn/pnr_runs.mk`), and every run is listed under Place and route. `dlp_regs`, `dlp_cnu_lane`, `dlp_term`, `dlp_harq` and the 1-bit `dlp_shift` are laid out whole and meet every check. `dlp_harq` failed hold at BC by up to 8.3 ps in its first run and met it with +11.8 ps in its second, with the 15 ps hold margin, and the 1-bit `dlp_shift` ran past the 3 h limit in detailed routing on a 40 % core and met every check on a 25 % core. Of the parts of the units above one run, the context and segmentation of `dlp_rrec`, the load port of `dlp_llrmem` and the copy stage of `dlp_enc` meet every check. The codeword buffers of `dlp_enc` stopped in the hold repair at CTS with 1,226 endpoints failing hold at BC, the worst -93.8 ps at a register-file write-data pin fed from the inputs of the part without a flop, and have had one attempt. Not laid out, because each needs the shared machine alone for about three hours with about 15 to 18 GB: `dlp_axi` (49,101 cells in `make synth` on tree e485ae2), `dlp_jobq` (45,306), `dlp_sched` (41,956), `dlp_out` with its 1-bit shifter (56,248) and `dlp_rrec_ctb` (49,708), which fit one run each. `make pnr UNIT=dlp_axi PNR_STOP=grt PNR_TIMEOUT=2h dlp_axi_SETTINGS=CORE_UTILIZATION=22` on tree 55ff4cc took `dlp_axi` through placement and CTS (its 9,496 ports need the larger core, and the setting is not yet in `syn/pnr_runs.mk`). After CTS it had +43.3 ps of setup at WC and +15.0 ps of hold at BC with placement parasitics, after 3,109 hold buffers. Its global routing reached the 2 h limit in the 24th of 30 congestion iterations, with about 1,600 overflowing gcells left around the read-slot register files and the client beat buses, so it has no figure after global routing. Not laid out in the time available: the APP banks, forwarding and 96-lane record module of `dlp_llrmem`, the intake, parity, rate-matching and writer stages of `dlp_enc`, the fetch and finish of `dlp_rrec`, `dlp_cnu` at 32 lanes and the ten-bit `dlp_shift` at 64 lanes. These runs are defined in `syn/pnr_runs.mk`. Without a run: the accumulation of `dlp_rrec` (54,244 cells and 64 `fakeregfile_128x64`, above one run, with no parameter that reduces it), the logic of `dlp_llrmem`, `dlp_enc` and `dlp_rrec` around their parts, and the assembly of the units into `dlp_top`. For the parts not laid out, the slack of `make synth` remains a lower bound on the delays after layout (`syn/README.md` lists each part with its cells and reason). |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget only uses that sum, so no encode runs past its budget. |
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |
