@@ -157,6 +157,7 @@ module dlp_top #(
   logic                                 axi_jobq_rd_err_valid;
   logic          [RD_CLIENT_W-1:0]      axi_jobq_rd_err_client;
   logic          [ AXI_ADDR_W-1:0]      axi_jobq_rd_err_addr;
+  dlp_rd_tag_t                          axi_jobq_rd_err_tag;
   logic                                 axi_jobq_wr_err_valid;
   logic          [WR_CLIENT_W-1:0]      axi_jobq_wr_err_client;
   logic                                 axi_jobq_wr_err_seq;
@@ -215,6 +216,7 @@ module dlp_top #(
       .axi_jobq_rd_err_valid_i(axi_jobq_rd_err_valid),
       .axi_jobq_rd_err_client_i(axi_jobq_rd_err_client),
       .axi_jobq_rd_err_addr_i(axi_jobq_rd_err_addr),
+      .axi_jobq_rd_err_tag_i(axi_jobq_rd_err_tag),
       .axi_jobq_wr_err_valid_i(axi_jobq_wr_err_valid),
       .axi_jobq_wr_err_client_i(axi_jobq_wr_err_client),
       .axi_jobq_wr_err_seq_i(axi_jobq_wr_err_seq),
@@ -612,6 +614,7 @@ module dlp_top #(
       .axi_jobq_rd_err_valid_o(axi_jobq_rd_err_valid),
       .axi_jobq_rd_err_client_o(axi_jobq_rd_err_client),
       .axi_jobq_rd_err_addr_o(axi_jobq_rd_err_addr),
+      .axi_jobq_rd_err_tag_o(axi_jobq_rd_err_tag),
       .axi_jobq_wr_err_valid_o(axi_jobq_wr_err_valid),
       .axi_jobq_wr_err_client_o(axi_jobq_wr_err_client),
       .axi_jobq_wr_err_seq_o(axi_jobq_wr_err_seq),

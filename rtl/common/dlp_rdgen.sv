@@ -9,6 +9,7 @@ module dlp_rdgen
     input  logic                  start_i,
     input  logic [AXI_ADDR_W-1:0] start_addr_i,
     input  logic [   BEATS_W-1:0] start_beats_i,
+    input  dlp_rd_tag_t           tag_i,
     input  logic                  issue_en_i,
     output logic                  busy_o,
     output logic                  load_o,
@@ -37,6 +38,7 @@ module dlp_rdgen
 
   // commands wait in a two-entry queue that the AR ready never reaches past
   assign cmd_load = issue_en_i && (beats_left_q != '0) && !queue_full;
+  assign cmd_new.tag = tag_i;
   assign cmd_new.addr = next_addr_q;
   assign cmd_new.len = BEAT_LEN_W'(burst_beats - 1'b1);
 

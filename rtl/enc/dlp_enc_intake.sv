@@ -182,9 +182,15 @@ module dlp_enc_intake
   logic issue_en;
   logic limit_en;
   logic [AXI_ADDR_W-1:0] read_limit_q;
+  dlp_rd_tag_t rd_tag;
 
   assign issue_en = (state_q == IN_RUN) || ((state_q == IN_WAIT) && !abort_i && !job_err_q);
   assign limit_en = (state_q == IN_RUN) && (abort_i || job_err_q);
+
+  // a burst read ahead is charged to the code block running at its command
+  assign rd_tag.ring = job_i.prio;
+  assign rd_tag.slot = job_i.slot;
+  assign rd_tag.cb_index = cb_q;
 
   always_ff @(posedge clk_i) begin
     if (launch) begin
@@ -200,6 +206,7 @@ module dlp_enc_intake
       .start_i      (launch),
       .start_addr_i (job_i.src_addr),
       .start_beats_i(TB_BEAT_W'(span_bytes_q >> BEAT_POS_W)),
+      .tag_i        (rd_tag),
       .issue_en_i   (issue_en),
       .limit_en_i   (limit_en),
       .limit_addr_i (read_limit_q),
@@ -339,7 +346,7 @@ module dlp_enc_intake
   end
 
   logic unused_job;
-  assign unused_job = ^{job_i.prio, job_i.slot, job_i.tag, job_i.ils, job_i.rv, job_i.qm,
+  assign unused_job = ^{job_i.tag, job_i.ils, job_i.rv, job_i.qm,
                         job_i.fillers, job_i.ncb, job_i.k0, job_i.dst_addr,
                         span_bytes_q[BEAT_POS_W-1:0]};
 

@@ -50,6 +50,7 @@ module dlp_front
   logic [1:0] rrec_harq_rd_start;
   logic [1:0][AXI_ADDR_W-1:0] rrec_harq_rd_addr;
   logic [1:0][ROWS_W-1:0] rrec_harq_rd_beats;
+  dlp_rd_tag_t [1:0] rrec_harq_rd_tag;
   logic [1:0] rrec_harq_rd_issue_en;
   logic [1:0] harq_rrec_rd_issued;
   logic [1:0] rrec_harq_wr_start;
@@ -81,6 +82,7 @@ module dlp_front
       .rrec_harq_rd_start_o     (rrec_harq_rd_start),
       .rrec_harq_rd_addr_o      (rrec_harq_rd_addr),
       .rrec_harq_rd_beats_o     (rrec_harq_rd_beats),
+      .rrec_harq_rd_tag_o       (rrec_harq_rd_tag),
       .rrec_harq_rd_issue_en_o  (rrec_harq_rd_issue_en),
       .harq_rrec_rd_issued_i    (harq_rrec_rd_issued),
       .rrec_harq_wr_start_o     (rrec_harq_wr_start),
@@ -109,6 +111,7 @@ module dlp_front
       .rrec_harq_rd_start_i    (rrec_harq_rd_start),
       .rrec_harq_rd_addr_i     (rrec_harq_rd_addr),
       .rrec_harq_rd_beats_i    (rrec_harq_rd_beats),
+      .rrec_harq_rd_tag_i      (rrec_harq_rd_tag),
       .rrec_harq_rd_issue_en_i (rrec_harq_rd_issue_en),
       .harq_rrec_rd_issued_o   (harq_rrec_rd_issued),
       .harq_axi_rd_cmd_valid_o (harq_axi_rd_cmd_valid_o),

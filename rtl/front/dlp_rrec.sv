@@ -45,6 +45,9 @@ module dlp_rrec
     input  logic [         1:0]                 harq_rrec_wr_idle_i,
     input  logic [         1:0]                 harq_rrec_wr_free_i,
 
+    // tags of the HARQ base reads
+    output dlp_rd_tag_t [1:0] rrec_harq_rd_tag_o,
+
     // finalize offers per priority, and the shared finalize stream to the core
     output logic          [1:0] rrec_core_task_valid_o,
     input  logic          [1:0] rrec_core_task_ready_i,
@@ -90,6 +93,7 @@ module dlp_rrec
   logic [1:0][LEN_W-1:0] fetch_ctb_columns;
   logic [1:0] fetch_ctb_last;
   logic [1:0] fetch_issue_en;
+  dlp_rd_tag_t [1:0] ctx_rd_tag;
 
   // corner turn to segmenter
   logic ctb_seg_valid;
@@ -174,12 +178,18 @@ module dlp_rrec
         .harq_wr_start_o   (rrec_harq_wr_start_o[prio])
     );
 
+    // reads carry the slot and code block of their task, which holds until its last beat
+    assign ctx_rd_tag[prio].ring = ctx_task[prio].prio;
+    assign ctx_rd_tag[prio].slot = ctx_task[prio].slot;
+    assign ctx_rd_tag[prio].cb_index = ctx_task[prio].cb_index;
+
     dlp_rrec_fetch u_fetch (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .start_i         (ctx_fetch_start[prio]),
         .start_llr_addr_i(ctx_task[prio].llr_addr),
         .start_e_i       (ctx_task[prio].e),
+        .tag_i           (ctx_rd_tag[prio]),
         .issue_en_i      (fetch_issue_en[prio]),
         .run_start_i     (ctx_fetch_run_start[prio]),
         .run_i           (ctx_fetch_run[prio]),
@@ -223,6 +233,7 @@ module dlp_rrec
   end
 
   assign rrec_harq_rd_issue_en_o = fetch_issue_en;
+  assign rrec_harq_rd_tag_o = ctx_rd_tag;
 
   dlp_rrec_ctb #(
       .QM_MAX(QM_MAX)

@@ -8,15 +8,16 @@ module dlp_rrec_fetch
     input logic rst_ni,
 
     // code block
-    input  logic                  start_i,
-    input  logic [AXI_ADDR_W-1:0] start_llr_addr_i,
-    input  logic [       E_W-1:0] start_e_i,
-    input  logic                  issue_en_i,
-    input  logic                  run_start_i,
-    input  logic                  run_i,
-    input  logic [           3:0] qm_i,
-    input  logic [       E_W-1:0] columns_i,
-    output logic                  read_error_o,
+    input  logic                         start_i,
+    input  logic        [AXI_ADDR_W-1:0] start_llr_addr_i,
+    input  logic        [       E_W-1:0] start_e_i,
+    input  dlp_rd_tag_t                  tag_i,
+    input  logic                         issue_en_i,
+    input  logic                         run_start_i,
+    input  logic                         run_i,
+    input  logic        [           3:0] qm_i,
+    input  logic        [       E_W-1:0] columns_i,
+    output logic                         read_error_o,
 
     // LLR reads
     output logic         llr_cmd_valid_o,
@@ -69,6 +70,7 @@ module dlp_rrec_fetch
       .start_i      (start_i),
       .start_addr_i (start_llr_addr_i),
       .start_beats_i(BEATS_W'(raw_bytes >> BYTE_OFFSET_W)),
+      .tag_i        (tag_i),
       .issue_en_i   (issue_en_i),
       .busy_o       (rd_busy),
       .load_o       (unused_rd_load),

@@ -31,9 +31,10 @@ module dlp_axi_rd
     input  logic                  m_axi_rvalid_i,
     output logic                  m_axi_rready_o,
 
-    output logic                  axi_jobq_rd_err_valid_o,
-    output logic [  CLIENT_W-1:0] axi_jobq_rd_err_client_o,
-    output logic [AXI_ADDR_W-1:0] axi_jobq_rd_err_addr_o
+    output logic                         axi_jobq_rd_err_valid_o,
+    output logic        [  CLIENT_W-1:0] axi_jobq_rd_err_client_o,
+    output logic        [AXI_ADDR_W-1:0] axi_jobq_rd_err_addr_o,
+    output dlp_rd_tag_t                  axi_jobq_rd_err_tag_o
 );
 
   localparam int unsigned SLOT_W = $clog2(READ_SLOTS);
@@ -403,21 +404,21 @@ module dlp_axi_rd
       .rd_data_o(ram_rd_data)
   );
 
-  // error burst address
+  // error burst address and tag
   logic err_valid_s2;
   logic [CLIENT_W-1:0] err_client_s2;
 
   dlp_ram_1r1w #(
-      .WIDTH(AXI_ADDR_W),
+      .WIDTH($bits(dlp_rd_tag_t) + AXI_ADDR_W),
       .DEPTH(READ_SLOTS)
   ) u_addr_ram (
       .clk_i    (clk_i),
       .wr_en_i  (ar_issue),
       .wr_addr_i(alloc_slot),
-      .wr_data_i(ar_cmd.addr),
+      .wr_data_i({ar_cmd.tag, ar_cmd.addr}),
       .rd_en_i  (r_err_report_s1),
       .rd_addr_i(r_slot_s1),
-      .rd_data_o(axi_jobq_rd_err_addr_o)
+      .rd_data_o({axi_jobq_rd_err_tag_o, axi_jobq_rd_err_addr_o})
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

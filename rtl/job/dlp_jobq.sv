@@ -66,14 +66,15 @@ module dlp_jobq
     input  logic         axi_jobq_wr_resp_err_i,
 
     // AXI outcome
-    input logic [            1:0][1:0] axi_jobq_wr_idle_i,
-    input logic                        axi_jobq_rd_err_valid_i,
-    input logic [RD_CLIENT_W-1:0]      axi_jobq_rd_err_client_i,
-    input logic [ AXI_ADDR_W-1:0]      axi_jobq_rd_err_addr_i,
-    input logic                        axi_jobq_wr_err_valid_i,
-    input logic [WR_CLIENT_W-1:0]      axi_jobq_wr_err_client_i,
-    input logic                        axi_jobq_wr_err_seq_i,
-    input logic [ AXI_ADDR_W-1:0]      axi_jobq_wr_err_addr_i
+    input logic        [            1:0][1:0] axi_jobq_wr_idle_i,
+    input logic                               axi_jobq_rd_err_valid_i,
+    input logic        [RD_CLIENT_W-1:0]      axi_jobq_rd_err_client_i,
+    input logic        [ AXI_ADDR_W-1:0]      axi_jobq_rd_err_addr_i,
+    input dlp_rd_tag_t                        axi_jobq_rd_err_tag_i,
+    input logic                               axi_jobq_wr_err_valid_i,
+    input logic        [WR_CLIENT_W-1:0]      axi_jobq_wr_err_client_i,
+    input logic                               axi_jobq_wr_err_seq_i,
+    input logic        [ AXI_ADDR_W-1:0]      axi_jobq_wr_err_addr_i
 );
 
   localparam int unsigned RING_EVENTS = 5;
@@ -114,7 +115,6 @@ module dlp_jobq
   logic [1:0] clock_run;
   logic [1:0] rd_err;
   logic [1:0] wr_err;
-  logic rd_err_enc;
   logic wr_err_enc;
   logic [1:0] enc_busy;
   logic enc_hi_busy_unused;
@@ -177,7 +177,7 @@ module dlp_jobq
         .enc_busy_o        (enc_busy[ring]),
         .wr_idle_i         (axi_jobq_wr_idle_i[ring]),
         .rd_err_i          (rd_err[ring]),
-        .rd_err_enc_i      (rd_err_enc),
+        .rd_err_slot_i     (axi_jobq_rd_err_tag_i.slot),
         .wr_err_i          (wr_err[ring]),
         .wr_err_enc_i      (wr_err_enc),
         .wr_err_seq_i      (axi_jobq_wr_err_seq_i),
@@ -234,7 +234,7 @@ module dlp_jobq
   end
 
   assign jobq_axi_rd_cmd_valid_o = fetch_cmd_valid_q;
-  assign jobq_axi_rd_cmd_o = '{addr: fetch_cmd_addr_q, len: '0};
+  assign jobq_axi_rd_cmd_o = '{tag: '0, addr: fetch_cmd_addr_q, len: '0};
   assign jobq_axi_desc_hi_o = fetch_cmd_hi_q;
   assign jobq_axi_rd_beat_ready_o = 1'b1;
   assign beat_last_unused = axi_jobq_rd_beat_i.last;
@@ -318,18 +318,16 @@ module dlp_jobq
   assign rec_resp_valid[PRIO_HI] = axi_jobq_wr_resp_valid_i && rec_order_q.hi[0];
   assign rec_resp_valid[PRIO_LO] = axi_jobq_wr_resp_valid_i && !rec_order_q.hi[0];
 
-  // data errors by client priority
+  // read errors by the tag of the burst, write errors by client priority
   logic rd_err_hi;
   logic rd_err_data;
+  logic [CB_W-1:0] rd_err_cb_unused;
   logic wr_err_hi;
   logic wr_err_data;
 
   assign rd_err_data = axi_jobq_rd_err_client_i != RD_CLIENT_W'(RD_DESC);
-  assign rd_err_hi = axi_jobq_rd_err_client_i == RD_CLIENT_W'(RD_LLR_HI)
-      || axi_jobq_rd_err_client_i == RD_CLIENT_W'(RD_HARQ_HI)
-      || axi_jobq_rd_err_client_i == RD_CLIENT_W'(RD_ENC_HI);
-  assign rd_err_enc = axi_jobq_rd_err_client_i == RD_CLIENT_W'(RD_ENC_LO)
-      || axi_jobq_rd_err_client_i == RD_CLIENT_W'(RD_ENC_HI);
+  assign rd_err_hi = axi_jobq_rd_err_tag_i.ring;
+  assign rd_err_cb_unused = axi_jobq_rd_err_tag_i.cb_index;
   assign rd_err[PRIO_HI] = axi_jobq_rd_err_valid_i && rd_err_data && rd_err_hi;
   assign rd_err[PRIO_LO] = axi_jobq_rd_err_valid_i && rd_err_data && !rd_err_hi;
 

@@ -52,14 +52,14 @@ module dlp_jobq_ring
     output logic          enc_busy_o,
 
     // AXI outcome
-    input  logic [      1:0] wr_idle_i,
-    input  logic             rd_err_i,
-    input  logic             rd_err_enc_i,
-    input  logic             wr_err_i,
-    input  logic             wr_err_enc_i,
-    input  logic             wr_err_seq_i,
-    output logic [TAG_W-1:0] rd_err_tag_o,
-    output logic [TAG_W-1:0] wr_err_tag_o,
+    input  logic [           1:0] wr_idle_i,
+    input  logic                  rd_err_i,
+    input  logic [RING_IDX_W-1:0] rd_err_slot_i,
+    input  logic                  wr_err_i,
+    input  logic                  wr_err_enc_i,
+    input  logic                  wr_err_seq_i,
+    output logic [     TAG_W-1:0] rd_err_tag_o,
+    output logic [     TAG_W-1:0] wr_err_tag_o,
 
     // job record
     output logic                          rec_req_o,
@@ -228,13 +228,12 @@ module dlp_jobq_ring
     return match;
   endfunction
 
-  // read errors of the decoder go to the job of the last task issued
+  // a read error goes to the job in the slot of its burst's tag
   logic [JOBS-1:0] cb_done_hit;
   logic [JOBS-1:0] wr_err_dec_hit;
   logic [JOBS-1:0] rd_err_hit;
   logic [JOBS-1:0] wr_err_hit;
   job_idx_t wr_err_idx;
-  job_idx_t last_task_idx_q;
 
   assign cb_done_hit = dec_match(job_q, cb_done_i.seq) & {JOBS{cb_done_valid_i}};
   assign wr_err_dec_hit = dec_match(job_q, wr_err_seq_i);
@@ -242,7 +241,7 @@ module dlp_jobq_ring
   always_comb begin
     wr_err_idx = enc_idx_q;
     for (int unsigned idx = 0; idx < JOBS; idx++) begin
-      rd_err_hit[idx] = rd_err_i && (rd_err_enc_i ? enc_idx_q : last_task_idx_q) == job_idx_t'(idx);
+      rd_err_hit[idx] = rd_err_i && job_q[idx].valid && job_q[idx].slot == rd_err_slot_i;
       wr_err_hit[idx] = wr_err_i
           && (wr_err_enc_i ? enc_idx_q == job_idx_t'(idx) : wr_err_dec_hit[idx]);
       if (!wr_err_enc_i && wr_err_dec_hit[idx]) begin
@@ -446,16 +445,23 @@ module dlp_jobq_ring
     end
   end
 
-  assign rd_err_tag_o = job_q[rd_err_enc_i?enc_idx_q : last_task_idx_q].tag;
+  always_comb begin
+    rd_err_tag_o = '0;
+    for (int unsigned idx = 0; idx < JOBS; idx++) begin
+      if (rd_err_hit[idx]) begin
+        rd_err_tag_o = job_q[idx].tag;
+      end
+    end
+  end
+
   assign wr_err_tag_o = job_q[wr_err_idx].tag;
 
   // engine state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enc_busy_q <= 1'b0;
-      enc_idx_q <= '0;
-      dec_seq_q <= 1'b0;
-      last_task_idx_q <= '0;
+      enc_idx_q  <= '0;
+      dec_seq_q  <= 1'b0;
     end else begin
       if (enc_start) begin
         enc_busy_q <= 1'b1;
@@ -465,9 +471,6 @@ module dlp_jobq_ring
       end
       if (dec_start) begin
         dec_seq_q <= !dec_seq_q;
-      end
-      if (task_fire) begin
-        last_task_idx_q <= disp_idx;
       end
     end
   end

@@ -322,6 +322,14 @@ package dlp_pkg;
 
   // AXI client side
   typedef struct packed {
+    logic ring;
+    logic [RING_IDX_W-1:0] slot;
+    logic [CB_W-1:0] cb_index;
+  } dlp_rd_tag_t;
+
+  // a read burst carries the job and code block whose work issued it, zero for a descriptor
+  typedef struct packed {
+    dlp_rd_tag_t tag;
     logic [AXI_ADDR_W-1:0] addr;
     logic [BEAT_LEN_W-1:0] len;
   } dlp_rd_cmd_t;

@@ -37,6 +37,7 @@ module dlp_jobq_netlist_tb
     logic                       rd_err_valid;
     logic [RD_CLIENT_W-1:0]     rd_err_client;
     logic [AXI_ADDR_W-1:0]      rd_err_addr;
+    dlp_rd_tag_t                rd_err_tag;
     logic                       wr_err_valid;
     logic [WR_CLIENT_W-1:0]     wr_err_client;
     logic                       wr_err_seq;
@@ -151,6 +152,7 @@ module dlp_jobq_netlist_tb
       .axi_jobq_rd_err_valid_i (stim.rd_err_valid),
       .axi_jobq_rd_err_client_i(stim.rd_err_client),
       .axi_jobq_rd_err_addr_i  (stim.rd_err_addr),
+      .axi_jobq_rd_err_tag_i   (stim.rd_err_tag),
       .axi_jobq_wr_err_valid_i (stim.wr_err_valid),
       .axi_jobq_wr_err_client_i(stim.wr_err_client),
       .axi_jobq_wr_err_seq_i   (stim.wr_err_seq),
@@ -210,6 +212,7 @@ module dlp_jobq_netlist_tb
       .axi_jobq_rd_err_valid_i (stim.rd_err_valid),
       .axi_jobq_rd_err_client_i(stim.rd_err_client),
       .axi_jobq_rd_err_addr_i  (stim.rd_err_addr),
+      .axi_jobq_rd_err_tag_i   (stim.rd_err_tag),
       .axi_jobq_wr_err_valid_i (stim.wr_err_valid),
       .axi_jobq_wr_err_client_i(stim.wr_err_client),
       .axi_jobq_wr_err_seq_i   (stim.wr_err_seq),
@@ -304,6 +307,7 @@ module dlp_jobq_netlist_tb
     stim.rd_err_valid = rare(11);
     stim.rd_err_client = RD_CLIENT_W'(value[18:16]);
     stim.rd_err_addr = value[63:32];
+    stim.rd_err_tag = '{ring: value[19], slot: RING_IDX_W'(value[27:24]), cb_index: value[47:40]};
     stim.wr_err_valid = rare(11);
     stim.wr_err_client = WR_CLIENT_W'(value[22:20]);
     stim.wr_err_seq = value[23];
