@@ -1,6 +1,8 @@
 module dlp_axi_chk
   import dlp_pkg::*;
-(
+#(
+    localparam int unsigned RD_CLIENT_W = $clog2(RD_CLIENTS)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -24,11 +26,23 @@ module dlp_axi_chk
     input logic [           1:0] m_axi_arburst_o,
     input logic                  m_axi_arvalid_o,
     input logic                  m_axi_arready_i,
+    input logic [  AXI_ID_W-1:0] m_axi_rid_i,
+    input logic [           1:0] m_axi_rresp_i,
+    input logic                  m_axi_rvalid_i,
     input logic                  m_axi_rready_o,
+
+    input logic        [RD_CLIENTS-1:0] client_axi_rd_cmd_valid_i,
+    input logic        [RD_CLIENTS-1:0] axi_client_rd_cmd_ready_o,
+    input dlp_rd_cmd_t [RD_CLIENTS-1:0] client_axi_rd_cmd_i,
 
     input logic         [WR_CLIENTS-1:0] client_axi_wr_beat_valid_i,
     input logic         [WR_CLIENTS-1:0] axi_client_wr_beat_ready_o,
-    input dlp_wr_beat_t [WR_CLIENTS-1:0] client_axi_wr_beat_i
+    input dlp_wr_beat_t [WR_CLIENTS-1:0] client_axi_wr_beat_i,
+
+    input logic                          axi_jobq_rd_err_valid_o,
+    input logic        [RD_CLIENT_W-1:0] axi_jobq_rd_err_client_o,
+    input logic        [ AXI_ADDR_W-1:0] axi_jobq_rd_err_addr_o,
+    input dlp_rd_tag_t                   axi_jobq_rd_err_tag_o
 );
 
   localparam int unsigned BURST_BYTES_W = 9;
@@ -141,6 +155,97 @@ module dlp_axi_chk
     ));
   end
 
+  // A client's bursts are answered in command order. A failing burst is reported two cycles
+  // after its last beat, with the tag of its command.
+  localparam int unsigned TAG_FIFO_DEPTH = READ_SLOTS;
+  localparam int unsigned TAG_FIFO_W = $clog2(TAG_FIFO_DEPTH);
+
+  dlp_rd_cmd_t [RD_CLIENTS-1:0][TAG_FIFO_DEPTH-1:0] tag_fifo_q;
+  logic [RD_CLIENTS-1:0][TAG_FIFO_W:0] tag_push_q;
+  logic [RD_CLIENTS-1:0][TAG_FIFO_W:0] tag_pop_q;
+  logic [RD_CLIENTS-1:0][BEAT_LEN_W-1:0] tag_beat_q;
+  logic [RD_CLIENTS-1:0] tag_err_q;
+  logic r_fire;
+  logic [RD_CLIENT_W-1:0] r_client;
+  logic r_known;
+  dlp_rd_cmd_t r_cmd;
+  logic r_burst_end;
+  logic [1:0] exp_valid_q;
+  logic [1:0][RD_CLIENT_W-1:0] exp_client_q;
+  logic [1:0][AXI_ADDR_W-1:0] exp_addr_q;
+  dlp_rd_tag_t [1:0] exp_tag_q;
+  logic unused_resp;
+
+  assign unused_resp = m_axi_rresp_i[0];
+
+  assign r_fire = m_axi_rvalid_i && m_axi_rready_o;
+  assign r_client = m_axi_rid_i[RD_CLIENT_W-1:0];
+  assign r_known = r_fire && m_axi_rid_i < AXI_ID_W'(RD_CLIENTS)
+      && tag_push_q[r_client] != tag_pop_q[r_client];
+  assign r_cmd = tag_fifo_q[r_client][tag_pop_q[r_client][TAG_FIFO_W-1:0]];
+  assign r_burst_end = tag_beat_q[r_client] == r_cmd.len;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_push_q <= '0;
+      tag_pop_q <= '0;
+      tag_beat_q <= '0;
+      tag_err_q <= '0;
+      exp_valid_q <= '0;
+      exp_client_q <= '0;
+      exp_addr_q <= '0;
+      exp_tag_q <= '0;
+    end else begin
+      for (int unsigned client = 0; client < RD_CLIENTS; client++) begin
+        if (client_axi_rd_cmd_valid_i[client] && axi_client_rd_cmd_ready_o[client]) begin
+          tag_push_q[client] <= tag_push_q[client] + 1'b1;
+        end
+        if (r_known && r_client == RD_CLIENT_W'(client)) begin
+          tag_beat_q[client] <= r_burst_end ? '0 : tag_beat_q[client] + 1'b1;
+          tag_err_q[client]  <= !r_burst_end && (tag_err_q[client] || m_axi_rresp_i[1]);
+          if (r_burst_end) begin
+            tag_pop_q[client] <= tag_pop_q[client] + 1'b1;
+          end
+        end
+      end
+      exp_valid_q[0] <= r_known && r_burst_end && (tag_err_q[r_client] || m_axi_rresp_i[1]);
+      exp_client_q[0] <= r_client;
+      exp_addr_q[0] <= r_cmd.addr;
+      exp_tag_q[0] <= r_cmd.tag;
+      exp_valid_q[1] <= exp_valid_q[0];
+      exp_client_q[1] <= exp_client_q[0];
+      exp_addr_q[1] <= exp_addr_q[0];
+      exp_tag_q[1] <= exp_tag_q[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned client = 0; client < RD_CLIENTS; client++) begin
+      if (client_axi_rd_cmd_valid_i[client] && axi_client_rd_cmd_ready_o[client]) begin
+        tag_fifo_q[client][tag_push_q[client][TAG_FIFO_W-1:0]] <= client_axi_rd_cmd_i[client];
+      end
+    end
+  end
+
+  a_rd_err_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_jobq_rd_err_valid_o == exp_valid_q[1] && (!exp_valid_q[1]
+      || (axi_jobq_rd_err_client_o == exp_client_q[1]
+      && axi_jobq_rd_err_addr_o == exp_addr_q[1] && axi_jobq_rd_err_tag_o == exp_tag_q[1])));
+
+  // descriptor fetches carry no tag, and a data client tags its own ring
+  a_rd_desc_tag_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      client_axi_rd_cmd_valid_i[RD_DESC] |-> client_axi_rd_cmd_i[RD_DESC].tag == '0);
+
+  for (genvar client = 1; client < RD_CLIENTS; client++) begin : g_rd_client
+    a_rd_tag_ring :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        client_axi_rd_cmd_valid_i[client]
+        |-> client_axi_rd_cmd_i[client].tag.ring
+        == (client == RD_LLR_HI || client == RD_HARQ_HI || client == RD_ENC_HI));
+  end
+
 endmodule
 
 bind dlp_axi dlp_axi_chk u_axi_chk (
@@ -166,10 +271,20 @@ bind dlp_axi dlp_axi_chk u_axi_chk (
     .m_axi_arburst_o           (m_axi_arburst_o),
     .m_axi_arvalid_o           (m_axi_arvalid_o),
     .m_axi_arready_i           (m_axi_arready_i),
+    .m_axi_rid_i               (m_axi_rid_i),
+    .m_axi_rresp_i             (m_axi_rresp_i),
+    .m_axi_rvalid_i            (m_axi_rvalid_i),
     .m_axi_rready_o            (m_axi_rready_o),
+    .client_axi_rd_cmd_valid_i (client_axi_rd_cmd_valid_i),
+    .axi_client_rd_cmd_ready_o (axi_client_rd_cmd_ready_o),
+    .client_axi_rd_cmd_i       (client_axi_rd_cmd_i),
     .client_axi_wr_beat_valid_i(client_axi_wr_beat_valid_i),
     .axi_client_wr_beat_ready_o(axi_client_wr_beat_ready_o),
-    .client_axi_wr_beat_i      (client_axi_wr_beat_i)
+    .client_axi_wr_beat_i      (client_axi_wr_beat_i),
+    .axi_jobq_rd_err_valid_o   (axi_jobq_rd_err_valid_o),
+    .axi_jobq_rd_err_client_o  (axi_jobq_rd_err_client_o),
+    .axi_jobq_rd_err_addr_o    (axi_jobq_rd_err_addr_o),
+    .axi_jobq_rd_err_tag_o     (axi_jobq_rd_err_tag_o)
 );
 
 // descriptor and job-record commands with their ring
