@@ -243,7 +243,7 @@ Error log
 
 The error log is a FIFO of 16 entries. An event that finds the log full is lost, and so is an event of a source that the log does not take before the source's next event (see Error log timing). A lost event sets the overflow bit and still sets the error status bit. A pop and an entry in the same cycle both take effect. ``ERR_HEAD0`` holds the oldest entry and reads as zero when the log is empty. ``ERR_HEAD1`` holds the address of that entry: the address of the failing burst for codes 1 to 3, the APB offset of the access for codes 4 to 6, the descriptor slot for codes 8 and 9, and zero for code 7.
 
-An AXI error entry is made once per failing burst, however many of its beats fail. The tag of a code 7 entry is the tag of the dropped abort. A write of a size above 1024 while the ring holds pending entries is logged with code 5. A slot whose descriptor fetch failed is never reported as a late completion.
+An AXI error entry is made once per failing burst, however many of its beats fail. The tag of a code 1 entry with ARID 1 to 6 is the tag of the job whose work issued the failing burst, even when later jobs of the ring have issued reads since, and it is zero for a failed descriptor fetch (ARID 0). The tag of a code 7 entry is the tag of the dropped abort. A write of a size above 1024 while the ring holds pending entries is logged with code 5. A slot whose descriptor fetch failed is never reported as a late completion.
 
 .. list-table::
    :header-rows: 1
@@ -766,7 +766,7 @@ For a job whose record AW is first valid in cycle v and which is the only candid
 Errors
 ------
 
-An error response (SLVERR or DECERR) on any read or write of a job sets the job's ``axi_error`` flag and is logged with code 1 or 2, the channel, the address and the tag. The job starts no further code block, lets the code blocks in flight finish and completes. A code block with a failed read sets ``read_error`` and suppresses its HARQ write-back. An error on a descriptor fetch completes that slot with opcode and tag zero, ``axi_error`` set and no further traffic. An error response on a job record write is logged with code 3 and raises the error interrupt, and the completion index still advances.
+An error response (SLVERR or DECERR) on any read or write of a job sets the job's ``axi_error`` flag and is logged with code 1 or 2, the channel, the address and the job's tag. A read burst belongs to the job and the code block whose work issued it (the LLR or HARQ-in read of a code block, or the transport-block read of an encode), so an error on it is charged to that job and code block even when a later job of the ring has already issued its own reads. The job starts no further code block, lets the code blocks in flight finish and completes. A code block with a failed read of its own sets ``read_error`` and suppresses its HARQ write-back, and the code blocks of other jobs are not affected. An error on a descriptor fetch completes that slot with opcode and tag zero, ``axi_error`` set and no further traffic. An error response on a job record write is logged with code 3 and raises the error interrupt, and the completion index still advances.
 
 Requests that meet
 ------------------
