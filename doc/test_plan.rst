@@ -954,10 +954,10 @@ Each form is exactly the old statement under any other number and exactly the ne
 * In the procedural form each branch is the old or the new statement unchanged.
 * The operands of a conditional operator take the width of the assignment, as the right-hand side did before. No operator of the draw makes an expression wider than the assignment, so neither side is evaluated wider than alone. A conditional operator is unsigned unless both operands are signed, so a continuous assignment or case label that names a signed variable, ``$signed`` or a signed literal is not rewritten.
 * An ``if`` condition is self-determined, so each side is reduced with ``|`` before the selection and neither is widened by the other.
-* slang elaborates the copy. A rewritten statement that does not elaborate, because it is a generate condition, a parameter or part of a function evaluated as a constant, is put back to its old text and its row gets a build of its own.
+* slang elaborates the copy. A rewritten statement that does not elaborate, because it is a generate condition, a parameter or part of a function evaluated as a constant, is put back to its old text and its row gets a build of its own. So does a continuous assignment of an assignment pattern, which has no type inside a conditional operator.
 * Every named test must pass on the copy with no row selected and print ``dlp_mutant 0`` before its rows run, and each row's run must print its own number.
 
-A row with a build of its own gets a copy of the selector tree with its plain fault, in which its bench is built and run by its make target. In the current table these are m35, a generate condition in ``dlp_enc_rate``, and m42 and m48, functions of ``dlp_enc_parity_pkg`` that build a constant program.
+A row with a build of its own gets a copy of the selector tree with its plain fault, in which its bench is built and run by its make target. In the current table these are m35, a generate condition in ``dlp_enc_rate``, m42 and m48, functions of ``dlp_enc_parity_pkg`` that build a constant program, and m85, the assignment pattern of the descriptor read command in ``dlp_jobq``.
 
 Runs
 ~~~~
@@ -1461,9 +1461,29 @@ Results
      - procedural
      - ``example_hi``
      - killed, output compare
+   * - m85
+     - ``dlp_jobq.sv``
+     - own build
+     - ``example_hi``
+     - killed, assertion ``a_rd_desc_tag_zero``
+   * - m86
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - ``axi_error_harq``
+     - killed, error log compare
+   * - m87
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - ``axi_error_harq``
+     - killed, error log, record and memory compare
+   * - m88
+     - ``dlp_jobq_ring.sv``
+     - if condition
+     - ``axi_error_harq``
+     - killed, error log compare
 
 
-Of the 78 rows, 69 are killed, nine are proved equivalent, and none survives or is waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
+Of the 82 rows, 73 are killed, nine are proved equivalent, and none survives or is waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
 
 m49 and m57 were waived as equivalent by a reading of the RTL until they were proved. An eqy run of m57 on ``dlp_enc_cwbuf`` had split the 384-lane read data into 802 partitions at about two seconds each and was stopped.
 
@@ -1502,8 +1522,11 @@ The rows were added in the commits below. Each commit left the test column of it
    * - m80 to m84
      - ``bfcb30f``
      - Not drawn. The faults of m02, m17, m25, m54 and m68, each on the line that now does the job of its old line
+   * - m85 to m88
+     - ``fddcd4f``
+     - ``draw --at`` on the lines that charge a read error by the tag of its burst. The lines of ``dlp_rrec`` that build the tags of the front-end reads were named first, and their only fault, an index one past the ring, does not elaborate
 
-No id has been drawn a second time or given to another fault. Apart from 62 line moves of 34 rows, which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
+No id has been drawn a second time or given to another fault. Apart from 78 line moves of 36 rows, which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
 
 .. list-table::
    :header-rows: 1

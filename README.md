@@ -184,7 +184,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | The decode front end slows beside an encode of its ring | 57.4 instead of 64 LLRs per cycle (`make test TEST=enc_fe_rate`), because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check. `enc_z_sweep` runs it as a rejected descriptor and encodes the other 50 sizes. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. The arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded by name in `dv/coverage/exclusions.txt`. |
-| Mutant proofs rest on input assumptions, and eqy proves none | No row survives and none is waived. m45, m49, m57, m61, m64, m65, m70, m73 and m74 are proved equivalent by `formal/mutant_equiv.py`, a Yosys miter of the committed and the mutated module proved by SymbiYosys. The proofs of m45, m64 and m65 in `dlp_enc_intake` assume that the job record passes the descriptor check and holds for the whole job (m64 also that read beats arrive only for open bursts), and that of m74 assumes two properties of its inputs. m65 was proved once `dlp_jobq_setup` refused C > 1 for A <= 3824, which the specification requires and `enc_desc_crc16_split` checks. eqy was tried on m49, m57 and m70 and had not closed the induction of any of them at more than ten times the time of `formal/mutant_equiv.py`, so it proves no row. Of the 78 rows of the table, the other 69 are killed. m02, m04, m17, m25, m54 and m68 left the table, and m80 to m84 carry the faults of all but m04 on the lines that now do their jobs. The test plan gives the reason for each row and the history of the table. |
+| Mutant proofs rest on input assumptions, and eqy proves none | No row survives and none is waived. m45, m49, m57, m61, m64, m65, m70, m73 and m74 are proved equivalent by `formal/mutant_equiv.py`, a Yosys miter of the committed and the mutated module proved by SymbiYosys. The proofs of m45, m64 and m65 in `dlp_enc_intake` assume that the job record passes the descriptor check and holds for the whole job (m64 also that read beats arrive only for open bursts), and that of m74 assumes two properties of its inputs. m65 was proved once `dlp_jobq_setup` refused C > 1 for A <= 3824, which the specification requires and `enc_desc_crc16_split` checks. eqy was tried on m49, m57 and m70 and had not closed the induction of any of them at more than ten times the time of `formal/mutant_equiv.py`, so it proves no row. Of the 82 rows of the table, the other 73 are killed. m02, m04, m17, m25, m54 and m68 left the table, and m80 to m84 carry the faults of all but m04 on the lines that now do their jobs. The test plan gives the reason for each row and the history of the table. |
 | `make synth` was run on tree e485ae2 | The whole-instance figures and the area by unit are from tree e485ae2. The RTL did not change between that tree and tree 11a7beb, and an RTL change after that is not in these figures. `make synth-flat` was last run on tree 7aaf786, before the area cuts of the encoder and of `dlp_llrmem`. |
 | The netlist checks run at 24 lanes | The Icarus compile of the 384-lane netlist of `make synth` (1,143,744 cells) ran out of memory after 10 min with an 11 GiB limit, and one Verilator run over a netlist of that size does not fit in 8 GiB. `make netlist-reset` and `make netlist-test` therefore check the netlist of the same flow at 24 lanes, the fewest that hold the decodes of `harq_sat4_bg1`. In it the encoder, the front end and the job and bus units are those of the 384-lane instance, and the core and `dlp_out` have 24 lanes. `make netlist-reset NETLIST_LANES=384` runs the full netlist where the memory allows. |
 | The netlist tests use cell models of their own | Verilator 5.052 reads the UDP tables of the platform's sequential cell models without an error but does not simulate them as written. With those models the `dlp_jobq` netlist of tree dfdc32b left its RTL at cycle 61 of the `make netlist-jobq` bench, and both netlist tests failed. `make netlist-test` therefore takes the behavioural models of `syn/sim/asap7_seq.v`, which `make netlist-cells` compares with the tables. That bench does not reproduce the fault of Verilator, which shows only on whole netlists. Releasing the set and reset of `DFFASRHQNx1_ASAP7_75t_R` in the same step is a race in the table itself and is left out of the bench, and every such flop of the netlist has its set tied high. `make netlist-reset` keeps the platform's models in Icarus, because it checks their unknown states. |
