@@ -29,6 +29,7 @@ rtl/front/dlp_rrec_acc.sv
 rtl/front/dlp_rrec_fin.sv
 rtl/front/dlp_rrec.sv
 rtl/front/dlp_harq.sv
+rtl/front/dlp_harq_order.sv
 rtl/front/dlp_front.sv
 rtl/job/dlp_axi_arb.sv
 rtl/job/dlp_axi_rd.sv
@@ -81,6 +82,7 @@ rtl/checkers/dlp_enc_code_chk.sv
 rtl/checkers/dlp_enc_job_chk.sv
 rtl/checkers/dlp_enc_parity_chk.sv
 rtl/checkers/dlp_harq_chk.sv
+rtl/checkers/dlp_harq_order_chk.sv
 rtl/checkers/dlp_jobq_chk.sv
 rtl/checkers/dlp_llrmem_chk.sv
 rtl/checkers/dlp_llrmem_rec_chk.sv

@@ -6,11 +6,10 @@ module dlp_harq_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [1:0] rrec_harq_rd_start_i,
-
     input logic         [1:0] rrec_harq_wr_start_i,
     input logic         [1:0] rrec_harq_wr_push_i,
-    input logic         [1:0] harq_rrec_wr_idle_o,
+    input logic         [1:0] harq_rrec_wr_free_o,
+    input logic         [1:0] harq_order_wr_done_o,
     input logic         [1:0] harq_axi_wr_cmd_valid_o,
     input logic         [1:0] harq_axi_wr_cmd_ready_i,
     input logic         [1:0] harq_axi_wr_beat_valid_o,
@@ -25,6 +24,7 @@ module dlp_harq_chk
     logic in_burst_q;
     logic [COUNT_W-1:0] outstanding_q;
     logic [COUNT_W-1:0] buffered_q;
+    logic [COUNT_W-1:0] open_q;
     logic cmd_fire;
     logic beat_fire;
 
@@ -36,6 +36,7 @@ module dlp_harq_chk
         in_burst_q <= 1'b0;
         outstanding_q <= '0;
         buffered_q <= '0;
+        open_q <= '0;
       end else begin
         if (beat_fire) begin
           in_burst_q <= !harq_axi_wr_beat_o[prio].last;
@@ -43,6 +44,8 @@ module dlp_harq_chk
         outstanding_q <= outstanding_q + COUNT_W'(cmd_fire)
             - COUNT_W'(axi_harq_wr_resp_valid_i[prio]);
         buffered_q <= buffered_q + COUNT_W'(rrec_harq_wr_push_i[prio]) - COUNT_W'(beat_fire);
+        open_q <= open_q + COUNT_W'(rrec_harq_wr_start_i[prio])
+            - COUNT_W'(harq_order_wr_done_o[prio]);
       end
     end
 
@@ -51,14 +54,21 @@ module dlp_harq_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         in_burst_q |-> harq_axi_wr_beat_valid_o[prio]);
 
-    // every response belongs to a command, and reads wait for all of them
+    // every response belongs to a command
     a_resp_expected :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         axi_harq_wr_resp_valid_i[prio] |-> (outstanding_q != '0) || cmd_fire);
 
-    a_read_after_writes :
+    // each write-back ends exactly once, at a response, and none is left open once every burst
+    // has its response
+    a_done_on_resp :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rrec_harq_rd_start_i[prio] |-> (outstanding_q == '0) && harq_rrec_wr_idle_o[prio]);
+        harq_order_wr_done_o[prio] |-> axi_harq_wr_resp_valid_i[prio] && (open_q != '0));
+
+    a_done_all :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (outstanding_q == '0) && harq_rrec_wr_free_o[prio] && !rrec_harq_wr_start_i[prio]
+        |-> open_q == '0);
 
     a_write_start_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -74,10 +84,10 @@ endmodule
 bind dlp_harq dlp_harq_chk u_harq_chk (
     .clk_i                   (clk_i),
     .rst_ni                  (rst_ni),
-    .rrec_harq_rd_start_i    (rrec_harq_rd_start_i),
     .rrec_harq_wr_start_i    (rrec_harq_wr_start_i),
     .rrec_harq_wr_push_i     (rrec_harq_wr_push_i),
-    .harq_rrec_wr_idle_o     (harq_rrec_wr_idle_o),
+    .harq_rrec_wr_free_o     (harq_rrec_wr_free_o),
+    .harq_order_wr_done_o    (harq_order_wr_done_o),
     .harq_axi_wr_cmd_valid_o (harq_axi_wr_cmd_valid_o),
     .harq_axi_wr_cmd_ready_i (harq_axi_wr_cmd_ready_i),
     .harq_axi_wr_beat_valid_o(harq_axi_wr_beat_valid_o),

@@ -46,6 +46,7 @@ module dlp_front
 
   localparam int unsigned ROWS_W = $clog2((COLS_MAX - 2) * LANES / FE_LANES);
   localparam int unsigned LEN_W = $clog2(FE_LANES) + 1;
+  localparam int unsigned HARQ_ORDER_DEPTH = 8;
 
   logic [1:0] rrec_harq_rd_start;
   logic [1:0][AXI_ADDR_W-1:0] rrec_harq_rd_addr;
@@ -60,8 +61,12 @@ module dlp_front
   logic [1:0] rrec_harq_wr_push;
   logic [FE_LANES-1:0][LLR_W-1:0] rrec_harq_wr_data;
   logic [1:0] harq_rrec_wr_space;
-  logic [1:0] harq_rrec_wr_idle;
   logic [1:0] harq_rrec_wr_free;
+  logic [1:0] harq_order_wr_done;
+  logic [1:0] rrec_order_wr_drop;
+  logic [1:0] order_rrec_full;
+  logic [1:0] order_rrec_rd_clear;
+  logic [1:0] jobq_order_task_accept;
 
   dlp_rrec u_rrec (
       .clk_i                    (clk_i),
@@ -69,6 +74,7 @@ module dlp_front
       .jobq_rrec_task_valid_i   (jobq_rrec_task_valid_i),
       .jobq_rrec_task_ready_o   (jobq_rrec_task_ready_o),
       .jobq_rrec_task_i         (jobq_rrec_task_i),
+      .order_rrec_full_i        (order_rrec_full),
       .rrec_axi_llr_cmd_valid_o (rrec_axi_llr_cmd_valid_o),
       .rrec_axi_llr_cmd_ready_i (rrec_axi_llr_cmd_ready_i),
       .rrec_axi_llr_cmd_o       (rrec_axi_llr_cmd_o),
@@ -84,6 +90,7 @@ module dlp_front
       .rrec_harq_rd_issue_en_o  (rrec_harq_rd_issue_en),
       .harq_rrec_rd_issued_i    (harq_rrec_rd_issued),
       .rrec_harq_wr_start_o     (rrec_harq_wr_start),
+      .rrec_order_wr_drop_o     (rrec_order_wr_drop),
       .rrec_harq_wr_addr_o      (rrec_harq_wr_addr),
       .rrec_harq_wr_beats_o     (rrec_harq_wr_beats),
       .rrec_harq_wr_tail_o      (rrec_harq_wr_tail),
@@ -91,8 +98,8 @@ module dlp_front
       .rrec_harq_wr_push_o      (rrec_harq_wr_push),
       .rrec_harq_wr_data_o      (rrec_harq_wr_data),
       .harq_rrec_wr_space_i     (harq_rrec_wr_space),
-      .harq_rrec_wr_idle_i      (harq_rrec_wr_idle),
       .harq_rrec_wr_free_i      (harq_rrec_wr_free),
+      .order_rrec_rd_clear_i    (order_rrec_rd_clear),
       .rrec_core_task_valid_o   (rrec_core_task_valid_o),
       .rrec_core_task_ready_i   (rrec_core_task_ready_i),
       .rrec_core_task_o         (rrec_core_task_o),
@@ -102,7 +109,8 @@ module dlp_front
   );
 
   dlp_harq #(
-      .ROWS_W(ROWS_W)
+      .ROWS_W  (ROWS_W),
+      .WB_DEPTH(HARQ_ORDER_DEPTH)
   ) u_harq (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
@@ -122,8 +130,8 @@ module dlp_front
       .rrec_harq_wr_push_i     (rrec_harq_wr_push),
       .rrec_harq_wr_data_i     (rrec_harq_wr_data),
       .harq_rrec_wr_space_o    (harq_rrec_wr_space),
-      .harq_rrec_wr_idle_o     (harq_rrec_wr_idle),
       .harq_rrec_wr_free_o     (harq_rrec_wr_free),
+      .harq_order_wr_done_o    (harq_order_wr_done),
       .harq_axi_wr_cmd_valid_o (harq_axi_wr_cmd_valid_o),
       .harq_axi_wr_cmd_ready_i (harq_axi_wr_cmd_ready_i),
       .harq_axi_wr_cmd_o       (harq_axi_wr_cmd_o),
@@ -133,5 +141,25 @@ module dlp_front
       .axi_harq_wr_resp_valid_i(axi_harq_wr_resp_valid_i),
       .axi_harq_wr_resp_err_i  (axi_harq_wr_resp_err_i)
   );
+
+  // HARQ-out ranges per ring, held from task intake to the last write response
+  assign jobq_order_task_accept = jobq_rrec_task_valid_i & jobq_rrec_task_ready_o;
+
+  for (genvar prio = 0; prio < 2; prio++) begin : g_order
+    dlp_harq_order #(
+        .DEPTH(HARQ_ORDER_DEPTH)
+    ) u_order (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .accept_i  (jobq_order_task_accept[prio]),
+        .task_i    (jobq_rrec_task_i[prio]),
+        .full_o    (order_rrec_full[prio]),
+        .rd_start_i(rrec_harq_rd_start[prio]),
+        .rd_clear_o(order_rrec_rd_clear[prio]),
+        .wb_start_i(rrec_harq_wr_start[prio]),
+        .wb_drop_i (rrec_order_wr_drop[prio]),
+        .wb_done_i (harq_order_wr_done[prio])
+    );
+  end
 
 endmodule

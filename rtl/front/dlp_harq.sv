@@ -3,6 +3,7 @@ module dlp_harq
 #(
     parameter int unsigned ROWS_W = 9,
     parameter int unsigned WR_DEPTH = 32,
+    parameter int unsigned WB_DEPTH = 8,
     localparam int unsigned LEN_W = $clog2(FE_LANES) + 1
 ) (
     input logic clk_i,
@@ -27,8 +28,8 @@ module dlp_harq
     input  logic [         1:0]                 rrec_harq_wr_push_i,
     input  logic [FE_LANES-1:0][     LLR_W-1:0] rrec_harq_wr_data_i,
     output logic [         1:0]                 harq_rrec_wr_space_o,
-    output logic [         1:0]                 harq_rrec_wr_idle_o,
     output logic [         1:0]                 harq_rrec_wr_free_o,
+    output logic [         1:0]                 harq_order_wr_done_o,
 
     output logic         [1:0] harq_axi_wr_cmd_valid_o,
     input  logic         [1:0] harq_axi_wr_cmd_ready_i,
@@ -44,7 +45,6 @@ module dlp_harq
   localparam int unsigned BEAT_BYTES_W = $clog2(AXI_STRB_W);
   localparam int unsigned FIFO_COUNT_W = $clog2(WR_DEPTH + 4);
   localparam int unsigned CLAIM_W = FIFO_COUNT_W + 1;
-  localparam int unsigned OUTSTANDING_W = ROWS_W + 1;
   localparam int unsigned PUSH_AHEAD = 3;
 
   function automatic logic [BURST_W-1:0] burst_beats(input logic [BEAT_LEN_W-1:0] beat,
@@ -132,7 +132,6 @@ module dlp_harq
     logic [BURST_W-1:0] w_beats;
     logic w_last;
     logic w_fire;
-    logic [OUTSTANDING_W-1:0] outstanding_q;
 
     assign w_beats = BURST_W'(BURST_BEATS_MAX) - BURST_W'(w_addr_q[BEAT_BYTES_W+:BEAT_LEN_W]);
     assign w_last = (w_beat_q == w_beats - 1'b1) || (w_left_q == ROWS_W'(1));
@@ -161,7 +160,6 @@ module dlp_harq
         w_left_q <= '0;
         w_beat_q <= '0;
         w_bursts_q <= '0;
-        outstanding_q <= '0;
       end else begin
         if (rrec_harq_wr_start_i[prio]) begin
           cmd_addr_q <= rrec_harq_wr_addr_i[prio];
@@ -191,10 +189,6 @@ module dlp_harq
             - (cmd_load ? CLAIM_W'(cmd_beats) : '0);
 
         w_bursts_q <= w_bursts_q + BURST_W'(cmd_fire) - BURST_W'(w_fire && w_last);
-        // bursts are counted from their entry into the queue, which keeps the AW grant off
-        // this counter, and the write-back is idle only once the queue is empty as well
-        outstanding_q <= outstanding_q + OUTSTANDING_W'(cmd_load)
-            - OUTSTANDING_W'(axi_harq_wr_resp_valid_i[prio]);
       end
     end
 
@@ -213,8 +207,52 @@ module dlp_harq
 
     assign harq_axi_wr_cmd_valid_o[prio] = cmd_valid;
     assign harq_rrec_wr_free_o[prio] = (cmd_left_q == '0) && !cmd_valid && (w_left_q == '0);
-    assign harq_rrec_wr_idle_o[prio] = (cmd_left_q == '0) && !cmd_valid && (w_left_q == '0)
-        && (outstanding_q == '0) && !rrec_harq_wr_start_i[prio];
+
+    // last response of each write-back
+    logic wb_closed;
+    logic [ROWS_W-1:0] wb_bursts_q;
+    logic [ROWS_W-1:0] resp_bursts_q;
+    logic end_valid;
+    logic [ROWS_W-1:0] end_bursts;
+    logic [$clog2(WB_DEPTH + 2)-1:0] unused_end_count;
+
+    // Responses return in burst order, so each write-back is closed by its burst count. The
+    // count enters the queue as the last burst is loaded, long before that burst can respond.
+    assign wb_closed = cmd_load && (cmd_left_q == ROWS_W'(cmd_beats));
+    assign harq_order_wr_done_o[prio] = axi_harq_wr_resp_valid_i[prio] && end_valid
+        && (resp_bursts_q + 1'b1 == end_bursts);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wb_bursts_q   <= '0;
+        resp_bursts_q <= '0;
+      end else begin
+        if (rrec_harq_wr_start_i[prio] || wb_closed) begin
+          wb_bursts_q <= '0;
+        end else if (cmd_load) begin
+          wb_bursts_q <= wb_bursts_q + 1'b1;
+        end
+        if (harq_order_wr_done_o[prio]) begin
+          resp_bursts_q <= '0;
+        end else if (axi_harq_wr_resp_valid_i[prio]) begin
+          resp_bursts_q <= resp_bursts_q + 1'b1;
+        end
+      end
+    end
+
+    dlp_fifo #(
+        .WIDTH(ROWS_W),
+        .DEPTH(WB_DEPTH)
+    ) u_end_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (wb_closed),
+        .in_data_i  (wb_bursts_q + 1'b1),
+        .out_valid_o(end_valid),
+        .out_ready_i(harq_order_wr_done_o[prio]),
+        .out_data_o (end_bursts),
+        .out_count_o(unused_end_count)
+    );
   end
 
   // write errors reach the job through the AXI unit

@@ -14,6 +14,7 @@ module dlp_rrec
     input  logic         [1:0] jobq_rrec_task_valid_i,
     output logic         [1:0] jobq_rrec_task_ready_o,
     input  dlp_cb_task_t [1:0] jobq_rrec_task_i,
+    input  logic         [1:0] order_rrec_full_i,
 
     // LLR reads
     output logic         [1:0] rrec_axi_llr_cmd_valid_o,
@@ -35,6 +36,7 @@ module dlp_rrec
     output logic [         1:0]                 rrec_harq_rd_issue_en_o,
     input  logic [         1:0]                 harq_rrec_rd_issued_i,
     output logic [         1:0]                 rrec_harq_wr_start_o,
+    output logic [         1:0]                 rrec_order_wr_drop_o,
     output logic [         1:0][AXI_ADDR_W-1:0] rrec_harq_wr_addr_o,
     output logic [         1:0][    ROWS_W-1:0] rrec_harq_wr_beats_o,
     output logic [         1:0][     LEN_W-1:0] rrec_harq_wr_tail_o,
@@ -42,8 +44,8 @@ module dlp_rrec
     output logic [         1:0]                 rrec_harq_wr_push_o,
     output logic [FE_LANES-1:0][     LLR_W-1:0] rrec_harq_wr_data_o,
     input  logic [         1:0]                 harq_rrec_wr_space_i,
-    input  logic [         1:0]                 harq_rrec_wr_idle_i,
     input  logic [         1:0]                 harq_rrec_wr_free_i,
+    input  logic [         1:0]                 order_rrec_rd_clear_i,
 
     // finalize offers per priority, and the shared finalize stream to the core
     output logic          [1:0] rrec_core_task_valid_o,
@@ -137,6 +139,7 @@ module dlp_rrec
         .task_valid_i      (jobq_rrec_task_valid_i[prio]),
         .task_ready_o      (jobq_rrec_task_ready_o[prio]),
         .task_i            (jobq_rrec_task_i[prio]),
+        .order_full_i      (order_rrec_full_i[prio]),
         .task_o            (ctx_task[prio]),
         .offer_valid_o     (ctx_offer_valid[prio]),
         .offer_task_o      (ctx_offer_task[prio]),
@@ -160,7 +163,7 @@ module dlp_rrec
         .fetch_run_start_o (ctx_fetch_run_start[prio]),
         .fetch_run_o       (ctx_fetch_run[prio]),
         .fetch_read_error_i(fetch_read_error[prio]),
-        .harq_wr_idle_i    (harq_rrec_wr_idle_i[prio]),
+        .harq_rd_clear_i   (order_rrec_rd_clear_i[prio]),
         .harq_wr_free_i    (harq_rrec_wr_free_i[prio]),
         .harq_rd_start_o   (rrec_harq_rd_start_o[prio]),
         .harq_rd_issued_i  (harq_rrec_rd_issued_i[prio]),
@@ -171,7 +174,8 @@ module dlp_rrec
         .fin_start_o       (ctx_fin_start[prio]),
         .fin_done_i        (fin_ctx_done[prio]),
         .writeback_o       (ctx_writeback[prio]),
-        .harq_wr_start_o   (rrec_harq_wr_start_o[prio])
+        .harq_wr_start_o   (rrec_harq_wr_start_o[prio]),
+        .harq_wr_drop_o    (rrec_order_wr_drop_o[prio])
     );
 
     dlp_rrec_fetch u_fetch (

@@ -11,6 +11,7 @@ module dlp_rrec_ctx
     input  logic         task_valid_i,
     output logic         task_ready_o,
     input  dlp_cb_task_t task_i,
+    input  logic         order_full_i,
     output dlp_cb_task_t task_o,
 
     // finalize offer
@@ -42,7 +43,7 @@ module dlp_rrec_ctx
     input  logic fetch_read_error_i,
 
     // HARQ base
-    input  logic              harq_wr_idle_i,
+    input  logic              harq_rd_clear_i,
     input  logic              harq_wr_free_i,
     output logic              harq_rd_start_o,
     input  logic              harq_rd_issued_i,
@@ -55,7 +56,8 @@ module dlp_rrec_ctx
     output logic fin_start_o,
     input  logic fin_done_i,
     output logic writeback_o,
-    output logic harq_wr_start_o
+    output logic harq_wr_start_o,
+    output logic harq_wr_drop_o
 );
 
   localparam int unsigned STEP_W = $clog2(E_W + 1);
@@ -136,8 +138,8 @@ module dlp_rrec_ctx
   logic [NCB_W-1:0] prep_free_length;
   logic [NCB_W+6:0] prep_n;
 
-  // no task is taken while the unit is held in reset
-  assign task_ready_o = out_of_reset_q && !pend_valid_q
+  // no task is taken while the unit is held in reset or the ring's HARQ order table is full
+  assign task_ready_o = out_of_reset_q && !pend_valid_q && !order_full_i
       && ((phase_q == PH_IDLE) || (phase_q == PH_FIN));
   assign task_fire = task_valid_i && task_ready_o;
   assign start_load = (phase_q == PH_IDLE) && pend_valid_q;
@@ -168,7 +170,7 @@ module dlp_rrec_ctx
 
   // LLR reads start once every HARQ base read is issued. Earlier LLR data could hold the read
   // slots that the base reads, which have to complete first, are waiting for.
-  assign harq_start = (phase_q == PH_LOAD) && (harq_q == HQ_WAIT) && harq_wr_idle_i
+  assign harq_start = (phase_q == PH_LOAD) && (harq_q == HQ_WAIT) && harq_rd_clear_i
       && (setup_q != SU_PREP);
   assign fetch_start = (phase_q == PH_LOAD) && !fetch_started_q && (harq_q == HQ_DONE);
   assign run_start = (phase_q == PH_LOAD) && !run_q && fetch_started_q && (harq_q == HQ_DONE)
@@ -371,5 +373,6 @@ module dlp_rrec_ctx
   assign fin_start_o = offer_valid_o && offer_accept_i;
   assign writeback_o = task_q.harq_write && !read_error_q;
   assign harq_wr_start_o = fin_start_o && writeback_o;
+  assign harq_wr_drop_o = fin_start_o && task_q.harq_write && !writeback_o;
 
 endmodule

@@ -409,11 +409,11 @@ module dlp_rrec_tb;
           cmd = harq_axi_rd_cmd[prio];
           beat_valid = axi_harq_rd_beat_valid[prio];
           beat_ready = axi_harq_rd_beat_ready[prio];
-          if (cmd_valid && (wr_outstanding[prio] != 0)) begin
+          if (cmd_valid && cmd_ready && harq_write_pending(prio, cmd.addr, cmd.len + 1)) begin
             fail($sformatf(
-                 "HARQ read of ring %0d issued with %0d writes outstanding",
-                 prio,
-                 wr_outstanding[prio]
+                 "HARQ read %h of ring %0d issued with an overlapping write outstanding",
+                 cmd.addr,
+                 prio
                  ));
           end
         end
@@ -488,6 +488,26 @@ module dlp_rrec_tb;
   bit wr_in_burst[2];
   int unsigned wb_queue[2][$];
   int unsigned wb_beats_left[2];
+
+  // a write burst of the ring whose response has not returned, overlapping a read burst
+  function automatic bit harq_write_pending(input int prio, input int unsigned addr,
+                                            input int unsigned beats);
+    foreach (wr_cmds[prio][i]) begin
+      if ((wr_cmds[prio][i].addr < addr + beats * 64)
+          && (addr < wr_cmds[prio][i].addr + wr_cmds[prio][i].beats * 64)) begin
+        return 1'b1;
+      end
+    end
+    foreach (wr_resp[prio][i]) begin
+      foreach (wr_resp[prio][i].addr[j]) begin
+        if ((wr_resp[prio][i].addr[j] >= addr) && (wr_resp[prio][i].addr[j] < addr + beats * 64))
+        begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
