@@ -662,7 +662,14 @@ HARQ write-back
 
 When ``harq_write`` is set, the soft buffer after accumulation is written to the HARQ buffer at ``harq_out_addr``, all Ncb bytes, with filler positions written as +127. The write-back of a code block is suppressed when any of that code block's LLR or HARQ reads returned an error response. Its HARQ-out buffer is then left unchanged, and its record sets ``read_error``, and also ``harq_suppressed`` when ``harq_write`` is set.
 
-A code block's HARQ reads are issued only after every earlier HARQ write of the same ring has its write response. A retransmission queued behind the job that writes its buffer therefore always combines with that job's result.
+HARQ reads are ordered after HARQ writes of the same ring by a HARQ order table in each ring, which holds up to ``HARQ_ORDER_DEPTH`` = 8 entries. A code block's HARQ-out range is the Ncb bytes at its HARQ-out address, and its HARQ-in range the Ncb bytes at its HARQ-in address (see HARQ buffers). The rules are:
+
+* When the instance takes a decode code block with ``harq_write`` set into its front end, before any read of that code block, the code block's HARQ-out range enters the table of its ring.
+* The entry leaves at the write response of the last burst of the code block's write-back, whether that response is OKAY or an error. When the write-back is suppressed (see above), the entry leaves without a write.
+* A HARQ read of a code block is issued only while no entry that entered the table of its ring before the code block's own intake overlaps the code block's HARQ-in range. Two ranges overlap when they share at least one byte. Reads of a range that no older entry overlaps are not held, and HARQ writes of the other ring never hold a read.
+* No code block of a ring is taken into the front end while the ring's table holds ``HARQ_ORDER_DEPTH`` entries.
+
+A retransmission queued behind the job that writes its buffer therefore always combines with that job's result. The HARQ-in and HARQ-out ranges of one code block may be equal, because every read of a code block is issued before its own write-back starts.
 
 Layered decoding
 ~~~~~~~~~~~~~~~~
@@ -777,7 +784,7 @@ Requests that meet
    * - Requests
      - Outcome
    * - Two jobs of one ring on one HARQ buffer
-     - The later job's HARQ read is issued after the earlier job's HARQ writes have their responses, so it combines with the earlier result.
+     - The later job's HARQ read of an overlapping range is issued after the last write response of the earlier job's write-back to that range, so it combines with the earlier result (see HARQ write-back).
    * - Two jobs of different rings on one HARQ buffer
      - The order is free and the result undefined. Software must not do this.
    * - HARQ-in equal to HARQ-out in one job
