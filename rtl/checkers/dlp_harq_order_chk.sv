@@ -19,24 +19,25 @@ module dlp_harq_order_chk
     input logic         wb_start_i,
     input logic         wb_drop_i,
     input logic         wb_done_i,
+    input logic         compare_q,
 
-    input logic       [DEPTH-1:0]               valid_q,
-    input logic       [DEPTH-1:0][   ROW_W-1:0] row_q,
-    input logic       [DEPTH-1:0][LENGTH_W-1:0] length_q,
-    input logic       [DEPTH-1:0][    ID_W-1:0] decide_id_q,
-    input logic       [PTR_W-1:0]               decide_wr_q,
-    input logic       [PTR_W-1:0]               decide_rd_q,
-    input logic       [DEPTH-1:0][    ID_W-1:0] write_id_q,
-    input logic       [PTR_W-1:0]               write_wr_q,
-    input logic       [PTR_W-1:0]               write_rd_q,
-    input logic       [DEPTH-1:0]               leave_mask,
-    input logic       [DEPTH-1:0]               allocate_mask
+    input logic [DEPTH-1:0]               valid_q,
+    input logic [DEPTH-1:0][   ROW_W-1:0] row_q,
+    input logic [DEPTH-1:0][LENGTH_W-1:0] length_q,
+    input logic [DEPTH-1:0][    ID_W-1:0] decide_id_q,
+    input logic [PTR_W-1:0]               decide_wr_q,
+    input logic [PTR_W-1:0]               decide_rd_q,
+    input logic [DEPTH-1:0][    ID_W-1:0] write_id_q,
+    input logic [PTR_W-1:0]               write_wr_q,
+    input logic [PTR_W-1:0]               write_rd_q,
+    input logic [DEPTH-1:0]               leave_mask,
+    input logic [DEPTH-1:0]               allocate_mask
 );
 
   localparam int unsigned COUNT_W = PTR_W + 1;
 
-  logic [PTR_W-1:0] decide_count;
-  logic [PTR_W-1:0] write_count;
+  logic [  PTR_W-1:0] decide_count;
+  logic [  PTR_W-1:0] write_count;
   logic [COUNT_W-1:0] valid_count;
 
   assign decide_count = decide_wr_q - decide_rd_q;
@@ -76,8 +77,7 @@ module dlp_harq_order_chk
     end
 
     a_listed_once :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        listed == COUNT_W'(valid_q[entry]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) listed == COUNT_W'(valid_q[entry]));
   end
 
   a_count :
@@ -101,25 +101,41 @@ module dlp_harq_order_chk
   a_done_listed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_done_i |-> write_count != '0);
 
+  // a drop and a last response in one cycle free two different entries
+  logic [COUNT_W-1:0] leave_count;
+
+  assign leave_count = COUNT_W'($countones(leave_mask));
+
   a_two_leave :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wb_drop_i && wb_done_i |-> $countones(leave_mask) == 2);
+      wb_drop_i && wb_done_i |-> leave_count == COUNT_W'(2));
 
-  // A shadow of the read range and of the entries older than it, compared as linear byte ranges
-  // that do not wrap. A read that starts while one of them is present is out of order.
+  // A shadow of the read range and of the entries older than it, as byte ranges. A range that
+  // passes the top of the address space is also compared one address space higher, which covers
+  // its bytes at the bottom.
+  localparam int unsigned SPAN_W = AXI_ADDR_W + 2;
+  localparam logic [SPAN_W-1:0] SPACE = SPAN_W'(1) << AXI_ADDR_W;
+
+  function automatic logic meets(input logic [SPAN_W-1:0] a_start, input logic [SPAN_W-1:0] a_end,
+                                 input logic [SPAN_W-1:0] b_start, input logic [SPAN_W-1:0] b_end);
+    return (a_start < b_end) && (b_start < a_end);
+  endfunction
+
   logic read_wait_q;
-  logic [AXI_ADDR_W:0] in_start_q;
-  logic [AXI_ADDR_W:0] in_end_q;
+  logic [SPAN_W-1:0] in_start_q;
+  logic [SPAN_W-1:0] in_end_q;
   logic [DEPTH-1:0] older_q;
   logic [DEPTH-1:0] overlap;
 
   always_comb begin
     for (int entry = 0; entry < DEPTH; entry++) begin
-      logic [AXI_ADDR_W:0] out_start;
-      logic [AXI_ADDR_W:0] out_end;
-      out_start = {1'b0, row_q[entry], ROW_BYTE_W'(0)};
-      out_end = out_start + ((AXI_ADDR_W + 1)'(length_q[entry]) << ROW_BYTE_W);
-      overlap[entry] = (in_start_q < out_end) && (out_start < in_end_q);
+      logic [SPAN_W-1:0] out_start;
+      logic [SPAN_W-1:0] out_end;
+      out_start = {2'b00, row_q[entry], ROW_BYTE_W'(0)};
+      out_end = out_start + (SPAN_W'(length_q[entry]) << ROW_BYTE_W);
+      overlap[entry] = meets(in_start_q, in_end_q, out_start, out_end) ||
+          meets(in_start_q + SPACE, in_end_q + SPACE, out_start, out_end) ||
+          meets(in_start_q, in_end_q, out_start + SPACE, out_end + SPACE);
     end
   end
 
@@ -132,8 +148,8 @@ module dlp_harq_order_chk
     end else begin
       if (accept_i) begin
         read_wait_q <= task_i.harq_combine;
-        in_start_q <= {1'b0, task_i.harq_in_addr};
-        in_end_q <= {1'b0, task_i.harq_in_addr} + (AXI_ADDR_W + 1)'(task_i.ncb);
+        in_start_q <= SPAN_W'(task_i.harq_in_addr);
+        in_end_q <= SPAN_W'(task_i.harq_in_addr) + SPAN_W'(task_i.ncb);
         older_q <= valid_q & ~leave_mask;
       end else begin
         if (rd_start_i) begin
@@ -147,6 +163,12 @@ module dlp_harq_order_chk
   a_read_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_start_i |-> read_wait_q && ((older_q & valid_q & overlap) == '0));
+
+  // Reads that no older entry overlaps are not held once the compare is done. Both ranges start
+  // on a row, so the compare on rows is exact.
+  a_read_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_wait_q && !compare_q && ((older_q & valid_q & overlap) == '0) |-> rd_clear_o);
 
   a_read_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_start_i |-> rd_clear_o);
@@ -176,6 +198,7 @@ bind dlp_harq_order dlp_harq_order_chk #(
     .wb_start_i   (wb_start_i),
     .wb_drop_i    (wb_drop_i),
     .wb_done_i    (wb_done_i),
+    .compare_q    (compare_q),
     .valid_q      (valid_q),
     .row_q        (row_q),
     .length_q     (length_q),
