@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Write the scenarios of ring_wrap, err_log_burst, out_backpressure, enc_offer_wait, abort_at_record,
-ar_backpressure, enc_rate_cross, preempt_last_layer, enc_copy_wait and abort_past_p.
+ar_backpressure, enc_rate_cross, preempt_last_layer, enc_copy_wait, abort_past_p and harq_order_intake.
 
 usage: gen_cases.py [case ...]    (all of them when none is named)
 
@@ -41,6 +41,12 @@ PAST_P_LATENCY = 4
 PAST_P_START = 1000
 PAST_P_SPACING = 3000
 PAST_P_READS = 12
+
+# at a memory latency of exactly 100 cycles, the last HARQ write response of a normal-ring decode with
+# base graph 2, Z = 16 and E = 480, rung alone, comes 420 cycles after its doorbell, and a retransmission
+# rung after it on its own doorbell is taken into the front end 142 cycles after that doorbell
+HARQ_INTAKE_DELAY = 278
+HARQ_INTAKE_SWEEP = 12
 
 
 def address(value):
@@ -516,10 +522,35 @@ def abort_past_p():
         "apb_at": commands}, ("jobs", "aborts", "apb_at", "slverr"))
 
 
+def harq_order_intake():
+    """Retransmissions whose task handshake meets the last HARQ write response of the job they combine.
+
+    Each pair starts from an idle instance, and the retransmission's doorbell moves by one cycle per pair.
+    """
+    jobs = []
+    at = 2000
+    delays = range(HARQ_INTAKE_DELAY - HARQ_INTAKE_SWEEP, HARQ_INTAKE_DELAY + HARQ_INTAKE_SWEEP + 1)
+    for pair, delay in enumerate(delays):
+        harq = address(0x90000000 + pair * 0x1000)
+        for second in (0, 1):
+            index = len(jobs)
+            jobs.append({"ring": "lo", "tag": 1 + index, "bg": 2, "z": 16, "tbs": 96, "e": 480,
+                         "rv": 2 * second, "qm": 2, "ncb": "full", "max_it": 2, "budget": 60000,
+                         "harq_combine": second, "harq_write": 1, "llr": address(0xA0000000 + index * 0x1000),
+                         "harq_in": harq, "harq_out": harq, "out": address(0xB0000000 + index * 0x100),
+                         "status": address(0xB1000000 + index * 0x40), "tb_id": f"pair{pair}", "snr_db": 0.0,
+                         "doorbell_at": at + delay * second})
+        at += 3000
+    write("harq_order_intake", {
+        "mem_latency": 200, "oms_offset": [2, 2], "rings": RINGS,
+        "tb": {"lat_min": 100, "lat_max": 100, "reorder": 0}, "jobs": jobs, "aborts": []}, ("jobs",))
+
+
 WRITERS = {"ring_wrap": ring_wrap, "err_log_burst": err_log_burst, "out_backpressure": out_backpressure,
            "enc_offer_wait": enc_offer_wait, "abort_at_record": abort_at_record, "ar_backpressure": ar_backpressure,
            "enc_rate_cross": enc_rate_cross, "preempt_last_layer": preempt_last_layer,
-           "enc_copy_wait": enc_copy_wait, "abort_past_p": abort_past_p}
+           "enc_copy_wait": enc_copy_wait, "abort_past_p": abort_past_p,
+           "harq_order_intake": harq_order_intake}
 
 if __name__ == "__main__":
     for name in sys.argv[1:] or list(WRITERS):
