@@ -209,7 +209,7 @@ Tests
 
 The status is that of the current tree under ``make test`` at seed 1, and every test was also run on the vectors of seed 2, the directed tests on those of seeds 3 to 5 and the random regressions at seeds 1 to 36. All of them pass except those listed in ``dv/known_failing.txt``. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. Assertions are switched off over the first clock edge after time zero, because a reset net that starts low sees no falling edge and its flops keep their random value until that edge. They are on for the rest of the reset.
 
-The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait`` and ``abort_past_p`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer`` and ``enc_copy_wait``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
+The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p`` and ``harq_order_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait`` and ``harq_order_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
 .. list-table::
    :header-rows: 1
@@ -279,6 +279,10 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - Two queued jobs on one HARQ buffer in each ring, with writes visible only at the B response and slow responses
      - review 11
      - passes, seed 1
+   * - ``harq_order_intake``
+     - 25 pairs of a normal-ring decode that writes its HARQ buffer (base graph 2, Z = 16, E = 480) and its in-place retransmission, each pair rung on an idle instance with the memory answering in exactly 100 cycles. The retransmission's doorbell moves by one cycle per pair over 25 cycles around the point at which its task is taken into the front end in the cycle of the first job's last HARQ write response
+     - HARQ order when an entry leaves at the intake of a later code block
+     - passes, seeds 1 to 5
    * - ``axi_error_harq``
      - SLVERR on one LLR beat of an in-place HARQ combine. The HARQ buffer must keep the previous job's contents, the record sets ``read_error``, ``harq_suppressed`` and ``axi_error``, and the next retransmission combines with the unchanged buffer
      - review 15
@@ -997,7 +1001,7 @@ Equivalence proofs
 
 Every flop of the mutated copy is asserted to equal its twin in the original, except the loose flops that the script lists for the row. The rest of the mutated copy reads the twin in place of each asserted flop, so that the logic both copies share merges and the solver is left with the cone of the fault. This is sound because in the first cycle in which a flop differs from its twin, its assertion fails before any logic has read the substitute. ``formal/mutants/<id>.sv`` is included in the miter. It gives the conditions under which each loose flop equals its twin, and the row's assumptions. Flops without reset start from the same value in both copies. Each memory of the mutated copy is read from its twin's contents, and its writes are asserted to be the twin's, where a write outside the memory counts as none. Undefined values, such as a read past the end of an array, are taken as zero in both copies.
 
-A row whose module is not equivalent on its own is proved in a larger scope. m73 is proved in ``dlp_rrec``, whose context logic gives the run start that clears ``block_beat_q``. The abort tag of m70 is an output of ``dlp_regs`` that only ``dlp_jobq`` reads, so m70 is proved in ``formal/mutants/dlp_regs_jobq_fv.sv``, which connects the two modules as ``dlp_top`` does and leaves the other ports of ``dlp_jobq`` free. m74 is proved in ``dlp_rrec_acc`` with two assumptions on its inputs. ``dlp_rrec`` takes the buffer size and the HARQ read data from its own inputs, so it would need the same assumptions.
+A row whose module is not equivalent on its own is proved in a larger scope. m73 is proved in ``dlp_rrec``, whose context logic gives the run start that clears ``block_beat_q``. The abort tag of m70 is an output of ``dlp_regs`` that only ``dlp_jobq`` reads, so m70 is proved in ``formal/mutants/dlp_regs_jobq_fv.sv``, which connects the two modules as ``dlp_top`` does and leaves the other ports of ``dlp_jobq`` free. m74 is proved in ``dlp_rrec_acc`` with two assumptions on its inputs. ``dlp_rrec`` takes the buffer size and the HARQ read data from its own inputs, so it would need the same assumptions. The read clear of ``dlp_harq_order`` is read only by the context of its ring, so m103 is proved in ``formal/mutants/dlp_rrec_ctx_order_fv.sv``, which connects the two modules as ``dlp_front`` does and leaves the last write response free. In ``dlp_harq_order`` alone, a run at depth 5 fails in the cycle after the handshake of a task without HARQ combining, in which the compare flop of the mutated copy is set and its read clear is low.
 
 The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the shared eight-core machine at a load average of about 22.
 
@@ -1039,6 +1043,11 @@ The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the s
      - ``s2_q`` and ``s3_q``. The mutated copy holds all ones in ``s2_q`` in the first cycle after reset and in ``s3_q`` in the second. From then on valid and write enables are equal, and the whole record is equal while either is set. The merge stage never holds the bank address 255 of that record
      - Every segment ends within the 25,344 LLRs of the soft buffer, as the ncb of every checked descriptor does, and no HARQ base row arrives in the two cycles after reset, because a base row answers a read of a code block. The write ports of the mutated copy carry the reset record in those cycles
      - proved, Bitwuzla, 197 s
+   * - m103
+     - ``dlp_rrec_ctx`` joined to ``dlp_harq_order``
+     - ``compare_q`` and ``hold_q`` of the order table, except from the handshake of a task without HARQ combining to the next handshake. The context's pending task then does not combine, or with no task pending its HARQ read is not waiting. A pending task waits only in the idle or finalize phase of the one before it
+     - none
+     - proved, Yices, 5 s
 
 The proofs are checked against rows that tests kill. m59 in ``dlp_enc_wr`` and m60 in ``dlp_regs`` end with an induction that does not close, and the script exits with 1 for both.
 
@@ -1481,13 +1490,25 @@ Results
      - if condition
      - ``axi_error_harq``
      - killed, error log compare
+   * - m90
+     - ``dlp_harq_order.sv``
+     - procedural
+     - ``harq_order_intake``
+     - killed, assertion ``a_read_not_held``
+   * - m103
+     - ``dlp_harq_order.sv``
+     - procedural
+     - ``equivalent``
+     - proved equivalent in ``dlp_rrec_ctx`` joined to ``dlp_harq_order``, 5 s
 
 
-Of the 82 rows, 73 are killed, nine are proved equivalent, and none survives or is waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
+Of the 102 rows, 92 are killed, ten are proved equivalent, and none survives or is waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
 
 m49 and m57 were waived as equivalent by a reading of the RTL until they were proved. An eqy run of m57 on ``dlp_enc_cwbuf`` had split the 384-lane read data into 802 partitions at about two seconds each and was stopped.
 
 m65, the default of ``crc_o`` in ``dlp_enc_intake_crc`` set to all ones, survived every test until the descriptor check was fixed. Every bit of a CRC24 is assigned after the default, and the ones of a CRC16 land in the byte after the CRC16. The specification refuses C > 1 for A <= 3824, so that byte lies beyond the only code block. ``dlp_jobq_setup`` passed such a descriptor when C (K' - 24) = A + 24, and its last code block then ended with that byte. A bounded run of ``formal/mutant_equiv.py`` with base graph 2, Z = 4, A = 8, C = 2 and K' = 40 held on ``job_i`` reached a segmenter chunk of the second code block that differed, 27 cycles after reset, and ``enc_desc_crc16_split`` showed five such descriptors running as jobs. With the rule added to the check in ``dlp_jobq_setup``, the row is proved equivalent under the same two assumptions as m45. The fix was made because the specification requires the refusal, and the test fails without it.
+
+m90 survived every test until ``harq_order_intake`` was added. Its fault keeps an entry that leaves in the cycle of the task handshake in the older mask. In the 13th pair of that test the retransmission is taken into the front end in the cycle of the first job's last HARQ write response, so the mutated table holds its read after the entry has left, and ``a_read_not_held`` fails. The pairs before and after it see the entry present or gone at the handshake.
 
 
 Table history
