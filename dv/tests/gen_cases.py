@@ -44,7 +44,8 @@ PAST_P_READS = 12
 
 # at a memory latency of exactly 100 cycles, the last HARQ write response of a normal-ring decode with
 # base graph 2, Z = 16 and E = 480, rung alone, comes 420 cycles after its doorbell, and a retransmission
-# rung after it on its own doorbell is taken into the front end 142 cycles after that doorbell
+# rung after it on its own doorbell is taken into the front end 142 cycles after that doorbell, seven cycles
+# before the AR of its HARQ read
 HARQ_INTAKE_DELAY = 278
 HARQ_INTAKE_SWEEP = 12
 
