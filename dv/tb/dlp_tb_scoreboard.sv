@@ -77,6 +77,7 @@ module dlp_tb_scoreboard
   string           err_overflow = "-";
   err_read_t       err_got              [$];
   int unsigned     err_group_min_lost   [int unsigned];
+  bit              err_replaceable      [int unsigned];
 
   // the clock at a record's write response is known to within these cycles of the measured one
   localparam int unsigned GRANT_LEAD = 4;
@@ -216,6 +217,14 @@ module dlp_tb_scoreboard
           tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
         end
         err_group_min_lost[group] = min_lost;
+        continue;
+      end
+      if (kind == "REPLACEABLE") begin
+        int unsigned id;
+        if ($sscanf(line, "%s %d", kind, id) != 2) begin
+          tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
+        end
+        err_replaceable[id] = 1'b1;
         continue;
       end
       if (kind == "M") begin
@@ -472,6 +481,7 @@ module dlp_tb_scoreboard
     string       why;
     err_item_t   item;
     int unsigned merged;
+    int unsigned replaced;
     int unsigned late_count;
     int unsigned ontime_count;
     bit          optional     [int unsigned];
@@ -537,7 +547,7 @@ module dlp_tb_scoreboard
     end
 
     foreach (expected[e]) begin
-      if (expected[e].optional) begin
+      if (expected[e].optional || err_replaceable.exists(expected[e].id)) begin
         optional[expected[e].id] = 1'b1;
       end
     end
@@ -600,8 +610,27 @@ module dlp_tb_scoreboard
                 ));
       end
     end
+    // a missing replaceable drop is left to the port replay, which must find it replaced in its source
+    replaced = 0;
     foreach (expected[e]) begin
-      if ((!done.exists(expected[e].id) || passed.exists(expected[e].id)) && !expected[e].optional) begin
+      if (done.exists(expected[e].id) && !passed.exists(expected[e].id)) begin
+        continue;
+      end
+      if (err_replaceable.exists(expected[e].id)) begin
+        string note;
+        note = "";
+        if (expected[e].optional) begin
+          note = " but optional";
+        end
+        replaced++;
+        tb_info($sformatf(
+                "error log: replaceable item %0d (ring %0d tag %0d) not logged%s",
+                expected[e].id,
+                expected[e].hi,
+                expected[e].tag,
+                note
+                ));
+      end else if (!expected[e].optional) begin
         tb_fail($sformatf("error log: missing %s", item_text(expected[e])));
       end
     end
@@ -644,9 +673,9 @@ module dlp_tb_scoreboard
       merged += members - logged;
     end
     if ((err_overflow inside {"0", "1"} && overflow != (err_overflow == "1"))
-        || (err_overflow == "M" && overflow != (merged > 0))) begin
-      tb_fail($sformatf("ERR_STATUS overflow %0d at the end, expected %s (%0d events merged)", overflow,
-                        err_overflow, merged));
+        || (err_overflow == "M" && overflow != (merged + replaced > 0))) begin
+      tb_fail($sformatf("ERR_STATUS overflow %0d at the end, expected %s (%0d events merged, %0d replaced)",
+                        overflow, err_overflow, merged, replaced));
     end
     tb_info($sformatf("error log: %0d entries read, %0d model items", err_got.size(), err_items.size()));
   endfunction

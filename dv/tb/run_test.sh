@@ -18,7 +18,8 @@ if ! args=$(python3 dv/tb/tb_args.py "${scenario}"); then
   exit 1
 fi
 
-# the error log and the aborted flags are checked again from the port trace after the run
+# the error log and the aborted flags are checked again from the port trace after the run, and so are
+# the drops the scoreboard let go missing as replaceable
 trace=${log_dir}/${test}_s${seed}.trace
 args="${args} +PORT_TRACE=${trace}"
 
@@ -27,7 +28,7 @@ args="${args} +PORT_TRACE=${trace}"
   +VEC="${vectors}" ${args} >"${log}" 2>&1
 status=$?
 
-if ! PYTHONPATH=dv/model python3 -m dlp_model.errlog "${trace}" >>"${log}" 2>&1; then
+if ! PYTHONPATH=dv/model python3 -m dlp_model.errlog "${trace}" --scoreboard "${log}" >>"${log}" 2>&1; then
   echo "TEST FAILED ${test} seed ${seed}: the replay of the port trace differs" >>"${log}"
   status=1
 fi

@@ -5,16 +5,22 @@ specification fixes for it, and entries that depend on the run (late
 completions, aborts without a stated outcome, merged events) as candidates that
 the testbench resolves from the records it saw. A dropped abort can be logged
 after the entries of events in the DROP_WINDOW cycles after its drop, so no
-such entry is ordered behind it. The specification names the address only for
-AXI errors. For the other codes the model expects the APB offset of the access
-(codes 4 to 6), the descriptor slot (codes 8 and 9) and zero (code 7).
+such entry is ordered behind it. Drops of one ring that no wait keeps apart are
+also listed as replaceable, because a later drop of their source can replace one
+the log has not taken yet. The scoreboard lets such an entry be missing, and the
+replay of the run must then lose exactly that drop. The specification names the
+address only for AXI errors. For the other codes the model expects the APB
+offset of the access (codes 4 to 6), the descriptor slot (codes 8 and 9) and
+zero (code 7).
 
 replay() takes the port trace of a run instead and predicts every entry and the
 aborted flag of every job cycle by cycle, by the rules of Error log timing and
-Abort timing (python3 -m dlp_model.errlog <trace>).
+Abort timing (python3 -m dlp_model.errlog <trace> --scoreboard <simulation log>).
 """
 
+import re
 from bisect import bisect_left
+from collections import Counter
 from dataclasses import dataclass, field
 
 from .job import OP_ENCODE, ncb64, reject_cycles_max
@@ -86,6 +92,7 @@ class Item:
     ident: int = 0
     possible_at: int = 0
     certain_at: object = None
+    replaceable: bool = False
 
     def conditional(self):
         return self.kind != "E"
@@ -610,6 +617,21 @@ class Predictor:
                 tails[(view.index, item.axi_id)] = item
         for item in tails.values():
             item.must = True
+        self.mark_replaceable()
+
+    def mark_replaceable(self):
+        """Drops of one ring can meet in their source unless a wait lies between the one certainly raised
+        and the other one becoming possible."""
+        drops = [item for item in self.events if item.code == ABORT_DROPPED]
+        waits = sorted(self.waits)
+
+        def apart(first, second):
+            return first.certain_at is not None and any(first.certain_at <= wait < second.possible_at
+                                                        for wait in waits)
+
+        for item in drops:
+            item.replaceable = any(other is not item and other.abort_ring == item.abort_ring
+                                   and not apart(item, other) and not apart(other, item) for other in drops)
 
 
 def simulate(commands, events, jobs, waits):
@@ -668,8 +690,9 @@ def predict(commands, jobs, faults, timing, merge=None, contest=False):
     whose room in the log depends on timing becomes optional, and the scenario
     pins the entry count with ERR_STATUS reads. Returns the
     items the log must hold, the final overflow bit ("0", "1", "-" when the run
-    decides it, or "M" when it follows the merged events), the interrupt status
-    before each command as (value, mask), and the least number of merged events.
+    decides it, or "M" when it follows the merged and replaced events), the
+    interrupt status before each command as (value, mask), and the least number
+    of merged events.
     """
     predictor = Predictor(jobs, faults, timing, merge)
     predictor.run(commands)
@@ -700,7 +723,18 @@ def predict(commands, jobs, faults, timing, merge=None, contest=False):
         overflow = "M"
     else:
         overflow = str(eager.overflow) if eager.overflow == lazy.overflow else "-"
+    # a replaced drop sets the overflow bit, which a later clear can take back at a time the run decides
+    replaceable = [item.possible_at for item in kept if item.replaceable]
+    if replaceable and overflow == "0":
+        clears = [index for index, (line, _) in enumerate(commands) if clears_overflow(line)]
+        overflow = "-" if any(index >= min(replaceable) for index in clears) else "M"
     return kept, overflow, status_at, (merge or {}).get("min_lost", 0)
+
+
+def clears_overflow(line):
+    words, _ = parse_command(line)
+    return (len(words) >= 3 and words[0] in ("W", "WS") and int(words[1], 16) & 0xFFF == REG_ERR_STATUS
+            and int(words[2], 16) >> 8 & 1)
 
 
 # replay of a run from its port trace, cycle by cycle, by the rules of Error log timing and Abort timing
@@ -719,6 +753,10 @@ GRANT_LEAD = 4
 CLOCK_SLACK = 1
 REG_ERR_HEAD0 = 0x04C
 REG_ERR_HEAD1 = 0x050
+
+# lines of the scoreboard's error-log check in the simulation log
+UNLOGGED = re.compile(r"error log: replaceable item \d+ \(ring (\d) tag (\d+)\) not logged( but optional)?$")
+CHECKED = re.compile(r"error log: \d+ entries read, \d+ model items$")
 
 
 @dataclass
@@ -811,6 +849,7 @@ class PortReplay:
         self.clears = []
         self.problems = []
         self.late_open = []
+        self.replaced = []
         self.epochs = []
         self.fetch_next = {"hi": 0, "lo": 0}
         self.record_next = {"hi": 0, "lo": 0}
@@ -1118,6 +1157,7 @@ class PortReplay:
         if not cycles:
             return [], [], 0
         held = [None] * SOURCES
+        self.replaced = []
         last_taken = SOURCES - 1
         taken = None
         entries, overflow, lost_later = [], 0, {}
@@ -1165,6 +1205,7 @@ class PortReplay:
             for source, event in raised.get(cycle, []):
                 if held[source] is not None:
                     lost_later[cycle + 1] = True
+                    self.replaced.append(held[source][1])
                     log_trace.append(f"{cycle} lost to a later event of source {source}: code "
                                      f"{held[source][1].code} tag {held[source][1].tag}")
                 held[source] = (cycle + 1, event)
@@ -1174,10 +1215,48 @@ class PortReplay:
         return mismatches, log_trace, len(entries)
 
 
-def replay(trace_lines, lateness_limit=8):
-    """Replays every run of a trace. Completions whose lateness the ports leave open are tried both ways."""
+def scoreboard_unlogged(log_lines):
+    """Replaceable drops that the scoreboard found missing from the log, as (ring, tag, optional), or None
+    when the scoreboard never checked the log."""
+    checked = False
+    unlogged = []
+    for line in log_lines:
+        line = line.rstrip()
+        match = UNLOGGED.search(line)
+        if match:
+            unlogged.append(("hi" if match[1] == "1" else "lo", int(match[2]), bool(match[3])))
+        checked |= CHECKED.search(line) is not None
+    return unlogged if checked else None
+
+
+def compare_replaced(replaced, unlogged):
+    """Every drop the scoreboard missed must be replaced in the replay, and every replaced drop must be one
+    the scoreboard missed, by ring and tag."""
+    if unlogged is None:
+        return ["the scoreboard did not check the error log, so its missing drops are not known"]
+    lost = Counter((event.ring, event.tag) for event in replaced if event.code == ABORT_DROPPED)
+    must = Counter((ring, tag) for ring, tag, optional in unlogged if not optional)
+    may = Counter((ring, tag) for ring, tag, _ in unlogged)
+    out = []
+    for (ring, tag), count in sorted(must.items()):
+        if lost[(ring, tag)] < count:
+            out.append(f"{ring} ring tag {tag}: the scoreboard misses {count} code 7 entries, the replay "
+                       f"loses {lost[(ring, tag)]} to a later drop")
+    for (ring, tag), count in sorted(lost.items()):
+        if may[(ring, tag)] < count:
+            out.append(f"{ring} ring tag {tag}: the replay loses {count} code 7 events to a later drop, the "
+                       f"scoreboard misses {may[(ring, tag)]} replaceable entries")
+    return out
+
+
+def replay(trace_lines, lateness_limit=8, scoreboard_log=None):
+    """Replays every run of a trace. Completions whose lateness the ports leave open are tried both ways.
+
+    With the lines of the simulation log, the drops the scoreboard missed are compared with those the
+    replayed log loses to a later event of their source."""
     runs = parse_trace(trace_lines)
-    report = {"mismatches": [], "aborted": [], "problems": [], "notes": []}
+    report = {"mismatches": [], "aborted": [], "problems": [], "notes": [], "replaced": []}
+    replaced = []
     for number, run in enumerate(runs):
         best = None
         choice = 0
@@ -1193,6 +1272,7 @@ def replay(trace_lines, lateness_limit=8):
                 break
             choice += 1
         port, mismatches, log_trace, choice = best
+        replaced += port.replaced
         if len(port.late_open) > lateness_limit:
             report["problems"].append(f"run {number}: {len(port.late_open)} late completions left open")
         report["mismatches"] += [f"run {number}: {m}" for m in mismatches]
@@ -1215,6 +1295,12 @@ def replay(trace_lines, lateness_limit=8):
                     f"{abort.p}) held past the arrival of descriptor {job.position} ({tag}) in cycle {job.arrival}, "
                     f"dropped in cycle {abort.drop_cycle}")
         report["log"] = log_trace
+    if scoreboard_log is not None:
+        unlogged = scoreboard_unlogged(scoreboard_log)
+        report["replaced"] = compare_replaced(replaced, unlogged)
+        drops = sum(1 for event in replaced if event.code == ABORT_DROPPED)
+        report["notes"].append(f"{drops} drops replaced in their source, {len(unlogged or [])} replaceable "
+                               f"drops missing in the scoreboard")
     return report
 
 
@@ -1224,15 +1310,21 @@ def replay_main(argv=None):
     parser = argparse.ArgumentParser(description="check a run's error log and aborted flags from its port trace")
     parser.add_argument("trace")
     parser.add_argument("--log", action="store_true", help="print every entry and loss of the replayed log")
+    parser.add_argument("--scoreboard", metavar="LOG",
+                        help="simulation log whose missing replaceable drops must be the replayed losses")
     args = parser.parse_args(argv)
+    scoreboard_log = None
+    if args.scoreboard:
+        with open(args.scoreboard, errors="replace") as handle:
+            scoreboard_log = handle.read().splitlines()
     with open(args.trace) as handle:
-        report = replay(handle.read().splitlines())
+        report = replay(handle.read().splitlines(), scoreboard_log=scoreboard_log)
     for note in report["notes"]:
         print(f"TB_INFO replay {note}")
     if args.log:
         for line in report.get("log", []):
             print(f"TB_INFO replay {line}")
-    failed = report["mismatches"] + report["aborted"] + report["problems"]
+    failed = report["mismatches"] + report["aborted"] + report["problems"] + report["replaced"]
     for line in failed[:40]:
         print(f"TB_ERROR replay {line}")
     print(f"TB_INFO replay {len(report['mismatches'])} log reads and {len(report['aborted'])} aborted flags differ")

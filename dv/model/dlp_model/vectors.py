@@ -256,6 +256,7 @@ def error_log(scenario, apb, notes, views, faults, mem_latency):
     items, overflow, status, min_lost = errlog.predict(commands, views, faults, timing, merge,
                                                        scenario.get("errlog_contest", False))
     lines = [item.line() for item in items] + [f"OVERFLOW {overflow}"]
+    lines += [f"REPLACEABLE {item.ident}" for item in items if item.replaceable]
     if merge:
         lines.append(f"GROUP 1 {min_lost}")
     return lines, status[len(prologue):]

@@ -224,7 +224,10 @@ def test_scenarios_give_an_error_log(name):
     assert lines and any(line.startswith("OVERFLOW ") for line in lines)
     for line in lines:
         kind = line.split()[0]
-        assert kind in ("E", "O", "M", "L", "A", "OVERFLOW", "GROUP"), line
+        assert kind in ("E", "O", "M", "L", "A", "OVERFLOW", "GROUP", "REPLACEABLE"), line
+    drops = {words[1] for words in map(str.split, lines)
+             if words[0] == "A" or (words[0] in ("E", "O", "M") and words[3] == str(errlog.ABORT_DROPPED))}
+    assert {words[1] for words in map(str.split, lines) if words[0] == "REPLACEABLE"} <= drops
 
 
 def test_regs_errors_loses_the_seventeenth_unlisted_access():
@@ -366,3 +369,66 @@ def test_fifth_abort_is_dropped_at_once_unless_a_held_one_is_dropped_in_its_take
     assert aborts[4] == (13, "dropped", 42, None)
     _, aborts = replayed_aborts(normal_ring(*held, ("fetch", 41, 0, None), ("abort", 40, 13)))
     assert [a[2] for a in aborts] == [42, 43, 44, 45, 46]
+
+
+def two_drops(between=()):
+    job = view(0, "lo", 0, cmd=1, tag=3)
+    lines = ["W 144 00000010 OK", "W 148 00000001 OK", "W 158 00000009 OK", *between, "W 158 0000000A OK",
+             "W 118 0000000B OK", "WAITDONE lo 1", "END"]
+    notes = {1: {"doorbell": ("lo", [job])}, 2: {"abort": {"ring": "lo", "tag": 9}},
+             3 + len(between): {"abort": {"ring": "lo", "tag": 10}},
+             4 + len(between): {"abort": {"ring": "hi", "tag": 11, "expect": "dropped"}}}
+    return predict(program(lines, notes), [job], Faults(), NORMAL)
+
+
+def test_drops_of_one_ring_are_replaceable_unless_a_wait_keeps_them_apart():
+    items, overflow, *_ = two_drops()
+    assert [(i.tag, i.replaceable) for i in items if i.code == errlog.ABORT_DROPPED] == [
+        (9, True), (10, True), (11, False)]
+    assert overflow == "M"
+    items, overflow, *_ = two_drops(["WAITDONE lo 1"])
+    assert [(i.tag, i.replaceable) for i in items if i.code == errlog.ABORT_DROPPED] == [
+        (9, False), (10, False), (11, False)]
+    assert overflow == "0"
+
+
+def test_overflow_cleared_after_a_replaceable_drop_is_left_to_the_run():
+    _, overflow, *_ = two_drops(["W 048 00000100 OK"])
+    assert overflow == "-"
+
+
+def both_rings_drop_together():
+    """Four aborts held on each ring, whose P the failed fetches reach in cycles 50 and 51, so that both
+    rings drop one abort per cycle together and the log cannot take every drop."""
+    lines = ["APB 20 108 1 00000001 0000000f 0", "APB 21 148 1 00000001 0000000f 0"]
+    for i, tag in enumerate((9, 10, 11, 12)):
+        lines += [f"APB {24 + 4 * i} 118 1 {tag + 100:08x} 0000000f 0",
+                  f"APB {25 + 4 * i} 158 1 {tag:08x} 0000000f 0"]
+    lines += ["AR 40 0 80000000 0", "AR 41 0 80010000 0", "R 47 0 2 1", "R 48 0 2 1"]
+    return port_trace(*lines)
+
+
+def test_replay_checks_the_drops_the_scoreboard_missed():
+    trace = both_rings_drop_together()
+    report = errlog.replay(trace)
+    run = errlog.parse_trace(trace)[0]
+    port = errlog.PortReplay(run["events"], {})
+    port.collect()
+    port.log()
+    lost = [(event.ring, event.tag) for event in port.replaced]
+    assert lost and all(event.code == errlog.ABORT_DROPPED for event in port.replaced)
+    assert not report["problems"], report
+
+    def line(ring, tag, optional=False):
+        return (f"TB_INFO cycle 900: error log: replaceable item 4 (ring {int(ring == 'hi')} tag {tag}) not logged"
+                + (" but optional" if optional else ""))
+
+    checked = "TB_INFO cycle 900: error log: 9 entries read, 12 model items"
+    matching = [line(*key) for key in lost]
+    assert errlog.scoreboard_unlogged(matching + [checked]) == [(ring, tag, False) for ring, tag in lost]
+    assert errlog.scoreboard_unlogged(matching) is None
+    assert not errlog.replay(trace, scoreboard_log=matching + [checked])["replaced"]
+    assert errlog.replay(trace, scoreboard_log=matching[1:] + [checked])["replaced"]
+    assert errlog.replay(trace, scoreboard_log=matching + [line("lo", 9), checked])["replaced"]
+    assert not errlog.replay(trace, scoreboard_log=matching + [line("lo", 9, True), checked])["replaced"]
+    assert errlog.replay(trace, scoreboard_log=matching)["replaced"]
