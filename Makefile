@@ -12,6 +12,7 @@ export PYTHONPATH := $(CURDIR)/dv/model
 # registries filled by the included files
 UNIT_TESTS :=
 TB_TESTS :=
+TB_SEEDS :=
 EFFICIENCY_TARGETS :=
 
 .PHONY: all lint test elab vectors efficiency mutants mutants-ci sched bg-pkg clean synth
@@ -28,7 +29,7 @@ elab:
 
 test:
 	$(PYTHON) scripts/run_checks.py test --units "$(UNIT_TESTS)" --tb-tests "$(TB_TESTS)" \
-		--test "$(TEST)" --seed "$(SEED)"
+		--tb-seeds "$(TB_SEEDS)" --test "$(TEST)" --seed "$(SEED)"
 
 # vectors of one scenario, or of every top-level test when TEST is not given
 VECTOR_TESTS := $(or $(TEST),$(TB_TESTS))
@@ -316,7 +317,8 @@ netlist-rtl: $(NETLIST_VECTORS)
 # coverage of the RTL and the cover points over them
 .PHONY: coverage
 coverage:
-	$(PYTHON) scripts/coverage.py --units "$(UNIT_TESTS)" --tb-tests "$(TB_TESTS)" --seed "$(SEED)"
+	$(PYTHON) scripts/coverage.py --units "$(UNIT_TESTS)" --tb-tests "$(TB_TESTS)" --tb-seeds "$(TB_SEEDS)" \
+		--seed "$(SEED)"
 
 # SymbiYosys proofs of the job queue and the sequencer at reduced sizes, one line per property
 .PHONY: formal

@@ -99,14 +99,15 @@ def pytest_results(stage, logs):
 
 def run_tests(stage, args, make, logs, environment=lambda label: None):
     """Every check of make test over the usable cores, or the one named by --test. Returns the
-    labels of the runs that passed, a top-level test labelled tb-<test>."""
+    labels of the runs that passed, a top-level test labelled tb-<test>, and one of --tb-seeds
+    labelled tb-<test>_s<seed>."""
     units = args.units.split()
     tb_tests = args.tb_tests.split()
     seed = f"SEED={args.seed or 1}"
     tb_jobs = f"TB_JOBS={os.environ.get('TB_JOBS') or cores()}"
     passed = []
 
-    def bench(name, label, goals):
+    def bench(name, label, goals, seed=seed):
         log = logs / f"{label}.log"
         begin = time.monotonic()
         ok = bench_passed(make + goals + [seed], log, environment(label))
@@ -125,6 +126,16 @@ def run_tests(stage, args, make, logs, environment=lambda label: None):
     if args.test:
         return passed
 
+    # (check name, test, seed) of every top-level run, the further seeds of --tb-seeds after the rest
+    runs_of = [(test, test, args.seed or "1") for test in tb_tests]
+    for entry in args.tb_seeds.split():
+        test, _, extra = entry.partition(":")
+        if test not in tb_tests or not extra.isdigit():
+            print(f"    {entry} in --tb-seeds is not <registered test>:<seed>")
+            stage.record(entry, False)
+        elif extra != (args.seed or "1"):
+            runs_of.append((f"{test}_s{extra}", test, extra))
+
     # The top-level build goes first because its tests wait for it, and the vectors are made
     # while it compiles. Builds are held to what the free memory takes at 1.5 GB each.
     slots = max(1, min(cores(), int(free_memory_gb() / 1.5)))
@@ -137,15 +148,17 @@ def run_tests(stage, args, make, logs, environment=lambda label: None):
         # its models and vectors
         others = [builds.submit(bench, unit, unit, ["-j4", unit]) for unit in units]
         others.append(runs.submit(pytest_results, stage, logs))
-        vectors = {runs.submit(run, make + [f"tb-vectors-{test}", seed],
-                               logs / f"vectors-{test}.log"): test for test in tb_tests}
+        vectors = {runs.submit(run, make + [f"tb-vectors-{test}", f"SEED={run_seed}"],
+                               logs / f"vectors-{name}.log"): (name, test, run_seed)
+                   for name, test, run_seed in runs_of}
         for future in concurrent.futures.as_completed(vectors):
-            test = vectors[future]
+            name, test, run_seed = vectors[future]
             # a test whose vectors failed runs all the same, so that make reports why
             if top.result()[0]:
-                others.append(runs.submit(bench, test, f"tb-{test}", [f"tb-test-{test}"]))
+                others.append(runs.submit(bench, name, f"tb-{name}", [f"tb-test-{test}"],
+                                          f"SEED={run_seed}"))
             else:
-                stage.record(test, False, logs / "tb-build.log")
+                stage.record(name, False, logs / "tb-build.log")
     # an exception in a check ends the stage here rather than losing the check
     for future in others:
         future.result()
@@ -172,6 +185,7 @@ def arguments(extra=()):
         parser.add_argument(name)
     parser.add_argument("--units", default="")
     parser.add_argument("--tb-tests", default="")
+    parser.add_argument("--tb-seeds", default="")
     parser.add_argument("--test", default="")
     parser.add_argument("--seed", default="")
     return parser.parse_args()

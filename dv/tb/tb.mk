@@ -90,6 +90,11 @@ TOP_TESTS := \
 
 TB_TESTS += $(TOP_TESTS)
 
+# further seeds that make test and make coverage run, as <test>:<seed>
+TB_SEEDS += \
+	random_abort:2 \
+	random_abort:4
+
 TB_SOURCES := $(shell cat $(TB_DIR)/tb.f)
 TB_RTL := $(shell grep -E '\.s?v$$' $(TB_LIST) 2>/dev/null)
 
