@@ -15,7 +15,7 @@ The testbench is built once into ``build/tb`` and selects the test at run time, 
     make tb-build                          # the testbench binary alone
     make tb-vectors-z_sweep SEED=3         # the vector set alone, in build/vectors/z_sweep_s3
 
-``make test`` runs every test in ``TOP_TESTS`` (``dv/tb/tb.mk``) at ``SEED`` (default 1). A test listed in ``dv/known_failing.txt`` is still run and reported as a known failure, and it does not fail the target. The vectors of a test are made again whenever its scenario or the model changes. Each run writes its log to ``build/tb/logs/<test>_s<seed>.log``, and a failing run appends its first errors to ``build/failures_tb.txt``.
+``make test`` runs every test in ``TOP_TESTS`` (``dv/tb/tb.mk``) at ``SEED`` (default 1), and also the tests of ``TB_SEEDS`` at the further seeds given there, each reported as ``<test>_s<seed>``. A test listed in ``dv/known_failing.txt`` is still run and reported as a known failure, and it does not fail the target. The vectors of a test are made again whenever its scenario or the model changes. Each run writes its log to ``build/tb/logs/<test>_s<seed>.log``, and a failing run appends its first errors to ``build/failures_tb.txt``.
 
 The checks run as many at a time as there are usable cores, each with its log in ``build/test``. The top-level testbench is built first, with ``TB_JOBS`` compile jobs (the number of usable cores unless it is set), and the vectors of every test are made while it compiles. The unit benches build beside it, as many at once as the free memory holds at 1.5 GB each. A build or run that takes longer than an hour fails as a time-out.
 
@@ -198,7 +198,9 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
 Port replay
 ~~~~~~~~~~~
 
-``run_test.sh`` runs every test with ``+PORT_TRACE`` and then replays its trace with ``python3 -m dlp_model.errlog <trace>``. The replay applies the rules of Error log timing and Abort timing of the interface specification to the port events alone, cycle by cycle. It finds the error events from the descriptors and the error responses in the trace and from the APB accesses answered with PSLVERR, raises each in its source in the cycle the specification gives, lets the log take one held event per cycle in the rotating source order, and enters, loses and pops entries as specified. Each read of the log is compared with the replayed log at the read's access cycle. Each abort write is taken, claims a job, is held or is dropped by the same rules, and a drop raises its code 7 event. A held abort claims an arriving descriptor only below its P, compared modulo 2^16, and in every cycle the oldest held abort whose P the arrived count has reached is dropped, whatever else happens in that cycle. A held abort dropped more than four cycles after the later of its take and the last arrival below its P is reported as a replay problem, which fails the test, and every held abort that is still held when the descriptor at its P arrives is noted in the log. A test fails when the replay differs, and ``--log`` prints every replayed entry and loss.
+``run_test.sh`` runs every test with ``+PORT_TRACE`` and then replays its trace with ``python3 -m dlp_model.errlog <trace> --scoreboard <log>``. The replay applies the rules of Error log timing and Abort timing of the interface specification to the port events alone, cycle by cycle. It finds the error events from the descriptors and the error responses in the trace and from the APB accesses answered with PSLVERR, raises each in its source in the cycle the specification gives, lets the log take one held event per cycle in the rotating source order, and enters, loses and pops entries as specified. Each read of the log is compared with the replayed log at the read's access cycle. Each abort write is taken, claims a job, is held or is dropped by the same rules, and a drop raises its code 7 event. A held abort claims an arriving descriptor only below its P, compared modulo 2^16, and in every cycle the oldest held abort whose P the arrived count has reached is dropped, whatever else happens in that cycle. A held abort dropped more than four cycles after the later of its take and the last arrival below its P is reported as a replay problem, which fails the test, and every held abort that is still held when the descriptor at its P arrives is noted in the log. A test fails when the replay differs, and ``--log`` prints every replayed entry and loss.
+
+A code 7 event can be lost to a later drop of its ring, which depends on the cycles of the drops, so the model's entry list cannot say which one is lost. The model therefore lists as replaceable every drop of a ring that no ``WAITDONE`` or ``WAITPEND`` separates from another drop of that ring. The scoreboard lets a replaceable drop be missing from the log, names it in the simulation log, and counts it as a lost event for the overflow bit. The replay reads these lines and fails the test unless the drops it loses to a later event of their source are exactly the missing ones, counted by ring and tag. A drop that the model also marks optional may be missing without a loss in the replay.
 
 A late completion is decided from the record's ``cycles``, its AW and B cycles and the high-ring jobs' clocks, as in the scoreboard. When that leaves the outcome open by a cycle or two, the replay tries both, up to eight such completions per run, and accepts the log if one combination matches.
 
@@ -488,9 +490,9 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - abort past P, review 28
      - passes, seeds 1 and 2
    * - ``random_abort``
-     - Eight to twelve episodes on the normal ring, the high ring or both, each drained before the next. An episode rings one to four short decodes and encodes per ring with tags drawn from 1 to 4, fails the descriptor fetch of at most one job per ring, and writes bursts of one to six aborts (tags 1 to 4, or tags no job carries) right after a doorbell or up to 400 cycles later, so that the table of four fills and further aborts meet drops and arrivals. ARREADY is held low over the doorbells of half of the episodes. The memory latency (1 to 17 cycles, or 40 to 192), response reordering and back-to-back APB transfers are drawn per seed. Results are compared with the model, every job that an abort may claim shows either ``aborted`` or its full results, and the port replay checks every ``aborted`` flag and the cycle of every code 7 entry. When both rings drop aborts in consecutive cycles, a code 7 event can be lost to a later one of its source, as Error log timing specifies. The port replay predicts these losses, but the model's entry list does not, so the scoreboard then fails on a missing entry and the overflow bit. At seeds 2, 4 and 8 this happened and the replay matched every read. At seed 1 it found that the high-ring rate-recovery fetch filled the lanes past E of its last beat from the shared read bus, so the beat changed while it waited, and the fetch now zeroes those lanes
+     - Eight to twelve episodes on the normal ring, the high ring or both, each drained before the next. An episode rings one to four short decodes and encodes per ring with tags drawn from 1 to 4, fails the descriptor fetch of at most one job per ring, and writes bursts of one to six aborts (tags 1 to 4, or tags no job carries) right after a doorbell or up to 400 cycles later, so that the table of four fills and further aborts meet drops and arrivals. ARREADY is held low over the doorbells of half of the episodes. The memory latency (1 to 17 cycles, or 40 to 192), response reordering and back-to-back APB transfers are drawn per seed. Results are compared with the model, every job that an abort may claim shows either ``aborted`` or its full results, and the port replay checks every ``aborted`` flag and the cycle of every code 7 entry. When both rings drop aborts in consecutive cycles, a code 7 event can be lost to a later one of its source, as Error log timing specifies. The scoreboard accepts such a missing entry only when the port replay loses that drop (see Port replay). One drop was lost this way at seeds 2 and 4 and two at seed 8. At seed 1 it found that the high-ring rate-recovery fetch filled the lanes past E of its last beat from the shared read bus, so the beat changed while it waited, and the fetch now zeroes those lanes
      - abort past P, reused tags, full abort table, review 28
-     - passes at seeds 1 and 3 and fails at seeds 2 and 4 on lost code 7 events, with seeds 5 to 8 not run since the fetch fix
+     - passes, seeds 1 to 8, and ``make test`` runs seeds 1, 2 and 4
    * - ``random_abort_apart``
      - The episodes of ``random_abort`` drawn under their own name, with the second ring of an episode started 1,400 cycles after the first, so that the drops of the two rings do not meet. Seeds 6, 7 and 8 drew latencies of 2 to 14 cycles and the others 56 to 171
      - abort past P, reused tags, full abort table, review 28

@@ -256,8 +256,7 @@ def expand_aborts(case, seed):
     for _ in range(rng.randint(*spec.get("episodes", [8, 12]))):
         rings = rng.choice([["lo"], ["hi"], ["hi", "lo"]])
         for ring in rings:
-            # the second ring may start later, because drops of both rings in consecutive cycles lose code 7
-            # events to later ones of their sources, which the port replay predicts and the model does not
+            # the second ring may start later, so that the drops of the two rings do not meet
             start_at = at + spec.get("second_ring_delay", 1400) * (ring != rings[0])
             doorbells = [start_at, start_at + rng.choice([1, 2, rng.randint(3, 120)])]
             failed = False
