@@ -34,15 +34,16 @@ bind dlp_shift dlp_shift_chk #(
     .LANES(LANES),
     .WIDTH(WIDTH)
 ) u_shift_chk (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .in_valid_i  (in_valid_i),
-    .in_z_i      (in_z_i),
-    .in_amount_i (in_amount_i),
-    .in_inverse_i(in_inverse_i),
-    .in_data_i   (in_data_i),
-    .out_valid_o (out_valid_o),
-    .out_data_o  (out_data_o)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .in_valid_i   (in_valid_i),
+    .in_z_i       (in_z_i),
+    .in_segments_i(in_segments_i),
+    .in_amount_i  (in_amount_i),
+    .in_inverse_i (in_inverse_i),
+    .in_data_i    (in_data_i),
+    .out_valid_o  (out_valid_o),
+    .out_data_o   (out_data_o)
 );
 
 bind dlp_cnu dlp_cnu_chk #(

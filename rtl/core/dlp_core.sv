@@ -253,15 +253,16 @@ module dlp_core #(
       .LANES(LANES),
       .WIDTH(APP_W)
   ) u_shift (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .in_valid_i  (sched_shift_valid_s1),
-      .in_z_i      (sched_shift_z_s1),
-      .in_amount_i (sched_shift_amount_s1),
-      .in_inverse_i(1'b0),
-      .in_data_i   (llrmem_shift_app_s1),
-      .out_valid_o (shift_cnu_valid_s3),
-      .out_data_o  (shift_cnu_app_s3)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (sched_shift_valid_s1),
+      .in_z_i       (sched_shift_z_s1),
+      .in_segments_i(SEGMENTS_W'(1)),
+      .in_amount_i  (sched_shift_amount_s1),
+      .in_inverse_i (1'b0),
+      .in_data_i    (llrmem_shift_app_s1),
+      .out_valid_o  (shift_cnu_valid_s3),
+      .out_data_o   (shift_cnu_app_s3)
   );
 
   dlp_cnu #(

@@ -2,20 +2,24 @@ module dlp_shift #(
     parameter int unsigned LANES = dlp_pkg::LANES,
     parameter int unsigned WIDTH = dlp_pkg::APP_W
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               in_valid_i,
-    input  logic [dlp_pkg::Z_W-1:0]            in_z_i,
-    input  logic [dlp_pkg::Z_W-1:0]            in_amount_i,
-    input  logic                               in_inverse_i,
-    input  logic [       LANES-1:0][WIDTH-1:0] in_data_i,
-    output logic                               out_valid_o,
-    output logic [       LANES-1:0][WIDTH-1:0] out_data_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      in_valid_i,
+    input  logic [       dlp_pkg::Z_W-1:0]            in_z_i,
+    input  logic [dlp_pkg::SEGMENTS_W-1:0]            in_segments_i,
+    input  logic [       dlp_pkg::Z_W-1:0]            in_amount_i,
+    input  logic                                      in_inverse_i,
+    input  logic [              LANES-1:0][WIDTH-1:0] in_data_i,
+    output logic                                      out_valid_o,
+    output logic [              LANES-1:0][WIDTH-1:0] out_data_o
 );
 
   // shift levels done in the first stage, the rest follow in the second
   localparam int unsigned SPLIT = 4;
   localparam int unsigned Z_W = dlp_pkg::Z_W;
+  localparam int unsigned SEGMENTS_MAX = dlp_pkg::SEGMENTS_MAX;
+  localparam int unsigned SEGMENTS_W = dlp_pkg::SEGMENTS_W;
+  localparam int unsigned SPAN_W = Z_W + $clog2(SEGMENTS_MAX);
 
   typedef logic [LANES-1:0][WIDTH-1:0] word_t;
 
@@ -53,13 +57,49 @@ module dlp_shift #(
     end
   end
 
+  // segment bounds
+  // segment m holds lanes m z to (m + 1) z - 1. the two shifts move the whole word, so a lane of
+  // segment m takes the down shift below m z + up and the up shift from there on.
+  logic [SEGMENTS_MAX:0][SPAN_W-1:0] in_start_s1;
+  logic [SEGMENTS_MAX-1:0][SPAN_W-1:0] in_split_s1;
+  logic [SPAN_W-1:0] in_span_s1;
+
+  always_comb begin
+    in_span_s1 = '0;
+    for (int segment = 0; segment <= SEGMENTS_MAX; segment++) begin
+      in_start_s1[segment] = SPAN_W'(segment) * SPAN_W'(in_z_i);
+      if (in_segments_i == SEGMENTS_W'(segment)) begin
+        in_span_s1 = in_start_s1[segment];
+      end
+    end
+    for (int segment = 0; segment < SEGMENTS_MAX; segment++) begin
+      in_split_s1[segment] = in_start_s1[segment] + SPAN_W'(in_up_s1);
+    end
+  end
+
+  // lane select per segment
+  // the count is left out here because lanes from the span up are zeroed in stage 2
+  logic [LANES-1:0] in_lower_s1;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      in_lower_s1[lane] = 1'b0;
+      for (int segment = 0; segment < SEGMENTS_MAX; segment++) begin
+        if (SPAN_W'(lane) >= in_start_s1[segment] && SPAN_W'(lane) < in_split_s1[segment]) begin
+          in_lower_s1[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
   // stage 1 registers
-  logic            valid_s2;
-  logic  [Z_W-1:0] z_s2;
-  logic  [Z_W-1:0] down_s2;
-  logic  [Z_W-1:0] up_s2;
-  word_t           down_data_s2;
-  word_t           up_data_s2;
+  logic               valid_s2;
+  logic  [SPAN_W-1:0] span_s2;
+  logic  [ LANES-1:0] lower_s2;
+  logic  [   Z_W-1:0] down_s2;
+  logic  [   Z_W-1:0] up_s2;
+  word_t              down_data_s2;
+  word_t              up_data_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,7 +111,8 @@ module dlp_shift #(
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      z_s2         <= in_z_i;
+      span_s2      <= in_span_s1;
+      lower_s2     <= in_lower_s1;
       down_s2      <= in_down_s1;
       up_s2        <= in_up_s1;
       down_data_s2 <= in_down_data_s1;
@@ -101,12 +142,12 @@ module dlp_shift #(
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (lane < int'(up_s2)) begin
-        shift_out_data_s2[lane] = down_full_s2[lane];
-      end else if (lane < int'(z_s2)) begin
-        shift_out_data_s2[lane] = up_full_s2[lane];
-      end else begin
+      if (lane >= int'(span_s2)) begin
         shift_out_data_s2[lane] = '0;
+      end else if (lower_s2[lane]) begin
+        shift_out_data_s2[lane] = down_full_s2[lane];
+      end else begin
+        shift_out_data_s2[lane] = up_full_s2[lane];
       end
     end
   end

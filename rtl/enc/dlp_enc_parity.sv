@@ -284,15 +284,16 @@ module dlp_enc_parity
       .LANES(LANES),
       .WIDTH(1)
   ) u_shift (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .in_valid_i  (valid_s6),
-      .in_z_i      (z_q[ctx_s6]),
-      .in_amount_i (amount_s6),
-      .in_inverse_i(inverse_s6),
-      .in_data_i   (rot_in),
-      .out_valid_o (rot_valid),
-      .out_data_o  (rot_out)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (valid_s6),
+      .in_z_i       (z_q[ctx_s6]),
+      .in_segments_i(SEGMENTS_W'(1)),
+      .in_amount_i  (amount_s6),
+      .in_inverse_i (inverse_s6),
+      .in_data_i    (rot_in),
+      .out_valid_o  (rot_valid),
+      .out_data_o   (rot_out)
   );
 
   // accumulate, and write the row's column after its last circulant

@@ -294,6 +294,7 @@ module dlp_out_place #(
       .rst_ni(rst_ni),
       .in_valid_i(core_out_rd_valid_i),
       .in_z_i(cb_z),
+      .in_segments_i(SEGMENTS_W'(1)),
       .in_amount_i(amount_s4),
       .in_inverse_i(1'b1),
       .in_data_i(core_out_rd_data_i),

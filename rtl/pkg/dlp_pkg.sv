@@ -3,6 +3,8 @@ package dlp_pkg;
   // datapath sizes
   localparam int unsigned LANES = 384;
   localparam int unsigned Z_W = 9;
+  localparam int unsigned SEGMENTS_MAX = 8;
+  localparam int unsigned SEGMENTS_W = 4;
   localparam int unsigned LLR_W = 8;
   localparam int unsigned APP_W = 10;
   localparam int unsigned MAG_W = 8;

@@ -105,15 +105,16 @@ module dlp_enc_code_tb;
       .LANES(LANES),
       .WIDTH(WIDTH)
   ) u_shift_chk (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .in_valid_i  (in_valid_i),
-      .in_z_i      (in_z_i),
-      .in_amount_i (in_amount_i),
-      .in_inverse_i(in_inverse_i),
-      .in_data_i   (in_data_i),
-      .out_valid_o (out_valid_o),
-      .out_data_o  (out_data_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (in_valid_i),
+      .in_z_i       (in_z_i),
+      .in_segments_i(in_segments_i),
+      .in_amount_i  (in_amount_i),
+      .in_inverse_i (in_inverse_i),
+      .in_data_i    (in_data_i),
+      .out_valid_o  (out_valid_o),
+      .out_data_o   (out_data_o)
   );
 
   initial clk = 1'b0;

@@ -7,8 +7,10 @@ module dlp_shift_tb;
   localparam int unsigned WIDTH = dlp_pkg::APP_W;
 `endif
   localparam int unsigned Z_W = dlp_pkg::Z_W;
+  localparam int unsigned SEGMENTS_MAX = dlp_pkg::SEGMENTS_MAX;
+  localparam int unsigned SEGMENTS_W = dlp_pkg::SEGMENTS_W;
   localparam int unsigned RANDOM_VECTORS = 3000;
-  localparam int unsigned WATCHDOG_CYCLES = 40000;
+  localparam int unsigned WATCHDOG_CYCLES = 60000;
 
   typedef logic [LANES-1:0][WIDTH-1:0] word_t;
 
@@ -16,6 +18,7 @@ module dlp_shift_tb;
   logic rst_n;
   logic in_valid;
   logic [Z_W-1:0] in_z;
+  logic [SEGMENTS_W-1:0] in_segments;
   logic [Z_W-1:0] in_amount;
   logic in_inverse;
   word_t in_data;
@@ -30,6 +33,7 @@ module dlp_shift_tb;
       .rst_ni(rst_n),
       .in_valid_i(in_valid),
       .in_z_i(in_z),
+      .in_segments_i(in_segments),
       .in_amount_i(in_amount),
       .in_inverse_i(in_inverse),
       .in_data_i(in_data),
@@ -45,6 +49,7 @@ module dlp_shift_tb;
       .rst_ni(rst_ni),
       .in_valid_i(in_valid_i),
       .in_z_i(in_z_i),
+      .in_segments_i(in_segments_i),
       .in_amount_i(in_amount_i),
       .in_inverse_i(in_inverse_i),
       .in_data_i(in_data_i),
@@ -55,19 +60,29 @@ module dlp_shift_tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // reference rotation, straight from the lane index formula
-  function automatic word_t rotate_ref(input word_t data, input int z, input int amount,
-                                       input logic inverse);
+  // reference rotation, straight from the lane index formula, segment by segment
+  // lanes at or above segments z carry zero
+  function automatic word_t rotate_ref(input word_t data, input int z, input int segments,
+                                       input int amount, input logic inverse);
     word_t result;
     result = '0;
-    for (int lane = 0; lane < z; lane++) begin
-      if (inverse) begin
-        result[lane] = data[(lane-amount+z)%z];
-      end else begin
-        result[lane] = data[(lane+amount)%z];
+    for (int segment = 0; segment < segments; segment++) begin
+      for (int offset = 0; offset < z; offset++) begin
+        if (inverse) begin
+          result[segment*z+offset] = data[segment*z+(offset-amount+z)%z];
+        end else begin
+          result[segment*z+offset] = data[segment*z+(offset+amount)%z];
+        end
       end
     end
     return result;
+  endfunction
+
+  // largest segment count of a lifting size
+  function automatic int segments_max(input int z);
+    int segments;
+    segments = int'(LANES) / z;
+    return segments > int'(SEGMENTS_MAX) ? int'(SEGMENTS_MAX) : segments;
   endfunction
 
   function automatic word_t random_word();
@@ -98,6 +113,7 @@ module dlp_shift_tb;
   string label_q[$];
   int checked;
   int exhaustive;
+  int segmented;
   int driven;
   int errors;
   int cycle;
@@ -139,17 +155,19 @@ module dlp_shift_tb;
     end
   end
 
-  task automatic drive(input int z, input int amount, input logic inverse);
+  task automatic drive(input int z, input int segments, input int amount, input logic inverse);
     word_t data;
     data = random_word();
     in_valid <= 1'b1;
     in_z <= Z_W'(z);
+    in_segments <= SEGMENTS_W'(segments);
     in_amount <= Z_W'(amount);
     in_inverse <= inverse;
     in_data <= data;
-    expected_q.push_back(rotate_ref(data, z, amount, inverse));
+    expected_q.push_back(rotate_ref(data, z, segments, amount, inverse));
     driven++;
-    label_q.push_back($sformatf("z=%0d amount=%0d inverse=%0b", z, amount, inverse));
+    label_q.push_back($sformatf(
+                      "z=%0d segments=%0d amount=%0d inverse=%0b", z, segments, amount, inverse));
     @(posedge clk);
   endtask
 
@@ -163,8 +181,11 @@ module dlp_shift_tb;
     expected_q.delete();
     label_q.delete();
     repeat (cycles) begin
+      int z;
+      z = z_list[$urandom_range(z_list.size()-1)];
       in_valid <= 1'b1;
-      in_z <= Z_W'(z_list[$urandom_range(z_list.size()-1)]);
+      in_z <= Z_W'(z);
+      in_segments <= SEGMENTS_W'($urandom_range(segments_max(z), 1));
       in_amount <= '0;
       in_inverse <= 1'($urandom);
       in_data <= random_word();
@@ -176,6 +197,7 @@ module dlp_shift_tb;
   task automatic idle(input int cycles);
     in_valid <= 1'b0;
     in_z <= Z_W'($urandom);
+    in_segments <= SEGMENTS_W'($urandom);
     in_amount <= Z_W'($urandom);
     in_inverse <= 1'($urandom);
     in_data <= random_word();
@@ -186,11 +208,13 @@ module dlp_shift_tb;
     cycle = 0;
     checked = 0;
     exhaustive = 0;
+    segmented = 0;
     driven = 0;
     errors = 0;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_z = '0;
+    in_segments = '0;
     in_amount = '0;
     in_inverse = 1'b0;
     in_data = '0;
@@ -203,16 +227,27 @@ module dlp_shift_tb;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // every z and every amount in both directions, back to back
+    // one segment, every z and every amount in both directions, back to back
     foreach (z_list[index]) begin
       for (int amount = 0; amount < z_list[index]; amount++) begin
-        drive(z_list[index], amount, 1'b0);
-        drive(z_list[index], amount, 1'b1);
+        drive(z_list[index], 1, amount, 1'b0);
+        drive(z_list[index], 1, amount, 1'b1);
         exhaustive += 2;
       end
     end
 
-    // random z per cycle with bubbles
+    // every further segment count of each z, every amount in both directions
+    foreach (z_list[index]) begin
+      for (int segments = 2; segments <= segments_max(z_list[index]); segments++) begin
+        for (int amount = 0; amount < z_list[index]; amount++) begin
+          drive(z_list[index], segments, amount, 1'b0);
+          drive(z_list[index], segments, amount, 1'b1);
+          segmented += 2;
+        end
+      end
+    end
+
+    // random z and segment count per cycle with bubbles
     for (int vector = 0; vector < RANDOM_VECTORS; vector++) begin
       int z;
       z = z_list[$urandom_range(z_list.size()-1)];
@@ -221,16 +256,18 @@ module dlp_shift_tb;
       end else if ($urandom_range(7) == 0) begin
         idle(int'($urandom_range(3, 1)));
       end
-      drive(z, int'($urandom_range(z - 1)), 1'($urandom));
+      drive(z, int'($urandom_range(segments_max(z), 1)), int'($urandom_range(z - 1)), 1'($urandom));
     end
 
     idle(4);
     if (expected_q.size() != 0 || checked != driven
-        || checked < exhaustive + RANDOM_VECTORS / 2) begin
+        || checked < exhaustive + segmented + RANDOM_VECTORS / 2) begin
       $display("ERROR %0d outputs checked, %0d inputs driven", checked, driven);
       errors++;
     end
-    $display("dlp_shift width %0d: %0d rotations checked, %0d errors", WIDTH, checked, errors);
+    $display(
+        "dlp_shift width %0d: %0d rotations checked, %0d of them with several segments, %0d errors",
+        WIDTH, checked, segmented, errors);
     if (errors == 0) begin
       $display("PASS");
       $finish;
