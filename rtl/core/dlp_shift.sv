@@ -65,15 +65,21 @@ module dlp_shift #(
   logic [SPAN_W-1:0] in_span_s1;
 
   always_comb begin
-    in_span_s1 = '0;
     for (int segment = 0; segment <= SEGMENTS_MAX; segment++) begin
       in_start_s1[segment] = SPAN_W'(segment) * SPAN_W'(in_z_i);
-      if (in_segments_i == SEGMENTS_W'(segment)) begin
-        in_span_s1 = in_start_s1[segment];
-      end
     end
     for (int segment = 0; segment < SEGMENTS_MAX; segment++) begin
       in_split_s1[segment] = in_start_s1[segment] + SPAN_W'(in_up_s1);
+    end
+  end
+
+  // a count outside 2 to SEGMENTS_MAX is taken as one segment
+  always_comb begin
+    in_span_s1 = SPAN_W'(in_z_i);
+    for (int segment = 2; segment <= SEGMENTS_MAX; segment++) begin
+      if (in_segments_i == SEGMENTS_W'(segment)) begin
+        in_span_s1 = in_start_s1[segment];
+      end
     end
   end
 
