@@ -1502,6 +1502,9 @@ The rows were added in the commits below. Each commit left the test column of it
    * - m80 to m84
      - ``bfcb30f``
      - Not drawn. The faults of m02, m17, m25, m54 and m68, each on the line that now does the job of its old line
+   * - m85 to m93
+     - ``91cbd43``
+     - ``draw --at`` on the lines of the segmented lane select of ``dlp_shift``
 
 No id has been drawn a second time or given to another fault. Apart from 62 line moves of 34 rows, which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
 
