@@ -211,7 +211,7 @@ module dlp_shift_tb;
     segmented = 0;
     driven = 0;
     errors = 0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     in_valid = 1'b0;
     in_z = '0;
     in_segments = '0;
@@ -223,6 +223,8 @@ module dlp_shift_tb;
       $display("ERROR %0d lifting sizes", z_list.size());
       errors++;
     end
+    // the reset falls after time 0, so that the flops see its edge whatever their start value
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
