@@ -1548,6 +1548,9 @@ The rows were added in the commits below. Each commit left the test column of it
    * - m85 to m88
      - ``fddcd4f``
      - ``draw --at`` on the lines that charge a read error by the tag of its burst. The lines of ``dlp_rrec`` that build the tags of the front-end reads were named first, and their only fault, an index one past the ring, does not elaborate
+   * - m109 to m117
+     - ``91cbd43``
+     - ``draw --at`` on the lines of the segmented lane select of ``dlp_shift``
 
 No id has been drawn a second time or given to another fault. Apart from 78 line moves of 36 rows, which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
 
