@@ -29,7 +29,7 @@ Both print the same summary: the cells and area of every unit, the macros by typ
 | `pnr_runs.mk` | Flow settings of single layout runs, and the module and parameters of each part of a unit above one run |
 | `pnr_cts.tcl` | Flow hook before CTS that starts timing the reset |
 | `pnr_report.tcl` | Flow hook after the final report that writes the endpoint, area and cell reports of `make pnr` |
-| `layout.py` | Reads the layout reports and prints the summary of `make pnr` |
+| `layout.py` | Reads the layout reports and prints the place-and-route table of `make pnr` |
 | `sim/` | Simulation models of the register-file macros, to run the testbench over the macro mapping, behavioural models of the ASAP7 sequential cells for the netlist runs in Verilator with their cell bench (`make netlist-cells`), the gate-level reset benches of `dlp_regs` (`make pnr-reset`) and `dlp_top` (`make netlist-reset`), and the bench of the `dlp_jobq` netlist beside its RTL (`make netlist-jobq`) |
 | `elab.tcl` | Structural checks of `make elab` (not part of synthesis) |
 
@@ -265,11 +265,11 @@ The remaining failures are real. The register file needs 50 ps of hold, more tha
 
 ### Summary
 
-`pnr_report.tcl` runs in the flow's final step, after extraction, and writes into `reports/asap7/<module>/base/layout/` every setup and hold endpoint at both corners in the end format of `report_checks`, the five worst paths of setup at WC and hold at BC, and the die and core area, utilization, cells and macros by type. `layout.py` reads these reports, the router's violation report (checked against the router's last count in the route log), the antenna check after routing, `time.txt` and `tree.txt`. It prints for every run its make target, parameters, run settings from `pnr_runs.mk` and time limit, the setup WNS and TNS at WC, the hold WNS and TNS at BC, the same figures for the other two checks, the failing endpoints, the DRC and antenna counts, the areas, cells and macros, the run time and the peak memory. It closes with one row per run in the columns of the place-and-route table of the top-level README, with the result met, not met or not finished. A run that stopped early (time limit, killed, or a failed step) is reported with its reason, the last step it reached and, in detailed routing, the router's last violation counts from the route log, and the script then exits with an error. The peak memory is the largest of `time.txt`, the step logs and the router's own figures, because a stopped router is not counted by `time -v`. For a run resumed from a later step the run time is the sum of its step times. A run whose flow finished fails when a report or one of its figures is missing or when a line cannot be read, and a run folder without a step log fails as well.
+`pnr_report.tcl` runs in the flow's final step, after extraction, and writes into `reports/asap7/<module>/base/layout/` every setup and hold endpoint at both corners in the end format of `report_checks`, the five worst paths of setup at WC and hold at BC, and the die and core area, utilization, cells and macros by type. `layout.py` reads these reports, the router's violation report (checked against the router's last count in the route log), the antenna check after routing, `time.txt` and `tree.txt`, and prints one row per run in the columns of the place-and-route table of the top-level README. A run meets the target when it has no DRC or antenna violation and no failing endpoint in any of the four checks (setup and hold at WC and at BC), and the result is then met, otherwise not met. The make target is rebuilt from the flow command in `time.txt`, and the settings of the run that are not common to every layout (those of `pnr_runs.mk` or of the command line) follow its parameters in the first column. A run that stopped early (time limit, killed, or a failed step) is given as not finished with its reason and the last step it reached, and the script then exits with an error. The peak memory is the largest of `time.txt`, the step logs and the router's own figures, because a stopped router is not counted by `time -v`. For a run resumed from a later step the run time is the sum of its step times. A run whose flow finished fails when a report or one of its figures is missing or when a line cannot be read, and a run folder without a step log fails as well. The slack at the other two corners, the total negative slack and the worst paths are read from the reports in `layout/` themselves (`setup_BC.txt`, `hold_WC.txt`, `setup_WC_paths.txt` and `hold_BC_paths.txt`).
 
 ### Runs stopped after global routing
 
-`PNR_STOP=grt` ends the flow after global routing, which needs far less memory than detailed routing. The repairs at CTS and after global routing are made as in a whole run. The stopped run passes `pnr_report.tcl` to the flow as its hook after global routing (`POST_GLOBAL_ROUTE_TCL`), so the endpoint, area and cell reports are written on the global route with the parasitics that the flow estimates from it. `layout.py` reads them as for a whole run and checks them against the flow's own report of that step (`5_global_route.rpt`), which times both corners together. The worst setup slack, the setup TNS, the worst hold slack and the failing setup and hold endpoints must agree with its sections, and the core area with the metrics of the step. Such a run has no DRC or antenna figures, and its result is "stopped after global routing". Its slack is that of the estimate, which differs from the extracted slack after detailed routing as shown for `dlp_harq` under Results.
+`PNR_STOP=grt` ends the flow after global routing, which needs far less memory than detailed routing. The repairs at CTS and after global routing are made as in a whole run. The stopped run passes `pnr_report.tcl` to the flow as its hook after global routing (`POST_GLOBAL_ROUTE_TCL`), so the endpoint, area and cell reports are written on the global route with the parasitics that the flow estimates from it. `layout.py` reads them as for a whole run. Such a run has no DRC or antenna figures, and its result is "stopped after global routing". Its slack is that of the estimate, which differs from the extracted slack after detailed routing as shown for `dlp_harq` under Results.
 
 ### Sub-blocks and reduced sizes
 
