@@ -989,7 +989,7 @@ The runner builds the top-level testbench and every unit bench that the table na
      - 1800
      - Seconds after which no build, test or row starts and a running one ends as a time-out (3600 in CI)
 
-In the two-core run of ``bash .ci/run`` on tree ``edc428c`` (see the README), ``make mutants-ci`` took 36.6 minutes after coverage for 67 rows and 16 tests, of which the builds and the runs with no row selected took the first 14 minutes. A row then took at most 68 seconds with a top-level test, except m52 and m55, which run ``random_memory`` to its cycle watchdog in 178 seconds. A row with a build of its own took at most 116 seconds, and m27 took 158 seconds, which only the last run of the product ``dlp_sched`` bench stops. Rows m47 and m67 took 9.6 minutes each to the watchdog of the product bench, and the reduced bench, which now runs first, stops them in 12 seconds. On the loaded eight-core machine, ``make mutants IDS=m13,m27,m46,m47,m67`` with three jobs took 874 seconds with the runner of tree ``444c2c6``, whose rows ran the whole make target, and 465 seconds with that of tree ``fc38594``.
+In the two-core run of ``bash .ci/run`` on tree ``edc428c`` (see CI runs), ``make mutants-ci`` took 36.6 minutes after coverage for 67 rows and 16 tests, of which the builds and the runs with no row selected took the first 14 minutes. A row then took at most 68 seconds with a top-level test, except m52 and m55, which run ``random_memory`` to its cycle watchdog in 178 seconds. A row with a build of its own took at most 116 seconds, and m27 took 158 seconds, which only the last run of the product ``dlp_sched`` bench stops. Rows m47 and m67 took 9.6 minutes each to the watchdog of the product bench, and the reduced bench, which now runs first, stops them in 12 seconds. On the loaded eight-core machine, ``make mutants IDS=m13,m27,m46,m47,m67`` with three jobs took 874 seconds with the runner of tree ``444c2c6``, whose rows ran the whole make target, and 465 seconds with that of tree ``fc38594``.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1653,6 +1653,74 @@ m14, m23 and m34 had been rewritten with the split of ``dlp_out`` when a mutant 
 m54 left when the held-abort fix ``4eab0a3`` rewrote its line. Its fault, the inverted ``job_hit_o == '0`` of ``abort_store``, had already been drawn on the rewritten line as m76, so m83 repeats m76 in file, line, old text and new text. m68 left when the split of ``dlp_llrmem`` (``d921f84``) moved the column select of a load into ``dlp_llrmem_load``, where m84 puts its fault.
 
 Besides the catching tests that runs recorded, the test column of m49 and m57 changed from a waiver to ``equivalent:`` when their proofs passed (``88d4881``), and the reasons of m70, m73 and m74 were reworded to begin with ``equivalent:`` (``b195fa7``).
+
+
+CI runs
+-------
+
+These runs of ``bash .ci/run`` were taken on clean clones. The machine has eight cores and 23 GB, and seven other users and a layout run worked on it at the same time, which kept its load average far above eight, so no time below is that of an idle machine. Runs on fewer cores were pinned with ``taskset`` (``-c 0,1`` or ``-c 2-7``) and started with an empty ``HOME``, and other work was kept off cores 0 and 1 during the two-core runs. On six or more cores the stages ran side by side. On two cores the proofs ran alone first, lint, elab and coverage with the tests followed side by side, and the mutants followed coverage. Stage times are in minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cores
+     - Tree
+     - Load average and other work
+     - Time
+     - Stages
+     - Result
+   * - 8
+     - ``c4c9073``
+     - 20 to 46
+     - 21.4 min
+     - lint 2.9, elab 17.2, formal 8.8, coverage 21.3, mutants 18.5
+     - 553 passed, 32 failed. 30 mutant rows had no test yet, and the proofs ``sched_resume`` and ``jobq_progress`` ran past their wall-clock time-outs under the load
+   * - 8
+     - ``7314c6a``
+     - 3 to 40, a second CI run beside it for its first 18 min
+     - 26.4 min
+     - lint 3.4, elab 14.5, formal 11.0, coverage 22.5, mutants 26.4
+     - 586 passed, 0 failed, 7 known failures (the surviving mutant rows) and 2 waived mutant rows skipped
+   * - 2
+     - ``edc428c``
+     - 10 to 28 in samples
+     - 80.7 min
+     - formal 4.2, then lint 2.6, elab 15.3 and coverage 39.7 (16.5 of it the coverage build of the testbench), then mutants 36.6
+     - 597 passed, 1 failed, 7 known failures (the surviving mutant rows) and 2 waived mutant rows skipped
+   * - 6
+     - ``f3d292f``
+     - 8 to 34, the two-core run below and a layout beside it
+     - 24.2 min
+     - lint 2.6, elab 13.1, formal 10.8, coverage 24.1, mutants 19.8
+     - 610 passed, 0 failed, 3 known failures (the surviving mutant rows)
+   * - 2
+     - ``f3d292f``
+     - 8 to 34, the six-core run above and a layout beside it
+     - 68.1 min, 4.6 GiB peak
+     - formal 3.9, then lint 2.8, elab 10.6 and coverage 35.0, then mutants 29.1, most of it in the builds and in the runs of the 16 named tests with no row selected
+     - 610 passed, 0 failed, 3 known failures (the surviving mutant rows)
+   * - 2
+     - ``b6bad40``
+     - 13 to 14 in two samples, two layouts, a netlist build and the six-core run below beside it for its last 16 min
+     - 71.2 min, 4.6 GiB peak
+     - formal 4.6, then lint 2.8, elab 15.0 and coverage 39.0, then mutants 27.6
+     - 630 passed, 0 failed. The mutant stage closed with ``mutant table: 78 rows, 69 killed, 9 proved equivalent, 0 waived, 0 known failures, 0 failed``
+   * - 6
+     - ``091a891``
+     - not sampled, two layouts and the two-core run above beside it for its first 16 min
+     - 29.1 min
+     - lint 2.4, elab 15.6, formal 12.3, coverage 29.1, mutants 24.8
+     - 630 passed, 0 failed, with the same mutant counts
+   * - 2
+     - ``2b98f68``
+     - 10 to 14, a layout, two layouts of parts and one taken to global routing beside it
+     - 62.0 min, 4.6 GiB peak
+     - formal 4.5, then lint 2.1, elab 12.8 and coverage 33.8, then mutants 23.7
+     - 630 passed, 0 failed, with the same mutant counts
+
+The failure on tree ``edc428c`` is m54, whose line in ``dlp_jobq_abort.sv`` the held-abort fix had rewritten in that tree, so the runner no longer found its text. In that run rows m47 and m67 ran the product ``dlp_sched`` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from ``fc38594`` on and stops both in 12 s. In the six-core run on tree ``091a891`` the proofs of the six equivalent mutant rows took 16 CPU-minutes of the mutant stage.
+
+In the two-core run on tree ``2b98f68``, coverage with the tests spent much of its time in the build of the 384-lane testbench with coverage, and the mutant stage most of its time in the selector build and in the runs of the named tests with no row selected. No test runs twice on one build.
 
 
 Not covered

@@ -65,7 +65,7 @@ The read-only tables of the schedule and the base graphs are inferred as memorie
 
 ### Results
 
-Both targets were run on the same tree (7aaf786).
+Both targets were run on the same tree (7aaf786). Against later trees it has the same read generators without their shared queue module, and the encoder without its read stop.
 
 | Figure | `make synth` | `make synth-flat` |
 |---|---|---|
@@ -89,7 +89,7 @@ The split run is accepted when its cell total lies within 1 % and its area withi
 | `dlp_cnu_lane` | 384 | 849 | 16 s | 0.2 GiB |
 | 12 further runs | 13 | 1 to 49,708 | at most 5 min 49 s | at most 0.5 GiB |
 
-`make synth` was run again at tree 444c2c6, after the area cuts of the encoder and of `dlp_llrmem`. `make synth-flat` was not run on that tree. The machine had a load average near 20 during the run, so its times are not those of an idle machine. The cells and area of each unit are in the README under Area by unit.
+`make synth` was run again at tree 444c2c6, after the area cuts of the encoder and of `dlp_llrmem`. `make synth-flat` was not run on that tree. The machine had a load average near 20 during the run, so its times are not those of an idle machine. The cells and area of each unit are given under Area by unit.
 
 | Figure | `make synth` at tree 444c2c6 |
 |---|---|
@@ -119,9 +119,32 @@ The longest unit runs were `dlp_llrmem` (1 h 3 min), `dlp_enc` (45 min), `dlp_sh
 
 The longest unit runs were `dlp_llrmem` (34 min), `dlp_shift_WIDTH10` (26 min), `dlp_rrec` (22 min) and `dlp_enc` (17 min). The ten worst paths start at `m_axi_arready_i`, `paddr_i` or `m_axi_wready_i` and end in the command queues of the read generators of `dlp_harq`, `dlp_rrec` and the encoder intake, in `dlp_regs`, or in the read pointer of the priority-0 write queue of `dlp_harq`, with slack between 137 ps and 227 ps.
 
-Against tree 444c2c6 the instance has 2,228 more cells (0.19 %) and about 160 um2 more area, with the same register files, and no unit changed by more than 2 % (see Area by unit in the README). `dlp_jobq` grew by 483 cells (1.1 %), 7 of them flip-flops, with the held-abort rule and the descriptor check. `dlp_enc` (+881 cells), `dlp_rrec` (+669), `dlp_out` (+106) and `dlp_axi` (+89) have the same flip-flops as before and differ only in their mapped logic, by less than 0.7 %. Of these only `dlp_rrec` has new logic, in its fetch. The others share the rewritten RAM wrapper, and the encoder and `dlp_out` also the shared FIFO, which keep their function but hand ABC a different netlist. Which of the two moved each mapping was not checked. Every other unit maps to the same cells as before. In `dlp_harq` the only difference is the write mask of the padding bits of a partly used register-file column, which the wrapper now ties low.
+Against tree 444c2c6 the instance has 2,228 more cells (0.19 %) and about 160 um2 more area, with the same register files, and no unit changed by more than 2 % (see Area by unit). `dlp_jobq` grew by 483 cells (1.1 %), 7 of them flip-flops, with the held-abort rule and the descriptor check. `dlp_enc` (+881 cells), `dlp_rrec` (+669), `dlp_out` (+106) and `dlp_axi` (+89) have the same flip-flops as before and differ only in their mapped logic, by less than 0.7 %. Of these only `dlp_rrec` has new logic, in its fetch. The others share the rewritten RAM wrapper, and the encoder and `dlp_out` also the shared FIFO, which keep their function but hand ABC a different netlist. Which of the two moved each mapping was not checked. Every other unit maps to the same cells as before. In `dlp_harq` the only difference is the write mask of the padding bits of a partly used register-file column, which the wrapper now ties low.
 
 The worst slack fell by 10.5 ps. The path from `paddr_i` into `dlp_regs` kept its +147.4 ps, because `dlp_regs` maps to the same netlist. The path from `m_axi_arready_i` through `dlp_axi` into `dlp_harq` had +167.3 ps at tree 444c2c6 and now has +136.9 ps, so its 30.4 ps were lost in `dlp_axi` and the fanout buffers of the path. The worst flop-to-flop path lost 105.2 ps, 64 ps of them inside `dlp_rrec` and 41 ps inside `dlp_axi`. The run times of the two trees are not comparable, because both runs shared the machine under different loads.
+
+### Area by unit
+
+The cells and area of each kept unit come from the same `make synth` run at tree e485ae2 as the whole-instance figures, beside the cells of the run at tree 444c2c6. Each unit is counted without the kept units below it, and a register file counts as one cell with its area included. No unit changed by more than 2 % between the two trees.
+
+| Unit | Cells | Area | Register files | Cells at tree 444c2c6 |
+|---|---|---|---|---|
+| `dlp_cnu` with its 384 lanes of 849 cells | 326,192 | 41,376 um2 | none | 326,192 |
+| `dlp_shift`, 10 bits, in the core | 149,404 | 17,661 um2 | none | 149,404 |
+| `dlp_enc` | 135,011 | 28,142 um2 | 34 `fakeregfile_128x64`, 26 `fakeregfile_32x46` | 134,130 |
+| `dlp_rrec` | 124,969 | 32,370 um2 | 64 `fakeregfile_128x64` | 124,300 |
+| `dlp_llrmem` | 122,415 | 174,862 um2 | 420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46` | 122,415 |
+| `dlp_rrec_ctb` | 49,708 | 6,945 um2 | none | 49,708 |
+| `dlp_axi` | 49,101 | 11,824 um2 | 19 `fakeregfile_128x64` | 49,012 |
+| `dlp_jobq` | 45,306 | 6,169 um2 | none | 44,823 |
+| `dlp_sched` | 41,956 | 5,090 um2 | none | 41,956 |
+| `dlp_out` | 40,083 | 7,297 um2 | 26 `fakeregfile_32x46` | 39,977 |
+| `dlp_shift`, 1 bit, two instances in `dlp_out` and `dlp_enc` | 32,330 | 3,792 um2 | none | 32,330 |
+| `dlp_harq` | 12,580 | 3,814 um2 | 24 `fakeregfile_32x46` | 12,580 |
+| `dlp_term` | 9,722 | 1,376 um2 | none | 9,722 |
+| `dlp_regs` | 7,189 | 940 um2 | none | 7,189 |
+| `dlp_rst_sync` and the cells of `dlp_top` itself | 6 | 1 um2 | none | 6 |
+| Total | 1,145,972 | 341,659 um2 | 537 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 410 `fakeregfile_32x46` (197,050 um2) | 1,143,744 |
 
 ## Constraints
 
@@ -271,6 +294,8 @@ The remaining failures are real. The register file needs 50 ps of hold, more tha
 
 `PNR_STOP=grt` ends the flow after global routing, which needs far less memory than detailed routing. The repairs at CTS and after global routing are made as in a whole run. The stopped run passes `pnr_report.tcl` to the flow as its hook after global routing (`POST_GLOBAL_ROUTE_TCL`), so the endpoint, area and cell reports are written on the global route with the parasitics that the flow estimates from it. `layout.py` reads them as for a whole run. Such a run has no DRC or antenna figures, and its result is "stopped after global routing". Its slack is that of the estimate, which differs from the extracted slack after detailed routing as shown for `dlp_harq` under Results.
 
+`dlp_axi` was taken through placement and CTS on tree 55ff4cc by `make pnr UNIT=dlp_axi PNR_STOP=grt PNR_TIMEOUT=2h dlp_axi_SETTINGS=CORE_UTILIZATION=22`. Its 9,496 ports need the larger core, and the setting is not yet in `pnr_runs.mk`. After CTS it had +43.3 ps of setup at WC and +15.0 ps of hold at BC with placement parasitics, after 3,109 hold buffers. Its global routing reached the 2 h limit in the 24th of 30 congestion iterations, with about 1,600 overflowing gcells left around the read-slot register files and the client beat buses, so the run has no figure after global routing.
+
 ### Sub-blocks and reduced sizes
 
 The units above one run are laid out in parts of fewer than 40,000 cells. `PNR_PARTS` in `pnr_runs.mk` names these runs and gives each its module (`<run>_MODULE`) and parameters (`<run>_PARAMS`). A sub-module is laid out with the parameters that its parent passes it in the 384-lane instance, and a run at a reduced lane count is named after it. The parts use the same `config.mk`, `pnr.sdc` and hooks as the units, and `make pnr` without `UNIT` lays them out after the units.
@@ -341,7 +366,7 @@ The run of `dlp_enc_cwbuf` stopped in the hold repair at CTS. It found 1,226 end
 | `dlp_harq` | e485ae2 | 18,566 | +831.5 ps, 0 | +11.8 ps, 0 | none of 5,810 | 0 and 0 | 11,563 um2 and 10,671 um2 | 45.1 % | 24 `fakeregfile_32x46` | 2 h 27 min | 7.7 GiB |
 | `dlp_shift_WIDTH1` | f58c136 | 15,623 | +1,040.8 ps, 0 | +17.9 ps, 0 | none of 1,564 | 0 and 0 | 8,297 um2 and 7,540 um2 | 25.7 % | none | 2 h 49 min | 6.8 GiB |
 
-The runs on tree e4a0c40 and later take their port delays from the reference flop, and the earlier ones from the ideal clock edge. The hold repair margin was added after the first run of `dlp_harq`, and only the runs on trees e485ae2 and f58c136 had it. The 1-bit shifter on tree f58c136 ran on the 25 % core of `pnr_runs.mk`, and at the other corners it had +1,594.6 ps for setup at BC and +53.9 ps for hold at WC. Its worst setup endpoints at WC are the data flops of its second stage (`up_data_s2`). Its first run on tree 4e76e41, on a 40 % core, passed CTS and global routing without a setup or hold violation, and its detailed routing ran past the 3 h limit with 1,539 violations after the router's third pass and 1,198 partway through its fourth. On the 25 % core the router's passes ended with 7,700, 1,532, 1,299, 33 and 0 violations.
+The runs on tree e4a0c40 and later take their port delays from the reference flop, and the earlier ones from the ideal clock edge. The hold repair margin was added after the first run of `dlp_harq`, and only the runs on trees e485ae2 and f58c136 had it. Setup at BC and hold at WC were positive in every finished run of the table, at least +757.9 ps and +3.1 ps (both in the lane on tree 897beba). The 1-bit shifter on tree f58c136 ran on the 25 % core of `pnr_runs.mk`, and at the other corners it had +1,594.6 ps for setup at BC and +53.9 ps for hold at WC. Its worst setup endpoints at WC are the data flops of its second stage (`up_data_s2`). Its first run on tree 4e76e41, on a 40 % core, passed CTS and global routing without a setup or hold violation, with 16,374 instances at 40.7 % of a 4,718 um2 core, and its detailed routing ran past the 3 h limit with 1,539 violations after the router's third pass and 1,198 at 30 % of its fourth. Its peak memory is that of the router, from its own log, because the router was stopped before `time -v` could count it. On the 25 % core the router's passes ended with 7,700, 1,532, 1,299, 33 and 0 violations.
 
 The `dlp_regs` layout was started by hand on tree 44a88a5, with the flow command that `make pnr UNIT=dlp_regs` issues, before the target and its hooks existed. Its constraints timed the reset from the start rather than from CTS, which is stricter before CTS and the same after it. `pnr_report.tcl` was then run on its final database and parasitics and `layout.py` on its reports, and their figures agree with the flow's own final metrics. At the other corners its worst slack was +1,430.6 ps for setup at BC and +62.1 ps for hold at WC. The 213 reset pins are timed with recovery and removal checks, and the worst setup endpoints are the data bits of the error log. The 7,189 cells of synthesis grew by the 693 hold buffers that the repair at CTS inserted for 1,133 endpoints. Detailed routing took 1 h 15 min of the run, on a machine shared with other builds. On tree e4a0c40 no repair found a hold violation, so the unit kept 7,307 cells, and its worst hold endpoint at BC is the removal check of `rst_ni` at the flop `ring_prod_q[3]`, at +1.5 ps. The reference flop sees 66.6 ps of insertion delay there and the checked flop 72.0 ps. That run had +1,408.0 ps for setup at BC and +3.9 ps for hold at WC. Its tree file reads "with local changes", which were edits of this file only.
 
@@ -378,7 +403,7 @@ A second layout on tree e485ae2 used the 15 ps margin and was otherwise the same
 
 The figures after extraction are those of `make pnr UNIT=dlp_harq`, and those of the repairs are from the flow's logs and its reports at CTS and global routing. In the second run the six endpoints that failed before ended between +13.8 ps (`next_addr_o[13]`) and +40.0 ps (`waddr_in[1]`). The worst hold endpoint is `raddr_in[4]` of column 2 in the priority-0 queue, launched by `read_ptr_q[4]` at 138.4 ps and captured at `rclk` at 152.2 ps, with +11.8 ps. It had +23.5 ps at the global-route estimate, timed in the same way as above, and its loss of 11.7 ps is the largest among the 318 endpoints with less than 30 ps there. Five endpoints are left below 15 ps. The loss stayed below the margin in this run, but it came to 16.7 ps at one write pin in the first run, so the margin would have to grow to about 20 ps if a later layout of the unit fails hold again.
 
-The steps of the first run up to global routing ran on tree f853a27. Its detailed routing was killed once when the machine ran out of memory, and was then resumed from the global route on tree 4e76e41, which has the RTL and flow files of f853a27, so its summary names that tree. The run time is the sum of the flow steps (14 min up to global routing, 2 h 32 min of detailed routing and 2 min for the rest) without the killed attempt, and the peak memory is that of the router.
+The steps of the first run up to global routing ran on tree f853a27. Its detailed routing was killed once when the machine ran out of memory, and was then resumed from the global route on tree 4e76e41, which has the RTL and flow files of f853a27, so its summary names that tree. The run time is the sum of the flow steps (14 min up to global routing, 2 h 32 min of detailed routing and 2 min for the rest) without the killed attempt, and the peak memory is that of the router. Its last launch took 2 h 34 min.
 
 `make pnr-reset` runs the routed netlist of `dlp_regs` (`6_final.v`) in Icarus with the platform's RVT cell models. The flops start unknown, the inputs are idle from the first cycle and the reset is held for four cycles. Every output of the unit was known on each of the 16 cycles after reset in the netlists of both `dlp_regs` runs above.
 
@@ -426,6 +451,8 @@ A lane count below 384 is legal for the core and `dlp_out`, which take `LANES` f
 
 `make netlist-test` builds the testbench without its cover module, because that module reads signals inside `dlp_top` that the netlist does not keep. It splits the netlist into one file per module and verilates every unit below `dlp_top` into a library of its own (`--lib-create`), nested units included, one unit at a time while the libraries of the others compile. The testbench is then built over `dlp_top` and the reset synchronizer with the wrappers of these libraries. The C++ is compiled with `-O0`. One Verilator run over the whole netlist does not fit in 8 GiB. Over the 96-lane netlist of tree 444c2c6 it held 6.2 GiB for 10 min without leaving its front end and was stopped. A run over `dlp_axi` of that netlist alone (49,012 cells) grew from 0.5 GiB to 1.2 GiB between module inlining and scope creation, so the whole netlist would need well over 8 GiB. Verilator's hierarchical mode held 5.7 GiB in its first run over the 24-lane netlist while it started the block runs, each of which reads the whole netlist again, so it was stopped as well.
 
+Verilator 5.052 reads the UDP tables of the platform's sequential cell models without an error but does not simulate them as written. With those models the `dlp_jobq` netlist of tree dfdc32b left its RTL at cycle 61 of the `make netlist-jobq` bench, and both netlist tests failed (see Results). `make netlist-test` therefore takes the behavioural models of `sim/asap7_seq.v` for the sequential cells, and `make netlist-cells` compares them with the tables in Icarus and Verilator. That bench does not reproduce the fault of Verilator, which shows only on whole netlists. Releasing the set and reset of `DFFASRHQNx1_ASAP7_75t_R` in the same step is a race in the table itself and is left out of the bench, and every such flop of the netlist has its set tied high. `make netlist-reset` keeps the platform's models in Icarus, because it checks their unknown states. `make netlist-jobq` runs the 24-lane `dlp_jobq` netlist beside its RTL on the descriptors of both netlist tests. Both copies start with every flop at zero, and the outputs are compared on every cycle, payload outputs while their valid is high.
+
 ### Results
 
 The runs below are from tree dfdc32b, made on the shared machine with the address space of every process limited to 8,000,000 KiB (`ulimit -v 8000000`). `make netlist-synth NETLIST_LANES=24` took 1 h 3 min with two unit runs at a time (`SYNTH_JOBS=2`), the longest being `dlp_enc` (28 min) and `dlp_rrec` (24 min), and its largest process took 1.7 GiB.
@@ -434,9 +461,18 @@ The runs below are from tree dfdc32b, made on the shared machine with the addres
 |---|---|---|
 | `make netlist-rtl` | RTL at 24 lanes | `harq_sat4_bg1` passed at cycle 10,526 and `enc_example` at cycle 2,340. The build took 11 min with 1.1 GiB. |
 | `make netlist-reset` | 24 lanes, 562,602 cells with 144 `fakeregfile_128x64` and 109 `fakeregfile_32x46`, 81 MB of Verilog | every control output known on each of the 16 cycles after reset. The AW, W and AR payloads (`awid`, `awaddr`, `awlen`, `wdata`, `wstrb`, `wlast`, `arid`, `araddr`, `arlen`) were still unknown at cycle 16 with their valids low. The compile took 2 min 50 s with 5.7 GiB and the run 2 min 54 s with 2.1 GiB. |
-| `make netlist-test` | the same netlist | both tests fail (see the known issues in the README). `enc_example` stopped at cycle 731 after 47 s with 17 errors, and `harq_sat4_bg1` was stopped past cycle 17,600 after 23 min, at 6 to 13 cycles per second. The twelve unit libraries took 47 min with three jobs (`NETLIST_JOBS=3`), the longest verilations being `dlp_rrec` with `dlp_rrec_ctb` (19 min, 4.1 GiB) and `dlp_enc` (9 min, 3.3 GiB), and the testbench over them took 49 s with 0.3 GiB. |
+| `make netlist-test` | the same netlist | both tests fail with the platform's cell models. `enc_example` stopped at cycle 731 after 47 s with 17 errors, and `harq_sat4_bg1` was stopped past cycle 17,600 after 23 min, at 6 to 13 cycles per second. The twelve unit libraries took 47 min with three jobs (`NETLIST_JOBS=3`), the longest verilations being `dlp_rrec` with `dlp_rrec_ctb` (19 min, 4.1 GiB) and `dlp_enc` (9 min, 3.3 GiB), and the testbench over them took 49 s with 0.3 GiB. |
 
 The 96-lane netlist of tree 444c2c6 (672,983 cells) passed `make netlist-reset` as well (compile 3 min 5 s with 6.8 GiB, run 1 min 50 s with 2.5 GiB). The compile of the 384-lane netlist of `make synth` at that tree (1,143,744 cells, 133 MB of Verilog) ran out of memory after 10 min under an 11 GiB limit, in its code generation.
+
+The runs on tree 61845e4, whose RTL is that of e485ae2, followed the change of cell models.
+
+| Target | Result |
+|---|---|
+| `make netlist-reset` | 562,170 cells. Every control output known on each of the 16 cycles after reset, and nine AXI payload outputs of the AW, W and AR channels still unknown with their valids low. The compile took 1 min 56 s with 5.7 GiB and the run 1 min 37 s with 2.0 GiB. |
+| `make netlist-test` | `harq_sat4_bg1` (eight decodes) passed at cycle 10,526 and `enc_example` (73 output beats, no mismatching byte) at cycle 2,340, with every pass line, record cycle and budget figure of `make netlist-rtl`. 28 min 46 s in all, of which 25 min 13 s for the unit libraries, and 3.0 GiB peak. |
+| `make netlist-cells` | 79,952 samples of the 33 sequential cells equal in Icarus and Verilator to the UDP tables in Icarus, in 33 s. |
+| `make netlist-jobq` | 64,000 cycles equal, with 1,766 descriptor fetches, 1,005 code-block tasks, 81 encode jobs and 1,047 error entries. The build took 2 min 6 s, the run 18 s, with 0.9 GiB. |
 
 ## RAM macros
 
