@@ -148,7 +148,6 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | `make synth` was run on tree e485ae2 | Its figures do not cover an RTL change after tree 11a7beb, and `make synth-flat` was last run on tree 7aaf786, before the area cuts. |
 | The netlist checks run at 24 lanes | The 384-lane netlist (1,143,744 cells) did not compile in Icarus within 11 GiB and does not fit one Verilator run in 8 GiB. At 24 lanes the encoder, front end, job and bus units are those of the 384-lane instance, and `make netlist-reset NETLIST_LANES=384` runs the full netlist where memory allows. |
 | The netlist tests use cell models of their own | Verilator 5.052 does not simulate the UDP tables of the platform's sequential cells as written, so `make netlist-test` uses `syn/sim/asap7_seq.v`, which `make netlist-cells` compares with the tables. `syn/README.md` gives the failure and the one race left out of the comparison. |
-| `random_abort` fails at seeds 2, 4 and 8 | When both rings drop aborts in consecutive cycles, Error log timing loses some code 7 events, which the port replay predicts but the model's list of expected entries does not, so the scoreboard reports them as missing. `make test` runs seed 1, which passes, as do seeds 3, 5, 6 and 7. |
 | Code 7 entries can be lost | A ring drops at most one abort per cycle, so when both rings drop aborts in consecutive cycles the log loses code 7 events as for any source that raises events faster than the log takes them. Software then sees fewer drop entries than dropped aborts. |
 | `abort_past_p` does not reach the window of the old held-abort rule | No sequence found at the ports made the old design claim a job past P, because a ring fetches its descriptors one at a time. The rule is proved by `jobq_abort_window` and checked by its twin in every simulation. |
 | The error-log replay allows two outcomes near the budget | A record's `cycles` may be taken up to four cycles before its AW, so the port replay accepts a completion within a cycle or two of its budget either way, at most eight times per run. |
