@@ -846,9 +846,11 @@ class PortReplay:
                 if last:
                     ar_queue[axi_id].pop(0)
                 if axi_id == ARID_DESC:
+                    # a fetch burst holds one slot per beat, and one entry covers all of its failing beats
                     ring = self.ring_of_slot(addr)
-                    if ring is None:
-                        self.problems.append(f"cycle {cycle}: descriptor beat at {addr:08X} is in no ring")
+                    if ring is None or ring != self.ring_of_slot(burst[0]):
+                        self.problems.append(f"cycle {cycle}: descriptor beat at {addr:08X} is in no ring or "
+                                             f"past the last slot of the ring of its burst at {burst[0]:08X}")
                     else:
                         job = self.jobs[ring][fetch_next[ring]]
                         fetch_next[ring] += 1
@@ -857,8 +859,7 @@ class PortReplay:
                         job.arrival = cycle + DESC_DELAY
                         job.fetch_error = resp != 0
                         if resp:
-                            self.raise_event(cycle + DESC_DELAY, RING_OFFSET[ring] + SOURCE_FETCH,
-                                             Event(AXI_READ, ring, CHANNEL_READ, 0, ARID_DESC, addr))
+                            read_failed[ARID_DESC] = ring
                         else:
                             data = int(words[3], 16).to_bytes(64, "little")
                             from .job import Descriptor, descriptor_ok
@@ -866,6 +867,10 @@ class PortReplay:
                             if not descriptor_ok(job.d):
                                 self.raise_event(cycle + REJECT_DELAY, RING_OFFSET[ring] + SOURCE_REJECT,
                                                  Event(DESCRIPTOR, ring, tag=job.d.tag, addr=addr))
+                    failed = read_failed.pop(ARID_DESC, None) if last else None
+                    if failed is not None:
+                        self.raise_event(cycle + DESC_DELAY, RING_OFFSET[failed] + SOURCE_FETCH,
+                                         Event(AXI_READ, failed, CHANNEL_READ, 0, ARID_DESC, burst[0]))
                 else:
                     if resp:
                         read_failed[axi_id] = True

@@ -366,3 +366,37 @@ def test_fifth_abort_is_dropped_at_once_unless_a_held_one_is_dropped_in_its_take
     assert aborts[4] == (13, "dropped", 42, None)
     _, aborts = replayed_aborts(normal_ring(*held, ("fetch", 41, 0, None), ("abort", 40, 13)))
     assert [a[2] for a in aborts] == [42, 43, 44, 45, 46]
+
+
+def test_replay_logs_one_fetch_entry_per_burst_at_its_last_beat():
+    # three slots in one burst, the last two failing: one entry with the burst's address, raised at the last beat
+    empty = "0" * 128
+    lines = ["APB 20 148 1 00000003 0000000f 0", "AR 30 0 80010000 2", f"R 40 0 0 0 {descriptor_beat(5)}",
+             f"R 41 0 2 0 {empty}", f"R 42 0 2 1 {empty}", "APB 47 048 0 00000000 0000000f 0",
+             "APB 48 048 0 00000001 0000000f 0", "APB 50 04c 0 80000021 0000000f 0",
+             "APB 54 050 0 80010000 0000000f 0", "APB 58 054 1 00000000 0000000f 0",
+             "APB 62 048 0 00000000 0000000f 0"]
+    report = errlog.replay(port_trace(*lines))
+    assert not report["mismatches"] and not report["problems"], report
+    port = errlog.PortReplay(errlog.parse_trace(port_trace(*lines))[0]["events"], {})
+    port.collect()
+    assert [(job.arrival, job.fetch_error) for job in port.jobs["lo"]] == [(43, False), (44, True), (45, True)]
+    wrong = errlog.replay(port_trace(*lines[:7], "APB 54 050 0 80010040 0000000f 0", *lines[8:]))
+    assert len(wrong["mismatches"]) == 1
+
+
+def test_replay_raises_rejections_of_one_burst_in_consecutive_cycles():
+    bad = f"{int.from_bytes(decode(tag=6, qm=3).pack(), 'little'):0128x}"
+    lines = ["APB 20 148 1 00000003 0000000f 0", "AR 30 0 80010000 2", f"R 40 0 0 0 {bad}", f"R 41 0 0 0 {bad}",
+             f"R 42 0 0 1 {bad}"]
+    lines += [f"APB {cycle} 048 0 {count:08x} 0000000f 0" for cycle, count in ((74, 0), (75, 1), (76, 2), (77, 3))]
+    report = errlog.replay(port_trace(*lines))
+    assert not report["mismatches"] and not report["problems"], report
+
+
+def test_replay_refuses_a_fetch_burst_past_the_last_slot_of_its_ring():
+    lines = ["APB 20 148 1 00000004 0000000f 0", "AR 30 0 800100c0 1", f"R 40 0 0 0 {descriptor_beat(5)}",
+             f"R 41 0 0 1 {descriptor_beat(5)}"]
+    report = errlog.replay(port_trace(*lines))
+    assert any("past the last slot" in problem for problem in report["problems"])
+
