@@ -116,6 +116,7 @@ class JobView:
     outcome: str
     doorbell_cmd: int
     candidate: bool = False
+    ring_base: int = 0
 
 
 class Plan:
@@ -381,6 +382,8 @@ class Predictor:
         self.apb_last = []
         self.events = []
         self.fetch_last = {"hi": [], "lo": []}
+        self.fetch_error_last = {"hi": [], "lo": []}
+        self.fetch_failed = {"hi": None, "lo": None}
         self.done_of = {"hi": {}, "lo": {}}
         self.elapsed = [0]
         self.merge = merge or {}
@@ -447,11 +450,19 @@ class Predictor:
         after, _ = self.follow(self.apb_last, index, self.lat_min)
         for view in views:
             first = len(self.plan.items)
-            fetch_after = self.fetch_last[ring] + list(after.values())
+            # a failed fetch is raised three cycles after its burst, so it can overtake the rejections of
+            # the slots fetched just before it, which are raised 32 cycles after their beats
+            failed = view.outcome == "fetch_error"
+            earlier = self.fetch_error_last[ring] if failed else self.fetch_last[ring]
+            fetch_after = earlier + list(after.values())
             fetch, data, done = job_errors(self.plan, view, self.faults, fetch_after, self.slow, self.mem_latency)
             for item in done:
                 item.after |= {i.ident for i in self.done_of[ring].get(view.position - 1, [])}
-            if fetch:
+            if failed:
+                self.fetch_burst(view, fetch[0])
+                self.fetch_error_last[ring] = fetch
+                self.fetch_last[ring] = self.fetch_last[ring] + fetch
+            elif fetch:
                 self.fetch_last[ring] = fetch
             # a record's write error is placed at its response only, so nothing is ordered behind it
             self.done_of[ring][view.position] = [i for i in done if i.code != RECORD_WRITE]
@@ -462,6 +473,24 @@ class Predictor:
                 elif view.candidate and item.kind == "E" and item.code in (AXI_READ, AXI_WRITE):
                     item.kind = "O"
                 self.event(item, index, None)
+
+    def fetch_burst(self, view, item):
+        """Address bounds of the fetch burst that failed on a slot.
+
+        A burst holds up to eight slots of one 512-byte block and never starts below the
+        ring base. When the slot failed before lies in the same block at most seven slots
+        back and a wait has not shown it completed, the two can share one burst and one
+        entry, so this entry becomes optional.
+        """
+        slot, block = view.slot, view.slot // 512 * 512
+        low = max(block, view.ring_base)
+        before = self.fetch_failed[view.ring]
+        if before is not None and before[1] // 512 * 512 == block and before[1] < slot:
+            low = max(low, before[1] + 64)
+            if view.position - before[0] < 8 and before[0] >= self.rings[view.ring].waited:
+                item.kind = "O"
+        item.addr_lo, item.addr_hi = low, slot
+        self.fetch_failed[view.ring] = (view.position, slot)
 
     def abort(self, index, abort, timed=True):
         ring, tag, outcome = abort["ring"], abort["tag"], abort.get("expect")

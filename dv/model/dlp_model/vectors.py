@@ -410,7 +410,8 @@ def build(scenario, seed):
                 if write.kind == "job_record":
                     write.data = result.record.pack()
         views.append(errlog.JobView(index, ring, positions[ring], slot_addr, d, job_outcome(
-            index, d, slot_addr, result, faults, queued_hits, running_hits), 0, uncertain and index not in queued_hits))
+            index, d, slot_addr, result, faults, queued_hits, running_hits), 0, uncertain and index not in queued_hits,
+            rings[ring]["base"]))
         position = positions[ring]
         positions[ring] += 1
         candidate = uncertain and index not in queued_hits and index not in running_hits

@@ -104,14 +104,17 @@ def test_job_entries_and_their_order():
     by_code = {(i.code, i.tag): i for i in items if i.kind == "E"}
     assert (8, 7) in by_code and (1, 0) in by_code and (3, 9) in by_code
     assert by_code[(8, 7)].addr_lo == 0x80010000
-    assert by_code[(1, 0)].addr_lo == 0x80010040 and by_code[(1, 0)].axi_id == 0
+    # the failed slot can share a burst with the slot before it
+    assert (by_code[(1, 0)].addr_lo, by_code[(1, 0)].addr_hi) == (0x80010000, 0x80010040)
+    assert by_code[(1, 0)].axi_id == 0
     assert by_code[(3, 9)].axi_id == 0 and by_code[(3, 9)].channel == errlog.CHANNEL_WRITE
     late = [i for i in items if i.kind == "L"]
     assert [i.tag for i in late] == [7, 9, 11]
     assert all(i.quiet for i in late)
 
-    # a fetch follows the fetch before it, the last APB entry waits for the jobs a WAITDONE covers
-    assert by_code[(8, 7)].ident in by_code[(1, 0)].after
+    # a failed fetch can overtake the rejection of the slot before it, the last APB entry waits for the jobs
+    # a WAITDONE covers
+    assert by_code[(8, 7)].ident not in by_code[(1, 0)].after
     unmapped = [i for i in items if i.code == 6][0]
     assert by_code[(8, 7)].ident in unmapped.after and by_code[(3, 9)].ident not in unmapped.after
     assert late[-1].ident in unmapped.after
@@ -400,3 +403,19 @@ def test_replay_refuses_a_fetch_burst_past_the_last_slot_of_its_ring():
     report = errlog.replay(port_trace(*lines))
     assert any("past the last slot" in problem for problem in report["problems"])
 
+
+def test_fetch_entries_follow_the_burst_rule():
+    # slots 1 and 3 fail in one block and may share a burst, slot 9 fails in the next block, and the
+    # rejection of slot 4 follows both failures of its block
+    outcomes = ["run", "fetch_error", "run", "fetch_error", "rejected", "run", "run", "run", "run", "fetch_error"]
+    jobs = [JobView(i, "lo", i, 0x80010040 + 64 * i, decode(tag=20 + i), outcome, 1, ring_base=0x80010040)
+            for i, outcome in enumerate(outcomes)]
+    faults = Faults(read=[(0x80010080, 0x800100C0), (0x80010100, 0x80010140), (0x80010280, 0x800102C0)])
+    lines = ["W 144 00000020 OK", "W 148 0000000A OK", "WAITDONE lo 10", "END"]
+    items, *_ = predict(program(lines, {1: {"doorbell": ("lo", jobs)}}), jobs, faults, NORMAL)
+    fetch = [(i.kind, i.addr_lo, i.addr_hi) for i in items if i.code == errlog.AXI_READ]
+    assert fetch == [("E", 0x80010040, 0x80010080), ("O", 0x800100C0, 0x80010100), ("E", 0x80010200, 0x80010280)]
+    first, second, third = [i for i in items if i.code == errlog.AXI_READ]
+    reject = [i for i in items if i.code == errlog.DESCRIPTOR][0]
+    assert {first.ident, second.ident} <= reject.after and second.after >= {first.ident}
+    assert reject.ident not in third.after and second.ident in third.after
