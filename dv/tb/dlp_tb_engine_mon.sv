@@ -31,6 +31,7 @@ module dlp_tb_engine_mon
   localparam logic [3:0] LLR_ID[RINGS] = '{4'd1, 4'd2};
   localparam logic [3:0] HARQ_ID[RINGS] = '{4'd3, 4'd4};
   localparam logic [3:0] ENC_ID[RINGS] = '{4'd5, 4'd6};
+  localparam logic [3:0] HARQ_WR_ID[RINGS] = '{4'd1, 4'd2};
 
   typedef struct {
     longint unsigned first;
@@ -49,21 +50,33 @@ module dlp_tb_engine_mon
     longint unsigned run;
   } overlap_t;
 
+  typedef struct {
+    logic [31:0] first;
+    logic [31:0] last;
+  } range_t;
+
   // knobs from plusargs
   bit              [RINGS-1:0] overlap_required = '0;
   bit              [RINGS-1:0] rate_required = '0;
   longint unsigned             rate_gap = 200;
   longint unsigned             rate_min_beats = 64;
-  logic            [     31:0] noaccess_lo           [    $];
-  logic            [     31:0] noaccess_hi           [    $];
+  longint unsigned             harq_beside_required = 0;
+  logic            [     31:0] noaccess_lo              [    $];
+  logic            [     31:0] noaccess_hi              [    $];
 
-  int unsigned                 rd_open               [  IDS];
-  int unsigned                 wr_open               [  IDS];
-  overlap_t                    overlap               [RINGS];
-  phase_t                      phases                [RINGS] [$];
-  bit                          phase_open            [RINGS];
-  phase_t                      current               [RINGS];
-  longint unsigned             enc_tail              [RINGS];
+  int unsigned                 rd_open                  [  IDS];
+  int unsigned                 wr_open                  [  IDS];
+  overlap_t                    overlap                  [RINGS];
+  phase_t                      phases                   [RINGS] [$];
+  bit                          phase_open               [RINGS];
+  phase_t                      current                  [RINGS];
+  longint unsigned             enc_tail                 [RINGS];
+
+  // HARQ write-back bursts from AW to B, and the HARQ reads issued beside them
+  range_t                      harq_writes              [RINGS] [$];
+  longint unsigned             harq_reads               [RINGS];
+  longint unsigned             harq_beside              [RINGS];
+  longint unsigned             harq_beside_first        [RINGS];
 
   function automatic bit dec_busy(input int ring);
     return rd_open[LLR_ID[ring]] + rd_open[HARQ_ID[ring]] + wr_open[LLR_ID[ring]]
@@ -108,6 +121,41 @@ module dlp_tb_engine_mon
     for (int ring = 0; ring < RINGS; ring++) begin
       close_phase(ring);
       overlap[ring].run = 0;
+      harq_writes[ring].delete();
+    end
+  endfunction
+
+  function automatic string ring_name(input int ring);
+    return ring == 1 ? "high" : "normal";
+  endfunction
+
+  // a HARQ read never meets a HARQ write of its ring that still waits for its response, since the
+  // write belongs to an older code block
+  function automatic void note_harq_read(input int ring, input logic [31:0] addr,
+                                         input logic [7:0] len);
+    logic [31:0] last;
+    last = addr + (32'(len) + 1) * BEAT_BYTES;
+    harq_reads[ring]++;
+    foreach (harq_writes[ring][i]) begin
+      if (addr < harq_writes[ring][i].last && last > harq_writes[ring][i].first) begin
+        tb_fail($sformatf(
+                "%s ring HARQ read %h len %0d overlaps the HARQ write %h to %h, which has no response yet",
+                ring_name(
+                    ring
+                ),
+                addr,
+                len,
+                harq_writes[ring][i].first,
+                harq_writes[ring][i].last
+                ));
+        return;
+      end
+    end
+    if (harq_writes[ring].size() != 0) begin
+      if (harq_beside[ring] == 0) begin
+        harq_beside_first[ring] = tb_cycle;
+      end
+      harq_beside[ring]++;
     end
   endfunction
 
@@ -128,6 +176,9 @@ module dlp_tb_engine_mon
     if ($value$plusargs("RATE_MIN_BEATS=%d", value)) begin
       rate_min_beats = 64'(value);
     end
+    if ($value$plusargs("HARQ_BESIDE=%d", value)) begin
+      harq_beside_required = 64'(value);
+    end
     for (int i = 0; i < MAX_RANGES; i++) begin
       if ($value$plusargs($sformatf("NOACCESS%0d=%%s", i), range)) begin
         if ($sscanf(range, "%h:%h", low, high) == 2) begin
@@ -145,6 +196,9 @@ module dlp_tb_engine_mon
       overlap[ring] = '{default: 0};
       phase_open[ring] = 1'b0;
       enc_tail[ring] = 0;
+      harq_reads[ring] = 0;
+      harq_beside[ring] = 0;
+      harq_beside_first[ring] = 0;
     end
     clear();
     read_options();
@@ -202,23 +256,35 @@ module dlp_tb_engine_mon
       if (arvalid_i && arready_i) begin
         rd_open[arid_i]++;
         check_noaccess("AR", arid_i, araddr_i, arlen_i);
+        for (int ring = 0; ring < RINGS; ring++) begin
+          if (arid_i == HARQ_ID[ring]) begin
+            note_harq_read(ring, araddr_i, arlen_i);
+          end
+        end
       end
       if (rvalid_i && rready_i && rlast_i && rd_open[rid_i] > 0) begin
         rd_open[rid_i]--;
       end
+      if (bvalid_i && bready_i && wr_open[bid_i] > 0) begin
+        wr_open[bid_i]--;
+        for (int ring = 0; ring < RINGS; ring++) begin
+          if (bid_i == HARQ_WR_ID[ring] && harq_writes[ring].size() != 0) begin
+            void'(harq_writes[ring].pop_front());
+          end
+        end
+      end
       if (awvalid_i && awready_i) begin
         wr_open[awid_i]++;
         check_noaccess("AW", awid_i, awaddr_i, awlen_i);
-      end
-      if (bvalid_i && bready_i && wr_open[bid_i] > 0) begin
-        wr_open[bid_i]--;
+        for (int ring = 0; ring < RINGS; ring++) begin
+          if (awid_i == HARQ_WR_ID[ring]) begin
+            harq_writes[ring].push_back('{first: awaddr_i,
+                                        last: awaddr_i + (32'(awlen_i) + 1) * BEAT_BYTES});
+          end
+        end
       end
     end
   end
-
-  function automatic string ring_name(input int ring);
-    return ring == 1 ? "high" : "normal";
-  endfunction
 
   function automatic void report_overlap();
     for (int ring = 0; ring < RINGS; ring++) begin
@@ -341,8 +407,35 @@ module dlp_tb_engine_mon
     end
   endfunction
 
+  function automatic void report_harq();
+    longint unsigned beside;
+    beside = 0;
+    for (int ring = 0; ring < RINGS; ring++) begin
+      if (harq_reads[ring] != 0) begin
+        tb_info($sformatf(
+                "%s ring HARQ reads: %0d bursts, %0d issued while a HARQ write of the ring waited for its response, the first in cycle %0d",
+                ring_name(
+                    ring
+                ),
+                harq_reads[ring],
+                harq_beside[ring],
+                harq_beside_first[ring]
+                ));
+      end
+      beside += harq_beside[ring];
+    end
+    if (beside < harq_beside_required) begin
+      tb_fail($sformatf(
+              "%0d HARQ read bursts were issued beside a HARQ write awaiting its response, expected at least %0d",
+              beside,
+              harq_beside_required
+              ));
+    end
+  endfunction
+
   function automatic void report();
     report_overlap();
+    report_harq();
     if (rate_required != '0) begin
       report_rate();
     end

@@ -38,6 +38,7 @@ KNOBS = {
     "rate_gap": "RATE_GAP",
     "rate_min_beats": "RATE_MIN_BEATS",
     "apb_back_to_back": "APB_BACK_TO_BACK",
+    "harq_beside": "HARQ_BESIDE",
 }
 
 
