@@ -86,7 +86,14 @@ TOP_TESTS := \
 	enc_abort_sweep \
 	enc_preempt_boundary \
 	enc_desc_crc16_split \
-	enc_desc_rules
+	enc_desc_rules \
+	read_error_charge_llr \
+	read_error_charge_harq \
+	harq_same_buffer_lat20 \
+	harq_same_buffer_lat200 \
+	harq_distinct_buffers \
+	desc_reject_burst \
+	desc_fetch_burst_error
 
 TB_TESTS += $(TOP_TESTS)
 
