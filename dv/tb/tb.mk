@@ -92,6 +92,7 @@ TOP_TESTS := \
 	harq_same_buffer_lat20 \
 	harq_same_buffer_lat200 \
 	harq_distinct_buffers \
+	harq_table_full \
 	desc_reject_burst \
 	desc_fetch_burst_error
 

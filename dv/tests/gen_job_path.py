@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Write the scenarios of read_error_charge_llr, read_error_charge_harq, harq_same_buffer_lat20,
-harq_same_buffer_lat200, harq_distinct_buffers, desc_reject_burst and desc_fetch_burst_error.
+harq_same_buffer_lat200, harq_distinct_buffers, harq_table_full, desc_reject_burst and
+desc_fetch_burst_error.
 
 usage: gen_job_path.py [case ...]    (all of them when none is named)
 
@@ -132,6 +133,19 @@ def harq_distinct_buffers():
             "tb": {"write_at_b": 1, "harq_beside": 1}, "jobs": jobs, "aborts": []}
 
 
+def harq_table_full():
+    """A decode of twelve code blocks with write-back while every write response is held back, so that more
+    HARQ-out ranges wait for their responses than the table of the ring holds, and a retransmission of it
+    queued behind."""
+    blocks = {"bg": 2, "z": 104, "c": 12, "kp": 1024, "tbs": 11976, "e": 2400, "qm": 4, "max_it": 2,
+              "budget": 400000, "snr_db": 0.0, "tb_id": "long"}
+    first = dict(decode("lo", 0x91, 0, harq_write=1, **blocks))
+    second = combining(dict(decode("lo", 0x92, 1, rv=2, harq_in=first["harq_out"], harq_out=first["harq_out"],
+                                   **blocks)), init="keep")
+    return {"mem_latency": 200, "oms_offset": [2, 2], "rings": RINGS, "tb": {"write_at_b": 1, "hold_b_until": 12000},
+            "jobs": [first, second], "aborts": []}
+
+
 # descriptor fields that each break one rule of the check
 REJECTS = [
     {"qm": 3},
@@ -195,6 +209,7 @@ CASES = {
     "harq_same_buffer_lat20": lambda: harq_same_buffer(20),
     "harq_same_buffer_lat200": lambda: harq_same_buffer(200),
     "harq_distinct_buffers": harq_distinct_buffers,
+    "harq_table_full": harq_table_full,
     "desc_reject_burst": desc_reject_burst,
     "desc_fetch_burst_error": desc_fetch_burst_error,
 }
