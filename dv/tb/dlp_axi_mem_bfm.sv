@@ -101,6 +101,7 @@ module dlp_axi_mem_bfm
   bit                              write_at_b = 1'b0;
   int unsigned                     resp_batch = 0;
   longint unsigned                 hold_b_until = 0;
+  int                              hold_b_id = -1;
 
   // write backpressure windows: the first len cycles of every period
   int unsigned                     w_stall_period = 0;
@@ -360,7 +361,8 @@ module dlp_axi_mem_bfm
   function automatic int pick_b();
     bit seen[logic [3:0]];
     int candidates[$];
-    if (tb_cycle < tb_top.run_start + hold_b_until) begin
+    // every response is held, or only those of one id
+    if (tb_cycle < tb_top.run_start + hold_b_until && hold_b_id < 0) begin
       return -1;
     end
     if (in_stall(b_stall_period, b_stall_len)) begin
@@ -372,7 +374,8 @@ module dlp_axi_mem_bfm
     foreach (b_q[i]) begin
       if (!seen.exists(b_q[i].id)) begin
         seen[b_q[i].id] = 1'b1;
-        if (b_q[i].due <= tb_cycle) begin
+        if (b_q[i].due <= tb_cycle && !(tb_cycle < tb_top.run_start + hold_b_until
+                                         && int'(b_q[i].id) == hold_b_id)) begin
           candidates.push_back(i);
         end
       end

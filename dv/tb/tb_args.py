@@ -19,6 +19,7 @@ KNOBS = {
     "reset_hold": "RESET_HOLD",
     "resp_batch": "RESP_BATCH",
     "hold_b_until": "HOLD_B_UNTIL",
+    "hold_b_id": "HOLD_B_ID",
     "w_stall_period": "W_STALL_PERIOD",
     "w_stall_len": "W_STALL_LEN",
     "b_stall_period": "B_STALL_PERIOD",

@@ -383,6 +383,7 @@ module tb_top;
     u_mem.write_at_b = plus_int("WRITE_AT_B", 0) != 0;
     u_mem.resp_batch = plus_int("RESP_BATCH", 0);
     u_mem.hold_b_until = 64'(plus_int("HOLD_B_UNTIL", 0));
+    u_mem.hold_b_id = plus_int("HOLD_B_ID", -1);
     u_mem.w_stall_period = plus_int("W_STALL_PERIOD", 0);
     u_mem.w_stall_len = plus_int("W_STALL_LEN", 0);
     u_mem.b_stall_period = plus_int("B_STALL_PERIOD", 0);
