@@ -134,16 +134,19 @@ def harq_distinct_buffers():
 
 
 def harq_table_full():
-    """A decode of twelve code blocks whose HARQ write responses (AWID 1) are held back, so that more
-    HARQ-out ranges wait for their responses than the table of the ring holds, and a retransmission of it
-    queued behind."""
-    blocks = {"bg": 2, "z": 104, "c": 12, "kp": 1024, "tbs": 11976, "e": 2400, "qm": 4, "max_it": 2,
-              "budget": 400000, "snr_db": 0.0, "tb_id": "long"}
+    """A decode of 41 small code blocks whose HARQ write responses (AWID 1) are held back, and a
+    retransmission of it queued behind.
+
+    With Ncb = 256 every write-back is one burst, so that more HARQ-out ranges wait for their responses
+    than the ring's table holds before the write client runs out of outstanding bursts.
+    """
+    blocks = {"bg": 2, "z": 16, "c": 41, "kp": 120, "tbs": 3912, "ncb": 256, "e": 240, "qm": 2, "max_it": 1,
+              "budget": 400000, "snr_db": 3.0, "tb_id": "long"}
     first = dict(decode("lo", 0x91, 0, harq_write=1, **blocks))
     second = combining(dict(decode("lo", 0x92, 1, rv=2, harq_in=first["harq_out"], harq_out=first["harq_out"],
                                    **blocks)), init="keep")
-    return {"mem_latency": 200, "oms_offset": [2, 2], "rings": RINGS, "tb": {"write_at_b": 1, "hold_b_until": 12000, "hold_b_id": 1},
-            "jobs": [first, second], "aborts": []}
+    return {"mem_latency": 200, "oms_offset": [2, 2], "rings": RINGS,
+            "tb": {"write_at_b": 1, "hold_b_until": 8000, "hold_b_id": 1}, "jobs": [first, second], "aborts": []}
 
 
 # descriptor fields that each break one rule of the check
