@@ -44,9 +44,9 @@ Testbench
    * - ``dv/tb/dlp_tb_irq_mon.sv``
      - Interrupt lines against their status and enable: a raise needs an event or a new enable, a line stays up until cleared or disabled, and an enabled completion or logged error raises its line within 24 or 64 cycles (bounds of the testbench, not of the specification)
    * - ``dv/tb/dlp_tb_engine_mon.sv``
-     - Per ring, the cycles in which the encoder (AXI IDs 5 and 6) and the decoder have bursts outstanding, the LLR read rate of each read phase, and bursts into ranges a scenario marks as not to be accessed
+     - Per ring, the cycles in which the encoder (AXI IDs 5 and 6) and the decoder have bursts outstanding, the LLR read rate of each read phase, and bursts into ranges a scenario marks as not to be accessed. It fails a HARQ read burst that overlaps a HARQ write-back burst of its ring whose write response has not returned, since that write belongs to an older code block, and it counts the HARQ read bursts issued while any HARQ write-back burst of the ring still waits for its response
    * - ``dv/tb/dlp_tb_ar_mon.sv``
-     - Read bursts at the ports, when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0 and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block
+     - Read bursts at the ports, when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0, one slot per beat from the burst address upwards, and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block
    * - ``dv/tb/dlp_tb_loopback.sv``
      - Turns an encode's output into LLRs once its record has returned, for ``enc_loopback``
    * - ``dv/tb/dlp_tb_port_trace.sv``
@@ -103,6 +103,10 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``B_STALL_PERIOD``, ``B_STALL_LEN``
      - 0, 0
      - No B response is offered in the first ``b_stall_len`` cycles of every ``b_stall_period``
+   * - ``tb.hold_b_until``, ``tb.hold_b_id``
+     - ``HOLD_B_UNTIL``, ``HOLD_B_ID``
+     - 0, all
+     - No B response, or none of that AXI ID, is offered before this cycle after reset
    * - ``tb.ar_stall_period``, ``tb.ar_stall_len``
      - ``AR_STALL_PERIOD``, ``AR_STALL_LEN``
      - 0, 0
@@ -123,6 +127,10 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``APB_BACK_TO_BACK``
      - 0
      - APB transfers that the program issues one after another follow without an idle cycle
+   * - ``tb.harq_beside``
+     - ``HARQ_BESIDE``
+     - 0
+     - Fewest HARQ read bursts that must be issued while a HARQ write-back burst of the same ring waits for its response
    * - ``tb.reset_at``, ``tb.reset_hold``
      - ``RESET_AT``, ``RESET_HOLD``
      - none, 4
@@ -200,6 +208,8 @@ Port replay
 
 ``run_test.sh`` runs every test with ``+PORT_TRACE`` and then replays its trace with ``python3 -m dlp_model.errlog <trace>``. The replay applies the rules of Error log timing and Abort timing of the interface specification to the port events alone, cycle by cycle. It finds the error events from the descriptors and the error responses in the trace and from the APB accesses answered with PSLVERR, raises each in its source in the cycle the specification gives, lets the log take one held event per cycle in the rotating source order, and enters, loses and pops entries as specified. Each read of the log is compared with the replayed log at the read's access cycle. Each abort write is taken, claims a job, is held or is dropped by the same rules, and a drop raises its code 7 event. A held abort claims an arriving descriptor only below its P, compared modulo 2^16, and in every cycle the oldest held abort whose P the arrived count has reached is dropped, whatever else happens in that cycle. A held abort dropped more than four cycles after the later of its take and the last arrival below its P is reported as a replay problem, which fails the test, and every held abort that is still held when the descriptor at its P arrives is noted in the log. A test fails when the replay differs, and ``--log`` prints every replayed entry and loss.
 
+A descriptor fetch is an AR of ARID 0 with one to eight beats, and its beats hold the slots from the AR address upwards, each arriving three cycles after its R beat. A beat outside the ring of the burst's first slot is a replay problem. A burst with any failing beat raises one code 1 event from source 0 or 5, three cycles after its last beat, with the burst's address, and each failing slot completes as a failed fetch. The model's list of expected entries cannot know how the fetches group the slots, so it bounds the address of such an entry by the slot's 512-byte block and the ring base, and makes the entry of a failing slot optional when a failing slot at most seven slots before it in the same block may share its burst. It orders a failed fetch after the failed fetches before it but not after the rejections of the slots fetched just before it, because a code 8 event is raised 32 cycles after its beat and a code 1 event only three cycles after the last beat of its burst.
+
 A late completion is decided from the record's ``cycles``, its AW and B cycles and the high-ring jobs' clocks, as in the scoreboard. When that leaves the outcome open by a cycle or two, the replay tries both, up to eight such completions per run, and accepts the log if one combination matches.
 
 When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid-cycle at that cycle, reloads the initial memory, releases reset and starts an ``ID`` read in the first cycle after the logic leaves reset. It then checks that both completion indices read zero and plays the whole APB program again, so the design must run every job correctly after the reset.
@@ -210,6 +220,8 @@ Tests
 The status is that of the current tree under ``make test`` at seed 1, and every test was also run on the vectors of seed 2, the directed tests on those of seeds 3 to 5 and the random regressions at seeds 1 to 36. All of them pass except those listed in ``dv/known_failing.txt``. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. Assertions are switched off over the first clock edge after time zero, because a reset net that starts low sees no falling edge and its flops keep their random value until that edge. They are on for the rest of the reset.
 
 The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait`` and ``abort_past_p`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer`` and ``enc_copy_wait``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
+
+The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst`` and ``desc_fetch_burst_error`` are written by ``dv/tests/gen_job_path.py``.
 
 .. list-table::
    :header-rows: 1
@@ -531,6 +543,38 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - Fourteen encode descriptors on the normal ring and seven of them again on the high ring, each breaking one rule of the check and each followed by a valid encode: A = 0, C = 0, C > 1 with K' - 24 not a multiple of 8 and with C (K' - 24) other than A + 24, K' = 2Z, K' = K + 8, Ncb = N + 1 and K - 2Z - 1, ``e1`` = 0 and ``e0`` = 0 where they are in use, ``e1`` not a multiple of Qm, ``e0_count`` = C + 1, Qm = 5 and Z = 385. Each must complete with ``desc_error``, a code 8 entry and no data traffic, and the error log is drained between the rings. Results byte-exact
      - descriptor check of encodes
      - passes, seeds 1 to 3, 14,325 cycles at seed 1
+   * - ``read_error_charge_llr``
+     - Six normal-ring decodes rung at once and a high-ring pair rung at cycle 20,000. SLVERR answers the beat that holds the last LLR byte of three normal-ring jobs (a single block, the second block of a two-block job, and a single block whose LLR area starts at byte 35 of a beat) and of the first high-ring job, and the job behind each of them is clean. The failing jobs other than the unaligned one combine a random HARQ buffer and write it back, so a write-back that is not suppressed would show, and the clean ones combine a zeroed buffer and pass their CRC. The model charges each error to the job and code block whose LLR area holds the beat: that job sets ``axi_error``, that code block ``read_error`` and ``harq_suppressed``, the HARQ-out buffer keeps its contents and the code 1 entry carries that job's tag, while the job behind must match the model byte for byte with ``axi_error`` clear
+     - read errors charged by tag, error on the last burst of a job
+     - passes, seeds 1 to 3, 23,227 cycles at seed 1. The job behind a failing job issued its first read 212 cycles after the failing beat at seed 1, because the front end takes the next code block only once the failing one has entered finalize, so the charge by tag and the charge to the last task issued give the same result until the front end reads ahead
+   * - ``read_error_charge_harq``
+     - The jobs of ``read_error_charge_llr`` with SLVERR on the beat that holds the last byte of the failing jobs' HARQ-in area instead. The fifth normal-ring job combines without write-back, so its code block sets ``read_error`` alone
+     - read errors charged by tag, error on the last HARQ burst of a job
+     - passes, seeds 1 to 3, 23,227 cycles at seed 1
+   * - ``harq_same_buffer_lat20``
+     - Retransmissions queued right behind the job whose HARQ-out they combine, with writes visible only at their B response and the memory answering in 16 to 20 cycles. On the normal ring an rv 0 job writes buffer A, rv 2 combines A in place, rv 3 combines A into buffer B and rv 1 combines B back into A, and a two-block rv 0 job is followed by its rv 2 retransmission. On the high ring an rv 0 and rv 2 pair shares one buffer. Results byte-exact, and the engine monitor fails a HARQ read that overlaps a HARQ write of its ring still waiting for its response
+     - HARQ ordering by range, retransmission on one buffer, short latency
+     - passes, seeds 1 to 3, 9,119 cycles at seed 1. With the ordering by range, 42 of the 72 normal-ring HARQ read bursts were issued beside a HARQ write of the ring awaiting its response, none of them overlapping it
+   * - ``harq_same_buffer_lat200``
+     - The jobs of ``harq_same_buffer_lat20`` with the memory answering in 196 to 200 cycles and ``MEM_LATENCY`` at 208
+     - HARQ ordering by range, retransmission on one buffer, long latency
+     - passes, seeds 1 to 3, 10,191 cycles at seed 1
+   * - ``harq_distinct_buffers``
+     - Ten normal-ring decodes (two of two blocks) rung at once and three high-ring decodes rung at cycle 3,000, each combining a random HARQ buffer of its own and writing it back in place, with writes visible at their B response. Results byte-exact. The test requires at least one HARQ read burst issued while a HARQ write-back burst of its ring waits for its response (``tb.harq_beside``), which the ordering by range allows and the earlier rule, which held every HARQ read until all earlier HARQ writes of the ring had their responses, did not
+     - HARQ reads not held by unrelated writes
+     - passes, seeds 1 to 3, 14,554 cycles at seed 1, with 72 of 164 normal-ring and 10 of 30 high-ring HARQ read bursts issued beside a HARQ write of the ring. It fails on the tree before the ordering by range, whose HARQ reads waited for every earlier HARQ write of the ring, where none is
+   * - ``harq_table_full``
+     - A normal-ring decode of 41 code blocks (base graph 2, Z = 16, K' = 120, Ncb = 256, one iteration) writing its HARQ buffer while the memory holds every B response of AWID 1 until cycle 8,000, and an rv 2 retransmission queued behind it that combines the same buffer in place. Each write-back is one burst, so the HARQ-out ranges fill the ring's HARQ order table before the write client runs out of outstanding bursts, and no further code block is taken until the responses return. Results byte-exact
+     - HARQ order table full
+     - passes, seeds 1 to 3, 25,924 cycles at seed 1. With the ordering by range, eight write-backs were issued before the first HARQ write response and the LLR reads stopped at block 7 until then. The tree before it issued sixteen, the write client's limit of outstanding bursts, and read up to block 17
+   * - ``desc_reject_burst``
+     - Ten high-ring descriptors and, from cycle 12,000, eleven normal-ring ones, each ring rung with one doorbell. Thirteen descriptors, each breaking one rule of the check (Qm 3, E not a multiple of Qm, ``max_it`` 0, Ncb below K - 2Z, K' inconsistent with A, Z = 97, an unaligned HARQ-in address, ``e0_count`` above C, A not a multiple of 8, and an encode with Z = 97), sit in runs of up to three consecutive slots between valid decodes and a valid encode, so that a ring fetching ahead sees them arrive in consecutive cycles. The memory answers in exactly 40 cycles, and ``ERR_STATUS`` is read on back-to-back transfers for 500 reads after each doorbell, so that the port replay checks the cycle of every code 8 entry, raised 32 cycles after the descriptor's R beat, through the entry counts. The rings run one after the other, because rejections of both rings in consecutive cycles can lose events to later events of the same source, which the model's list of entries does not predict
+     - descriptor check with a fixed delay, rejections back to back
+     - passes, seeds 1 to 3, 14,443 cycles at seed 1 with the fetch ahead, where each ring fetched its first eight slots in one burst and the rejections of consecutive slots arrived in consecutive cycles. One slot per fetch, 76 to 82 cycles apart, passes too
+   * - ``desc_fetch_burst_error``
+     - Eight high-ring decodes and, from cycle 15,000, fourteen normal-ring ones, each ring rung with one doorbell, so that a ring fetching ahead reads several slots per burst. SLVERR answers slot 5 of the high ring and slots 3, 10 and 11 of the normal ring. Each failing slot completes with tag 0 and ``axi_error``, and the other jobs run. The port replay raises one code 1 entry per failing burst three cycles after its last beat, with the burst's address, and ``ERR_STATUS`` is read as in ``desc_reject_burst``. The model expects one entry per failing slot, with an address from the slot's 512-byte block (or the slot after the failing slot before it) up to the slot, and the entry of slot 11 only if it does not share a burst with slot 10
+     - descriptor fetch ahead, failing beat inside a fetch burst
+     - passes, seeds 1 to 3, 20,645 cycles at seed 1 with the fetch ahead, where slots 0 to 7 of each ring came in one burst, so the high-ring entry and the first normal-ring entry carry the address of slot 0, and slots 10 and 11 came in bursts of their own. The replay of the tree before the burst rule differs from that run in five reads. One slot per fetch passes too, with four entries
 
 Measured latency
 ----------------
