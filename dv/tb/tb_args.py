@@ -19,6 +19,7 @@ KNOBS = {
     "reset_hold": "RESET_HOLD",
     "resp_batch": "RESP_BATCH",
     "hold_b_until": "HOLD_B_UNTIL",
+    "hold_b_id": "HOLD_B_ID",
     "w_stall_period": "W_STALL_PERIOD",
     "w_stall_len": "W_STALL_LEN",
     "b_stall_period": "B_STALL_PERIOD",
@@ -38,6 +39,7 @@ KNOBS = {
     "rate_gap": "RATE_GAP",
     "rate_min_beats": "RATE_MIN_BEATS",
     "apb_back_to_back": "APB_BACK_TO_BACK",
+    "harq_beside": "HARQ_BESIDE",
 }
 
 

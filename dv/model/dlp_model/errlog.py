@@ -123,6 +123,7 @@ class JobView:
     outcome: str
     doorbell_cmd: int
     candidate: bool = False
+    ring_base: int = 0
 
 
 class Plan:
@@ -388,6 +389,8 @@ class Predictor:
         self.apb_last = []
         self.events = []
         self.fetch_last = {"hi": [], "lo": []}
+        self.fetch_error_last = {"hi": [], "lo": []}
+        self.fetch_failed = {"hi": None, "lo": None}
         self.done_of = {"hi": {}, "lo": {}}
         self.elapsed = [0]
         self.merge = merge or {}
@@ -454,11 +457,19 @@ class Predictor:
         after, _ = self.follow(self.apb_last, index, self.lat_min)
         for view in views:
             first = len(self.plan.items)
-            fetch_after = self.fetch_last[ring] + list(after.values())
+            # a failed fetch is raised three cycles after its burst, so it can overtake the rejections of
+            # the slots fetched just before it, which are raised 32 cycles after their beats
+            failed = view.outcome == "fetch_error"
+            earlier = self.fetch_error_last[ring] if failed else self.fetch_last[ring]
+            fetch_after = earlier + list(after.values())
             fetch, data, done = job_errors(self.plan, view, self.faults, fetch_after, self.slow, self.mem_latency)
             for item in done:
                 item.after |= {i.ident for i in self.done_of[ring].get(view.position - 1, [])}
-            if fetch:
+            if failed:
+                self.fetch_burst(view, fetch[0])
+                self.fetch_error_last[ring] = fetch
+                self.fetch_last[ring] = self.fetch_last[ring] + fetch
+            elif fetch:
                 self.fetch_last[ring] = fetch
             # a record's write error is placed at its response only, so nothing is ordered behind it
             self.done_of[ring][view.position] = [i for i in done if i.code != RECORD_WRITE]
@@ -469,6 +480,24 @@ class Predictor:
                 elif view.candidate and item.kind == "E" and item.code in (AXI_READ, AXI_WRITE):
                     item.kind = "O"
                 self.event(item, index, None)
+
+    def fetch_burst(self, view, item):
+        """Address bounds of the fetch burst that failed on a slot.
+
+        A burst holds up to eight slots of one 512-byte block and never starts below the
+        ring base. When the slot failed before lies in the same block at most seven slots
+        back and a wait has not shown it completed, the two can share one burst and one
+        entry, so this entry becomes optional.
+        """
+        slot, block = view.slot, view.slot // 512 * 512
+        low = max(block, view.ring_base)
+        before = self.fetch_failed[view.ring]
+        if before is not None and before[1] // 512 * 512 == block and before[1] < slot:
+            low = max(low, before[1] + 64)
+            if view.position - before[0] < 8 and before[0] >= self.rings[view.ring].waited:
+                item.kind = "O"
+        item.addr_lo, item.addr_hi = low, slot
+        self.fetch_failed[view.ring] = (view.position, slot)
 
     def abort(self, index, abort, timed=True):
         ring, tag, outcome = abort["ring"], abort["tag"], abort.get("expect")
@@ -885,9 +914,11 @@ class PortReplay:
                 if last:
                     ar_queue[axi_id].pop(0)
                 if axi_id == ARID_DESC:
+                    # a fetch burst holds one slot per beat, and one entry covers all of its failing beats
                     ring = self.ring_of_slot(addr)
-                    if ring is None:
-                        self.problems.append(f"cycle {cycle}: descriptor beat at {addr:08X} is in no ring")
+                    if ring is None or ring != self.ring_of_slot(burst[0]):
+                        self.problems.append(f"cycle {cycle}: descriptor beat at {addr:08X} is in no ring or "
+                                             f"past the last slot of the ring of its burst at {burst[0]:08X}")
                     else:
                         job = self.jobs[ring][fetch_next[ring]]
                         fetch_next[ring] += 1
@@ -896,8 +927,7 @@ class PortReplay:
                         job.arrival = cycle + DESC_DELAY
                         job.fetch_error = resp != 0
                         if resp:
-                            self.raise_event(cycle + DESC_DELAY, RING_OFFSET[ring] + SOURCE_FETCH,
-                                             Event(AXI_READ, ring, CHANNEL_READ, 0, ARID_DESC, addr))
+                            read_failed[ARID_DESC] = ring
                         else:
                             data = int(words[3], 16).to_bytes(64, "little")
                             from .job import Descriptor, descriptor_ok
@@ -905,6 +935,10 @@ class PortReplay:
                             if not descriptor_ok(job.d):
                                 self.raise_event(cycle + REJECT_DELAY, RING_OFFSET[ring] + SOURCE_REJECT,
                                                  Event(DESCRIPTOR, ring, tag=job.d.tag, addr=addr))
+                    failed = read_failed.pop(ARID_DESC, None) if last else None
+                    if failed is not None:
+                        self.raise_event(cycle + DESC_DELAY, RING_OFFSET[failed] + SOURCE_FETCH,
+                                         Event(AXI_READ, failed, CHANNEL_READ, 0, ARID_DESC, burst[0]))
                 else:
                     if resp:
                         read_failed[axi_id] = True

@@ -104,14 +104,17 @@ def test_job_entries_and_their_order():
     by_code = {(i.code, i.tag): i for i in items if i.kind == "E"}
     assert (8, 7) in by_code and (1, 0) in by_code and (3, 9) in by_code
     assert by_code[(8, 7)].addr_lo == 0x80010000
-    assert by_code[(1, 0)].addr_lo == 0x80010040 and by_code[(1, 0)].axi_id == 0
+    # the failed slot can share a burst with the slot before it
+    assert (by_code[(1, 0)].addr_lo, by_code[(1, 0)].addr_hi) == (0x80010000, 0x80010040)
+    assert by_code[(1, 0)].axi_id == 0
     assert by_code[(3, 9)].axi_id == 0 and by_code[(3, 9)].channel == errlog.CHANNEL_WRITE
     late = [i for i in items if i.kind == "L"]
     assert [i.tag for i in late] == [7, 9, 11]
     assert all(i.quiet for i in late)
 
-    # a fetch follows the fetch before it, the last APB entry waits for the jobs a WAITDONE covers
-    assert by_code[(8, 7)].ident in by_code[(1, 0)].after
+    # a failed fetch can overtake the rejection of the slot before it, the last APB entry waits for the jobs
+    # a WAITDONE covers
+    assert by_code[(8, 7)].ident not in by_code[(1, 0)].after
     unmapped = [i for i in items if i.code == 6][0]
     assert by_code[(8, 7)].ident in unmapped.after and by_code[(3, 9)].ident not in unmapped.after
     assert late[-1].ident in unmapped.after
@@ -432,3 +435,53 @@ def test_replay_checks_the_drops_the_scoreboard_missed():
     assert errlog.replay(trace, scoreboard_log=matching + [line("lo", 9), checked])["replaced"]
     assert not errlog.replay(trace, scoreboard_log=matching + [line("lo", 9, True), checked])["replaced"]
     assert errlog.replay(trace, scoreboard_log=matching)["replaced"]
+
+
+def test_replay_logs_one_fetch_entry_per_burst_at_its_last_beat():
+    # three slots in one burst, the last two failing: one entry with the burst's address, raised at the last beat
+    empty = "0" * 128
+    lines = ["APB 20 148 1 00000003 0000000f 0", "AR 30 0 80010000 2", f"R 40 0 0 0 {descriptor_beat(5)}",
+             f"R 41 0 2 0 {empty}", f"R 42 0 2 1 {empty}", "APB 47 048 0 00000000 0000000f 0",
+             "APB 48 048 0 00000001 0000000f 0", "APB 50 04c 0 80000021 0000000f 0",
+             "APB 54 050 0 80010000 0000000f 0", "APB 58 054 1 00000000 0000000f 0",
+             "APB 62 048 0 00000000 0000000f 0"]
+    report = errlog.replay(port_trace(*lines))
+    assert not report["mismatches"] and not report["problems"], report
+    port = errlog.PortReplay(errlog.parse_trace(port_trace(*lines))[0]["events"], {})
+    port.collect()
+    assert [(job.arrival, job.fetch_error) for job in port.jobs["lo"]] == [(43, False), (44, True), (45, True)]
+    wrong = errlog.replay(port_trace(*lines[:7], "APB 54 050 0 80010040 0000000f 0", *lines[8:]))
+    assert len(wrong["mismatches"]) == 1
+
+
+def test_replay_raises_rejections_of_one_burst_in_consecutive_cycles():
+    bad = f"{int.from_bytes(decode(tag=6, qm=3).pack(), 'little'):0128x}"
+    lines = ["APB 20 148 1 00000003 0000000f 0", "AR 30 0 80010000 2", f"R 40 0 0 0 {bad}", f"R 41 0 0 0 {bad}",
+             f"R 42 0 0 1 {bad}"]
+    lines += [f"APB {cycle} 048 0 {count:08x} 0000000f 0" for cycle, count in ((74, 0), (75, 1), (76, 2), (77, 3))]
+    report = errlog.replay(port_trace(*lines))
+    assert not report["mismatches"] and not report["problems"], report
+
+
+def test_replay_refuses_a_fetch_burst_past_the_last_slot_of_its_ring():
+    lines = ["APB 20 148 1 00000004 0000000f 0", "AR 30 0 800100c0 1", f"R 40 0 0 0 {descriptor_beat(5)}",
+             f"R 41 0 0 1 {descriptor_beat(5)}"]
+    report = errlog.replay(port_trace(*lines))
+    assert any("past the last slot" in problem for problem in report["problems"])
+
+
+def test_fetch_entries_follow_the_burst_rule():
+    # slots 1 and 3 fail in one block and may share a burst, slot 9 fails in the next block, and the
+    # rejection of slot 4 follows both failures of its block
+    outcomes = ["run", "fetch_error", "run", "fetch_error", "rejected", "run", "run", "run", "run", "fetch_error"]
+    jobs = [JobView(i, "lo", i, 0x80010040 + 64 * i, decode(tag=20 + i), outcome, 1, ring_base=0x80010040)
+            for i, outcome in enumerate(outcomes)]
+    faults = Faults(read=[(0x80010080, 0x800100C0), (0x80010100, 0x80010140), (0x80010280, 0x800102C0)])
+    lines = ["W 144 00000020 OK", "W 148 0000000A OK", "WAITDONE lo 10", "END"]
+    items, *_ = predict(program(lines, {1: {"doorbell": ("lo", jobs)}}), jobs, faults, NORMAL)
+    fetch = [(i.kind, i.addr_lo, i.addr_hi) for i in items if i.code == errlog.AXI_READ]
+    assert fetch == [("E", 0x80010040, 0x80010080), ("O", 0x800100C0, 0x80010100), ("E", 0x80010200, 0x80010280)]
+    first, second, third = [i for i in items if i.code == errlog.AXI_READ]
+    reject = [i for i in items if i.code == errlog.DESCRIPTOR][0]
+    assert {first.ident, second.ident} <= reject.after and second.after >= {first.ident}
+    assert reject.ident not in third.after and second.ident in third.after
