@@ -76,8 +76,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 11
      - Two queued decodes of one HARQ process in one ring. The second job's HARQ read is issued while the first job's write-back is still in flight, so it combines with the old buffer.
      - serious
-     - HARQ reads wait until every earlier HARQ write of the ring has its response (interface specification, HARQ write-back).
-     - top-level ``same_harq_raw`` with writes visible only at the B response
+     - HARQ reads wait while an older HARQ write-back of the ring that overlaps their range has not had its last response (interface specification, HARQ write-back). Until the ordering by range, they waited for every earlier HARQ write of the ring.
+     - top-level ``same_harq_raw`` with writes visible only at the B response, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``
      - passes
    * - 12
      - The cap formula charged the front end once per iteration, so the example high-ring job got cap 4 although six iterations fit.
@@ -229,3 +229,49 @@ A reading of the abort rules against the job queue found the following.
      - A held abort claims an arriving descriptor only below its P, compared modulo 2^16. In every cycle the oldest held abort whose P the arrived count has reached is dropped, whatever else happens in that cycle, so the drop comes at most four cycles after the later of its take and the last arrival below P. An abort taken in a cycle with a drop is held, and the outcome where a claim, a drop, a new abort and a full table meet is given in the interface specification, Abort timing.
      - top-level ``abort_past_p``, ``random_abort`` and ``random_abort_apart``, the port replay in every top-level test, the proof ``jobq_abort_window`` with its checker twin, mutant rows m75 to m79
      - ``abort_past_p`` passes at seeds 1 and 2 and ``random_abort_apart`` at seeds 1 to 8. ``random_abort`` passes at seeds 1 and 3 and fails at seeds 2 and 4 on code 7 events that the model's entry list does not predict
+
+Packed decode, job path
+-----------------------
+
+The plan for packed decode of small lifting sizes was read against the requirements and the specification before its job path was designed. The budget argument and a normal-ring job table of 18 entries held in every case tried. Read tags and HARQ ordering by range are built. The field checker, descriptor fetch ahead, front-end prefetch and the packs themselves are not, so rows 31 to 33 give the state of their tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 16 12
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+     - Status
+   * - 29
+     - J2's task is accepted right after J1 issues its last read. A J1 burst returns SLVERR 200 cycles later and is charged to J2, the job of the last task issued, so J2 reports ``axi_error`` and J1, which used the failed data, does not.
+     - serious
+     - Every read burst carries the ring, descriptor slot and code-block number of the work that issued it, and an error is charged by that tag (interface specification, Errors).
+     - top-level ``read_error_charge_llr``, ``read_error_charge_harq``, ``a_rd_err_tag`` in the AXI checker, mutant rows m85 to m88
+     - passes. Without front-end prefetch the next job's reads come after the failing beat, so the tests pass on the old charging too
+   * - 30
+     - J1 writes its HARQ buffer at X and J2, an rv 2 retransmission, combines from X. With reads issued ahead, J2's read goes out before J1's write-back exists, so J2 combines the old buffer.
+     - serious
+     - A code block's HARQ-out range enters its ring's order table when its task is accepted and leaves at the last write response of its write-back, or when the write-back is suppressed. A HARQ read waits while an older entry overlaps it, and no task is accepted while the table is full.
+     - top-level ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``harq_order_intake``, ``a_read_not_held`` in the order checker, mutant rows m89 to m108
+     - passes
+   * - 31
+     - Normal-ring clients hold 28 read slots and a running phase needs 26, so at most two are left for prefetch, which gives 5.7 jobs per pass of 1,794 cycles against the eight a pack needs. Raising the limit lets unconsumed prefetch data fill the slots, and the example high-ring job then takes about 3,560 cycles.
+     - serious
+     - Normal-ring prefetch of up to two code blocks ahead into a 128-beat staging buffer, reads issued only with room reserved there, and a running phase that reserves slots only for the bursts it has not issued.
+     - the packing throughput targets at a 200-cycle memory, ``example_hi_loaded`` with a small-Z normal-ring stream beside it
+     - not built
+   * - 32
+     - J0 is dispatched with an offset of 2, software writes 3, and J1 joins the pack as segment 1 and decodes with 2, so its bits and iterations differ from the model.
+     - moderate
+     - A job joins a pack only when the offset sampled at its dispatch equals that of segment 0.
+     - top-level test that writes the offset register between jobs of a forming pack
+     - not built
+   * - 33
+     - A rejected descriptor fetched ahead behind a held encode is checked thousands of cycles after r + 32, and two arrivals one cycle apart through one 29-cycle checker give the second r + 61.
+     - moderate
+     - The field check runs in a checker that takes one arrival per cycle and answers at a fixed delay, and only the k0 and cap searches wait for dispatch.
+     - top-level ``desc_reject_burst`` and ``desc_fetch_burst_error`` with the error-log port replay
+     - not built. Both tests pass on the design with a field check in dispatch and one fetch at a time
