@@ -679,7 +679,9 @@ Each proof reads the RTL of the tree together with a harness module that drives 
    * - ``formal/dlp_jobq_ring_fv.sv``, ``formal/dlp_jobq.sby``
      - Harness and tasks of one ring of ``dlp_jobq`` (``dlp_jobq_ring`` with ``dlp_jobq_disp`` and ``dlp_jobq_abort``)
    * - ``formal/stub/dlp_jobq_setup.sv``
-     - Stand-in for the descriptor check and the cap search, with a free outcome and a done at most four cycles after its start
+     - Stand-in for the k0 and cap searches, with a free outcome and a done at most four cycles after its start
+   * - ``formal/stub/dlp_jobq_check.sv``
+     - Stand-in for the field check, with a free verdict one cycle after the arrival
    * - ``formal/dlp_sched_fv.sv``, ``formal/dlp_sched.sby``
      - Harness and tasks of ``dlp_sched`` with both ``dlp_sched_fetch`` streams
    * - ``formal/pkg/dlp_bg_pkg.sv``, ``formal/pkg/dlp_sched_pkg.sv``

@@ -493,10 +493,14 @@ module dlp_jobq_ring_fv
       && (!u_ring.u_disp.task_valid_q || disp_state == DS_DISPATCH)
       && (!disp_busy || (!fetch_out_q && in_flight != '0
       && u_ring.disp_pos_q == u_ring.proc_pos_q - 16'd1)));
+  // the stand-in check answers before the searches can end, so the dispatcher never waits on it
   a_inv_disp_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (u_ring.u_disp.u_setup.busy_q || u_ring.u_disp.setup_start_q) == (disp_state == DS_SETUP)
-      && !(u_ring.u_disp.u_setup.busy_q && u_ring.u_disp.setup_start_q));
+      && !(u_ring.u_disp.u_setup.busy_q && u_ring.u_disp.setup_start_q)
+      && !u_ring.u_disp.searched_q
+      && u_ring.u_check.verdict_valid_o == u_ring.u_disp.setup_start_q
+      && (!u_ring.u_disp.setup_start_q || u_ring.u_check.verdict_job_o == newest_slot));
   a_inv_disp_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !disp_busy || (u_ring.job_q[newest_slot].arrived && !u_ring.job_q[newest_slot].fetch_err
@@ -558,6 +562,7 @@ module dlp_jobq_ring_fv
         !in_table || u_ring.job_q[idx].arrived || (!u_ring.job_q[idx].rec_issued
         && !u_ring.job_q[idx].started && !u_ring.job_q[idx].dispatched
         && !u_ring.job_q[idx].claimed && !u_ring.job_q[idx].encode && !u_ring.job_q[idx].ended
+        && !u_ring.job_q[idx].checked
         && u_ring.job_q[idx].issued == '0 && u_ring.job_q[idx].finished == '0));
     a_inv_job_flags :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -570,6 +575,8 @@ module dlp_jobq_ring_fv
         && !u_ring.job_q[idx].fetch_err))
         && (!u_ring.job_q[idx].claimed || (u_ring.job_q[idx].arrived
         && !u_ring.job_q[idx].fetch_err))
+        && (u_ring.job_q[idx].checked == (u_ring.job_q[idx].arrived && !u_ring.job_q[idx].fetch_err
+        && !(u_ring.u_disp.setup_start_q && slot_t'(idx) == newest_slot)))
         && (u_ring.job_q[idx].issued == '0 || (u_ring.job_q[idx].started
         && !u_ring.job_q[idx].encode))
         && u_ring.job_q[idx].issued <= 9'(u_ring.job_q[idx].c) && u_ring.job_q[idx].c <= 8'd2

@@ -36,6 +36,7 @@ rtl/job/dlp_axi_wr.sv
 rtl/job/dlp_axi_resp.sv
 rtl/job/dlp_axi.sv
 rtl/job/dlp_regs.sv
+rtl/job/dlp_jobq_check.sv
 rtl/job/dlp_jobq_setup.sv
 rtl/job/dlp_jobq_abort.sv
 rtl/job/dlp_jobq_disp.sv

@@ -1,5 +1,5 @@
-// Stands in for the descriptor check and the cap search in the job-queue proofs. Every start
-// gives one done at most SETUP_WAIT + 1 cycles later, and the outcome and the arithmetic are free.
+// Stands in for the k0 and cap searches in the job-queue proofs. Every start gives one done at
+// most SETUP_WAIT + 1 cycles later, and the outcome and the arithmetic are free.
 module dlp_jobq_setup
   import dlp_pkg::*;
 #(
@@ -13,7 +13,6 @@ module dlp_jobq_setup
     input logic      [LATENCY_W-1:0] mem_latency_i,
 
     output logic              done_o,
-    output logic              desc_ok_o,
     output logic              budget_ok_o,
     output logic [ITER_W-1:0] cap_o,
     output logic [ NCB_W-1:0] ncb_o,
@@ -25,7 +24,6 @@ module dlp_jobq_setup
 
   // left undriven, so the proof chooses them in every cycle
   logic free_done;
-  logic free_desc_ok;
   logic free_budget_ok;
   logic [ITER_W-1:0] free_cap;
 
@@ -47,7 +45,6 @@ module dlp_jobq_setup
   end
 
   assign done_o = busy_q && !start_i && (free_done || wait_q == 2'(SETUP_WAIT));
-  assign desc_ok_o = free_desc_ok;
   assign budget_ok_o = free_budget_ok;
   assign cap_o = free_cap;
   assign ncb_o = '0;

@@ -16,6 +16,8 @@ module dlp_jobq_disp
     output logic                       idle_o,
 
     // state of the job in hand
+    input logic job_checked_i,
+    input logic job_desc_ok_i,
     input logic job_claimed_i,
     input logic job_axi_error_i,
     input logic fence_clear_i,
@@ -25,7 +27,6 @@ module dlp_jobq_disp
 
     // job events
     output logic              setup_done_o,
-    output logic              setup_desc_ok_o,
     output logic              setup_budget_ok_o,
     output logic [ITER_W-1:0] setup_cap_o,
     output logic              dec_start_o,
@@ -63,7 +64,7 @@ module dlp_jobq_disp
   logic [RING_IDX_W-1:0] slot_q;
   logic setup_start_q;
   logic setup_done;
-  logic setup_desc_ok;
+  logic searched_q;
   logic setup_budget_ok;
   logic [ITER_W-1:0] setup_cap;
   logic [NCB_W-1:0] setup_ncb;
@@ -86,7 +87,6 @@ module dlp_jobq_disp
       .desc_i       (desc_q),
       .mem_latency_i(regs_mem_latency_i),
       .done_o       (setup_done),
-      .desc_ok_o    (setup_desc_ok),
       .budget_ok_o  (setup_budget_ok),
       .cap_o        (setup_cap),
       .ncb_o        (setup_ncb),
@@ -104,8 +104,9 @@ module dlp_jobq_disp
   logic enc_start;
 
   assign op_encode = desc_q.opcode == OP_ENCODE;
-  assign setup_end = state_q == DS_SETUP && setup_done;
-  assign setup_go  = setup_desc_ok && setup_budget_ok && !job_claimed_i;
+  // the searches and the field check end independently, so the job waits for the later of the two
+  assign setup_end = state_q == DS_SETUP && (setup_done || searched_q) && job_checked_i;
+  assign setup_go  = job_desc_ok_i && setup_budget_ok && !job_claimed_i;
   assign start_ok  = (!desc_q.fence || fence_clear_i) && (op_encode ? enc_room_i : dec_room_i);
   assign wait_drop = state_q == DS_WAIT && job_claimed_i;
   assign dec_start = state_q == DS_WAIT && !job_claimed_i && start_ok && !op_encode;
@@ -157,12 +158,18 @@ module dlp_jobq_disp
     if (!rst_ni) begin
       state_q <= DS_IDLE;
       setup_start_q <= 1'b0;
+      searched_q <= 1'b0;
       task_valid_q <= 1'b0;
       task_seq_q <= 1'b0;
       cb_index_q <= '0;
       enc_valid_q <= 1'b0;
     end else begin
       setup_start_q <= desc_arrive_i;
+      if (setup_end) begin
+        searched_q <= 1'b0;
+      end else if (setup_done) begin
+        searched_q <= 1'b1;
+      end
       unique case (state_q)
         DS_IDLE: begin
           if (desc_arrive_i) begin
@@ -170,7 +177,7 @@ module dlp_jobq_disp
           end
         end
         DS_SETUP: begin
-          if (setup_done) begin
+          if (setup_end) begin
             state_q <= setup_go ? DS_WAIT : DS_IDLE;
             cb_index_q <= '0;
           end
@@ -294,7 +301,6 @@ module dlp_jobq_disp
 
   assign idle_o = state_q == DS_IDLE;
   assign setup_done_o = setup_end;
-  assign setup_desc_ok_o = setup_desc_ok;
   assign setup_budget_ok_o = setup_budget_ok;
   assign setup_cap_o = setup_cap;
   assign dec_start_o = dec_start;

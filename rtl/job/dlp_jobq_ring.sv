@@ -1,7 +1,8 @@
 module dlp_jobq_ring
   import dlp_pkg::*;
 #(
-    parameter logic RING_HI = 1'b0
+    parameter logic RING_HI = 1'b0,
+    parameter int unsigned CHECK_DELAY = 29
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -106,6 +107,7 @@ module dlp_jobq_ring
     logic [ITER_W-1:0] cap;
     logic encode;
     logic claimed;
+    logic checked;
     logic desc_error;
     logic budget_hit;
     logic axi_error;
@@ -172,9 +174,27 @@ module dlp_jobq_ring
     end
   end
 
+  // field check, one arrival per cycle with a fixed delay
+  logic verdict_valid;
+  logic verdict_ok;
+  job_idx_t verdict_idx;
+
+  dlp_jobq_check #(
+      .JOB_W(JOB_W),
+      .DELAY(CHECK_DELAY)
+  ) u_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .arrive_i       (desc_arrive),
+      .desc_i         (desc_i),
+      .job_i          (proc_idx),
+      .verdict_valid_o(verdict_valid),
+      .verdict_ok_o   (verdict_ok),
+      .verdict_job_o  (verdict_idx)
+  );
+
   // dispatch in ring order
   logic setup_done;
-  logic setup_desc_ok;
   logic setup_budget_ok;
   logic [ITER_W-1:0] setup_cap;
   logic dec_start;
@@ -196,6 +216,8 @@ module dlp_jobq_ring
       .desc_i            (desc_i),
       .desc_slot_i       (job_q[proc_idx].slot),
       .idle_o            (disp_idle),
+      .job_checked_i     (job_q[disp_idx].checked),
+      .job_desc_ok_i     (!job_q[disp_idx].desc_error),
       .job_claimed_i     (job_q[disp_idx].claimed),
       .job_axi_error_i   (job_q[disp_idx].axi_error),
       .fence_clear_i     (fence_clear),
@@ -203,7 +225,6 @@ module dlp_jobq_ring
       .enc_room_i        (!enc_busy_q),
       .dec_seq_i         (dec_seq_q),
       .setup_done_o      (setup_done),
-      .setup_desc_ok_o   (setup_desc_ok),
       .setup_budget_ok_o (setup_budget_ok),
       .setup_cap_o       (setup_cap),
       .dec_start_o       (dec_start),
@@ -335,7 +356,7 @@ module dlp_jobq_ring
   assign rec_req_o = done_ready && done_ready_q;
   assign rec_addr_o = regs_ring_base_i + (AXI_ADDR_W'(done_job.slot) << SLOT_BYTES_W);
   assign complete = rec_resp_valid_i;
-  assign cb_done_unused = cb_done_i.prio;
+  assign cb_done_unused = ^{cb_done_i.prio, done_job.checked};
   assign late = budget_known && clock_q > done_job.budget && !done_job.overrun;
   assign done_claimed = done_job.claimed || abort_job_hit[done_idx];
   assign rec_claim_o = abort_job_hit[done_idx] && done_job.rec_issued;
@@ -401,11 +422,14 @@ module dlp_jobq_ring
           if (abort_job_hit[idx]) begin
             job_q[idx].claimed <= 1'b1;
           end
+          if (verdict_valid && verdict_idx == job_idx_t'(idx)) begin
+            job_q[idx].checked <= 1'b1;
+            job_q[idx].desc_error <= !verdict_ok;
+          end
           if (disp_idx == job_idx_t'(idx)) begin
             if (setup_done) begin
-              job_q[idx].cap <= setup_cap;
-              job_q[idx].desc_error <= !setup_desc_ok;
-              job_q[idx].budget_hit <= setup_desc_ok && !setup_budget_ok;
+              job_q[idx].cap <= job_q[idx].desc_error ? '0 : setup_cap;
+              job_q[idx].budget_hit <= !job_q[idx].desc_error && !setup_budget_ok;
             end
             if (dec_start) begin
               job_q[idx].started <= 1'b1;
@@ -531,12 +555,12 @@ module dlp_jobq_ring
     log_fetch_o.axi_id = AXI_ID_W'(RD_DESC);
     log_fetch_o.addr = regs_ring_base_i + (AXI_ADDR_W'(job_q[proc_idx].slot) << SLOT_BYTES_W);
 
-    log_desc_valid_o = setup_done && !setup_desc_ok;
+    log_desc_valid_o = verdict_valid && !verdict_ok;
     log_desc_o = '0;
     log_desc_o.code = ERR_DESCRIPTOR;
     log_desc_o.ring = RING_HI;
-    log_desc_o.tag = job_q[disp_idx].tag;
-    log_desc_o.addr = regs_ring_base_i + (AXI_ADDR_W'(job_q[disp_idx].slot) << SLOT_BYTES_W);
+    log_desc_o.tag = job_q[verdict_idx].tag;
+    log_desc_o.addr = regs_ring_base_i + (AXI_ADDR_W'(job_q[verdict_idx].slot) << SLOT_BYTES_W);
 
     log_abort_valid_o = abort_drop;
     log_abort_o = '0;

@@ -11,7 +11,6 @@ module dlp_jobq_setup
     input logic      [LATENCY_W-1:0] mem_latency_i,
 
     output logic              done_o,
-    output logic              desc_ok_o,
     output logic              budget_ok_o,
     output logic [ITER_W-1:0] cap_o,
     output logic [ NCB_W-1:0] ncb_o,
@@ -26,10 +25,6 @@ module dlp_jobq_setup
   localparam int unsigned PASS_BITS_PER_STEP = 2;
   localparam int unsigned PASS_STEPS = E_W / PASS_BITS_PER_STEP;
   localparam int unsigned STEP_W = $clog2(((PASS_STEPS > MUL_STEPS) ? PASS_STEPS : MUL_STEPS) + 1);
-  localparam int unsigned TB_CRC16_MAX = 3824;
-  localparam int unsigned TB_CRC16_BITS = 16;
-  localparam int unsigned TB_CRC24_BITS = 24;
-  localparam int unsigned CB_CRC_BITS = 24;
   localparam int unsigned BEAT_BYTES_W = 6;
   localparam int unsigned TAIL_KP_SHIFT = 9;
   localparam int unsigned TAIL_FIXED = 2;
@@ -52,27 +47,6 @@ module dlp_jobq_setup
   } state_e;
 
   state_e state_q;
-
-  // qm divides e, with e mod 3 from the base-4 digit sum
-  function automatic logic e_fits_qm(input logic [E_W-1:0] e, input logic [3:0] qm);
-    logic [5:0] digits;
-    logic [3:0] folded;
-    digits = '0;
-    for (int pair = 0; pair < E_W / 2; pair++) begin
-      digits = digits + 6'(e[2*pair+:2]);
-    end
-    folded = 4'(digits[1:0]) + 4'(digits[3:2]) + 4'(digits[5:4]);
-    unique case (qm)
-      4'd1: return e != '0;
-      4'd2: return e != '0 && !e[0];
-      4'd4: return e != '0 && e[1:0] == '0;
-      4'd8: return e != '0 && e[2:0] == '0;
-      4'd6:
-      return e != '0 && !e[0] && (folded == 4'd0 || folded == 4'd3 || folded == 4'd6
-          || folded == 4'd9);
-      default: return 1'b0;
-    endcase
-  endfunction
 
   function automatic logic [31:0] ceil_beats(input logic [31:0] bytes);
     return (bytes + 32'((1 << BEAT_BYTES_W) - 1)) >> BEAT_BYTES_W;
@@ -100,12 +74,9 @@ module dlp_jobq_setup
   logic [Z_W-1:0] z;
   logic [NCB_W-1:0] full_n;
   logic [KP_W-1:0] full_k;
-  logic [KP_W-1:0] two_z;
   logic e0_used;
   logic e1_used;
   logic [E_W-1:0] e_max;
-  logic [A_W:0] tb_plus_crc;
-  logic fields_ok;
 
   logic desc_unused;
 
@@ -115,46 +86,16 @@ module dlp_jobq_setup
       : (NCB_W'(z) << 6) + (NCB_W'(z) << 1);
   assign full_k = desc_i.bg ? (KP_W'(z) << 3) + (KP_W'(z) << 1)
       : (KP_W'(z) << 4) + (KP_W'(z) << 2) + (KP_W'(z) << 1);
-  assign two_z = KP_W'(z) << 1;
   assign e0_used = desc_i.e0_count != '0;
   assign e1_used = desc_i.e0_count < desc_i.c;
   assign e_max = (e0_used && (!e1_used || desc_i.e0 >= desc_i.e1)) ? desc_i.e0 : desc_i.e1;
-  assign tb_plus_crc = (A_W + 1)'(desc_i.tbs)
-      + ((desc_i.tbs <= A_W'(TB_CRC16_MAX)) ? (A_W + 1)'(TB_CRC16_BITS) : (A_W + 1)'(TB_CRC24_BITS));
 
-  // every check except the segmentation product
   logic op_encode;
-  logic op_ok;
-  logic code_ok;
-  logic ncb_ok;
-  logic e_ok;
-  logic addr_ok;
-  logic seg_ok;
 
   assign op_encode = desc_i.opcode == OP_ENCODE;
-  assign op_ok = (desc_i.opcode == OP_DECODE && desc_i.max_it != '0) || op_encode;
-  assign code_ok = op_ok && z_legal(
-      z
-  ) && desc_i.c != '0 && desc_i.tbs != '0 && desc_i.tbs[2:0] == '0 && desc_i.kp <= full_k &&
-      desc_i.kp > two_z;
-  assign ncb_ok = desc_i.ncb == '0
-      || (desc_i.ncb >= NCB_W'(full_k - two_z) && desc_i.ncb <= full_n);
-  assign e_ok = desc_i.e0_count <= desc_i.c && (!e0_used || e_fits_qm(
-      desc_i.e0, desc_i.qm
-  )) && (!e1_used || e_fits_qm(
-      desc_i.e1, desc_i.qm
-  ));
-  assign addr_ok = op_encode
-      || ((!desc_i.harq_combine || desc_i.harq_in_addr[BEAT_BYTES_W-1:0] == '0)
-      && (!desc_i.harq_write || desc_i.harq_out_addr[BEAT_BYTES_W-1:0] == '0)
-      && desc_i.status_addr[1:0] == '0);
-  assign seg_ok = (desc_i.c == CB_W'(1)) ? (A_W + 1)'(desc_i.kp) == tb_plus_crc
-      : desc_i.kp >= KP_W'(CB_CRC_BITS) && desc_i.kp[2:0] == '0 && desc_i.tbs > A_W'(TB_CRC16_MAX);
-  assign fields_ok = code_ok && ncb_ok && e_ok && addr_ok && seg_ok;
 
   // cost terms
   logic [LATENCY_W-1:0] latency_q;
-  logic fields_ok_q;
   logic [NCB_W-1:0] ncb_q;
   logic [NCB_W-1:0] full_n_q;
   logic [KP_W-1:0] fillers_q;
@@ -198,13 +139,10 @@ module dlp_jobq_setup
   cost_t mul_cpi_q;
   cost_t mul_swap_q;
   cost_t mul_fe2_q;
-  cost_t mul_kp_q;
   cost_t mul_enc_q;
   logic [CB_W-1:0] c_minus_one;
-  cost_t kp_payload;
 
   assign c_minus_one = desc_i.c - 1'b1;
-  assign kp_payload  = cost_t'(desc_i.kp) - cost_t'(CB_CRC_BITS);
 
   // k0 quotient search
   logic [K0_NUM_W-1:0] k0_rem_q;
@@ -246,7 +184,6 @@ module dlp_jobq_setup
   cost_t rem_hi_q;
   cost_t b_q;
   logic cand_ok;
-  logic desc_ok_q;
   logic budget_ok_q;
   logic [ITER_W-1:0] cap_q;
 
@@ -258,7 +195,6 @@ module dlp_jobq_setup
       state_q <= ST_IDLE;
       step_q <= '0;
       cand_q <= '0;
-      desc_ok_q <= 1'b0;
       budget_ok_q <= 1'b0;
       cap_q <= '0;
     end else begin
@@ -291,16 +227,12 @@ module dlp_jobq_setup
             state_q <= ST_INIT1;
           end
         end
-        ST_INIT1: begin
-          desc_ok_q <= fields_ok_q
-              && (desc_i.c == CB_W'(1) || mul_kp_q == cost_t'(desc_i.tbs) + cost_t'(TB_CRC24_BITS));
-          state_q <= ST_INIT2;
-        end
+        ST_INIT1: state_q <= ST_INIT2;
         ST_INIT2: begin
           cand_q <= '0;
           cap_q <= '0;
           budget_ok_q <= op_encode && enc_fits;
-          state_q <= (desc_ok_q && !op_encode) ? ST_CAP : ST_DONE;
+          state_q <= op_encode ? ST_DONE : ST_CAP;
         end
         ST_CAP: begin
           if (cand_ok) begin
@@ -327,7 +259,6 @@ module dlp_jobq_setup
         latency_q <= mem_latency_i;
       end
       ST_PREP1: begin
-        fields_ok_q <= fields_ok;
         ncb_q <= (desc_i.ncb == '0) ? full_n : desc_i.ncb;
         full_n_q <= full_n;
         fillers_q <= full_k - desc_i.kp;
@@ -384,7 +315,6 @@ module dlp_jobq_setup
         mul_cpi_q <= '0;
         mul_swap_q <= '0;
         mul_fe2_q <= '0;
-        mul_kp_q <= '0;
         mul_enc_q <= '0;
         enc_base_q <= enc_fixed_q + enc_s_q;
         enc_tcb_q <= RING_HI ? enc_s_q : enc_lo_cb_q;
@@ -395,9 +325,6 @@ module dlp_jobq_setup
           mul_swap_q <= mul_swap_q + (t_swap <<< step_q);
           mul_fe2_q  <= mul_fe2_q + (t_fe2_q <<< step_q);
           mul_enc_q  <= mul_enc_q + (enc_tcb_q <<< step_q);
-        end
-        if (desc_i.c[step_q[STEP_W-2:0]]) begin
-          mul_kp_q <= mul_kp_q + (kp_payload <<< step_q);
         end
         if (step_q < STEP_W'(K0_STEPS) && k0_rem_q >= k0_den) begin
           k0_rem_q <= k0_rem_q - k0_den;
@@ -422,7 +349,6 @@ module dlp_jobq_setup
   end
 
   assign done_o = state_q == ST_DONE;
-  assign desc_ok_o = desc_ok_q;
   assign budget_ok_o = budget_ok_q;
   assign cap_o = cap_q;
   assign ncb_o = ncb_q;
