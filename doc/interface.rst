@@ -91,7 +91,7 @@ The manager uses one AXI ID per client, listed below. Beats of one ID are expect
      - 5, 6
      - encoder write, normal and high ring
 
-At most 32 read bursts are outstanding, and normal-ring clients hold at most 28 of them. One burst is always kept for descriptor fetches. The encoder read client of each ring holds at most four bursts, and the other clients of the normal ring leave it four of the 28, so an encode always keeps its four bursts while a decode of the same ring reads beside it. The AR and AW arbiters serve high-ring clients first and rotate among the rest.
+At most 32 read bursts are outstanding, and normal-ring clients hold at most 28 of them. One burst is always kept for high-ring descriptor fetches, which a normal-ring descriptor fetch never takes. The encoder read client of each ring holds at most four bursts, and the other clients of the normal ring leave it four of the 28, so an encode always keeps its four bursts while a decode of the same ring reads beside it. The AR and AW arbiters serve high-ring clients first and rotate among the rest.
 
 Reset
 ~~~~~
@@ -301,11 +301,11 @@ An event of code 4, 5 or 6 is entered into the log in the access cycle of its AP
      - Event
      - Raised in cycle
    * - 0
-     - Normal ring, failed descriptor fetch (code 1, ARID 0)
-     - r + 3, where r is the handshake of the descriptor's R beat
+     - Normal ring, failed descriptor fetch (code 1, ARID 0), once per failing burst
+     - r + 3, where r is the handshake of the last R beat of the burst
    * - 1
      - Normal ring, descriptor rejected (code 8)
-     - r + 32, with r as for source 0
+     - r + 32, where r is the handshake of the descriptor's R beat
    * - 2
      - Normal ring, abort dropped (code 7)
      - The cycle of the drop, see Abort timing
@@ -345,7 +345,21 @@ A ring is an array of ``Q_*_SIZE`` descriptor slots of 64 bytes at ``Q_*_BASE``.
 
 A doorbell that would make the number of pending entries exceed the ring size, or any non-zero doorbell on a ring of size zero, is ignored, answered with PSLVERR and logged. A doorbell of zero does nothing. ``Q_*_BASE`` and ``Q_*_SIZE`` can be written only while the ring has no pending entries. A write to ``Q_*_SIZE`` also sets the ring's three indices to zero. A write while entries are pending is ignored, answered with PSLVERR and logged. A size above 1024 is ignored and answered with PSLVERR without a log entry.
 
-The instance has two engines, the decoder and the encoder, and each ring feeds both. The high ring is served strictly first. Whenever a high-ring descriptor is pending and its engine can take it, it is fetched before any normal-ring descriptor. Descriptors of one ring are fetched and dispatched in slot order, so a job whose engine cannot take it yet also holds back the later jobs of its ring.
+Each ring fetches its descriptors ahead of dispatch into a job table. A job takes its entry when the fetch of its slot is issued and frees it when the write response of its record returns, so at most ``JOB_ENTRIES`` jobs of a ring are fetched and not yet completed. A fetch is one INCR burst with ARID 0 of one to eight beats, one descriptor slot per beat from the burst's address upwards. Its length is the smallest of four counts: the entries rung and not yet fetched, the free entries of the job table, the slots up to and including the ring's last slot, and the slots up to the next 512-byte boundary. A ring has at most ``FETCH_BURSTS`` fetches outstanding, each from its issue until its last beat has arrived, and it issues the next fetch as soon as the four counts and this limit allow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+   * - ``JOB_ENTRIES``
+     - 8 per ring
+   * - ``FETCH_BURSTS``
+     - 2 per ring
+
+A descriptor arrives in the job queue three cycles after the handshake of its R beat, so the descriptors of one burst can arrive in consecutive cycles. An error response on a beat fails the fetch of that beat's slot only (see Errors).
+
+The instance has two engines, the decoder and the encoder, and each ring feeds both. The high ring is served strictly first. A high-ring fetch is issued before any normal-ring fetch that could be issued in the same cycle, and the read burst kept for descriptor fetches serves high-ring fetches only, so a high-ring fetch never waits for a read burst that normal-ring fetches hold. Jobs of one ring are dispatched in slot order, so a job whose engine cannot take it yet holds back the later jobs of its ring while the fetch runs ahead into the free entries of the table.
 
 Each engine takes the jobs of one ring in ring order. A decode starts only when the ring's previous decode has ended its work in the decoder, except that the front end may load the first code block of a decode while the previous decode's last code block is still decoding. An encode starts only when the ring's previous encode has left the encoder, that is, when its last output write has its response. An encode and a decode of one ring may therefore run at the same time, and so may jobs of the two rings. Of one ring, at most two decodes and one encode are in flight. A high-ring decode preempts a normal one at the next layer boundary (see Decoding), and a high-ring encode preempts a normal one within a few cycles (see Encoding).
 
@@ -766,7 +780,7 @@ For a job whose record AW is first valid in cycle v and which is the only candid
 Errors
 ------
 
-An error response (SLVERR or DECERR) on any read or write of a job sets the job's ``axi_error`` flag and is logged with code 1 or 2, the channel, the address and the tag. The job starts no further code block, lets the code blocks in flight finish and completes. A code block with a failed read sets ``read_error`` and suppresses its HARQ write-back. An error on a descriptor fetch completes that slot with opcode and tag zero, ``axi_error`` set and no further traffic. An error response on a job record write is logged with code 3 and raises the error interrupt, and the completion index still advances.
+An error response (SLVERR or DECERR) on any read or write of a job sets the job's ``axi_error`` flag and is logged with code 1 or 2, the channel, the address and the tag. The job starts no further code block, lets the code blocks in flight finish and completes. A code block with a failed read sets ``read_error`` and suppresses its HARQ write-back. An error response on a beat of a descriptor fetch completes that beat's slot with opcode and tag zero, ``axi_error`` set and no further traffic. The other slots of the burst are not affected, and the burst is logged once with its address. An error response on a job record write is logged with code 3 and raises the error interrupt, and the completion index still advances.
 
 Requests that meet
 ------------------
@@ -792,6 +806,10 @@ Requests that meet
      - The order is free and the contents undefined.
    * - Doorbell in the same cycle as a descriptor fetch decision
      - The new entries are visible from the next cycle. No entry is lost.
+   * - High-ring and normal-ring fetches that can both be issued in one cycle
+     - The high-ring fetch is issued first.
+   * - Error responses on several beats of one descriptor fetch
+     - Each failing beat fails its own slot. The burst gives one code 1 entry, raised at its last beat, with the burst's address.
    * - Abort against the completion of the same job
      - The abort claims the job when it is taken before the job's record AW is first valid (see Abort timing). Otherwise the job completes normally, and the abort moves on to a later job with that tag below its P or is dropped.
    * - Abort write and a descriptor arrival of its ring in the cycle in which the abort would be taken

@@ -682,6 +682,8 @@ Each proof reads the RTL of the tree together with a harness module that drives 
      - Stand-in for the k0 and cap searches, with a free outcome and a done at most four cycles after its start
    * - ``formal/stub/dlp_jobq_check.sv``
      - Stand-in for the field check, with a free verdict one cycle after the arrival
+   * - ``formal/stub/dlp_ram_1r1w.sv``
+     - The RAM wrapper's model with its words in a packed array, so that the invariants can name the stored descriptors
    * - ``formal/dlp_sched_fv.sv``, ``formal/dlp_sched.sby``
      - Harness and tasks of ``dlp_sched`` with both ``dlp_sched_fetch`` streams
    * - ``formal/pkg/dlp_bg_pkg.sv``, ``formal/pkg/dlp_sched_pkg.sv``
@@ -694,7 +696,7 @@ Each proof reads the RTL of the tree together with a harness module that drives 
 Sizes
 ~~~~~
 
-The job-queue proofs cover the normal ring with a ring size of 4, so the four entries of the job table map one to one onto the slots. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task acceptance within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
+The job-queue proofs cover the normal ring with a ring size of 4 and a job table of four entries, so the entries map one to one onto the slots. The ring fetches ahead with up to two bursts of one to four slots outstanding, and the beats of the oldest burst arrive first, one per cycle at most. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task acceptance within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
 
 The sequencer proofs use the reduced base graphs. Base graph 1 has three layers of 4, 4 and 3 circulants over six columns and base graph 2 two layers of 3 over four columns, with read and write orders that differ so that layers wait on each other's writes. Z is 2 to 15 and every lifting set is allowed. ``dlp_pkg::bg_rows`` holds the product row counts, so the runner writes a copy of ``dlp_pkg`` into the build folder whose ``bg_rows`` takes the counts from the reduced ``dlp_bg_pkg``. ``sched_resume`` and ``sched_start`` run with 2 layer slots, 8 V2C entries and a fetch depth of 4, and ``sched_start_product`` and ``sched_start_reach`` at the product sizes of 8 slots, 64 entries and a fetch depth of 8. The term unit is replaced by its decision timing, one cycle after the last write of an iteration, with a free stop. Bank H is loaded only while the high context is idle, and the normal context decodes bank A or B. ``a_high_load_idle`` and ``a_banks`` in ``dlp_sched_chk`` check these two assumptions in simulation.
 
@@ -792,6 +794,18 @@ Planted faults
      - ``a_abort_resolved``, at step 10
    * - ``jobq_dispatch``
      - The fence bit is ignored
+     - ``a_dispatch_fence``
+   * - ``jobq_order``
+     - Every entry of a fetch burst takes the burst's first slot
+     - ``a_order_record``
+   * - ``jobq_progress``
+     - The dispatcher passes over every second job of the table
+     - ``a_env_task_room``
+   * - ``jobq_abort_resolved``
+     - An abort waits for as long as descriptors arrive, so the next abort write overwrites it
+     - ``a_abort_resolved``
+   * - ``jobq_dispatch``
+     - A stored job is taken with the descriptor that arrives in the same cycle
      - ``a_dispatch_fence``
    * - ``sched_resume``
      - A high-ring start restarts the schedule walk of the normal ring

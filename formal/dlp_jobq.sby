@@ -29,14 +29,14 @@ cover: smtbmc yices
 wide: smtbmc bitwuzla
 
 [script]
-order: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ORDER -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
-once: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ONCE -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
-abort: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ABORT -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
-dispatch: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_DISPATCH -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
-progress: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_PROGRESS -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
-progress_cover: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_PROGRESS dlp_pkg.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
-exact: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ABORT -D FV_JOBQ_INV -D FV_ABORT_EXACT dlp_pkg.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
-window: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_WINDOW -D FV_JOBQ_INV dlp_pkg.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+order: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ORDER -D FV_JOBQ_INV dlp_pkg.sv dlp_ram_1r1w.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+once: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ONCE -D FV_JOBQ_INV dlp_pkg.sv dlp_ram_1r1w.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+abort: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ABORT -D FV_JOBQ_INV dlp_pkg.sv dlp_ram_1r1w.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+dispatch: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_DISPATCH -D FV_JOBQ_INV dlp_pkg.sv dlp_ram_1r1w.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+progress: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_PROGRESS -D FV_JOBQ_INV dlp_pkg.sv dlp_ram_1r1w.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+progress_cover: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_PROGRESS dlp_pkg.sv dlp_ram_1r1w.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+exact: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ABORT -D FV_JOBQ_INV -D FV_ABORT_EXACT dlp_pkg.sv dlp_ram_1r1w.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+window: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_WINDOW -D FV_JOBQ_INV dlp_pkg.sv dlp_ram_1r1w.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
 setundef -undriven -anyseq
 prep -top dlp_jobq_ring_fv
 flat: flatten
@@ -51,6 +51,7 @@ flat: opt_clean
 
 [files]
 dlp_pkg.sv ${DLP_ROOT}/rtl/pkg/dlp_pkg.sv
+dlp_ram_1r1w.sv ${DLP_ROOT}/formal/stub/dlp_ram_1r1w.sv
 dlp_jobq_check.sv ${DLP_ROOT}/formal/stub/dlp_jobq_check.sv
 dlp_jobq_setup.sv ${DLP_ROOT}/formal/stub/dlp_jobq_setup.sv
 dlp_jobq_abort.sv ${DLP_ROOT}/rtl/job/dlp_jobq_abort.sv

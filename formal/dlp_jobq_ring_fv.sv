@@ -40,6 +40,7 @@ module dlp_jobq_ring_fv
   localparam int unsigned CNT_W = 4;
   localparam int unsigned SLOT_W = 2;
   localparam int unsigned TASKS_MAX = 4;
+  localparam int unsigned BURSTS = 2;
 
   // environment response bounds, in cycles, for the progress check
   localparam int unsigned FETCH_WAIT = 2;
@@ -79,6 +80,8 @@ module dlp_jobq_ring_fv
   logic done_adv;
   logic fetch_req;
   logic [AXI_ADDR_W-1:0] fetch_addr;
+  logic [BEAT_LEN_W-1:0] fetch_len;
+  logic desc_last;
   logic task_valid;
   dlp_cb_task_t task_data;
   logic enc_job_valid;
@@ -104,7 +107,9 @@ module dlp_jobq_ring_fv
   end
 
   dlp_jobq_ring #(
-      .RING_HI(1'b0)
+      .RING_HI     (1'b0),
+      .JOBS        (RING_SIZE),
+      .FETCH_BURSTS(BURSTS)
   ) u_ring (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -125,10 +130,12 @@ module dlp_jobq_ring_fv
       .clock_run_o       (),
       .fetch_req_o       (fetch_req),
       .fetch_addr_o      (fetch_addr),
+      .fetch_len_o       (fetch_len),
       .fetch_grant_i     (fetch_grant_i),
       .desc_valid_i      (desc_valid_i),
       .desc_i            (desc),
       .desc_err_i        (desc_err_i),
+      .desc_last_i       (desc_last),
       .task_valid_o      (task_valid),
       .task_ready_i      (task_ready_i),
       .task_o            (task_data),
@@ -175,14 +182,20 @@ module dlp_jobq_ring_fv
   cnt_t done_cnt_q;
   slot_t fetch_slot_q;
   slot_t done_slot_q;
-  logic fetch_out_q;
-  slot_t fetch_out_slot_q;
+  cnt_t arrive_cnt_q;
+  logic [BURSTS-1:0][2:0] burst_left_q;
+  logic [1:0] burst_cnt_q;
+  logic burst_open_q;
+  cnt_t fetch_count;
+  slot_t arrive_slot;
   logic rec_open_q;
   logic [RING_SIZE-1:0] info_arrived_q;
   logic [RING_SIZE-1:0] info_fetch_err_q;
   logic [RING_SIZE-1:0] info_tag_q;
   logic [RING_SIZE-1:0] info_fence_q;
   cnt_t [RING_SIZE-1:0] info_pos_q;
+  logic [RING_SIZE-1:0] info_encode_q;
+  logic [RING_SIZE-1:0] info_two_cb_q;
   logic fetch_fire;
   logic rec_fire;
   logic enc_fire;
@@ -194,6 +207,12 @@ module dlp_jobq_ring_fv
   assign enc_fire = enc_job_valid && enc_job_ready_i;
   assign task_fire = task_valid && task_ready_i;
   assign pending = prod_cnt_q - done_cnt_q;
+  assign fetch_count = cnt_t'(fetch_len) + cnt_t'(1);
+  assign arrive_slot = slot_t'(arrive_cnt_q);
+
+  // the slots of a ring of four map one to one onto its table, and a burst ends at the last beat
+  // of the oldest outstanding one
+  assign desc_last = burst_left_q[0] == 3'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,33 +221,63 @@ module dlp_jobq_ring_fv
       done_cnt_q <= '0;
       fetch_slot_q <= '0;
       done_slot_q <= '0;
-      fetch_out_q <= 1'b0;
-      fetch_out_slot_q <= '0;
+      arrive_cnt_q <= '0;
+      burst_left_q <= '0;
+      burst_cnt_q <= '0;
+      burst_open_q <= 1'b0;
       rec_open_q <= 1'b0;
       info_arrived_q <= '0;
       info_fetch_err_q <= '0;
       info_tag_q <= '0;
       info_fence_q <= '0;
       info_pos_q <= '0;
+      info_encode_q <= '0;
+      info_two_cb_q <= '0;
     end else begin
       if (db_valid_i) begin
         prod_cnt_q <= prod_cnt_q + cnt_t'(db_count_i);
       end
       if (fetch_fire) begin
-        fetch_cnt_q <= fetch_cnt_q + cnt_t'(1);
-        fetch_slot_q <= fetch_slot_q + slot_t'(1);
-        fetch_out_q <= 1'b1;
-        fetch_out_slot_q <= fetch_slot_q;
-        info_arrived_q[fetch_slot_q] <= 1'b0;
-        info_pos_q[fetch_slot_q] <= fetch_cnt_q;
-      end else if (desc_valid_i) begin
-        fetch_out_q <= 1'b0;
+        fetch_cnt_q  <= fetch_cnt_q + fetch_count;
+        fetch_slot_q <= fetch_slot_q + slot_t'(fetch_count);
+        for (int beat = 0; beat < RING_SIZE; beat++) begin
+          if (cnt_t'(beat) < fetch_count) begin
+            info_arrived_q[fetch_slot_q+slot_t'(beat)] <= 1'b0;
+            info_pos_q[fetch_slot_q+slot_t'(beat)] <= fetch_cnt_q + cnt_t'(beat);
+          end
+        end
       end
       if (desc_valid_i) begin
-        info_arrived_q[fetch_out_slot_q] <= 1'b1;
-        info_fetch_err_q[fetch_out_slot_q] <= desc_err_i;
-        info_tag_q[fetch_out_slot_q] <= desc_err_i ? 1'b0 : desc_tag_i;
-        info_fence_q[fetch_out_slot_q] <= desc_fence_i;
+        arrive_cnt_q <= arrive_cnt_q + cnt_t'(1);
+        burst_open_q <= !desc_last;
+        info_arrived_q[arrive_slot] <= 1'b1;
+        info_fetch_err_q[arrive_slot] <= desc_err_i;
+        info_tag_q[arrive_slot] <= desc_err_i ? 1'b0 : desc_tag_i;
+        info_fence_q[arrive_slot] <= desc_fence_i;
+        info_encode_q[arrive_slot] <= desc_encode_i;
+        info_two_cb_q[arrive_slot] <= desc_two_cb_i;
+      end
+
+      // outstanding bursts, oldest first
+      begin
+        logic [BURSTS-1:0][2:0] left;
+        logic [1:0] count;
+        left  = burst_left_q;
+        count = burst_cnt_q;
+        if (desc_valid_i) begin
+          if (desc_last) begin
+            left  = {3'd0, left[1]};
+            count = count - 2'd1;
+          end else begin
+            left[0] = left[0] - 3'd1;
+          end
+        end
+        if (fetch_fire) begin
+          left[count[0]] = 3'(fetch_count);
+          count = count + 2'd1;
+        end
+        burst_left_q <= left;
+        burst_cnt_q  <= count;
       end
       if (rec_fire) begin
         rec_open_q <= 1'b1;
@@ -263,7 +312,7 @@ module dlp_jobq_ring_fv
   m_fetch_grant :
   assume property (@(posedge clk_i) !fetch_grant_i || fetch_req);
   m_desc_expected :
-  assume property (@(posedge clk_i) !desc_valid_i || fetch_out_q);
+  assume property (@(posedge clk_i) !desc_valid_i || burst_cnt_q != '0);
 
 `ifdef FV_JOBQ_PROGRESS
 
@@ -356,7 +405,7 @@ module dlp_jobq_ring_fv
       enc_done_wait_q <= '0;
     end else begin
       fetch_wait_q <= fetch_req && !fetch_grant_i ? fetch_wait_q + 3'd1 : '0;
-      desc_wait_q <= fetch_out_q && !desc_valid_i ? desc_wait_q + 3'd1 : '0;
+      desc_wait_q <= burst_cnt_q != '0 && !desc_valid_i ? desc_wait_q + 3'd1 : '0;
       task_wait_q <= task_valid && !task_ready_i ? task_wait_q + 3'd1 : '0;
       cb_wait_q <= task_count_q != '0 && !cb_done_valid_i ? cb_wait_q + 3'd1 : '0;
       for (int seq = 0; seq < 2; seq++) begin
@@ -372,7 +421,7 @@ module dlp_jobq_ring_fv
   m_fetch_wait :
   assume property (@(posedge clk_i) !fetch_req || fetch_grant_i || fetch_wait_q < FETCH_WAIT);
   m_desc_wait :
-  assume property (@(posedge clk_i) !fetch_out_q || desc_valid_i || desc_wait_q < DESC_WAIT);
+  assume property (@(posedge clk_i) burst_cnt_q == '0 || desc_valid_i || desc_wait_q < DESC_WAIT);
   m_task_wait :
   assume property (@(posedge clk_i) !task_valid || task_ready_i || task_wait_q < TASK_WAIT);
   m_cb_wait :
@@ -448,29 +497,46 @@ module dlp_jobq_ring_fv
 
   // induction invariants, tying the ring's positions and job table to the bookkeeping
   cnt_t  in_flight;
-  slot_t newest_slot;
+  cnt_t  arrived;
+  cnt_t  taken;
+  slot_t disp_slot;
 
-  assign in_flight   = fetch_cnt_q - done_cnt_q;
-  assign newest_slot = fetch_slot_q - slot_t'(1);
+  assign in_flight = fetch_cnt_q - done_cnt_q;
+  assign arrived   = arrive_cnt_q - done_cnt_q;
+  assign taken     = cnt_t'(u_ring.take_pos_q - u_ring.done_pos_q);
+  assign disp_slot = slot_t'(u_ring.disp_pos_q);
 
   a_inv_positions :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_ring.prod_pos_q - u_ring.done_pos_q == 16'(pending)
       && u_ring.fetch_pos_q - u_ring.done_pos_q == 16'(in_flight)
-      && u_ring.proc_pos_q == u_ring.fetch_pos_q - 16'(fetch_out_q)
+      && u_ring.proc_pos_q - u_ring.done_pos_q == 16'(arrived)
+      && u_ring.take_pos_q - u_ring.done_pos_q <= 16'(arrived)
       && u_ring.done_pos_q[SLOT_W-1:0] == done_slot_q);
   a_inv_counts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pending <= cnt_t'(RING_SIZE) && in_flight <= pending
-      && fetch_slot_q == done_slot_q + slot_t'(in_flight));
+      pending <= cnt_t'(RING_SIZE) && in_flight <= pending && arrived <= in_flight
+      && fetch_slot_q == done_slot_q + slot_t'(in_flight) && arrive_slot == done_slot_q + slot_t'(arrived));
   a_inv_indices :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_ring.fetch_idx_q == RING_IDX_W'(fetch_slot_q)
       && u_ring.done_idx_q == RING_IDX_W'(done_slot_q));
+
+  // the outstanding bursts hold exactly the beats fetched and not arrived
+  cnt_t burst_beats;
+
+  assign burst_beats = (burst_cnt_q != '0 ? cnt_t'(burst_left_q[0]) : '0)
+      + (burst_cnt_q == 2'd2 ? cnt_t'(burst_left_q[1]) : '0);
+
   a_inv_fetch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_ring.fetch_busy_q == fetch_out_q
-      && (!fetch_out_q || (fetch_out_slot_q == newest_slot && in_flight != '0)));
+      u_ring.bursts_q == burst_cnt_q && burst_cnt_q <= 2'(BURSTS)
+      && burst_beats == fetch_cnt_q - arrive_cnt_q
+      && (burst_cnt_q == '0 || burst_left_q[0] != '0)
+      && (burst_cnt_q != 2'd2 || burst_left_q[1] != '0)
+      && (burst_cnt_q == 2'd2 || burst_left_q[1] == '0)
+      && (burst_cnt_q != '0 || burst_left_q[0] == '0)
+      && u_ring.burst_open_q == burst_open_q && (!burst_open_q || burst_cnt_q != '0));
   a_inv_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rec_open_q == (in_flight != '0 && u_ring.job_q[done_slot_q].rec_issued));
@@ -480,6 +546,7 @@ module dlp_jobq_ring_fv
   localparam logic [2:0] DS_WAIT = 3'd2;
   localparam logic [2:0] DS_DISPATCH = 3'd3;
   localparam logic [2:0] DS_OFFER = 3'd4;
+  localparam logic [2:0] DS_LOAD = 3'd5;
 
   logic [2:0] disp_state;
   logic disp_busy;
@@ -489,45 +556,55 @@ module dlp_jobq_ring_fv
 
   a_inv_disp_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      disp_state <= DS_OFFER && u_ring.u_disp.enc_valid_q == (disp_state == DS_OFFER)
+      disp_state <= DS_LOAD && u_ring.u_disp.enc_valid_q == (disp_state == DS_OFFER)
       && (!u_ring.u_disp.task_valid_q || disp_state == DS_DISPATCH)
-      && (!disp_busy || (!fetch_out_q && in_flight != '0
-      && u_ring.disp_pos_q == u_ring.proc_pos_q - 16'd1)));
+      && (!disp_busy || (taken != '0 && u_ring.disp_pos_q == u_ring.take_pos_q - 16'd1)));
   // the stand-in check answers before the searches can end, so the dispatcher never waits on it
   a_inv_disp_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (u_ring.u_disp.u_setup.busy_q || u_ring.u_disp.setup_start_q) == (disp_state == DS_SETUP)
       && !(u_ring.u_disp.u_setup.busy_q && u_ring.u_disp.setup_start_q)
       && !u_ring.u_disp.searched_q
-      && u_ring.u_check.verdict_valid_o == u_ring.u_disp.setup_start_q
-      && (!u_ring.u_disp.setup_start_q || u_ring.u_check.verdict_job_o == newest_slot));
+      && (disp_state != DS_SETUP || u_ring.u_disp.setup_start_q
+      || u_ring.job_q[disp_slot].checked));
+  a_inv_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_ring.u_check.verdict_valid_o || (arrived != '0
+      && u_ring.u_check.verdict_job_o == arrive_slot - slot_t'(1)
+      && info_arrived_q[arrive_slot-slot_t'(1)] && !info_fetch_err_q[arrive_slot-slot_t'(1)]));
   a_inv_disp_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !disp_busy || (u_ring.job_q[newest_slot].arrived && !u_ring.job_q[newest_slot].fetch_err
-      && !u_ring.job_q[newest_slot].dispatched
-      && u_ring.job_q[newest_slot].encode == (u_ring.u_disp.desc_q.opcode == OP_ENCODE)
-      && u_ring.job_q[newest_slot].c == u_ring.u_disp.desc_q.c
-      && u_ring.u_disp.slot_q == RING_IDX_W'(newest_slot)
+      !disp_busy || (u_ring.job_q[disp_slot].arrived && !u_ring.job_q[disp_slot].fetch_err
+      && !u_ring.job_q[disp_slot].dispatched
+      && (disp_state == DS_LOAD
+      || (u_ring.job_q[disp_slot].encode == (u_ring.u_disp.desc_q.opcode == OP_ENCODE)
+      && u_ring.job_q[disp_slot].c == u_ring.u_disp.desc_q.c
+      && info_fence_q[disp_slot] == u_ring.u_disp.desc_q.fence))
+      && (disp_state != DS_LOAD || (u_ring.stored_desc.opcode
+      == (info_encode_q[disp_slot] ? OP_ENCODE : OP_DECODE)
+      && u_ring.stored_desc.c == (info_two_cb_q[disp_slot] ? 8'd2 : 8'd1)
+      && u_ring.stored_desc.fence == info_fence_q[disp_slot]))
+      && u_ring.u_disp.slot_q == RING_IDX_W'(disp_slot)
       && (disp_state != DS_WAIT || u_ring.u_disp.cb_index_q == '0)
-      && u_ring.job_q[newest_slot].started == (disp_state == DS_DISPATCH
+      && u_ring.job_q[disp_slot].started == (disp_state == DS_DISPATCH
       || disp_state == DS_OFFER)));
   a_inv_disp_tasks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      disp_state != DS_DISPATCH || (!u_ring.job_q[newest_slot].encode
-      && u_ring.u_disp.task_seq_q == u_ring.job_q[newest_slot].dec_seq
-      && 9'(u_ring.u_disp.cb_index_q) == u_ring.job_q[newest_slot].issued
-      && u_ring.job_q[newest_slot].issued < 9'(u_ring.job_q[newest_slot].c)
-      && (!u_ring.u_disp.task_valid_q || (u_ring.u_disp.task_q.slot == RING_IDX_W'(newest_slot)
-      && u_ring.u_disp.task_q.seq == u_ring.job_q[newest_slot].dec_seq
+      disp_state != DS_DISPATCH || (!u_ring.job_q[disp_slot].encode
+      && u_ring.u_disp.task_seq_q == u_ring.job_q[disp_slot].dec_seq
+      && 9'(u_ring.u_disp.cb_index_q) == u_ring.job_q[disp_slot].issued
+      && u_ring.job_q[disp_slot].issued < 9'(u_ring.job_q[disp_slot].c)
+      && (!u_ring.u_disp.task_valid_q || (u_ring.u_disp.task_q.slot == RING_IDX_W'(disp_slot)
+      && u_ring.u_disp.task_q.seq == u_ring.job_q[disp_slot].dec_seq
       && u_ring.u_disp.task_q.cb_index == u_ring.u_disp.cb_index_q
       && u_ring.u_disp.task_q.first_cb == (u_ring.u_disp.cb_index_q == '0)
       && u_ring.u_disp.task_q.last_cb
-      == (u_ring.u_disp.cb_index_q == u_ring.job_q[newest_slot].c - 8'd1)))));
+      == (u_ring.u_disp.cb_index_q == u_ring.job_q[disp_slot].c - 8'd1)))));
   a_inv_disp_offer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      disp_state != DS_OFFER || (u_ring.job_q[newest_slot].encode && !enc_in_q
-      && u_ring.enc_busy_q && u_ring.enc_idx_q == newest_slot
-      && u_ring.u_disp.enc_job_q.slot == RING_IDX_W'(newest_slot)));
+      disp_state != DS_OFFER || (u_ring.job_q[disp_slot].encode && !enc_in_q
+      && u_ring.enc_busy_q && u_ring.enc_idx_q == disp_slot
+      && u_ring.u_disp.enc_job_q.slot == RING_IDX_W'(disp_slot)));
   a_inv_encoder :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !enc_in_q || (u_ring.enc_busy_q && enc_slot_q == u_ring.enc_idx_q));
@@ -536,10 +613,14 @@ module dlp_jobq_ring_fv
     slot_t age;
     logic  in_table;
     logic  oldest;
+    logic  untaken;
+    logic  known;
 
     assign age = slot_t'(idx) - done_slot_q;
     assign in_table = cnt_t'(age) < in_flight;
     assign oldest = slot_t'(idx) == done_slot_q;
+    assign untaken = cnt_t'(age) >= taken;
+    assign known = info_arrived_q[idx] && !info_fetch_err_q[idx];
 
     a_inv_job_valid :
     assert property (@(posedge clk_i) disable iff (!rst_ni) u_ring.job_q[idx].valid == in_table);
@@ -550,7 +631,18 @@ module dlp_jobq_ring_fv
     a_inv_job_arrived :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !in_table || (u_ring.job_q[idx].arrived == info_arrived_q[idx]
-        && info_arrived_q[idx] == !(fetch_out_q && fetch_out_slot_q == slot_t'(idx))));
+        && info_arrived_q[idx] == (cnt_t'(age) < arrived)));
+    a_inv_job_desc :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !in_table || !known || (u_ring.job_q[idx].encode == info_encode_q[idx]
+        && u_ring.job_q[idx].c == (info_two_cb_q[idx] ? 8'd2 : 8'd1)
+        && dlp_desc_t'(u_ring.u_desc_ram.mem_q[idx]).opcode == (info_encode_q[idx] ? OP_ENCODE : OP_DECODE)
+        && dlp_desc_t'(u_ring.u_desc_ram.mem_q[idx]).c == (info_two_cb_q[idx] ? 8'd2 : 8'd1)
+        && dlp_desc_t'(u_ring.u_desc_ram.mem_q[idx]).fence == info_fence_q[idx]));
+    a_inv_job_untaken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !in_table || !untaken || (!u_ring.job_q[idx].started && !u_ring.job_q[idx].rec_issued
+        && u_ring.job_q[idx].dispatched == (info_arrived_q[idx] && info_fetch_err_q[idx])));
     a_inv_job_fetch_err :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !in_table || u_ring.job_q[idx].fetch_err == (info_arrived_q[idx] && info_fetch_err_q[idx]));
@@ -568,7 +660,7 @@ module dlp_jobq_ring_fv
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !in_table || ((!u_ring.job_q[idx].dispatched || u_ring.job_q[idx].arrived)
         && (!u_ring.job_q[idx].arrived || u_ring.job_q[idx].dispatched
-        || (disp_busy && slot_t'(idx) == newest_slot))
+        || (disp_busy && slot_t'(idx) == disp_slot) || untaken)
         && (!u_ring.job_q[idx].started || (u_ring.job_q[idx].arrived
         && !u_ring.job_q[idx].fetch_err))
         && (!u_ring.job_q[idx].encode || (u_ring.job_q[idx].arrived
@@ -576,7 +668,7 @@ module dlp_jobq_ring_fv
         && (!u_ring.job_q[idx].claimed || (u_ring.job_q[idx].arrived
         && !u_ring.job_q[idx].fetch_err))
         && (u_ring.job_q[idx].checked == (u_ring.job_q[idx].arrived && !u_ring.job_q[idx].fetch_err
-        && !(u_ring.u_disp.setup_start_q && slot_t'(idx) == newest_slot)))
+        && !(u_ring.u_check.verdict_valid_o && u_ring.u_check.verdict_job_o == slot_t'(idx))))
         && (u_ring.job_q[idx].issued == '0 || (u_ring.job_q[idx].started
         && !u_ring.job_q[idx].encode))
         && u_ring.job_q[idx].issued <= 9'(u_ring.job_q[idx].c) && u_ring.job_q[idx].c <= 8'd2
@@ -676,7 +768,7 @@ module dlp_jobq_ring_fv
   a_inv_abort_table :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_ring.u_abort.abort_in_tag_q < TAG_W'(2)
-      && (!u_ring.u_abort.abort_in_valid_q || abort_valid_q || !fetch_out_q)
+      && (!u_ring.u_abort.abort_in_valid_q || abort_valid_q != u_ring.u_abort.abort_in_waited_q)
       && (!u_ring.u_abort.abort_q[1].valid || u_ring.u_abort.abort_q[0].valid)
       && (!u_ring.u_abort.abort_q[2].valid || u_ring.u_abort.abort_q[1].valid)
       && (!u_ring.u_abort.abort_q[3].valid || u_ring.u_abort.abort_q[2].valid)
@@ -777,22 +869,24 @@ module dlp_jobq_ring_fv
 
 `ifdef FV_JOBQ_INV
 
-  // an abort being taken lies between the fetch and producer positions, a held one is at
-  // most four arrivals ahead or as many behind as the cycles it has waited, and an entry at
+  // an abort being taken lies between the done and producer positions, a held one is at
+  // most four arrivals ahead or one more behind than the cycles it has waited, because an
+  // arrival can meet the take of an abort whose P it reaches, and an entry at
   // index e has waited at most 3 - e cycles
   logic window_inv_ok;
 
   always_comb begin
     window_inv_ok = !u_ring.u_abort.abort_in_valid_q
-        || (16'(u_ring.u_abort.abort_in_pos_q - u_ring.fetch_pos_q)
-        <= 16'(u_ring.prod_pos_q - u_ring.fetch_pos_q) && (abort_valid_q || !fetch_out_q));
+        || (16'(u_ring.u_abort.abort_in_pos_q - u_ring.done_pos_q)
+        <= 16'(u_ring.prod_pos_q - u_ring.done_pos_q)
+        && abort_valid_q != u_ring.u_abort.abort_in_waited_q);
     for (int entry = 0; entry < ABORTS; entry++) begin
       if (entry + 1 < ABORTS && window_valid[entry+1] && !window_valid[entry]) begin
         window_inv_ok = 1'b0;
       end
       if (window_due[entry]) begin
         if (int'(window_age_q[entry]) + entry > ABORTS - 1 || 16'(u_ring.proc_pos_q
-            - u_ring.u_abort.abort_q[entry].pos) > 16'(window_age_q[entry])) begin
+            - u_ring.u_abort.abort_q[entry].pos) > 16'(window_age_q[entry]) + 16'd1) begin
           window_inv_ok = 1'b0;
         end
       end else if (window_age_q[entry] != '0 || (window_valid[entry]
@@ -855,7 +949,7 @@ module dlp_jobq_ring_fv
       job_age[idx] = cnt_t'(slot_t'(slot_t'(idx) - done_slot_q));
       port_started[idx] = job_age[idx] < fetch_cnt_q - done_cnt_q && u_ring.job_q[idx].started
           && (u_ring.job_q[idx].encode
-          ? !(u_ring.u_disp.state_q == 3'd4 && slot_t'(idx) == fetch_slot_q - slot_t'(1))
+          ? !(u_ring.u_disp.state_q == 3'd4 && slot_t'(idx) == slot_t'(u_ring.disp_pos_q))
           : u_ring.job_q[idx].issued != '0);
     end
   end
@@ -871,10 +965,10 @@ module dlp_jobq_ring_fv
   end
   a_inv_fence :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_ring.u_disp.state_q == 3'd0 || (info_fence_q[fetch_slot_q - slot_t'(1)]
-      == u_ring.u_disp.desc_q.fence && (!(u_ring.u_disp.state_q == 3'd3
-      || u_ring.u_disp.state_q == 3'd4) || !u_ring.u_disp.desc_q.fence
-      || fetch_cnt_q - done_cnt_q == cnt_t'(1))));
+      u_ring.u_disp.state_q == 3'd0 || u_ring.u_disp.state_q == 3'd5
+      || (info_fence_q[slot_t'(u_ring.disp_pos_q)] == u_ring.u_disp.desc_q.fence
+      && (!(u_ring.u_disp.state_q == 3'd3 || u_ring.u_disp.state_q == 3'd4)
+      || !u_ring.u_disp.desc_q.fence || u_ring.disp_pos_q == u_ring.done_pos_q)));
 
 `endif
 
@@ -1067,6 +1161,10 @@ module dlp_jobq_ring_fv
       left = TAIL;
     end else if (!oldest.arrived) begin
       left = DESC_WAIT - int'(desc_wait_q) + 1 + SETUP_WAIT + 1 + SETUP_DONE_LEFT;
+    end else if (!oldest.dispatched && disp_state == DS_IDLE) begin
+      left = 2 + SETUP_WAIT + 1 + SETUP_DONE_LEFT;
+    end else if (!oldest.dispatched && disp_state == DS_LOAD) begin
+      left = 1 + SETUP_WAIT + 1 + SETUP_DONE_LEFT;
     end else if (!oldest.dispatched && disp_state == DS_SETUP) begin
       left = (u_ring.u_disp.setup_start_q ? SETUP_WAIT + 1
           : SETUP_WAIT - int'(u_ring.u_disp.u_setup.wait_q)) + SETUP_DONE_LEFT;
@@ -1084,7 +1182,7 @@ module dlp_jobq_ring_fv
   a_inv_progress_left :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_cnt_q == done_cnt_q || (32'(oldest_age_q) + left <= PROGRESS_BOUND
-      && (oldest.arrived || (fetch_out_q && fetch_out_slot_q == done_slot_q))));
+      && (oldest.arrived || burst_cnt_q != '0)));
 
 `endif
 

@@ -1,6 +1,12 @@
 module dlp_jobq_chk
   import dlp_pkg::*;
-(
+#(
+    parameter  int unsigned JOBS         = 8,
+    parameter  int unsigned FETCH_BURSTS = 2,
+    parameter  int unsigned CHECK_DELAY  = 29,
+    localparam int unsigned JOB_CNT_W    = $clog2(JOBS + 1),
+    localparam int unsigned JOB_W        = $clog2(JOBS)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -24,12 +30,23 @@ module dlp_jobq_chk
     input dlp_cb_task_t                  task_o,
 
     // job table
-    input logic       fetch_grant_i,
-    input logic       alloc_valid_i,
-    input logic [3:0] job_valid_i,
-    input logic [3:0] cb_done_hit_i,
-    input logic       cb_done_valid_i,
-    input logic [2:0] dec_inflight_i,
+    input logic                 fetch_grant_i,
+    input logic [          3:0] fetch_count_i,
+    input logic [         15:0] fetch_free_i,
+    input logic [         15:0] fetch_unfetched_i,
+    input logic [          2:0] fetch_block_slot_i,
+    input logic [          1:0] fetch_bursts_i,
+    input logic                 desc_last_i,
+    input logic [     JOBS-1:0] alloc_hit_i,
+    input logic                 desc_arrive_i,
+    input logic [    JOB_W-1:0] arrive_job_i,
+    input logic                 verdict_valid_i,
+    input logic [    JOB_W-1:0] verdict_job_i,
+    input logic [     JOBS-1:0] alloc_valid_i,
+    input logic [     JOBS-1:0] job_valid_i,
+    input logic [     JOBS-1:0] cb_done_hit_i,
+    input logic                 cb_done_valid_i,
+    input logic [JOB_CNT_W-1:0] dec_inflight_i,
 
     // job starts
     input logic        start_i,
@@ -65,13 +82,13 @@ module dlp_jobq_chk
     input logic                         abort_in_valid_i,
     input logic [TAG_W-1:0]             abort_in_tag_i,
     input logic [      3:0][TAG_W+16:0] abort_table_i,
-    input logic [      3:0]             job_claimed_i,
-    input logic [      3:0][ TAG_W-1:0] job_tag_i,
+    input logic [     JOBS-1:0]         job_claimed_i,
+    input logic [ JOBS-1:0][ TAG_W-1:0] job_tag_i,
 
     // abort window
     input logic [15:0] proc_pos_i,
     input logic [15:0] abort_in_pos_i,
-    input logic [ 3:0] abort_job_hit_i,
+    input logic [JOBS-1:0] abort_job_hit_i,
     input logic [ 3:0] abort_arrive_hit_i,
     input logic [ 3:0] abort_remove_i
 );
@@ -142,12 +159,49 @@ module dlp_jobq_chk
 
   // every fetched job is completed once
   a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_grant_i |-> !alloc_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc_hit_i & alloc_valid_i) == '0);
+  a_alloc_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_grant_i |-> $countones(alloc_hit_i) == int'(fetch_count_i));
   a_jobs_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_pos_i - done_pos_i == 16'($countones(
       job_valid_i
   )));
+
+  // the verdict of the field check comes a fixed delay after its arrival
+  logic [CHECK_DELAY-1:0] arrive_line_q;
+  logic [CHECK_DELAY-1:0][JOB_W-1:0] arrive_job_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrive_line_q <= '0;
+      arrive_job_line_q <= '0;
+    end else begin
+      arrive_line_q <= {arrive_line_q[CHECK_DELAY-2:0], desc_arrive_i};
+      arrive_job_line_q <= {arrive_job_line_q[CHECK_DELAY-2:0], arrive_job_i};
+    end
+  end
+
+  a_check_delay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      verdict_valid_i == arrive_line_q[CHECK_DELAY-1]
+      && (!verdict_valid_i || verdict_job_i == arrive_job_line_q[CHECK_DELAY-1]));
+
+  // fetch bursts of one to eight slots within the ring, a 512-byte block and the free entries
+  a_fetch_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_grant_i |-> fetch_count_i != '0 && fetch_count_i <= 4'd8
+      && 16'(fetch_count_i) <= fetch_free_i && 16'(fetch_count_i) <= fetch_unfetched_i
+      && 4'(fetch_block_slot_i) + fetch_count_i <= 4'd8
+      && 12'(ring_fetch_idx_o) + 12'(fetch_count_i) <= 12'(regs_ring_size_i));
+  a_fetch_bursts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_bursts_i <= 2'(FETCH_BURSTS)
+      && (!fetch_grant_i || fetch_bursts_i < 2'(FETCH_BURSTS)));
+  a_fetch_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_valid_i && desc_last_i |-> fetch_bursts_i != '0);
   a_cb_done_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cb_done_valid_i |-> $onehot(
       cb_done_hit_i
@@ -158,7 +212,7 @@ module dlp_jobq_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_i && start_fence_i |-> disp_pos_i == done_pos_i);
   a_two_decodes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_inflight_i <= 3'd2);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_inflight_i <= JOB_CNT_W'(2));
 
   // one encode of the ring in the encoder
   logic enc_open_q;
@@ -191,7 +245,7 @@ module dlp_jobq_chk
       enc_abort_o |-> enc_open_q || enc_job_valid_o);
 
   // twins of the proofs in formal/dlp_jobq_ring_fv.sv, over the jobs in fetch order
-  localparam int unsigned FV_JOBS = 4;
+  localparam int unsigned FV_JOBS = JOBS;
   localparam int unsigned FV_JOB_W = $clog2(FV_JOBS);
   localparam int unsigned FV_SLOT_BYTES_W = 6;
   localparam int unsigned FV_CREDIT_W = 5;
@@ -221,9 +275,17 @@ module dlp_jobq_chk
       fv_fetch_idx_q <= '0;
     end else begin
       if (fetch_grant_i) begin
-        fv_job_q[fv_fetch_cnt_q[FV_JOB_W-1:0]] <= '{slot: fv_fetch_idx_q, default: '0};
-        fv_fetch_cnt_q <= fv_fetch_cnt_q + 16'd1;
-        fv_fetch_idx_q <= (fv_fetch_idx_q + 1'b1 == regs_ring_size_i) ? '0 : fv_fetch_idx_q + 1'b1;
+        for (int beat = 0; beat < 8; beat++) begin
+          if (beat < int'(fetch_count_i)) begin
+            fv_job_q[FV_JOB_W'(fv_fetch_cnt_q+16'(beat))] <= '{
+                slot: fv_fetch_idx_q + RING_IDX_W'(beat),
+                default: '0
+            };
+          end
+        end
+        fv_fetch_cnt_q <= fv_fetch_cnt_q + 16'(fetch_count_i);
+        fv_fetch_idx_q <= (fv_fetch_idx_q + RING_IDX_W'(fetch_count_i) == regs_ring_size_i) ? '0
+            : fv_fetch_idx_q + RING_IDX_W'(fetch_count_i);
       end else if (regs_ring_clear_i) begin
         fv_fetch_idx_q <= '0;
       end
@@ -241,7 +303,7 @@ module dlp_jobq_chk
 
   a_fv_jobs_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fetch_grant_i |-> fv_fetch_cnt_q - fv_done_cnt_q < 16'(FV_JOBS));
+      fetch_grant_i |-> fv_fetch_cnt_q - fv_done_cnt_q + 16'(fetch_count_i) <= 16'(FV_JOBS));
 
   // jobq_order, fetches and records in slot order
   a_order_fetch :
@@ -443,7 +505,11 @@ module dlp_jobq_chk
   assign unused_task = ^{task_o, enc_done_i, desc_i, rec_o, log_abort_o, fv_oldest, fv_offer_job};
 endmodule
 
-bind dlp_jobq_ring dlp_jobq_chk u_jobq_chk (
+bind dlp_jobq_ring dlp_jobq_chk #(
+    .JOBS        (JOBS),
+    .FETCH_BURSTS(FETCH_BURSTS),
+    .CHECK_DELAY (CHECK_DELAY)
+) u_jobq_chk (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .regs_ring_size_i  (regs_ring_size_i),
@@ -465,8 +531,19 @@ bind dlp_jobq_ring dlp_jobq_chk u_jobq_chk (
     .task_ready_i      (task_ready_i),
     .task_o            (task_o),
     .fetch_grant_i     (fetch_grant_i),
-    .alloc_valid_i     (job_q[alloc_idx].valid),
-    .job_valid_i       ({job_q[3].valid, job_q[2].valid, job_q[1].valid, job_q[0].valid}),
+    .fetch_count_i     (fetch_count),
+    .fetch_free_i      (fetch_free),
+    .fetch_unfetched_i (fetch_unfetched),
+    .fetch_block_slot_i(fetch_block_slot),
+    .fetch_bursts_i    (2'(bursts_q)),
+    .desc_last_i       (desc_last_i),
+    .alloc_hit_i       (alloc_hit),
+    .desc_arrive_i     (desc_arrive),
+    .arrive_job_i      (proc_idx),
+    .verdict_valid_i   (verdict_valid),
+    .verdict_job_i     (verdict_idx),
+    .alloc_valid_i     (job_valid),
+    .job_valid_i       (job_valid),
     .cb_done_hit_i     (cb_done_hit),
     .cb_done_valid_i   (cb_done_valid_i),
     .dec_inflight_i    (dec_inflight),
@@ -497,7 +574,7 @@ bind dlp_jobq_ring dlp_jobq_chk u_jobq_chk (
     .abort_in_valid_i  (u_abort.abort_in_valid_q),
     .abort_in_tag_i    (u_abort.abort_in_tag_q),
     .abort_table_i     (u_abort.abort_q),
-    .job_claimed_i     ({job_q[3].claimed, job_q[2].claimed, job_q[1].claimed, job_q[0].claimed}),
+    .job_claimed_i     (job_claimed),
     .job_tag_i         (job_tag),
     .proc_pos_i        (proc_pos_q),
     .abort_in_pos_i    (u_abort.abort_in_pos_q),

@@ -102,6 +102,7 @@ module dlp_axi_rd
   dlp_rd_cmd_t ar_cmd;
 
   assign ar_load = !ar_valid_q || m_axi_arready_i;
+  // the last slot is kept for high-ring descriptor fetches
   assign slot_room_desc = slot_used_q < slot_cnt_t'(READ_SLOTS);
   assign slot_room_data = slot_used_q < slot_cnt_t'(READ_SLOTS - 1);
   assign slot_room_lo = slot_lo_used_q < slot_cnt_t'(READ_SLOTS_LO_MAX);
@@ -117,7 +118,7 @@ module dlp_axi_rd
     for (int unsigned client = 0; client < RD_CLIENTS; client++) begin
       ar_req[client] = ar_load && client_axi_rd_cmd_valid_i[client]
           && (client_hi[client] || slot_room_lo)
-          && ((client == RD_DESC) ? slot_room_desc : slot_room_data)
+          && ((client == RD_DESC && client_hi[client]) ? slot_room_desc : slot_room_data)
           && (client_hi[client] || client_enc[client] || slot_room_lo_other)
           && (!client_enc[client] || enc_room[client_hi[client]]);
     end

@@ -78,6 +78,10 @@ module dlp_jobq
 
   localparam int unsigned RING_EVENTS = 5;
   localparam int unsigned EVENTS = 2 * RING_EVENTS + 2;
+  localparam int unsigned JOBS = 8;
+  localparam int unsigned FETCH_BURSTS = 2;
+  localparam int unsigned FETCHES = 2 * FETCH_BURSTS;
+  localparam int unsigned FETCH_PTR_W = $clog2(FETCHES);
 
   // outstanding transfers, oldest first
   typedef struct packed {
@@ -108,6 +112,7 @@ module dlp_jobq
   // per-ring wiring
   logic [1:0] fetch_req;
   logic [1:0][AXI_ADDR_W-1:0] fetch_addr;
+  logic [1:0][BEAT_LEN_W-1:0] fetch_len;
   logic [1:0] fetch_grant;
   logic [1:0] desc_valid;
   logic [1:0] hi_clock_run;
@@ -138,7 +143,9 @@ module dlp_jobq
 
   for (genvar ring = 0; ring < 2; ring++) begin : g_ring
     dlp_jobq_ring #(
-        .RING_HI(ring == PRIO_HI)
+        .RING_HI     (ring == PRIO_HI),
+        .JOBS        (JOBS),
+        .FETCH_BURSTS(FETCH_BURSTS)
     ) u_ring (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
@@ -159,10 +166,12 @@ module dlp_jobq
         .clock_run_o       (clock_run[ring]),
         .fetch_req_o       (fetch_req[ring]),
         .fetch_addr_o      (fetch_addr[ring]),
+        .fetch_len_o       (fetch_len[ring]),
         .fetch_grant_i     (fetch_grant[ring]),
         .desc_valid_i      (desc_valid[ring]),
         .desc_i            (dlp_desc_t'(axi_jobq_rd_beat_i.data)),
         .desc_err_i        (axi_jobq_rd_beat_i.err),
+        .desc_last_i       (axi_jobq_rd_beat_i.last),
         .task_valid_o      (jobq_rrec_task_valid_o[ring]),
         .task_ready_i      (jobq_rrec_task_ready_i[ring]),
         .task_o            (jobq_rrec_task_o[ring]),
@@ -208,13 +217,13 @@ module dlp_jobq
   logic fetch_cmd_valid_q;
   logic fetch_cmd_hi_q;
   logic [AXI_ADDR_W-1:0] fetch_cmd_addr_q;
+  logic [BEAT_LEN_W-1:0] fetch_cmd_len_q;
   logic fetch_load;
   logic fetch_pick_hi;
-  order_t fetch_order_q;
   logic fetch_beat_hi;
-  logic beat_last_unused;
 
-  assign fetch_load = !fetch_cmd_valid_q && fetch_req != '0 && fetch_order_q.valid != 2'b11;
+  // each ring holds at most FETCH_BURSTS, so the order of the bursts always fits
+  assign fetch_load = !fetch_cmd_valid_q && fetch_req != '0;
   assign fetch_pick_hi = fetch_req[PRIO_HI];
   assign fetch_grant[PRIO_HI] = fetch_load && fetch_pick_hi;
   assign fetch_grant[PRIO_LO] = fetch_load && !fetch_pick_hi;
@@ -224,32 +233,47 @@ module dlp_jobq
       fetch_cmd_valid_q <= 1'b0;
       fetch_cmd_hi_q <= 1'b0;
       fetch_cmd_addr_q <= '0;
+      fetch_cmd_len_q <= '0;
     end else if (fetch_load) begin
       fetch_cmd_valid_q <= 1'b1;
       fetch_cmd_hi_q <= fetch_pick_hi;
       fetch_cmd_addr_q <= fetch_addr[fetch_pick_hi];
+      fetch_cmd_len_q <= fetch_len[fetch_pick_hi];
     end else if (axi_jobq_rd_cmd_ready_i) begin
       fetch_cmd_valid_q <= 1'b0;
     end
   end
 
   assign jobq_axi_rd_cmd_valid_o = fetch_cmd_valid_q;
-  assign jobq_axi_rd_cmd_o = '{addr: fetch_cmd_addr_q, len: '0};
+  assign jobq_axi_rd_cmd_o = '{addr: fetch_cmd_addr_q, len: fetch_cmd_len_q};
   assign jobq_axi_desc_hi_o = fetch_cmd_hi_q;
   assign jobq_axi_rd_beat_ready_o = 1'b1;
-  assign beat_last_unused = axi_jobq_rd_beat_i.last;
 
-  // beats return in fetch order, at most one fetch per ring in flight
+  // bursts return in fetch order
+  logic [FETCHES-1:0] fetch_order_hi_q;
+  logic [FETCH_PTR_W-1:0] fetch_push_ptr_q;
+  logic [FETCH_PTR_W-1:0] fetch_pop_ptr_q;
+  logic fetch_pop;
+
+  assign fetch_pop = axi_jobq_rd_beat_valid_i && axi_jobq_rd_beat_i.last;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fetch_order_q <= '0;
-    end else if (axi_jobq_rd_beat_valid_i || fetch_load) begin
-      fetch_order_q <=
-          order_step(fetch_order_q, axi_jobq_rd_beat_valid_i, fetch_load, fetch_pick_hi);
+      fetch_order_hi_q <= '0;
+      fetch_push_ptr_q <= '0;
+      fetch_pop_ptr_q  <= '0;
+    end else begin
+      if (fetch_load) begin
+        fetch_order_hi_q[fetch_push_ptr_q] <= fetch_pick_hi;
+        fetch_push_ptr_q <= fetch_push_ptr_q + 1'b1;
+      end
+      if (fetch_pop) begin
+        fetch_pop_ptr_q <= fetch_pop_ptr_q + 1'b1;
+      end
     end
   end
 
-  assign fetch_beat_hi = fetch_order_q.hi[0];
+  assign fetch_beat_hi = fetch_order_hi_q[fetch_pop_ptr_q];
   assign desc_valid[PRIO_HI] = axi_jobq_rd_beat_valid_i && fetch_beat_hi;
   assign desc_valid[PRIO_LO] = axi_jobq_rd_beat_valid_i && !fetch_beat_hi;
 

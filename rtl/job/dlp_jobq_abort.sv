@@ -60,6 +60,7 @@ module dlp_jobq_abort
   abort_t [ABORTS-1:0] abort_q;
   abort_t [ABORTS-1:0] abort_next;
   logic abort_in_valid_q;
+  logic abort_in_waited_q;
   logic [TAG_W-1:0] abort_in_tag_q;
   pos_t abort_in_pos_q;
   logic abort_take;
@@ -72,8 +73,9 @@ module dlp_jobq_abort
   logic [ABORTS-1:0] abort_remove;
   logic [$clog2(ABORTS):0] abort_count;
 
-  // the arrival claim goes first, and a new abort waits a cycle so it sees the arriving tag
-  assign abort_take = abort_in_valid_q && !desc_valid_i;
+  // the arrival claim goes first, and a new abort waits one cycle so it sees the arriving tag,
+  // but no longer, because descriptors of one burst can arrive in consecutive cycles
+  assign abort_take = abort_in_valid_q && (!desc_valid_i || abort_in_waited_q);
   assign abort_in_reached = !below(proc_pos_i, abort_in_pos_q);
 
   always_comb begin
@@ -145,15 +147,19 @@ module dlp_jobq_abort
     if (!rst_ni) begin
       abort_q <= '0;
       abort_in_valid_q <= 1'b0;
+      abort_in_waited_q <= 1'b0;
       abort_in_tag_q <= '0;
       abort_in_pos_q <= '0;
     end else begin
       if (regs_abort_valid_i) begin
-        abort_in_valid_q <= 1'b1;
-        abort_in_tag_q   <= regs_abort_tag_i;
-        abort_in_pos_q   <= prod_pos_i;
+        abort_in_valid_q  <= 1'b1;
+        abort_in_waited_q <= 1'b0;
+        abort_in_tag_q    <= regs_abort_tag_i;
+        abort_in_pos_q    <= prod_pos_i;
       end else if (abort_take) begin
         abort_in_valid_q <= 1'b0;
+      end else if (abort_in_valid_q) begin
+        abort_in_waited_q <= 1'b1;
       end
       if (abort_remove != '0 || abort_store) begin
         abort_q <= abort_next;

@@ -9,10 +9,12 @@ module dlp_jobq_disp
     input logic [          1:0][OFFSET_W-1:0] regs_oms_offset_i,
     input logic [LATENCY_W-1:0]               regs_mem_latency_i,
 
-    // descriptor of the next job in ring order
-    input  logic                       desc_arrive_i,
+    // next job in ring order, as it arrives or from the descriptor store a cycle later
+    input  logic                       take_now_i,
+    input  logic                       take_stored_i,
     input  dlp_desc_t                  desc_i,
-    input  logic      [RING_IDX_W-1:0] desc_slot_i,
+    input  dlp_desc_t                  stored_desc_i,
+    input  logic      [RING_IDX_W-1:0] take_slot_i,
     output logic                       idle_o,
 
     // state of the job in hand
@@ -54,7 +56,8 @@ module dlp_jobq_disp
     DS_SETUP,
     DS_WAIT,
     DS_DISPATCH,
-    DS_OFFER
+    DS_OFFER,
+    DS_LOAD
   } disp_state_e;
 
   disp_state_e state_q;
@@ -72,9 +75,13 @@ module dlp_jobq_disp
   logic [KP_W-1:0] setup_fillers;
 
   always_ff @(posedge clk_i) begin
-    if (desc_arrive_i) begin
+    if (take_now_i) begin
       desc_q <= desc_i;
-      slot_q <= desc_slot_i;
+    end else if (state_q == DS_LOAD) begin
+      desc_q <= stored_desc_i;
+    end
+    if (take_now_i || take_stored_i) begin
+      slot_q <= take_slot_i;
     end
   end
 
@@ -164,7 +171,7 @@ module dlp_jobq_disp
       cb_index_q <= '0;
       enc_valid_q <= 1'b0;
     end else begin
-      setup_start_q <= desc_arrive_i;
+      setup_start_q <= take_now_i || state_q == DS_LOAD;
       if (setup_end) begin
         searched_q <= 1'b0;
       end else if (setup_done) begin
@@ -172,10 +179,13 @@ module dlp_jobq_disp
       end
       unique case (state_q)
         DS_IDLE: begin
-          if (desc_arrive_i) begin
+          if (take_now_i) begin
             state_q <= DS_SETUP;
+          end else if (take_stored_i) begin
+            state_q <= DS_LOAD;
           end
         end
+        DS_LOAD: state_q <= DS_SETUP;
         DS_SETUP: begin
           if (setup_end) begin
             state_q <= setup_go ? DS_WAIT : DS_IDLE;

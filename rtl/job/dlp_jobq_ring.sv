@@ -2,6 +2,9 @@ module dlp_jobq_ring
   import dlp_pkg::*;
 #(
     parameter logic RING_HI = 1'b0,
+    // job-table entries, a power of two
+    parameter int unsigned JOBS = 8,
+    parameter int unsigned FETCH_BURSTS = 2,
     parameter int unsigned CHECK_DELAY = 29
 ) (
     input logic clk_i,
@@ -29,10 +32,12 @@ module dlp_jobq_ring
     // descriptor fetch
     output logic                       fetch_req_o,
     output logic      [AXI_ADDR_W-1:0] fetch_addr_o,
+    output logic      [BEAT_LEN_W-1:0] fetch_len_o,
     input  logic                       fetch_grant_i,
     input  logic                       desc_valid_i,
     input  dlp_desc_t                  desc_i,
     input  logic                       desc_err_i,
+    input  logic                       desc_last_i,
 
     // code-block tasks
     output logic         task_valid_o,
@@ -86,14 +91,21 @@ module dlp_jobq_ring
 );
 
   localparam int unsigned POS_W = 16;
-  localparam int unsigned JOBS = 4;
   localparam int unsigned JOB_W = $clog2(JOBS);
+  localparam int unsigned BURST_CNT_W = $clog2(FETCH_BURSTS + 1);
+  localparam int unsigned BEAT_CNT_W = BEAT_LEN_W + 1;
+  localparam int unsigned BLOCK_SLOTS_W = 3;
   localparam int unsigned CB_CNT_W = CB_W + 1;
   localparam int unsigned SLOT_BYTES_W = 6;
   localparam int unsigned DEC_INFLIGHT_MAX = 2;
 
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [JOB_W-1:0] job_idx_t;
+  typedef logic [BEAT_CNT_W-1:0] beat_cnt_t;
+
+  if ((JOBS & (JOBS - 1)) != 0) begin : g_jobs_power_of_two
+    $error("dlp_jobq_ring: JOBS must be a power of two");
+  end
 
   typedef struct packed {
     logic valid;
@@ -127,14 +139,16 @@ module dlp_jobq_ring
   pos_t fetch_pos_q;
   pos_t proc_pos_q;
   pos_t done_pos_q;
+  pos_t take_pos_q;
   pos_t disp_pos_q;
   logic [RING_IDX_W-1:0] fetch_idx_q;
   logic [RING_IDX_W-1:0] done_idx_q;
-  logic fetch_busy_q;
+  logic [BURST_CNT_W-1:0] bursts_q;
   logic ring_pending;
   job_idx_t alloc_idx;
   job_idx_t proc_idx;
   job_idx_t done_idx;
+  job_idx_t take_idx;
   job_idx_t disp_idx;
 
   job_t [JOBS-1:0] job_q;
@@ -143,22 +157,88 @@ module dlp_jobq_ring
   assign alloc_idx = fetch_pos_q[JOB_W-1:0];
   assign proc_idx = proc_pos_q[JOB_W-1:0];
   assign done_idx = done_pos_q[JOB_W-1:0];
+  assign take_idx = take_pos_q[JOB_W-1:0];
   assign disp_idx = disp_pos_q[JOB_W-1:0];
 
-  // fetch once the job before has been handed to its engine
-  logic disp_idle;
-  logic job_room;
+  // fetch ahead into free entries, one burst up to the ring's end or a 512-byte boundary
+  function automatic beat_cnt_t beats_of(input logic [POS_W-1:0] count);
+    return (count >= POS_W'(BURST_BEATS_MAX)) ? beat_cnt_t'(BURST_BEATS_MAX) : beat_cnt_t'(count);
+  endfunction
+
+  pos_t fetch_unfetched;
+  pos_t fetch_free;
+  logic [BLOCK_SLOTS_W-1:0] fetch_block_slot;
+  beat_cnt_t fetch_count;
   logic [RING_IDX_W-1:0] fetch_idx_next;
   logic [RING_IDX_W-1:0] done_idx_next;
   logic desc_arrive;
 
-  assign job_room = !job_q[alloc_idx].valid;
-  assign fetch_req_o = prod_pos_q != fetch_pos_q && job_room && disp_idle && !fetch_busy_q
-      && regs_ring_size_i != '0;
+  assign fetch_unfetched = prod_pos_q - fetch_pos_q;
+  assign fetch_free = pos_t'(JOBS) - (fetch_pos_q - done_pos_q);
+  assign fetch_block_slot = regs_ring_base_i[SLOT_BYTES_W+:BLOCK_SLOTS_W]
+      + fetch_idx_q[BLOCK_SLOTS_W-1:0];
+
+  always_comb begin
+    beat_cnt_t limit;
+    fetch_count = beat_cnt_t'(BURST_BEATS_MAX) - beat_cnt_t'(fetch_block_slot);
+    limit = beats_of(fetch_unfetched);
+    if (limit < fetch_count) begin
+      fetch_count = limit;
+    end
+    limit = beats_of(fetch_free);
+    if (limit < fetch_count) begin
+      fetch_count = limit;
+    end
+    limit = beats_of(POS_W'(regs_ring_size_i - fetch_idx_q));
+    if (limit < fetch_count) begin
+      fetch_count = limit;
+    end
+  end
+
+  assign fetch_req_o = fetch_unfetched != '0 && fetch_free != '0
+      && bursts_q < BURST_CNT_W'(FETCH_BURSTS) && regs_ring_size_i != '0;
   assign fetch_addr_o = regs_ring_base_i + (AXI_ADDR_W'(fetch_idx_q) << SLOT_BYTES_W);
-  assign fetch_idx_next = (fetch_idx_q + 1'b1 == regs_ring_size_i) ? '0 : fetch_idx_q + 1'b1;
+  assign fetch_len_o = BEAT_LEN_W'(fetch_count - 1'b1);
+  assign fetch_idx_next = (fetch_idx_q + RING_IDX_W'(fetch_count) == regs_ring_size_i) ? '0
+      : fetch_idx_q + RING_IDX_W'(fetch_count);
   assign done_idx_next = (done_idx_q + 1'b1 == regs_ring_size_i) ? '0 : done_idx_q + 1'b1;
   assign desc_arrive = desc_valid_i && !desc_err_i;
+
+  // hand the jobs to the dispatcher in ring order, a descriptor that arrives now directly
+  logic disp_idle;
+  logic take_arrived;
+  logic take_arriving;
+  logic take_ready;
+  logic take_fetch_err;
+  logic take_now;
+  logic take_stored;
+  logic take_any;
+  logic [RING_IDX_W-1:0] take_slot;
+
+  assign take_arrived = take_pos_q != proc_pos_q;
+  assign take_arriving = desc_valid_i && take_pos_q == proc_pos_q;
+  assign take_ready = disp_idle && (take_arrived || take_arriving);
+  assign take_fetch_err = take_arrived ? job_q[take_idx].fetch_err : desc_err_i;
+  assign take_now = take_ready && !take_arrived && !desc_err_i;
+  assign take_stored = take_ready && take_arrived && !take_fetch_err;
+  assign take_any = take_now || take_stored;
+  assign take_slot = job_q[take_idx].slot;
+
+  // descriptors wait for the dispatcher in the table, which a later fetch never overwrites
+  dlp_desc_t stored_desc;
+
+  dlp_ram_1r1w #(
+      .WIDTH($bits(dlp_desc_t)),
+      .DEPTH(JOBS)
+  ) u_desc_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (desc_arrive),
+      .wr_addr_i(proc_idx),
+      .wr_data_i(desc_i),
+      .rd_en_i  (take_stored),
+      .rd_addr_i(take_idx),
+      .rd_data_o(stored_desc)
+  );
 
   // engines in use
   logic enc_busy_q;
@@ -212,9 +292,11 @@ module dlp_jobq_ring
       .rst_ni            (rst_ni),
       .regs_oms_offset_i (regs_oms_offset_i),
       .regs_mem_latency_i(regs_mem_latency_i),
-      .desc_arrive_i     (desc_arrive),
+      .take_now_i        (take_now),
+      .take_stored_i     (take_stored),
       .desc_i            (desc_i),
-      .desc_slot_i       (job_q[proc_idx].slot),
+      .stored_desc_i     (stored_desc),
+      .take_slot_i       (take_slot),
       .idle_o            (disp_idle),
       .job_checked_i     (job_q[disp_idx].checked),
       .job_desc_ok_i     (!job_q[disp_idx].desc_error),
@@ -386,9 +468,18 @@ module dlp_jobq_ring
     rec_o.cap = done_job.cap;
   end
 
-  // job table
+  // job table, a grant takes one entry per beat of its burst
   logic enc_done_err;
   logic cb_done_err;
+  job_idx_t [JOBS-1:0] alloc_age;
+  logic [JOBS-1:0] alloc_hit;
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < JOBS; idx++) begin
+      alloc_age[idx] = job_idx_t'(idx) - alloc_idx;
+      alloc_hit[idx] = fetch_grant_i && int'(alloc_age[idx]) < int'(fetch_count);
+    end
+  end
 
   assign enc_done_err = enc_done_i.read_error || enc_done_i.write_error;
   assign cb_done_err  = cb_done_i.rec.read_error || cb_done_i.write_error;
@@ -398,10 +489,10 @@ module dlp_jobq_ring
       job_q <= '0;
     end else begin
       for (int unsigned idx = 0; idx < JOBS; idx++) begin
-        if (fetch_grant_i && alloc_idx == job_idx_t'(idx)) begin
+        if (alloc_hit[idx]) begin
           job_q[idx] <= '0;
           job_q[idx].valid <= 1'b1;
-          job_q[idx].slot <= fetch_idx_q;
+          job_q[idx].slot <= fetch_idx_q + RING_IDX_W'(alloc_age[idx]);
         end else if (complete && done_idx == job_idx_t'(idx)) begin
           job_q[idx].valid <= 1'b0;
         end else begin
@@ -499,31 +590,36 @@ module dlp_jobq_ring
   // indices
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prod_pos_q   <= '0;
-      fetch_pos_q  <= '0;
-      proc_pos_q   <= '0;
-      done_pos_q   <= '0;
-      disp_pos_q   <= '0;
-      fetch_idx_q  <= '0;
-      done_idx_q   <= '0;
-      fetch_busy_q <= 1'b0;
+      prod_pos_q  <= '0;
+      fetch_pos_q <= '0;
+      proc_pos_q  <= '0;
+      done_pos_q  <= '0;
+      take_pos_q  <= '0;
+      disp_pos_q  <= '0;
+      fetch_idx_q <= '0;
+      done_idx_q  <= '0;
+      bursts_q    <= '0;
     end else begin
       if (regs_db_valid_i) begin
         prod_pos_q <= prod_pos_q + pos_t'(regs_db_count_i);
       end
       if (fetch_grant_i) begin
-        fetch_pos_q  <= fetch_pos_q + 1'b1;
-        fetch_idx_q  <= fetch_idx_next;
-        fetch_busy_q <= 1'b1;
+        fetch_pos_q <= fetch_pos_q + pos_t'(fetch_count);
+        fetch_idx_q <= fetch_idx_next;
       end else if (regs_ring_clear_i) begin
         fetch_idx_q <= '0;
       end
-      if (desc_arrive) begin
-        disp_pos_q <= proc_pos_q;
+      if (fetch_grant_i != (desc_valid_i && desc_last_i)) begin
+        bursts_q <= fetch_grant_i ? bursts_q + 1'b1 : bursts_q - 1'b1;
+      end
+      if (take_ready) begin
+        take_pos_q <= take_pos_q + 1'b1;
+      end
+      if (take_any) begin
+        disp_pos_q <= take_pos_q;
       end
       if (desc_valid_i) begin
-        fetch_busy_q <= 1'b0;
-        proc_pos_q   <= proc_pos_q + 1'b1;
+        proc_pos_q <= proc_pos_q + 1'b1;
       end
       if (complete) begin
         done_pos_q <= done_pos_q + 1'b1;
@@ -538,22 +634,49 @@ module dlp_jobq_ring
   assign ring_done_idx_o  = done_idx_q;
   assign ring_done_adv_o  = complete;
 
+  logic [JOBS-1:0] job_valid;
+  logic [JOBS-1:0] job_claimed;
+
   always_comb begin
-    ring_running_o = 1'b0;
     for (int unsigned idx = 0; idx < JOBS; idx++) begin
-      ring_running_o = ring_running_o || job_q[idx].valid;
+      job_valid[idx]   = job_q[idx].valid;
+      job_claimed[idx] = job_q[idx].claimed;
     end
   end
 
+  assign ring_running_o = job_valid != '0;
+
+  // a failed fetch is logged once per burst, at its last beat and with its first slot
+  logic burst_open_q;
+  logic burst_err_q;
+  logic [RING_IDX_W-1:0] burst_slot_q;
+  logic [RING_IDX_W-1:0] burst_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_open_q <= 1'b0;
+      burst_err_q  <= 1'b0;
+      burst_slot_q <= '0;
+    end else if (desc_valid_i) begin
+      burst_open_q <= !desc_last_i;
+      burst_err_q  <= !desc_last_i && (burst_err_q || desc_err_i);
+      if (!burst_open_q) begin
+        burst_slot_q <= job_q[proc_idx].slot;
+      end
+    end
+  end
+
+  assign burst_slot = burst_open_q ? burst_slot_q : job_q[proc_idx].slot;
+
   // error log events
   always_comb begin
-    log_fetch_valid_o = desc_valid_i && desc_err_i;
+    log_fetch_valid_o = desc_valid_i && desc_last_i && (burst_err_q || desc_err_i);
     log_fetch_o = '0;
     log_fetch_o.code = ERR_AXI_READ;
     log_fetch_o.ring = RING_HI;
     log_fetch_o.channel = ERR_CHANNEL_READ;
     log_fetch_o.axi_id = AXI_ID_W'(RD_DESC);
-    log_fetch_o.addr = regs_ring_base_i + (AXI_ADDR_W'(job_q[proc_idx].slot) << SLOT_BYTES_W);
+    log_fetch_o.addr = regs_ring_base_i + (AXI_ADDR_W'(burst_slot) << SLOT_BYTES_W);
 
     log_desc_valid_o = verdict_valid && !verdict_ok;
     log_desc_o = '0;
