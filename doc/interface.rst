@@ -345,7 +345,7 @@ A ring is an array of ``Q_*_SIZE`` descriptor slots of 64 bytes at ``Q_*_BASE``.
 
 A doorbell that would make the number of pending entries exceed the ring size, or any non-zero doorbell on a ring of size zero, is ignored, answered with PSLVERR and logged. A doorbell of zero does nothing. ``Q_*_BASE`` and ``Q_*_SIZE`` can be written only while the ring has no pending entries. A write to ``Q_*_SIZE`` also sets the ring's three indices to zero. A write while entries are pending is ignored, answered with PSLVERR and logged. A size above 1024 is ignored and answered with PSLVERR without a log entry.
 
-Each ring fetches its descriptors ahead of dispatch into a job table. A job takes its entry when the fetch of its slot is issued and frees it when the write response of its record returns, so at most ``JOB_ENTRIES`` jobs of a ring are fetched and not yet completed. A fetch is one INCR burst with ARID 0 of one to eight beats, one descriptor slot per beat from the burst's address upwards. Its length is the smallest of four counts: the entries rung and not yet fetched, the free entries of the job table, the slots up to and including the ring's last slot, and the slots up to the next 512-byte boundary. A ring has at most ``FETCH_BURSTS`` fetches outstanding, each from its issue until its last beat has arrived, and it issues the next fetch as soon as the four counts and this limit allow.
+Each ring fetches its descriptors ahead of dispatch into a job table. A job takes its entry when the fetch of its slot is issued and frees it when the write response of its record returns, so at most ``JOB_ENTRIES`` jobs of a ring are fetched and not yet completed. A fetch is one INCR burst with ARID 0 of one to eight beats, one descriptor slot per beat from the burst's address upwards. Its length is the smallest of four counts: the entries rung and not yet fetched, the free entries of the job table, the slots up to and including the ring's last slot, and the slots up to the next 512-byte boundary. A ring has at most ``FETCH_BURSTS`` fetches outstanding, each from its issue until its last beat has arrived, and it requests the next fetch as soon as the four counts and this limit allow.
 
 .. list-table::
    :header-rows: 1

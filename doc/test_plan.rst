@@ -1518,8 +1518,11 @@ The rows were added in the commits below. Each commit left the test column of it
    * - m80 to m84
      - ``bfcb30f``
      - Not drawn. The faults of m02, m17, m25, m54 and m68, each on the line that now does the job of its old line
+   * - m85 to m104
+     - ``149dae0``
+     - ``draw --at`` on the first 20 new lines of the field check and the fetch ahead of ``dlp_jobq``, in the draw's shuffled order
 
-No id has been drawn a second time or given to another fault. Apart from 62 line moves of 34 rows, which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
+No id has been drawn a second time or given to another fault. Apart from line moves (62 of 34 rows, and 18 more in ``149dae0``), which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
 
 .. list-table::
    :header-rows: 1
@@ -1542,10 +1545,16 @@ No id has been drawn a second time or given to another fault. Apart from 62 line
      - not restored
      - none
      - no result recorded
+   * - m06
+     - ``ea9ae41``
+     - ``149dae0``
+     - not restored
+     - none
+     - killed by ``example_hi``
    * - m10
      - ``ea9ae41``
-     - ``ebabcb4``
-     - m10 (``351f091``)
+     - ``ebabcb4``, and again ``149dae0``
+     - m10 (``351f091``), not restored after ``149dae0``
      - The dispatch-state term, which the RTL line had lost, removed at its return
      - killed by ``desc_check``
    * - m14
@@ -1596,12 +1605,24 @@ No id has been drawn a second time or given to another fault. Apart from 62 line
      - m34 (``c64f7ce``)
      - The port names of the split of ``dlp_out`` (``1a6b5a0``)
      - killed by ``example_hi``
+   * - m52
+     - ``5fd02c6``
+     - ``149dae0``
+     - not restored
+     - none
+     - killed by ``random_memory``
    * - m54
      - ``5fd02c6``
      - ``8d5df53``
      - m83 (``bfcb30f``)
      - none
      - killed by ``abort_queued``, assertion ``a_abort_resolved``
+   * - m63
+     - ``5fd02c6``
+     - ``149dae0``
+     - not restored
+     - none
+     - killed by ``example_hi``
    * - m68
      - ``5fd02c6``
      - ``29133c2``
@@ -1616,6 +1637,8 @@ m04 is not restored. Its fault broke the compare that let a beat of the row last
 m10, m20 and m21 left when the encode dispatch renamed the queue index of ``dlp_jobq_ring`` and took the dispatch-state term out of m10's line. They came back under their own ids on the rewritten lines. m20 had survived the tests of that time, and ``err_abort`` was named as its catching test after its return (``194040e``).
 
 m14, m23 and m34 had been rewritten with the split of ``dlp_out`` when a mutant run that had started before the split wrote its older copy of the table back. ``prune`` then found their old texts gone and removed them, and they came back with the texts of the split 17 minutes later. The runner now reads the table again before it records a catching test (``62494b8``).
+
+m06, m10, m52 and m63 left in ``149dae0``. The field check had moved from ``dlp_jobq_setup`` into the pipeline of ``dlp_jobq_check``, where the Ncb range of m06 and the HARQ-out alignment of m63 are compared on registered fields, and the code 8 event of m10 is now raised by the verdict. The flag of the one fetch at a time that m52 cleared is gone with the fetch ahead. m19 followed its Qm check into ``dlp_jobq_check``, the one other file of the unit that holds its text.
 
 m54 left when the held-abort fix ``4eab0a3`` rewrote its line. Its fault, the inverted ``job_hit_o == '0`` of ``abort_store``, had already been drawn on the rewritten line as m76, so m83 repeats m76 in file, line, old text and new text. m68 left when the split of ``dlp_llrmem`` (``d921f84``) moved the column select of a load into ``dlp_llrmem_load``, where m84 puts its fault.
 
