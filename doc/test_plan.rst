@@ -1102,11 +1102,6 @@ Results
      - continuous
      - ``example_hi``
      - killed, write outside the expected ranges
-   * - m06
-     - ``dlp_jobq_setup.sv``
-     - continuous
-     - ``example_hi``
-     - killed, register read compare
    * - m07
      - ``dlp_term.sv``
      - if condition
@@ -1122,11 +1117,6 @@ Results
      - if condition
      - ``unit-dlp_rrec``
      - killed, watchdog
-   * - m10
-     - ``dlp_jobq_ring.sv``
-     - procedural
-     - ``desc_check``
-     - killed, register read compare
    * - m11
      - ``dlp_jobq.sv``
      - continuous
@@ -1163,7 +1153,7 @@ Results
      - ``z_sweep``
      - killed, output compare
    * - m19
-     - ``dlp_jobq_setup.sv``
+     - ``dlp_jobq_check.sv``
      - case label
      - ``qm_sweep``
      - killed, register read compare
@@ -1226,7 +1216,7 @@ Results
      - ``dlp_axi_rd.sv``
      - continuous
      - ``err_axi_read``
-     - killed, error log compare
+     - killed, error log compare, before the fetch ahead. ``err_axi_read`` fails with no row selected since then (``dv/known_failing.txt``), so the row does not run
    * - m33
      - ``dlp_jobq_ring.sv``
      - continuous
@@ -1322,11 +1312,6 @@ Results
      - procedural
      - ``unit-dlp_enc``
      - killed, assertion ``a_launch_streams_empty``
-   * - m52
-     - ``dlp_jobq_ring.sv``
-     - procedural
-     - ``random_memory``
-     - killed, watchdog
    * - m53
      - ``dlp_enc_parity.sv``
      - procedural
@@ -1372,11 +1357,6 @@ Results
      - procedural
      - ``unit-dlp_rrec``
      - killed, bench compare
-   * - m63
-     - ``dlp_jobq_setup.sv``
-     - continuous
-     - ``example_hi``
-     - killed, register read compare
    * - m64
      - ``dlp_enc_intake.sv``
      - continuous
@@ -1436,7 +1416,7 @@ Results
      - ``dlp_jobq_abort.sv``
      - procedural
      - ``abort_queued``
-     - killed
+     - survives since the fetch ahead, also ``err_abort``, ``abort_stale``, ``abort_running`` and ``abort_at_record``
    * - m77
      - ``dlp_jobq_abort.sv``
      - procedural
@@ -1471,15 +1451,117 @@ Results
      - ``dlp_jobq_abort.sv``
      - procedural
      - ``abort_queued``
-     - killed, assertion ``a_abort_resolved``
+     - survives since the fetch ahead, as m76
    * - m84
      - ``dlp_llrmem_load.sv``
      - procedural
      - ``example_hi``
      - killed, output compare
+   * - m85
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - ``example_hi``
+     - killed, assertion ``a_check_delay``
+   * - m86
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - ``c1_crc16``
+     - killed
+   * - m87
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - none
+     - survives every test that passes with no row selected
+   * - m88
+     - ``dlp_jobq_ring.sv``
+     - if condition
+     - ``example_hi``
+     - killed, assertion ``a_fetch_burst``
+   * - m89
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - ``example_hi``
+     - killed, assertion ``a_done_index``
+   * - m90
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - none
+     - survives every test that passes with no row selected
+   * - m91
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - ``back_to_back``
+     - killed, output compare
+   * - m92
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``example_hi``
+     - killed
+   * - m93
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``err_desc``
+     - killed
+   * - m94
+     - ``dlp_jobq_check.sv``
+     - continuous
+     - ``example_hi``
+     - killed
+   * - m95
+     - ``dlp_jobq_ring.sv``
+     - continuous
+     - ``example_hi``
+     - killed, assertion ``a_dispatch_tasks``
+   * - m96
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - ``example_hi``
+     - killed, error log compare
+   * - m97
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - none
+     - survives ``example_hi``, ``desc_check``, ``err_desc``, ``back_to_back``, ``ring_wrap``, ``abort_stale``, ``err_abort``, ``qm_sweep``, ``enc_desc_rules`` and ``random_jobs``
+   * - m98
+     - ``dlp_jobq_ring.sv``
+     - if condition
+     - ``example_hi``
+     - killed, assertion ``a_fetch_burst``
+   * - m99
+     - ``dlp_jobq_disp.sv``
+     - continuous
+     - ``err_desc``
+     - killed, error log compare
+   * - m100
+     - ``dlp_jobq_ring.sv``
+     - continuous
+     - ``desc_check``
+     - killed
+   * - m101
+     - ``dlp_jobq_check.sv``
+     - continuous
+     - ``err_desc``
+     - killed
+   * - m102
+     - ``dlp_jobq_disp.sv``
+     - if condition
+     - ``example_hi``
+     - killed, watchdog
+   * - m103
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - ``random_jobs``
+     - killed, output compare
+   * - m104
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``example_hi``
+     - killed, assertion ``a_fetch_last``
 
 
-Of the 78 rows, 69 are killed, nine are proved equivalent, and none survives or is waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
+Of the 78 rows before the fetch ahead, 69 were killed, nine were proved equivalent, and none survived or was waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
+
+After ``149dae0`` the table holds 94 rows. ``make mutants`` ran the 19 older rows on the changed files of ``dlp_jobq`` and on ``dlp_axi_rd.sv`` against their named tests, and the 20 new rows against ``example_hi``, ``desc_check``, ``err_desc``, ``back_to_back``, ``ring_wrap``, ``abort_stale``, ``err_abort``, ``qm_sweep``, ``enc_desc_rules`` and ``random_jobs`` in that order. 16 older rows and 16 new rows are killed, and m86 is killed by ``c1_crc16``, whose A = 3824 is the one size at which its compare differs. m32 does not run, because ``err_axi_read`` fails with no row selected. Five rows survive and are listed in ``dv/known_failing.txt``. m76 and m83 also hold an abort that has claimed a job at its take, which matters only when the abort is taken before every descriptor below its P has arrived, and the fetch ahead brings the whole doorbell of every abort test in before that. m87 and m90 change the code 1 entry of a descriptor burst whose failing beat is not its last. ``desc_fetch_error`` has such a burst but fails with no row selected until the error-log model logs a failed fetch once per burst, and a replay of its trace that does so differs with either row selected. m97 changes the Qm = 6 check of E for values that no test gives.
 
 m49 and m57 were waived as equivalent by a reading of the RTL until they were proved. An eqy run of m57 on ``dlp_enc_cwbuf`` had split the 384-lane read data into 802 partitions at about two seconds each and was stopped.
 
