@@ -603,11 +603,11 @@ module dlp_tb_ar_mon
         if (rd_open[rid_i] == 0) begin
           tb_fail($sformatf("R beat of id %0d without an outstanding burst", rid_i));
         end else begin
-          if (rid_i == 4'd0 && rd_beat[rid_i] == 0 && rresp_i == 2'b00 && ring_of_slot(
-                  rd_addr[rid_i][0]
-              ) >= 0) begin
+          // a descriptor fetch reads one slot per beat from its address upwards
+          if (rid_i == 4'd0 && rresp_i == 2'b00
+              && ring_of_slot(rd_addr[rid_i][0] + 32'(64 * rd_beat[rid_i])) >= 0) begin
             logic [31:0] slot;
-            slot = rd_addr[rid_i][0];
+            slot = rd_addr[rid_i][0] + 32'(64 * rd_beat[rid_i]);
             jobs.push_back(decode_descriptor(slot, ring_of_slot(slot), rdata_i));
             active[slot] = jobs.size() - 1;
           end
