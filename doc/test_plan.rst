@@ -1457,102 +1457,102 @@ Results
      - procedural
      - ``example_hi``
      - killed, output compare
-   * - m85
+   * - m118
      - ``dlp_jobq_check.sv``
      - procedural
      - ``example_hi``
      - killed, assertion ``a_check_delay``
-   * - m86
+   * - m119
      - ``dlp_jobq_check.sv``
      - procedural
      - ``c1_crc16``
      - killed
-   * - m87
+   * - m120
      - ``dlp_jobq_ring.sv``
      - procedural
      - none
      - survives every test that passes with no row selected
-   * - m88
+   * - m121
      - ``dlp_jobq_ring.sv``
      - if condition
      - ``example_hi``
      - killed, assertion ``a_fetch_burst``
-   * - m89
+   * - m122
      - ``dlp_jobq_ring.sv``
      - procedural
      - ``example_hi``
      - killed, assertion ``a_done_index``
-   * - m90
+   * - m123
      - ``dlp_jobq_ring.sv``
      - procedural
      - none
      - survives every test that passes with no row selected
-   * - m91
+   * - m124
      - ``dlp_jobq_check.sv``
      - procedural
      - ``back_to_back``
      - killed, output compare
-   * - m92
+   * - m125
      - ``dlp_jobq.sv``
      - procedural
      - ``example_hi``
      - killed
-   * - m93
+   * - m126
      - ``dlp_jobq.sv``
      - procedural
      - ``err_desc``
      - killed
-   * - m94
+   * - m127
      - ``dlp_jobq_check.sv``
      - continuous
      - ``example_hi``
      - killed
-   * - m95
+   * - m128
      - ``dlp_jobq_ring.sv``
      - continuous
      - ``example_hi``
      - killed, assertion ``a_dispatch_tasks``
-   * - m96
+   * - m129
      - ``dlp_jobq_check.sv``
      - procedural
      - ``example_hi``
      - killed, error log compare
-   * - m97
+   * - m130
      - ``dlp_jobq_check.sv``
      - procedural
      - none
      - survives ``example_hi``, ``desc_check``, ``err_desc``, ``back_to_back``, ``ring_wrap``, ``abort_stale``, ``err_abort``, ``qm_sweep``, ``enc_desc_rules`` and ``random_jobs``
-   * - m98
+   * - m131
      - ``dlp_jobq_ring.sv``
      - if condition
      - ``example_hi``
      - killed, assertion ``a_fetch_burst``
-   * - m99
+   * - m132
      - ``dlp_jobq_disp.sv``
      - continuous
      - ``err_desc``
      - killed, error log compare
-   * - m100
+   * - m133
      - ``dlp_jobq_ring.sv``
      - continuous
      - ``desc_check``
      - killed
-   * - m101
+   * - m134
      - ``dlp_jobq_check.sv``
      - continuous
      - ``err_desc``
      - killed
-   * - m102
+   * - m135
      - ``dlp_jobq_disp.sv``
      - if condition
      - ``example_hi``
      - killed, watchdog
-   * - m103
+   * - m136
      - ``dlp_jobq_check.sv``
      - procedural
      - ``random_jobs``
      - killed, output compare
-   * - m104
+   * - m137
      - ``dlp_jobq.sv``
      - procedural
      - ``example_hi``
@@ -1561,7 +1561,7 @@ Results
 
 Of the 78 rows before the fetch ahead, 69 were killed, nine were proved equivalent, and none survived or was waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
 
-After ``149dae0`` the table holds 94 rows. ``make mutants`` ran the 19 older rows on the changed files of ``dlp_jobq`` and on ``dlp_axi_rd.sv`` against their named tests, and the 20 new rows against ``example_hi``, ``desc_check``, ``err_desc``, ``back_to_back``, ``ring_wrap``, ``abort_stale``, ``err_abort``, ``qm_sweep``, ``enc_desc_rules`` and ``random_jobs`` in that order. 16 older rows and 16 new rows are killed, and m86 is killed by ``c1_crc16``, whose A = 3824 is the one size at which its compare differs. m32 does not run, because ``err_axi_read`` fails with no row selected. Five rows survive and are listed in ``dv/known_failing.txt``. m76 and m83 also hold an abort that has claimed a job at its take, which matters only when the abort is taken before every descriptor below its P has arrived, and the fetch ahead brings the whole doorbell of every abort test in before that. m87 and m90 change the code 1 entry of a descriptor burst whose failing beat is not its last. ``desc_fetch_error`` has such a burst but fails with no row selected until the error-log model logs a failed fetch once per burst, and a replay of its trace that does so differs with either row selected. m97 changes the Qm = 6 check of E for values that no test gives.
+After ``149dae0`` the table holds 94 rows. ``make mutants`` ran the 19 older rows on the changed files of ``dlp_jobq`` and on ``dlp_axi_rd.sv`` against their named tests, and the 20 new rows against ``example_hi``, ``desc_check``, ``err_desc``, ``back_to_back``, ``ring_wrap``, ``abort_stale``, ``err_abort``, ``qm_sweep``, ``enc_desc_rules`` and ``random_jobs`` in that order. 16 older rows and 16 new rows are killed, and m119 is killed by ``c1_crc16``, whose A = 3824 is the one size at which its compare differs. m32 does not run, because ``err_axi_read`` fails with no row selected. Five rows survive and are listed in ``dv/known_failing.txt``. m76 and m83 also hold an abort that has claimed a job at its take, which matters only when the abort is taken before every descriptor below its P has arrived, and the fetch ahead brings the whole doorbell of every abort test in before that. m120 and m123 change the code 1 entry of a descriptor burst whose failing beat is not its last. ``desc_fetch_error`` has such a burst but fails with no row selected until the error-log model logs a failed fetch once per burst, and a replay of its trace that does so differs with either row selected. m130 changes the Qm = 6 check of E for values that no test gives.
 
 m49 and m57 were waived as equivalent by a reading of the RTL until they were proved. An eqy run of m57 on ``dlp_enc_cwbuf`` had split the 384-lane read data into 802 partitions at about two seconds each and was stopped.
 
@@ -1600,7 +1600,7 @@ The rows were added in the commits below. Each commit left the test column of it
    * - m80 to m84
      - ``bfcb30f``
      - Not drawn. The faults of m02, m17, m25, m54 and m68, each on the line that now does the job of its old line
-   * - m85 to m104
+   * - m118 to m137
      - ``149dae0``
      - ``draw --at`` on the first 20 new lines of the field check and the fetch ahead of ``dlp_jobq``, in the draw's shuffled order
 
