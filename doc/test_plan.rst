@@ -729,7 +729,11 @@ Each proof reads the RTL of the tree together with a harness module that drives 
    * - ``formal/dlp_jobq_ring_fv.sv``, ``formal/dlp_jobq.sby``
      - Harness and tasks of one ring of ``dlp_jobq`` (``dlp_jobq_ring`` with ``dlp_jobq_disp`` and ``dlp_jobq_abort``)
    * - ``formal/stub/dlp_jobq_setup.sv``
-     - Stand-in for the descriptor check and the cap search, with a free outcome and a done at most four cycles after its start
+     - Stand-in for the k0 and cap searches, with a free outcome and a done at most four cycles after its start
+   * - ``formal/stub/dlp_jobq_check.sv``
+     - Stand-in for the field check, with a free verdict one cycle after the arrival
+   * - ``formal/stub/dlp_ram_1r1w.sv``
+     - The RAM wrapper's model with its words in a packed array, so that the invariants can name the stored descriptors
    * - ``formal/dlp_sched_fv.sv``, ``formal/dlp_sched.sby``
      - Harness and tasks of ``dlp_sched`` with both ``dlp_sched_fetch`` streams
    * - ``formal/pkg/dlp_bg_pkg.sv``, ``formal/pkg/dlp_sched_pkg.sv``
@@ -742,7 +746,7 @@ Each proof reads the RTL of the tree together with a harness module that drives 
 Sizes
 ~~~~~
 
-The job-queue proofs cover the normal ring with a ring size of 4, so the four entries of the job table map one to one onto the slots. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task acceptance within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
+The job-queue proofs cover the normal ring with a ring size of 4 and a job table of four entries, so the entries map one to one onto the slots. The ring fetches ahead with up to two bursts of one to four slots outstanding, and the beats of the oldest burst arrive first, one per cycle at most. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task acceptance within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
 
 The sequencer proofs use the reduced base graphs. Base graph 1 has three layers of 4, 4 and 3 circulants over six columns and base graph 2 two layers of 3 over four columns, with read and write orders that differ so that layers wait on each other's writes. Z is 2 to 15 and every lifting set is allowed. ``dlp_pkg::bg_rows`` holds the product row counts, so the runner writes a copy of ``dlp_pkg`` into the build folder whose ``bg_rows`` takes the counts from the reduced ``dlp_bg_pkg``. ``sched_resume`` and ``sched_start`` run with 2 layer slots, 8 V2C entries and a fetch depth of 4, and ``sched_start_product`` and ``sched_start_reach`` at the product sizes of 8 slots, 64 entries and a fetch depth of 8. The term unit is replaced by its decision timing, one cycle after the last write of an iteration, with a free stop. Bank H is loaded only while the high context is idle, and the normal context decodes bank A or B. ``a_high_load_idle`` and ``a_banks`` in ``dlp_sched_chk`` check these two assumptions in simulation.
 
@@ -841,6 +845,18 @@ Planted faults
    * - ``jobq_dispatch``
      - The fence bit is ignored
      - ``a_dispatch_fence``
+   * - ``jobq_order``
+     - Every entry of a fetch burst takes the burst's first slot
+     - ``a_order_record``
+   * - ``jobq_progress``
+     - The dispatcher passes over every second job of the table
+     - ``a_env_task_room``
+   * - ``jobq_abort_resolved``
+     - An abort waits for as long as descriptors arrive, so the next abort write overwrites it
+     - ``a_abort_resolved``
+   * - ``jobq_dispatch``
+     - A stored job is taken with the descriptor that arrives in the same cycle
+     - ``a_dispatch_fence``
    * - ``sched_resume``
      - A high-ring start restarts the schedule walk of the normal ring
      - ``a_resume_read_col``
@@ -860,7 +876,7 @@ Planted faults
 Not proved
 ~~~~~~~~~~
 
-The proofs cover one ring, so the fetch and record arbitration between the rings in ``dlp_jobq`` is not part of them, and neither are ring clears, tags above 1 or jobs of more than two code blocks. ``sched_resume`` does not check the rotation amounts, which are data, or that the writes of each context go to its own bank, and it does not state that a preempted decode resumes at all. That is left to the top-level tests, whose results would differ. The ranking of ``sched_start`` counts on two layer slots, so the unbounded proof runs at the reduced buffer sizes. At the product sizes the bound is checked by ``sched_start_product`` only for the 60 cycles after reset.
+The proofs cover one ring, so the fetch and record arbitration between the rings in ``dlp_jobq`` and its queue of the rings of outstanding fetch bursts are not part of them, and neither are ring clears, tags above 1, jobs of more than two code blocks, a job table larger than the ring, bursts across a 512-byte boundary or the field check itself, whose verdict the stand-in gives one cycle after the arrival. ``sched_resume`` does not check the rotation amounts, which are data, or that the writes of each context go to its own bank, and it does not state that a preempted decode resumes at all. That is left to the top-level tests, whose results would differ. The ranking of ``sched_start`` counts on two layer slots, so the unbounded proof runs at the reduced buffer sizes. At the product sizes the bound is checked by ``sched_start_product`` only for the 60 cycles after reset.
 
 Mutants
 -------
@@ -1141,11 +1157,6 @@ Results
      - continuous
      - ``example_hi``
      - killed, write outside the expected ranges
-   * - m06
-     - ``dlp_jobq_setup.sv``
-     - continuous
-     - ``example_hi``
-     - killed, register read compare
    * - m07
      - ``dlp_term.sv``
      - if condition
@@ -1161,11 +1172,6 @@ Results
      - if condition
      - ``unit-dlp_rrec``
      - killed, watchdog
-   * - m10
-     - ``dlp_jobq_ring.sv``
-     - procedural
-     - ``desc_check``
-     - killed, register read compare
    * - m11
      - ``dlp_jobq.sv``
      - continuous
@@ -1202,7 +1208,7 @@ Results
      - ``z_sweep``
      - killed, output compare
    * - m19
-     - ``dlp_jobq_setup.sv``
+     - ``dlp_jobq_check.sv``
      - case label
      - ``qm_sweep``
      - killed, register read compare
@@ -1265,7 +1271,7 @@ Results
      - ``dlp_axi_rd.sv``
      - continuous
      - ``err_axi_read``
-     - killed, error log compare
+     - killed, error log compare, before the fetch ahead. ``err_axi_read`` fails with no row selected since then (``dv/known_failing.txt``), so the row does not run
    * - m33
      - ``dlp_jobq_ring.sv``
      - continuous
@@ -1361,11 +1367,6 @@ Results
      - procedural
      - ``unit-dlp_enc``
      - killed, assertion ``a_launch_streams_empty``
-   * - m52
-     - ``dlp_jobq_ring.sv``
-     - procedural
-     - ``random_memory``
-     - killed, watchdog
    * - m53
      - ``dlp_enc_parity.sv``
      - procedural
@@ -1411,11 +1412,6 @@ Results
      - procedural
      - ``unit-dlp_rrec``
      - killed, bench compare
-   * - m63
-     - ``dlp_jobq_setup.sv``
-     - continuous
-     - ``example_hi``
-     - killed, register read compare
    * - m64
      - ``dlp_enc_intake.sv``
      - continuous
@@ -1475,7 +1471,7 @@ Results
      - ``dlp_jobq_abort.sv``
      - procedural
      - ``abort_queued``
-     - killed
+     - survives since the fetch ahead, also ``err_abort``, ``abort_stale``, ``abort_running`` and ``abort_at_record``
    * - m77
      - ``dlp_jobq_abort.sv``
      - procedural
@@ -1510,7 +1506,7 @@ Results
      - ``dlp_jobq_abort.sv``
      - procedural
      - ``abort_queued``
-     - killed, assertion ``a_abort_resolved``
+     - survives since the fetch ahead, as m76
    * - m84
      - ``dlp_llrmem_load.sv``
      - procedural
@@ -1546,9 +1542,111 @@ Results
      - procedural
      - ``equivalent``
      - proved equivalent in ``dlp_rrec_ctx`` joined to ``dlp_harq_order``, 5 s
+   * - m118
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - ``example_hi``
+     - killed, assertion ``a_check_delay``
+   * - m119
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - ``c1_crc16``
+     - killed
+   * - m120
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - none
+     - survives every test that passes with no row selected
+   * - m121
+     - ``dlp_jobq_ring.sv``
+     - if condition
+     - ``example_hi``
+     - killed, assertion ``a_fetch_burst``
+   * - m122
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - ``example_hi``
+     - killed, assertion ``a_done_index``
+   * - m123
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - none
+     - survives every test that passes with no row selected
+   * - m124
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - ``back_to_back``
+     - killed, output compare
+   * - m125
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``example_hi``
+     - killed
+   * - m126
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``err_desc``
+     - killed
+   * - m127
+     - ``dlp_jobq_check.sv``
+     - continuous
+     - ``example_hi``
+     - killed
+   * - m128
+     - ``dlp_jobq_ring.sv``
+     - continuous
+     - ``example_hi``
+     - killed, assertion ``a_dispatch_tasks``
+   * - m129
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - ``example_hi``
+     - killed, error log compare
+   * - m130
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - none
+     - survives ``example_hi``, ``desc_check``, ``err_desc``, ``back_to_back``, ``ring_wrap``, ``abort_stale``, ``err_abort``, ``qm_sweep``, ``enc_desc_rules`` and ``random_jobs``
+   * - m131
+     - ``dlp_jobq_ring.sv``
+     - if condition
+     - ``example_hi``
+     - killed, assertion ``a_fetch_burst``
+   * - m132
+     - ``dlp_jobq_disp.sv``
+     - continuous
+     - ``err_desc``
+     - killed, error log compare
+   * - m133
+     - ``dlp_jobq_ring.sv``
+     - continuous
+     - ``desc_check``
+     - killed
+   * - m134
+     - ``dlp_jobq_check.sv``
+     - continuous
+     - ``err_desc``
+     - killed
+   * - m135
+     - ``dlp_jobq_disp.sv``
+     - if condition
+     - ``example_hi``
+     - killed, watchdog
+   * - m136
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - ``random_jobs``
+     - killed, output compare
+   * - m137
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``example_hi``
+     - killed, assertion ``a_fetch_last``
 
 
-Of the 102 rows, 92 are killed, ten are proved equivalent, and none survives or is waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
+Of the 78 rows before the fetch ahead, 69 were killed, nine were proved equivalent, and none survived or was waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
+
+After ``149dae0`` the table holds 94 rows. ``make mutants`` ran the 19 older rows on the changed files of ``dlp_jobq`` and on ``dlp_axi_rd.sv`` against their named tests, and the 20 new rows against ``example_hi``, ``desc_check``, ``err_desc``, ``back_to_back``, ``ring_wrap``, ``abort_stale``, ``err_abort``, ``qm_sweep``, ``enc_desc_rules`` and ``random_jobs`` in that order. 16 older rows and 16 new rows are killed, and m119 is killed by ``c1_crc16``, whose A = 3824 is the one size at which its compare differs. m32 does not run, because ``err_axi_read`` fails with no row selected. Five rows survive and are listed in ``dv/known_failing.txt``. m76 and m83 also hold an abort that has claimed a job at its take, which matters only when the abort is taken before every descriptor below its P has arrived, and the fetch ahead brings the whole doorbell of every abort test in before that. m120 and m123 change the code 1 entry of a descriptor burst whose failing beat is not its last. ``desc_fetch_error`` has such a burst but fails with no row selected until the error-log model logs a failed fetch once per burst, and a replay of its trace that does so differs with either row selected. m130 changes the Qm = 6 check of E for values that no test gives.
 
 m49 and m57 were waived as equivalent by a reading of the RTL until they were proved. An eqy run of m57 on ``dlp_enc_cwbuf`` had split the 384-lane read data into 802 partitions at about two seconds each and was stopped.
 
@@ -1592,11 +1690,17 @@ The rows were added in the commits below. Each commit left the test column of it
    * - m85 to m88
      - ``fddcd4f``
      - ``draw --at`` on the lines that charge a read error by the tag of its burst. The lines of ``dlp_rrec`` that build the tags of the front-end reads were named first, and their only fault, an index one past the ring, does not elaborate
+   * - m89 to m108
+     - ``d6a52c6``
+     - ``draw --at`` on the lines of the HARQ order table and of the write-back ends and read clear that it takes from ``dlp_harq`` and ``dlp_rrec_ctx``, drawn as m85 to m104 beside other draws and renumbered before they were merged
    * - m109 to m117
      - ``91cbd43``
      - ``draw --at`` on the lines of the segmented lane select of ``dlp_shift``
+   * - m118 to m137
+     - ``149dae0``
+     - ``draw --at`` on the first 20 new lines of the field check and the fetch ahead of ``dlp_jobq``, in the draw's shuffled order
 
-No id has been drawn a second time or given to another fault. Apart from 78 line moves of 36 rows, which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
+No id has been drawn a second time or given to another fault. Apart from line moves, which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
 
 .. list-table::
    :header-rows: 1
@@ -1619,10 +1723,16 @@ No id has been drawn a second time or given to another fault. Apart from 78 line
      - not restored
      - none
      - no result recorded
+   * - m06
+     - ``ea9ae41``
+     - ``149dae0``
+     - not restored
+     - none
+     - killed by ``example_hi``
    * - m10
      - ``ea9ae41``
-     - ``ebabcb4``
-     - m10 (``351f091``)
+     - ``ebabcb4``, and again ``149dae0``
+     - m10 (``351f091``), not restored after ``149dae0``
      - The dispatch-state term, which the RTL line had lost, removed at its return
      - killed by ``desc_check``
    * - m14
@@ -1673,12 +1783,24 @@ No id has been drawn a second time or given to another fault. Apart from 78 line
      - m34 (``c64f7ce``)
      - The port names of the split of ``dlp_out`` (``1a6b5a0``)
      - killed by ``example_hi``
+   * - m52
+     - ``5fd02c6``
+     - ``149dae0``
+     - not restored
+     - none
+     - killed by ``random_memory``
    * - m54
      - ``5fd02c6``
      - ``8d5df53``
      - m83 (``bfcb30f``)
      - none
      - killed by ``abort_queued``, assertion ``a_abort_resolved``
+   * - m63
+     - ``5fd02c6``
+     - ``149dae0``
+     - not restored
+     - none
+     - killed by ``example_hi``
    * - m68
      - ``5fd02c6``
      - ``29133c2``
@@ -1693,6 +1815,8 @@ m04 is not restored. Its fault broke the compare that let a beat of the row last
 m10, m20 and m21 left when the encode dispatch renamed the queue index of ``dlp_jobq_ring`` and took the dispatch-state term out of m10's line. They came back under their own ids on the rewritten lines. m20 had survived the tests of that time, and ``err_abort`` was named as its catching test after its return (``194040e``).
 
 m14, m23 and m34 had been rewritten with the split of ``dlp_out`` when a mutant run that had started before the split wrote its older copy of the table back. ``prune`` then found their old texts gone and removed them, and they came back with the texts of the split 17 minutes later. The runner now reads the table again before it records a catching test (``62494b8``).
+
+m06, m10, m52 and m63 left in ``149dae0``. The field check had moved from ``dlp_jobq_setup`` into the pipeline of ``dlp_jobq_check``, where the Ncb range of m06 and the HARQ-out alignment of m63 are compared on registered fields, and the code 8 event of m10 is now raised by the verdict. The flag of the one fetch at a time that m52 cleared is gone with the fetch ahead. m19 followed its Qm check into ``dlp_jobq_check``, the one other file of the unit that holds its text.
 
 m54 left when the held-abort fix ``4eab0a3`` rewrote its line. Its fault, the inverted ``job_hit_o == '0`` of ``abort_store``, had already been drawn on the rewritten line as m76, so m83 repeats m76 in file, line, old text and new text. m68 left when the split of ``dlp_llrmem`` (``d921f84``) moved the column select of a load into ``dlp_llrmem_load``, where m84 puts its fault.
 
