@@ -706,7 +706,7 @@ Static cap
 At dispatch each decode job gets one iteration cap for all of its code blocks. It depends only on descriptor fields, the ``MEM_LATENCY`` register (written L below) and the cycles per iteration CPI of the base graph (``CPI_BG1`` or ``CPI_BG2``), so results never depend on memory timing. With ceil64(x) = (x + 63) / 64 rounded down, n_col = 68 or 52, k_sys = 22 or 10, E_max the larger of the E values in use, W = ceil(E_max / (Ncb - F)) the number of passes over the circular buffer, and the constants of the table below:
 
 * R = (``harq_combine`` ? ceil64(Ncb) : 0) + ceil64(E_max), the read beats of one front end
-* T_fe1 = (``harq_combine`` ? L + ceil64(Ncb) : 0) + L + ceil64(E_max) + 1 + 2 W + 2 Qm + ceil64((n_col - 2) Z) + n_col + FE_OVH + floor(R / 4)
+* T_fe1 = (``harq_combine`` ? L + ceil64(Ncb) : 0) + L + ceil64(E_max) + 1 + 2 W + 2 Qm + ceil64((n_col - 2) Z) + n_col + FE_OVH + floor(R / 4) + P, with P = STAGE_BEATS for a normal-ring job and 0 for a high-ring job
 * T_fe2 = T_fe1 + (``harq_combine`` and ``harq_write`` ? L + ceil64(Ncb) + floor(ceil64(Ncb) / 4) : 0)
 * T_swap = k_sys + SWAP_OVH
 * T_tail = k_sys + floor(K' / 512) + 2 + 2 L + TAIL_OVH
@@ -729,8 +729,10 @@ At dispatch each decode job gets one iteration cap for all of its code blocks. I
      - 48
    * - INT_OVH
      - 256
+   * - STAGE_BEATS
+     - 128
 
-The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When cost(0) > ``budget`` the job completes at once with ``budget_hit`` set, a cap of 0 in its record and no data traffic. A job rejected by the descriptor check also reports a cap of 0. The terms floor(R / 4) and floor(ceil64(Ncb) / 4) cover the beats that an encode of the same ring, reading and writing beside the decode, takes on the AXI port. W is found by a bit-serial quotient search and the cap by a sequential search over n. The cap is reported in the job record and in every code-block record. As an example, the decode job with base graph 2, Z = 96, A = 904 (K' = 920), E = 2400, Qm = 4, full Ncb, HARQ combining and a budget of 3,200 on the high ring gets W = 1, R = 113, T_0 = 1,652 and cost(n) = 1,694 + n CPI, so its cap is 6 when CPI <= 251.
+The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When cost(0) > ``budget`` the job completes at once with ``budget_hit`` set, a cap of 0 in its record and no data traffic. A job rejected by the descriptor check also reports a cap of 0. The terms floor(R / 4) and floor(ceil64(Ncb) / 4) cover the beats that an encode of the same ring, reading and writing beside the decode, takes on the AXI port. The term P covers the reads that the normal ring issues ahead for its later code blocks. Their beats can take R-channel cycles from the code block whose front end is running, and a read ahead is issued only when room for all of its beats is reserved in a staging buffer of STAGE_BEATS beats, which only the running code block frees. The beats of later code blocks that arrive while one code block's front end runs are therefore at most the room reserved for them at its start plus the room it frees, which is STAGE_BEATS in all. High-ring jobs read nothing ahead. The normal ring's reads ahead wait while a high-ring code block loads and count against the normal ring's 28 read bursts, as its other reads do, so the cost of a high-ring job is unchanged. W is found by a bit-serial quotient search and the cap by a sequential search over n. The cap is reported in the job record and in every code-block record. As an example, the decode job with base graph 2, Z = 96, A = 904 (K' = 920), E = 2400, Qm = 4, full Ncb, HARQ combining and a budget of 3,200 on the high ring gets W = 1, R = 113, T_0 = 1,652 and cost(n) = 1,694 + n CPI, so its cap is 6 when CPI <= 251.
 
 Budget clock
 ~~~~~~~~~~~~

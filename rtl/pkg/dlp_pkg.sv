@@ -90,6 +90,7 @@ package dlp_pkg;
   localparam int unsigned CAP_SWAP_OVH = 32;
   localparam int unsigned CAP_TAIL_OVH = 48;
   localparam int unsigned CAP_INT_OVH = 256;
+  localparam int unsigned FE_STAGE_BEATS = 128;
 
   // encode static cost constants, in cycles
   localparam int unsigned ENC_PAR_OVH = 64;

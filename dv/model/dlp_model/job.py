@@ -15,6 +15,7 @@ FE_OVH = 32
 SWAP_OVH = 32
 TAIL_OVH = 48
 INT_OVH = 256
+STAGE_BEATS = 128
 
 ENC_PAR_OVH = 64
 ENC_CB_OVH = 64
@@ -170,8 +171,10 @@ def job_cost(d, n, high, mem_latency, cpi):
 
     # an encode of the same ring takes up to one beat in four beside the front end
     read_beats = (ceil64(ncb) if d.harq_combine else 0) + ceil64(e_max)
+    # beats read ahead into the normal-ring staging buffer can take R-channel cycles from a code block
+    stage = 0 if high else STAGE_BEATS
     t_fe1 = (harq_read + lat + ceil64(e_max) + 1 + 2 * passes + 2 * d.qm + ceil64((n_col - 2) * d.z)
-             + n_col + FE_OVH + read_beats // 4)
+             + n_col + FE_OVH + read_beats // 4 + stage)
     harq_write = lat + ceil64(ncb) + ceil64(ncb) // 4
     t_fe2 = t_fe1 + (harq_write if d.harq_combine and d.harq_write else 0)
     t_swap = k_sys + SWAP_OVH

@@ -114,6 +114,16 @@ def test_encoder_share_terms():
         2 * (200 + ncb_beats + ncb_beats // 4)
 
 
+def test_normal_ring_stage_term():
+    # P = 128 in T_fe1 of a normal-ring job, so in T_0 and in every T_fe2
+    single = example_descriptor()
+    assert job.job_cost(single, 3, False, 200, 213) - job.job_cost(single, 3, True, 200, 213) == 128
+    # at CPI 0, X = T_swap = 54 is below T_fe2, so the normal ring pays 128 + 2 (T_fe2 + 128) where the
+    # high ring pays 2 (X + T_fe2)
+    multi = example_descriptor(c=3, tbs=2136, kp=736, e0_count=3, budget=1 << 20, bg=1, z=36)
+    assert job.job_cost(multi, 0, False, 200, 0) - job.job_cost(multi, 0, True, 200, 0) == 128 + 256 - 2 * 54
+
+
 def repetition_descriptor(**changes):
     # BG2, Z = 8: K = 80, K' = 56, F = 24, N = 400
     fields = dict(bg=2, z=8, qm=2, c=1, tbs=40, kp=56, ncb=0, e0_count=1, e0=3000, e1=3000, max_it=8)
