@@ -347,7 +347,7 @@ A doorbell that would make the number of pending entries exceed the ring size, o
 
 The instance has two engines, the decoder and the encoder, and each ring feeds both. The high ring is served strictly first. Whenever a high-ring descriptor is pending and its engine can take it, it is fetched before any normal-ring descriptor. Descriptors of one ring are fetched and dispatched in slot order, so a job whose engine cannot take it yet also holds back the later jobs of its ring.
 
-Each engine takes the jobs of one ring in ring order. A decode starts only when the ring's previous decode has ended its work in the decoder, except that the front end may load the first code block of a decode while the previous decode's last code block is still decoding. An encode starts only when the ring's previous encode has left the encoder, that is, when its last output write has its response. An encode and a decode of one ring may therefore run at the same time, and so may jobs of the two rings. Of one ring, at most two decodes and one encode are in flight. A high-ring decode preempts a normal one at the next layer boundary (see Decoding), and a high-ring encode preempts a normal one within a few cycles (see Encoding).
+Each engine takes the jobs of one ring in ring order. A decode starts only when the ring's previous decode has ended its work in the decoder, except that the front end may load the first code block of a decode while the previous decode's last code block is still decoding. The normal-ring front end also issues the HARQ and LLR reads of up to two code blocks, of the same decode or the next one, ahead of the code block it is loading, and the high-ring front end issues the reads of one code block at a time. An encode starts only when the ring's previous encode has left the encoder, that is, when its last output write has its response. An encode and a decode of one ring may therefore run at the same time, and so may jobs of the two rings. Of one ring, at most two decodes and one encode are in flight. A high-ring decode preempts a normal one at the next layer boundary (see Decoding), and a high-ring encode preempts a normal one within a few cycles (see Encoding).
 
 A descriptor with ``fence`` set is not started until every earlier job of its ring has completed, that is, until the ring's completion index has reached its slot. Software sets it on a job that reads data that an earlier job of its ring writes. Without it, the reads of a job are ordered after earlier writes only by the HARQ rule of the decoder (see HARQ write-back). Completion is always in ring order, whatever the engine.
 

@@ -22,6 +22,7 @@ rtl/front/dlp_rrec_ram_fifo.sv
 rtl/common/dlp_cmd_queue.sv
 rtl/common/dlp_rdgen.sv
 rtl/front/dlp_rrec_fetch.sv
+rtl/front/dlp_rrec_issue.sv
 rtl/front/dlp_rrec_ctx.sv
 rtl/front/dlp_rrec_ctb.sv
 rtl/front/dlp_rrec_seg.sv
@@ -30,6 +31,7 @@ rtl/front/dlp_rrec_fin.sv
 rtl/front/dlp_rrec.sv
 rtl/front/dlp_harq.sv
 rtl/front/dlp_harq_order.sv
+rtl/front/dlp_front_stage.sv
 rtl/front/dlp_front.sv
 rtl/job/dlp_axi_arb.sv
 rtl/job/dlp_axi_rd.sv
@@ -83,6 +85,7 @@ rtl/checkers/dlp_enc_job_chk.sv
 rtl/checkers/dlp_enc_parity_chk.sv
 rtl/checkers/dlp_harq_chk.sv
 rtl/checkers/dlp_harq_order_chk.sv
+rtl/checkers/dlp_front_stage_chk.sv
 rtl/checkers/dlp_jobq_chk.sv
 rtl/checkers/dlp_llrmem_chk.sv
 rtl/checkers/dlp_llrmem_rec_chk.sv

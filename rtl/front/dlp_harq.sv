@@ -16,6 +16,7 @@ module dlp_harq
     input  dlp_rd_tag_t [1:0]                 rrec_harq_rd_tag_i,
     input  logic        [1:0]                 rrec_harq_rd_issue_en_i,
     output logic        [1:0]                 harq_rrec_rd_issued_o,
+    output logic        [1:0]                 harq_rrec_rd_load_o,
     output logic        [1:0]                 harq_axi_rd_cmd_valid_o,
     input  logic        [1:0]                 harq_axi_rd_cmd_ready_i,
     output dlp_rd_cmd_t [1:0]                 harq_axi_rd_cmd_o,
@@ -59,7 +60,6 @@ module dlp_harq
 
     // base reads
     logic rd_busy;
-    logic unused_rd_load;
     logic [AXI_ADDR_W-1:0] unused_rd_addr;
 
     dlp_rdgen #(
@@ -73,7 +73,7 @@ module dlp_harq
         .tag_i        (rrec_harq_rd_tag_i[prio]),
         .issue_en_i   (rrec_harq_rd_issue_en_i[prio]),
         .busy_o       (rd_busy),
-        .load_o       (unused_rd_load),
+        .load_o       (harq_rrec_rd_load_o[prio]),
         .next_addr_o  (unused_rd_addr),
         .cmd_valid_o  (harq_axi_rd_cmd_valid_o[prio]),
         .cmd_ready_i  (harq_axi_rd_cmd_ready_i[prio]),

@@ -50,6 +50,12 @@ module dlp_rrec
     // tags of the HARQ base reads
     output dlp_rd_tag_t [1:0] rrec_harq_rd_tag_o,
 
+    // normal-ring reads ahead
+    input  logic stage_rrec_issue_en_i,
+    output logic rrec_stage_run_start_o,
+    output logic rrec_stage_loading_o,
+    output logic rrec_stage_llr_load_o,
+
     // finalize offers per priority, and the shared finalize stream to the core
     output logic          [1:0] rrec_core_task_valid_o,
     input  logic          [1:0] rrec_core_task_ready_i,
@@ -96,6 +102,15 @@ module dlp_rrec
   logic [1:0] fetch_ctb_last;
   logic [1:0] fetch_issue_en;
   dlp_rd_tag_t [1:0] ctx_rd_tag;
+  logic [1:0] ctx_harq_rd_start;
+  logic [1:0] issue_idle;
+  logic [1:0] issue_llr_start;
+  logic [1:0][AXI_ADDR_W-1:0] issue_llr_addr;
+  logic [1:0][E_W-1:0] issue_llr_e;
+  dlp_rd_tag_t [1:0] issue_tag;
+  logic [1:0] issue_en;
+  logic [1:0] fetch_issue_busy;
+  logic [1:0] fetch_issue_load;
 
   // corner turn to segmenter
   logic ctb_seg_valid;
@@ -129,14 +144,21 @@ module dlp_rrec
 
   localparam logic [LLR_W-1:0] LLR_MIN_RAW = {1'b1, {(LLR_W - 1) {1'b0}}};
 
-  // the normal ring issues no reads while the high ring loads
+  // the normal ring issues no reads while the high ring loads, and reads ahead only into reserved room
   assign fetch_issue_en[PRIO_LO] = !ctx_loading[PRIO_HI];
   assign fetch_issue_en[PRIO_HI] = 1'b1;
+  assign issue_en[PRIO_LO] = fetch_issue_en[PRIO_LO] && stage_rrec_issue_en_i;
+  assign issue_en[PRIO_HI] = fetch_issue_en[PRIO_HI];
+
+  assign rrec_stage_run_start_o = ctx_clear[PRIO_LO];
+  assign rrec_stage_loading_o = ctx_loading[PRIO_LO];
+  assign rrec_stage_llr_load_o = fetch_issue_load[PRIO_LO];
 
   for (genvar prio = 0; prio < 2; prio++) begin : g_prio
     dlp_rrec_ctx #(
         .QM_MAX(QM_MAX),
-        .ROWS_W(ROWS_W)
+        .ROWS_W(ROWS_W),
+        .AHEAD (prio == PRIO_LO)
     ) u_ctx (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
@@ -144,6 +166,7 @@ module dlp_rrec
         .task_ready_o      (jobq_rrec_task_ready_o[prio]),
         .task_i            (jobq_rrec_task_i[prio]),
         .order_full_i      (order_rrec_full_i[prio]),
+        .issue_idle_i      (issue_idle[prio]),
         .task_o            (ctx_task[prio]),
         .offer_valid_o     (ctx_offer_valid[prio]),
         .offer_task_o      (ctx_offer_task[prio]),
@@ -169,7 +192,7 @@ module dlp_rrec
         .fetch_read_error_i(fetch_read_error[prio]),
         .harq_rd_clear_i   (order_rrec_rd_clear_i[prio]),
         .harq_wr_free_i    (harq_rrec_wr_free_i[prio]),
-        .harq_rd_start_o   (rrec_harq_rd_start_o[prio]),
+        .harq_rd_start_o   (ctx_harq_rd_start[prio]),
         .harq_rd_issued_i  (harq_rrec_rd_issued_i[prio]),
         .base_beat_i       (base_valid[prio]),
         .base_error_i      (axi_harq_rd_beat_i[prio].err),
@@ -187,14 +210,58 @@ module dlp_rrec
     assign ctx_rd_tag[prio].slot = ctx_task[prio].slot;
     assign ctx_rd_tag[prio].cb_index = ctx_task[prio].cb_index;
 
+    // The normal ring issues the reads of its youngest task, which can be up to two code blocks
+    // ahead of the soft buffer. The high ring issues the reads of the task in its soft buffer.
+    if (prio == PRIO_LO) begin : g_ahead
+      dlp_rrec_issue #(
+          .ROWS_W(ROWS_W)
+      ) u_issue (
+          .clk_i          (clk_i),
+          .rst_ni         (rst_ni),
+          .accept_i       (jobq_rrec_task_valid_i[prio] && jobq_rrec_task_ready_o[prio]),
+          .task_i         (jobq_rrec_task_i[prio]),
+          .idle_o         (issue_idle[prio]),
+          .harq_rd_clear_i(order_rrec_rd_clear_i[prio]),
+          .harq_start_o   (rrec_harq_rd_start_o[prio]),
+          .harq_addr_o    (rrec_harq_rd_addr_o[prio]),
+          .harq_rows_o    (rrec_harq_rd_beats_o[prio]),
+          .harq_issued_i  (harq_rrec_rd_issued_i[prio]),
+          .llr_start_o    (issue_llr_start[prio]),
+          .llr_addr_o     (issue_llr_addr[prio]),
+          .llr_e_o        (issue_llr_e[prio]),
+          .llr_busy_i     (fetch_issue_busy[prio]),
+          .tag_o          (issue_tag[prio])
+      );
+
+      logic unused_now;
+      assign unused_now = ^{ctx_rd_tag[prio], ctx_harq_rd_start[prio]};
+    end else begin : g_now
+      assign issue_idle[prio] = 1'b1;
+      assign rrec_harq_rd_start_o[prio] = ctx_harq_rd_start[prio];
+      assign rrec_harq_rd_addr_o[prio] = ctx_task[prio].harq_in_addr;
+      assign rrec_harq_rd_beats_o[prio] = ctx_harq_rows[prio];
+      assign issue_llr_start[prio] = ctx_fetch_start[prio];
+      assign issue_llr_addr[prio] = ctx_task[prio].llr_addr;
+      assign issue_llr_e[prio] = ctx_task[prio].e;
+      assign issue_tag[prio] = ctx_rd_tag[prio];
+
+      logic unused_busy;
+      assign unused_busy = fetch_issue_busy[prio];
+    end
+
     dlp_rrec_fetch u_fetch (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .start_i         (ctx_fetch_start[prio]),
         .start_llr_addr_i(ctx_task[prio].llr_addr),
         .start_e_i       (ctx_task[prio].e),
-        .tag_i           (ctx_rd_tag[prio]),
-        .issue_en_i      (fetch_issue_en[prio]),
+        .issue_start_i   (issue_llr_start[prio]),
+        .issue_llr_addr_i(issue_llr_addr[prio]),
+        .issue_e_i       (issue_llr_e[prio]),
+        .tag_i           (issue_tag[prio]),
+        .issue_en_i      (issue_en[prio]),
+        .issue_busy_o    (fetch_issue_busy[prio]),
+        .issue_load_o    (fetch_issue_load[prio]),
         .run_start_i     (ctx_fetch_run_start[prio]),
         .run_i           (ctx_fetch_run[prio]),
         .qm_i            (ctx_qm[prio]),
@@ -227,8 +294,6 @@ module dlp_rrec
       end
     end
 
-    assign rrec_harq_rd_addr_o[prio] = ctx_task[prio].harq_in_addr;
-    assign rrec_harq_rd_beats_o[prio] = ctx_harq_rows[prio];
     assign rrec_harq_wr_addr_o[prio] = ctx_task[prio].harq_out_addr;
     assign rrec_harq_wr_beats_o[prio] = ctx_harq_rows[prio];
     assign rrec_harq_wr_tail_o[prio] = (ctx_ncb[prio][LANE_W-1:0] == '0) ? LEN_W'(FE_LANES)
@@ -236,8 +301,8 @@ module dlp_rrec
     assign rrec_harq_wr_seq_o[prio] = ctx_task[prio].seq;
   end
 
-  assign rrec_harq_rd_issue_en_o = fetch_issue_en;
-  assign rrec_harq_rd_tag_o = ctx_rd_tag;
+  assign rrec_harq_rd_issue_en_o = issue_en;
+  assign rrec_harq_rd_tag_o = issue_tag;
 
   dlp_rrec_ctb #(
       .QM_MAX(QM_MAX)

@@ -2,7 +2,8 @@ module dlp_rrec_ctx
   import dlp_pkg::*;
 #(
     parameter int unsigned QM_MAX = 8,
-    parameter int unsigned ROWS_W = 9
+    parameter int unsigned ROWS_W = 9,
+    parameter bit AHEAD = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -12,6 +13,7 @@ module dlp_rrec_ctx
     output logic         task_ready_o,
     input  dlp_cb_task_t task_i,
     input  logic         order_full_i,
+    input  logic         issue_idle_i,
     output dlp_cb_task_t task_o,
 
     // finalize offer
@@ -89,8 +91,8 @@ module dlp_rrec_ctx
   setup_e setup_q;
   harq_e harq_q;
   dlp_cb_task_t task_q;
-  dlp_cb_task_t pend_q;
-  logic pend_valid_q;
+  dlp_cb_task_t [1:0] pend_q;
+  logic [1:0] pend_cnt_q;
   logic out_of_reset_q;
   logic clear_q;
   logic rows_load_q;
@@ -130,6 +132,7 @@ module dlp_rrec_ctx
 
   logic task_fire;
   logic start_load;
+  logic pend_wr;
   logic harq_start;
   logic fetch_start;
   logic run_start;
@@ -138,11 +141,21 @@ module dlp_rrec_ctx
   logic [NCB_W-1:0] prep_free_length;
   logic [NCB_W+6:0] prep_n;
 
-  // no task is taken while the unit is held in reset or the ring's HARQ order table is full
-  assign task_ready_o = out_of_reset_q && !pend_valid_q && !order_full_i
-      && ((phase_q == PH_IDLE) || (phase_q == PH_FIN));
+  // No task is taken while the unit is held in reset or the ring's HARQ order table is full. With
+  // reads ahead, up to two tasks wait behind the soft buffer and the next one is taken once every
+  // read of the youngest is issued.
+  if (AHEAD) begin : g_ready_ahead
+    assign task_ready_o = out_of_reset_q && (pend_cnt_q != 2'd2) && issue_idle_i && !order_full_i;
+  end else begin : g_ready
+    assign task_ready_o = out_of_reset_q && (pend_cnt_q == '0) && !order_full_i
+        && ((phase_q == PH_IDLE) || (phase_q == PH_FIN));
+
+    logic unused_idle;
+    assign unused_idle = issue_idle_i;
+  end
   assign task_fire = task_valid_i && task_ready_o;
-  assign start_load = (phase_q == PH_IDLE) && pend_valid_q;
+  assign start_load = (phase_q == PH_IDLE) && (pend_cnt_q != '0);
+  assign pend_wr = start_load ? (pend_cnt_q == 2'd2) : (pend_cnt_q == 2'd1);
 
   // parameters of the circular buffer
   assign prep_filler_start = NCB_W'(task_q.kp) - (NCB_W'(task_q.z) << 1);
@@ -170,9 +183,9 @@ module dlp_rrec_ctx
 
   // LLR reads start once every HARQ base read is issued. Earlier LLR data could hold the read
   // slots that the base reads, which have to complete first, are waiting for.
-  assign harq_start = (phase_q == PH_LOAD) && (harq_q == HQ_WAIT) && harq_rd_clear_i
+  assign harq_start = !AHEAD && (phase_q == PH_LOAD) && (harq_q == HQ_WAIT) && harq_rd_clear_i
       && (setup_q != SU_PREP);
-  assign fetch_start = (phase_q == PH_LOAD) && !fetch_started_q && (harq_q == HQ_DONE);
+  assign fetch_start = (phase_q == PH_LOAD) && !fetch_started_q && (AHEAD || (harq_q == HQ_DONE));
   assign run_start = (phase_q == PH_LOAD) && !run_q && fetch_started_q && (harq_q == HQ_DONE)
       && (base_left_q == '0) && (setup_q == SU_DONE);
 
@@ -183,7 +196,7 @@ module dlp_rrec_ctx
       harq_q <= HQ_DONE;
       task_q <= '0;
       pend_q <= '0;
-      pend_valid_q <= 1'b0;
+      pend_cnt_q <= '0;
       out_of_reset_q <= 1'b0;
       clear_q <= 1'b0;
       rows_load_q <= 1'b0;
@@ -215,25 +228,29 @@ module dlp_rrec_ctx
       rows_load_q <= 1'b0;
 
       // task intake
-      if (task_fire) begin
-        pend_q <= task_i;
-        pend_valid_q <= 1'b1;
-      end else if (start_load) begin
-        pend_valid_q <= 1'b0;
+      if (start_load) begin
+        pend_q[0] <= pend_q[1];
       end
+      if (task_fire) begin
+        pend_q[pend_wr] <= task_i;
+      end
+      pend_cnt_q <= pend_cnt_q + 2'(task_fire) - 2'(start_load);
 
       // phases
       unique case (phase_q)
         PH_IDLE: begin
           if (start_load) begin
             phase_q <= PH_LOAD;
-            task_q <= pend_q;
+            task_q <= pend_q[0];
             setup_q <= SU_PREP;
-            harq_q <= pend_q.harq_combine ? HQ_WAIT : HQ_DONE;
+            harq_q <= (pend_q[0].harq_combine && !AHEAD) ? HQ_WAIT : HQ_DONE;
             fetch_started_q <= 1'b0;
             run_q <= 1'b0;
             read_error_q <= 1'b0;
-            base_left_q <= '0;
+            // the base reads of a task read ahead are issued outside this context
+            base_left_q <= (pend_q[0].harq_combine && AHEAD)
+                ? ROWS_W'(((NCB_W + 1)'(pend_q[0].ncb) + (NCB_W + 1)'(FE_LANES - 1)) >> ROW_ENTRIES_W)
+                : '0;
             base_row_q <= '0;
           end
         end

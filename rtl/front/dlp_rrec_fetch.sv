@@ -11,8 +11,13 @@ module dlp_rrec_fetch
     input  logic                         start_i,
     input  logic        [AXI_ADDR_W-1:0] start_llr_addr_i,
     input  logic        [       E_W-1:0] start_e_i,
+    input  logic                         issue_start_i,
+    input  logic        [AXI_ADDR_W-1:0] issue_llr_addr_i,
+    input  logic        [       E_W-1:0] issue_e_i,
     input  dlp_rd_tag_t                  tag_i,
     input  logic                         issue_en_i,
+    output logic                         issue_busy_o,
+    output logic                         issue_load_o,
     input  logic                         run_start_i,
     input  logic                         run_i,
     input  logic        [           3:0] qm_i,
@@ -54,12 +59,13 @@ module dlp_rrec_fetch
   logic [2*FE_LANES-1:0][LLR_W-1:0] joined;
   logic [FE_LANES-1:0][LLR_W-1:0] shifted;
   logic [E_W:0] raw_bytes;
-  logic rd_busy;
-  logic unused_rd_load;
+  logic [E_W:0] issue_bytes;
   logic [AXI_ADDR_W-1:0] unused_rd_addr;
 
   // read the whole byte span, starting at the beat that holds the first LLR
   assign raw_bytes = (E_W + 1)'(start_llr_addr_i[BYTE_OFFSET_W-1:0]) + (E_W + 1)'(start_e_i)
+      + (E_W + 1)'(FE_LANES - 1);
+  assign issue_bytes = (E_W + 1)'(issue_llr_addr_i[BYTE_OFFSET_W-1:0]) + (E_W + 1)'(issue_e_i)
       + (E_W + 1)'(FE_LANES - 1);
 
   dlp_rdgen #(
@@ -67,13 +73,13 @@ module dlp_rrec_fetch
   ) u_rdgen (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .start_i      (start_i),
-      .start_addr_i (start_llr_addr_i),
-      .start_beats_i(BEATS_W'(raw_bytes >> BYTE_OFFSET_W)),
+      .start_i      (issue_start_i),
+      .start_addr_i (issue_llr_addr_i),
+      .start_beats_i(BEATS_W'(issue_bytes >> BYTE_OFFSET_W)),
       .tag_i        (tag_i),
       .issue_en_i   (issue_en_i),
-      .busy_o       (rd_busy),
-      .load_o       (unused_rd_load),
+      .busy_o       (issue_busy_o),
+      .load_o       (issue_load_o),
       .next_addr_o  (unused_rd_addr),
       .cmd_valid_o  (llr_cmd_valid_o),
       .cmd_ready_i  (llr_cmd_ready_i),
@@ -164,6 +170,6 @@ module dlp_rrec_fetch
 
   // burst ends are counted, not flagged
   logic unused_fetch;
-  assign unused_fetch = rd_busy ^ llr_beat_i.last;
+  assign unused_fetch = llr_beat_i.last ^ (^start_llr_addr_i[AXI_ADDR_W-1:BYTE_OFFSET_W]);
 
 endmodule

@@ -363,8 +363,8 @@ module dlp_jobq_setup
         fe_a_q <= cost_t'(latency_q) + cost_t'(ceil_e_q) + cost_t'(ceil_n_q);
         fe_b_q <= cost_t'(bg_cols(
             desc_i.bg
-        )) + cost_t'(1) + cost_t'(CAP_FE_OVH) + (passes_qm <<< 1)
-            + (RING_HI ? cost_t'(0) : cost_t'(FE_STAGE_BEATS));
+        )) + cost_t'(1) + cost_t'(CAP_FE_OVH) + (passes_qm <<< 1) +
+            (RING_HI ? cost_t'(0) : cost_t'(FE_STAGE_BEATS));
         t0_part_q <= cost_t'(latency_q) + cost_t'(CAP_DESC_OVH) + cost_t'(CAP_INT_OVH) + tail_q;
         enc_ip_q <= (cost_t'(ceil_k_q) <<< 1) + enc_nnz + cost_t'(ENC_PAR_OVH);
         enc_yo_q <= cost_t'(bg_cols(

@@ -90,14 +90,14 @@ The times below were taken with `bash .ci/run` on clean clones. The machine has 
 | Decode efficiency, BG2 | at most 1.15 cycles per circulant (226 cycles) | 213 cycles per iteration, 1.081 per circulant, at each of the 51 lifting sizes | `make efficiency` |
 | High-ring start latency, last LLR written into bank H to first check-node update | one layer plus 40 cycles (59) | 15 cycles at worst over the preemption runs | `make test TEST=unit-dlp_sched` |
 | High-ring start latency under a saturated normal ring | 59 cycles | never exceeded: the checker assertion `a_high_ring_start` holds in every top-level run | `make test TEST=example_hi_loaded` |
-| End-to-end latency of the example job under a saturated normal ring (BG1, Z = 384, 20 iterations), memory latency up to 200 cycles | within its 3,200-cycle budget | 2,437 cycles, doorbell to completion, seed 1 | `make test TEST=example_hi_loaded` |
+| End-to-end latency of the example job under a saturated normal ring (BG1, Z = 384, 20 iterations), memory latency up to 200 cycles | within its 3,200-cycle budget | 2,438 cycles, doorbell to completion, seed 1 | `make test TEST=example_hi_loaded` |
 | Jobs completing past their budget in the random regressions, encodes included | none | none in `random_jobs` and `random_memory` at seeds 1 to 8 | `make test TEST=random_jobs SEED=<n>` |
 | Accuracy, BG1 Z = 384, QPSK, 8 iterations, offset 2 | within 0.3 dB of layered sum-product at FER 1e-2 | 0.15 dB (3.50 and 3.65 dB), at least 50 frame errors at every bracketing point | `python3 scripts/accuracy.py --frames 2000 --batch 100 --min-errors 50 --max-frames 10000 --offsets 2 --codes bg1_z384 --snr 3.45 3.5 3.6 3.65 --jobs 4` |
 | Accuracy, BG2 Z = 96, QPSK, 8 iterations, offset 2 | within 0.3 dB | 0.25 dB (-0.58 and -0.32 dB), at least 50 frame errors at every bracketing point | `python3 scripts/accuracy.py --frames 2000 --batch 200 --min-errors 50 --max-frames 12000 --offsets 2 --codes bg2_z96 --snr -0.65 -0.6 -0.55 -0.5 -0.4 -0.35 -0.3 --jobs 7` |
 | Accuracy, BG1 Z = 384, QPSK, 8 iterations, offset 1 | no target, compared with offset 2 | 0.32 dB (3.50 and 3.82 dB), at least 50 frame errors at every bracketing point | `python3 scripts/accuracy.py --frames 2000 --batch 100 --min-errors 50 --offsets 1 --codes bg1_z384 --snr 3.45 3.5 3.75 3.8 3.85 3.9 --jobs 2` |
 | Accuracy, BG1 Z = 384, QPSK, 8 iterations, offset 3 | no target, compared with offset 2 | 0.21 dB (3.50 and 3.71 dB), at least 50 frame errors at every bracketing point | `python3 scripts/accuracy.py --frames 2000 --batch 100 --min-errors 50 --offsets 3 --codes bg1_z384 --snr 3.45 3.5 3.65 3.7 3.75 --jobs 1` |
 | Accuracy, BG2 Z = 96, QPSK, 8 iterations, offsets 1 and 3 | no target, compared with offset 2 | 0.47 dB for offset 1 (-0.58 and -0.10 dB) and 0.42 dB for offset 3 (-0.58 and -0.16 dB), at least 50 frame errors at every bracketing point | `python3 scripts/accuracy.py --frames 2000 --batch 200 --min-errors 50 --offsets 1 3 --codes bg2_z96 --snr -0.65 -0.6 -0.55 -0.2 -0.15 -0.1 -0.05 0.0 --jobs 1` |
-| Rate recovery throughput, 200-cycle memory | 64 LLRs per cycle | 63.8 LLRs per cycle (BG1 Z = 384 Qm 8, BG2 Z = 384 Qm 2) | `make test TEST=unit-dlp_rrec` |
+| Rate recovery throughput, 200-cycle memory | 64 LLRs per cycle | 63.5 LLRs per cycle (BG1 Z = 384 Qm 8, normal ring) and 63.8 (BG2 Z = 384 Qm 2, high ring) | `make test TEST=unit-dlp_rrec` |
 | Decode front-end rate with a normal-ring encode beside it, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.4 LLRs per cycle (0.896 beats per cycle over 1,598 beats in six read phases), against 64.0 in the same scenario without the encoder | `make test TEST=enc_fe_rate` |
 | Encode per code block, example job (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 2 ceil64(K) = 264, parity NNZ + 64 = 380, copy n_col - 2 = 66, output ceil64(E) + 2 Qm = 208 cycles | intake 123 to 129, parity 315 to 321 (one circulant per cycle), copy 72, output 201 with 192 span reads (61.1 bits per cycle), and 1,777 cycles from the job to its done | `make test TEST=unit-dlp_enc` |
 | Encode per code block, small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200), 200-cycle memory | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
