@@ -1525,8 +1525,11 @@ The rows were added in the commits below. Each commit left the test column of it
    * - m85 to m88
      - ``fddcd4f``
      - ``draw --at`` on the lines that charge a read error by the tag of its burst. The lines of ``dlp_rrec`` that build the tags of the front-end reads were named first, and their only fault, an index one past the ring, does not elaborate
+   * - m109 to m123
+     - ``d557b63``
+     - ``draw --at`` on 15 lines of the normal-ring reads ahead in ``dlp_front_stage``, ``dlp_rrec_issue``, ``dlp_rrec_ctx`` and ``dlp_rrec``. The script numbered the first of them m108, which had just left, and it was renumbered m123 before the table was committed
 
-No id has been drawn a second time or given to another fault. Apart from 78 line moves of 36 rows, which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
+No id has been drawn a second time or given to another fault. Apart from 78 line moves of 36 rows and the moves of nine rows with the reads ahead (``d557b63``), which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
 
 .. list-table::
    :header-rows: 1
@@ -1615,6 +1618,18 @@ No id has been drawn a second time or given to another fault. Apart from 78 line
      - m84 (``bfcb30f``)
      - none
      - killed by ``example_hi``
+   * - m100
+     - ``046a310``
+     - ``d557b63``
+     - m122 (``d557b63``)
+     - none
+     - killed by ``unit-dlp_rrec``
+   * - m108
+     - ``046a310``
+     - ``d557b63``
+     - not restored
+     - none
+     - killed by ``unit-dlp_rrec``
 
 m02 left although its line was still there. The edit ``641f727`` had moved it down by four lines, and ``prune`` found its text ``if (task_offer) begin`` twice in ``dlp_jobq_ring.sv``. m17 and m25 left in the same commit because ``641f727`` had rewritten their lines, the strobe compare ``4'hF`` as ``'1`` and ``rec_order_q`` as its ``valid`` field. No run of m02, m04, m17 or m25 was recorded before they left, so it is not known whether a test caught them. m80, m81 and m82 carry the same faults on those statements as they read today, m80 in ``dlp_jobq_disp.sv``, which has held the dispatch since the encode jobs were added (``a9207fc``).
 
@@ -1625,6 +1640,8 @@ m10, m20 and m21 left when the encode dispatch renamed the queue index of ``dlp_
 m14, m23 and m34 had been rewritten with the split of ``dlp_out`` when a mutant run that had started before the split wrote its older copy of the table back. ``prune`` then found their old texts gone and removed them, and they came back with the texts of the split 17 minutes later. The runner now reads the table again before it records a catching test (``62494b8``).
 
 m54 left when the held-abort fix ``4eab0a3`` rewrote its line. Its fault, the inverted ``job_hit_o == '0`` of ``abort_store``, had already been drawn on the rewritten line as m76, so m83 repeats m76 in file, line, old text and new text. m68 left when the split of ``dlp_llrmem`` (``d921f84``) moved the column select of a load into ``dlp_llrmem_load``, where m84 puts its fault.
+
+m100 and m108 left when the reads ahead rewrote the read start and the task ready of ``dlp_rrec_ctx``. The read start of the high ring is still built on m100's line, and m122 puts the same fault on it. The normal ring's task ready no longer tests a pending task alone, so m108's fault has no line of its own, and m109 and m121 were drawn on the two lines that replaced it.
 
 Besides the catching tests that runs recorded, the test column of m49 and m57 changed from a waiver to ``equivalent:`` when their proofs passed (``88d4881``), and the reasons of m70, m73 and m74 were reworded to begin with ``equivalent:`` (``b195fa7``).
 
