@@ -531,6 +531,10 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - Fourteen encode descriptors on the normal ring and seven of them again on the high ring, each breaking one rule of the check and each followed by a valid encode: A = 0, C = 0, C > 1 with K' - 24 not a multiple of 8 and with C (K' - 24) other than A + 24, K' = 2Z, K' = K + 8, Ncb = N + 1 and K - 2Z - 1, ``e1`` = 0 and ``e0`` = 0 where they are in use, ``e1`` not a multiple of Qm, ``e0_count`` = C + 1, Qm = 5 and Z = 385. Each must complete with ``desc_error``, a code 8 entry and no data traffic, and the error log is drained between the rings. Results byte-exact
      - descriptor check of encodes
      - passes, seeds 1 to 3, 14,325 cycles at seed 1
+   * - ``fe_read_ahead``
+     - Eight BG2, Z = 40 decodes on the normal ring at 200-cycle memory, the first four retransmissions (rv 0, 2, 3, 1) on one HARQ buffer with combining from the second on, the last four on buffers of their own, and the example job on the high ring rung at cycle 1,500. The front end reads the HARQ and LLR data of the next job ahead into its staging buffer, the reads of a retransmission wait for the write-back of the job before it, and results are byte-exact
+     - normal-ring reads ahead with HARQ ordering
+     - passes, seed 1, example job 2,293 cycles
 
 Measured latency
 ----------------

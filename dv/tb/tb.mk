@@ -86,7 +86,8 @@ TOP_TESTS := \
 	enc_abort_sweep \
 	enc_preempt_boundary \
 	enc_desc_crc16_split \
-	enc_desc_rules
+	enc_desc_rules \
+	fe_read_ahead
 
 TB_TESTS += $(TOP_TESTS)
 
