@@ -1529,9 +1529,9 @@ The rows were added in the commits below. Each commit left the test column of it
    * - m85 to m88
      - ``fddcd4f``
      - ``draw --at`` on the lines that charge a read error by the tag of its burst. The lines of ``dlp_rrec`` that build the tags of the front-end reads were named first, and their only fault, an index one past the ring, does not elaborate
-   * - m109 to m123
+   * - m138 to m152
      - ``d557b63``
-     - ``draw --at`` on 15 lines of the normal-ring reads ahead in ``dlp_front_stage``, ``dlp_rrec_issue``, ``dlp_rrec_ctx`` and ``dlp_rrec``. The script numbered the first of them m108, which had just left, and it was renumbered m123 before the table was committed
+     - ``draw --at`` on 15 lines of the normal-ring reads ahead in ``dlp_front_stage``, ``dlp_rrec_issue``, ``dlp_rrec_ctx`` and ``dlp_rrec``. The script numbered the first of them m108, which had just left, and it was renumbered m152 before the table was committed
 
 No id has been drawn a second time or given to another fault. Apart from 78 line moves of 36 rows and the moves of nine rows with the reads ahead (``d557b63``), which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
 
@@ -1625,7 +1625,7 @@ No id has been drawn a second time or given to another fault. Apart from 78 line
    * - m100
      - ``046a310``
      - ``d557b63``
-     - m122 (``d557b63``)
+     - m151 (``d557b63``)
      - none
      - killed by ``unit-dlp_rrec``
    * - m108
@@ -1645,7 +1645,7 @@ m14, m23 and m34 had been rewritten with the split of ``dlp_out`` when a mutant 
 
 m54 left when the held-abort fix ``4eab0a3`` rewrote its line. Its fault, the inverted ``job_hit_o == '0`` of ``abort_store``, had already been drawn on the rewritten line as m76, so m83 repeats m76 in file, line, old text and new text. m68 left when the split of ``dlp_llrmem`` (``d921f84``) moved the column select of a load into ``dlp_llrmem_load``, where m84 puts its fault.
 
-m100 and m108 left when the reads ahead rewrote the read start and the task ready of ``dlp_rrec_ctx``. The read start of the high ring is still built on m100's line, and m122 puts the same fault on it. The normal ring's task ready no longer tests a pending task alone, so m108's fault has no line of its own, and m109 and m121 were drawn on the two lines that replaced it.
+m100 and m108 left when the reads ahead rewrote the read start and the task ready of ``dlp_rrec_ctx``. The read start of the high ring is still built on m100's line, and m151 puts the same fault on it. The normal ring's task ready no longer tests a pending task alone, so m108's fault has no line of its own, and m138 and m150 were drawn on the two lines that replaced it.
 
 Besides the catching tests that runs recorded, the test column of m49 and m57 changed from a waiver to ``equivalent:`` when their proofs passed (``88d4881``), and the reasons of m70, m73 and m74 were reworded to begin with ``equivalent:`` (``b195fa7``).
 
