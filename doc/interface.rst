@@ -361,7 +361,7 @@ A descriptor arrives in the job queue three cycles after the handshake of its R 
 
 The instance has two engines, the decoder and the encoder, and each ring feeds both. The high ring is served strictly first. A high-ring fetch is issued before any normal-ring fetch that could be issued in the same cycle, and the read burst kept for descriptor fetches serves high-ring fetches only, so a high-ring fetch never waits for a read burst that normal-ring fetches hold. Jobs of one ring are dispatched in slot order, so a job whose engine cannot take it yet holds back the later jobs of its ring while the fetch runs ahead into the free entries of the table.
 
-Each engine takes the jobs of one ring in ring order. A decode starts only when the ring's previous decode has ended its work in the decoder, except that the front end may load the first code block of a decode while the previous decode's last code block is still decoding. An encode starts only when the ring's previous encode has left the encoder, that is, when its last output write has its response. An encode and a decode of one ring may therefore run at the same time, and so may jobs of the two rings. Of one ring, at most two decodes and one encode are in flight. A high-ring decode preempts a normal one at the next layer boundary (see Decoding), and a high-ring encode preempts a normal one within a few cycles (see Encoding).
+Each engine takes the jobs of one ring in ring order. A decode starts only when the ring's previous decode has ended its work in the decoder, except that the front end may load the first code block of a decode while the previous decode's last code block is still decoding. The normal-ring front end also issues the HARQ and LLR reads of up to two code blocks, of the same decode or the next one, ahead of the code block it is loading, and the high-ring front end issues the reads of one code block at a time. An encode starts only when the ring's previous encode has left the encoder, that is, when its last output write has its response. An encode and a decode of one ring may therefore run at the same time, and so may jobs of the two rings. Of one ring, at most two decodes and one encode are in flight. A high-ring decode preempts a normal one at the next layer boundary (see Decoding), and a high-ring encode preempts a normal one within a few cycles (see Encoding).
 
 A descriptor with ``fence`` set is not started until every earlier job of its ring has completed, that is, until the ring's completion index has reached its slot. Software sets it on a job that reads data that an earlier job of its ring writes. Without it, the reads of a job are ordered after earlier writes only by the HARQ rule of the decoder (see HARQ write-back). Completion is always in ring order, whatever the engine.
 
@@ -720,7 +720,7 @@ Static cap
 At dispatch each decode job gets one iteration cap for all of its code blocks. It depends only on descriptor fields, the ``MEM_LATENCY`` register (written L below) and the cycles per iteration CPI of the base graph (``CPI_BG1`` or ``CPI_BG2``), so results never depend on memory timing. With ceil64(x) = (x + 63) / 64 rounded down, n_col = 68 or 52, k_sys = 22 or 10, E_max the larger of the E values in use, W = ceil(E_max / (Ncb - F)) the number of passes over the circular buffer, and the constants of the table below:
 
 * R = (``harq_combine`` ? ceil64(Ncb) : 0) + ceil64(E_max), the read beats of one front end
-* T_fe1 = (``harq_combine`` ? L + ceil64(Ncb) : 0) + L + ceil64(E_max) + 1 + 2 W + 2 Qm + ceil64((n_col - 2) Z) + n_col + FE_OVH + floor(R / 4)
+* T_fe1 = (``harq_combine`` ? L + ceil64(Ncb) : 0) + L + ceil64(E_max) + 1 + 2 W + 2 Qm + ceil64((n_col - 2) Z) + n_col + FE_OVH + floor(R / 4) + P, with P = STAGE_BEATS for a normal-ring job and 0 for a high-ring job
 * T_fe2 = T_fe1 + (``harq_combine`` and ``harq_write`` ? L + ceil64(Ncb) + floor(ceil64(Ncb) / 4) : 0)
 * T_swap = k_sys + SWAP_OVH
 * T_tail = k_sys + floor(K' / 512) + 2 + 2 L + TAIL_OVH
@@ -743,8 +743,10 @@ At dispatch each decode job gets one iteration cap for all of its code blocks. I
      - 48
    * - INT_OVH
      - 256
+   * - STAGE_BEATS
+     - 128
 
-The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When cost(0) > ``budget`` the job completes at once with ``budget_hit`` set, a cap of 0 in its record and no data traffic. A job rejected by the descriptor check also reports a cap of 0. The terms floor(R / 4) and floor(ceil64(Ncb) / 4) cover the beats that an encode of the same ring, reading and writing beside the decode, takes on the AXI port. W is found by a bit-serial quotient search and the cap by a sequential search over n. The cap is reported in the job record and in every code-block record. As an example, the decode job with base graph 2, Z = 96, A = 904 (K' = 920), E = 2400, Qm = 4, full Ncb, HARQ combining and a budget of 3,200 on the high ring gets W = 1, R = 113, T_0 = 1,652 and cost(n) = 1,694 + n CPI, so its cap is 6 when CPI <= 251.
+The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When cost(0) > ``budget`` the job completes at once with ``budget_hit`` set, a cap of 0 in its record and no data traffic. A job rejected by the descriptor check also reports a cap of 0. The terms floor(R / 4) and floor(ceil64(Ncb) / 4) cover the beats that an encode of the same ring, reading and writing beside the decode, takes on the AXI port. The term P covers the reads that the normal ring issues ahead for its later code blocks. Their beats can take R-channel cycles from the code block whose front end is running, and a read ahead is issued only when room for all of its beats is reserved in a staging buffer of STAGE_BEATS beats, which only the running code block frees. The beats of later code blocks that arrive while one code block's front end runs are therefore at most the room reserved for them at its start plus the room it frees, which is STAGE_BEATS in all. High-ring jobs read nothing ahead. The normal ring's reads ahead wait while a high-ring code block loads and count against the normal ring's 28 read bursts, as its other reads do, so the cost of a high-ring job is unchanged. W is found by a bit-serial quotient search and the cap by a sequential search over n. The cap is reported in the job record and in every code-block record. As an example, the decode job with base graph 2, Z = 96, A = 904 (K' = 920), E = 2400, Qm = 4, full Ncb, HARQ combining and a budget of 3,200 on the high ring gets W = 1, R = 113, T_0 = 1,652 and cost(n) = 1,694 + n CPI, so its cap is 6 when CPI <= 251.
 
 Budget clock
 ~~~~~~~~~~~~

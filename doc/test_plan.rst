@@ -581,6 +581,10 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - Eight high-ring decodes and, from cycle 15,000, fourteen normal-ring ones, each ring rung with one doorbell, so that a ring fetching ahead reads several slots per burst. SLVERR answers slot 5 of the high ring and slots 3, 10 and 11 of the normal ring. Each failing slot completes with tag 0 and ``axi_error``, and the other jobs run. The port replay raises one code 1 entry per failing burst three cycles after its last beat, with the burst's address, and ``ERR_STATUS`` is read as in ``desc_reject_burst``. The model expects one entry per failing slot, with an address from the slot's 512-byte block (or the slot after the failing slot before it) up to the slot, and the entry of slot 11 only if it does not share a burst with slot 10
      - descriptor fetch ahead, failing beat inside a fetch burst
      - passes, seeds 1 to 3, 20,645 cycles at seed 1 with the fetch ahead, where slots 0 to 7 of each ring came in one burst, so the high-ring entry and the first normal-ring entry carry the address of slot 0, and slots 10 and 11 came in bursts of their own. The replay of the tree before the burst rule differs from that run in five reads. One slot per fetch passes too, with four entries
+   * - ``fe_read_ahead``
+     - Eight BG2, Z = 40 decodes on the normal ring at 200-cycle memory, the first four retransmissions (rv 0, 2, 3, 1) on one HARQ buffer with combining from the second on, the last four on buffers of their own, and the example job on the high ring rung at cycle 1,500. The front end reads the HARQ and LLR data of the next job ahead into its staging buffer, the reads of a retransmission wait for the write-back of the job before it, and results are byte-exact
+     - normal-ring reads ahead with HARQ ordering
+     - passes, seed 1, example job 2,293 cycles
 
 Measured latency
 ----------------
@@ -600,7 +604,7 @@ The scoreboard reports, for every high-ring job, the cycles from its doorbell (o
      - 3,200
    * - ``example_hi_loaded``
      - Example job with HARQ combining while BG1, Z = 384 jobs of twenty iterations decode, latency 192 cycles
-     - 2,436
+     - 2,438
      - 3,200
    * - ``preempt_storm``
      - Worst of twelve example jobs preempting BG1, Z = 384 decodes
@@ -1699,6 +1703,9 @@ The rows were added in the commits below. Each commit left the test column of it
    * - m118 to m137
      - ``149dae0``
      - ``draw --at`` on the first 20 new lines of the field check and the fetch ahead of ``dlp_jobq``, in the draw's shuffled order
+   * - m138 to m152
+     - ``d557b63``
+     - ``draw --at`` on 15 lines of the normal-ring reads ahead in ``dlp_front_stage``, ``dlp_rrec_issue``, ``dlp_rrec_ctx`` and ``dlp_rrec``. The script numbered the first of them m108, which had just left, and it was renumbered m152 before the table was committed
 
 No id has been drawn a second time or given to another fault. Apart from line moves, which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
 
@@ -1807,6 +1814,18 @@ No id has been drawn a second time or given to another fault. Apart from line mo
      - m84 (``bfcb30f``)
      - none
      - killed by ``example_hi``
+   * - m100
+     - ``046a310``
+     - ``d557b63``
+     - m151 (``d557b63``)
+     - none
+     - killed by ``unit-dlp_rrec``
+   * - m108
+     - ``046a310``
+     - ``d557b63``
+     - not restored
+     - none
+     - killed by ``unit-dlp_rrec``
 
 m02 left although its line was still there. The edit ``641f727`` had moved it down by four lines, and ``prune`` found its text ``if (task_offer) begin`` twice in ``dlp_jobq_ring.sv``. m17 and m25 left in the same commit because ``641f727`` had rewritten their lines, the strobe compare ``4'hF`` as ``'1`` and ``rec_order_q`` as its ``valid`` field. No run of m02, m04, m17 or m25 was recorded before they left, so it is not known whether a test caught them. m80, m81 and m82 carry the same faults on those statements as they read today, m80 in ``dlp_jobq_disp.sv``, which has held the dispatch since the encode jobs were added (``a9207fc``).
 
@@ -1819,6 +1838,8 @@ m14, m23 and m34 had been rewritten with the split of ``dlp_out`` when a mutant 
 m06, m10, m52 and m63 left in ``149dae0``. The field check had moved from ``dlp_jobq_setup`` into the pipeline of ``dlp_jobq_check``, where the Ncb range of m06 and the HARQ-out alignment of m63 are compared on registered fields, and the code 8 event of m10 is now raised by the verdict. The flag of the one fetch at a time that m52 cleared is gone with the fetch ahead. m19 followed its Qm check into ``dlp_jobq_check``, the one other file of the unit that holds its text.
 
 m54 left when the held-abort fix ``4eab0a3`` rewrote its line. Its fault, the inverted ``job_hit_o == '0`` of ``abort_store``, had already been drawn on the rewritten line as m76, so m83 repeats m76 in file, line, old text and new text. m68 left when the split of ``dlp_llrmem`` (``d921f84``) moved the column select of a load into ``dlp_llrmem_load``, where m84 puts its fault.
+
+m100 and m108 left when the reads ahead rewrote the read start and the task ready of ``dlp_rrec_ctx``. The read start of the high ring is still built on m100's line, and m151 puts the same fault on it. The normal ring's task ready no longer tests a pending task alone, so m108's fault has no line of its own, and m138 and m150 were drawn on the two lines that replaced it.
 
 Besides the catching tests that runs recorded, the test column of m49 and m57 changed from a waiver to ``equivalent:`` when their proofs passed (``88d4881``), and the reasons of m70, m73 and m74 were reworded to begin with ``equivalent:`` (``b195fa7``).
 

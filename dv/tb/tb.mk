@@ -95,7 +95,8 @@ TOP_TESTS := \
 	harq_distinct_buffers \
 	harq_table_full \
 	desc_reject_burst \
-	desc_fetch_burst_error
+	desc_fetch_burst_error \
+	fe_read_ahead
 
 TB_TESTS += $(TOP_TESTS)
 

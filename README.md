@@ -68,9 +68,9 @@ Each figure was taken by the target of its row. A row without a tree gives the f
 | Decode efficiency, BG2 | at most 1.15 cycles per circulant (226 per iteration) | 213 cycles per iteration (1.081 per circulant) at each of the 51 lifting sizes | `make efficiency` |
 | High-ring start, last LLR into bank H to first check-node update | one layer plus 40 cycles (59) | 15 cycles at worst over the preemption runs | `make test TEST=unit-dlp_sched` |
 | High-ring start under a saturated normal ring | 59 cycles | never exceeded, `a_high_ring_start` holds in every top-level run | `make test TEST=example_hi_loaded` |
-| Example job under a saturated normal ring (BG1, Z = 384, 20 iterations, memory latency up to 200 cycles) | 3,200-cycle budget | 2,437 cycles from doorbell to completion at seed 1 | `make test TEST=example_hi_loaded` |
+| Example job under a saturated normal ring (BG1, Z = 384, 20 iterations, memory latency up to 200 cycles) | 3,200-cycle budget | 2,438 cycles from doorbell to completion at seed 1 | `make test TEST=example_hi_loaded` |
 | Jobs past their budget in the random regressions | none | none in `random_jobs` and `random_memory` at seeds 1 to 8 | `make test TEST=random_jobs SEED=<n>` |
-| Rate recovery with 200-cycle memory | 64 LLRs per cycle | 63.8 (BG1 Z = 384 Qm 8, BG2 Z = 384 Qm 2) | `make test TEST=unit-dlp_rrec` |
+| Rate recovery with 200-cycle memory | 64 LLRs per cycle | 63.5 (BG1 Z = 384 Qm 8, normal ring) and 63.8 (BG2 Z = 384 Qm 2, high ring) | `make test TEST=unit-dlp_rrec` |
 | Decode front end beside a normal-ring encode, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.4 (0.896 beats per cycle), against 64.0 without the encoder | `make test TEST=enc_fe_rate` |
 | Encode of the example job per code block (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 264, parity 380, copy 66, output 208 cycles | intake 123 to 129, parity 315 to 321, copy 72, output 201 (61.1 bits per cycle), and 1,777 cycles from job to done | `make test TEST=unit-dlp_enc` |
 | Encode per code block at small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200) | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
