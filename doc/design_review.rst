@@ -233,7 +233,7 @@ A reading of the abort rules against the job queue found the following.
 Packed decode, job path
 -----------------------
 
-The plan for packed decode of small lifting sizes was read against the requirements and the specification before its job path was designed. The budget argument and a normal-ring job table of 18 entries held in every case tried. Read tags and HARQ ordering by range are built. The field checker, descriptor fetch ahead, front-end prefetch and the packs themselves are not, so rows 31 to 33 give the state of their tests.
+The plan for packed decode of small lifting sizes was read against the requirements and the specification before its job path was designed. The budget argument and a normal-ring job table of 18 entries held in every case tried. Read tags, HARQ ordering by range, the field checker, descriptor fetch ahead and the normal-ring reads ahead are built. The packs themselves are not, so the throughput targets of row 31 and the test of row 32 wait for them.
 
 .. list-table::
    :header-rows: 1
@@ -250,7 +250,7 @@ The plan for packed decode of small lifting sizes was read against the requireme
      - serious
      - Every read burst carries the ring, descriptor slot and code-block number of the work that issued it, and an error is charged by that tag (interface specification, Errors).
      - top-level ``read_error_charge_llr``, ``read_error_charge_harq``, ``a_rd_err_tag`` in the AXI checker, mutant rows m85 to m88
-     - passes. Without front-end prefetch the next job's reads come after the failing beat, so the tests pass on the old charging too
+     - passes
    * - 30
      - J1 writes its HARQ buffer at X and J2, an rv 2 retransmission, combines from X. With reads issued ahead, J2's read goes out before J1's write-back exists, so J2 combines the old buffer.
      - serious
@@ -261,8 +261,8 @@ The plan for packed decode of small lifting sizes was read against the requireme
      - Normal-ring clients hold 28 read slots and a running phase needs 26, so at most two are left for prefetch, which gives 5.7 jobs per pass of 1,794 cycles against the eight a pack needs. Raising the limit lets unconsumed prefetch data fill the slots, and the example high-ring job then takes about 3,560 cycles.
      - serious
      - Normal-ring prefetch of up to two code blocks ahead into a 128-beat staging buffer, reads issued only with room reserved there, and a running phase that reserves slots only for the bursts it has not issued.
-     - the packing throughput targets at a 200-cycle memory, ``example_hi_loaded`` with a small-Z normal-ring stream beside it
-     - not built
+     - top-level ``fe_read_ahead`` (eight small-Z normal-ring decodes at a 200-cycle memory beside the example high-ring job), the staging-buffer checker ``dlp_front_stage_chk``, and the packing throughput targets once packs are built
+     - ``fe_read_ahead`` passes, the example job takes 2,293 cycles beside the stream. The throughput targets are not measured
    * - 32
      - J0 is dispatched with an offset of 2, software writes 3, and J1 joins the pack as segment 1 and decodes with 2, so its bits and iterations differ from the model.
      - moderate
@@ -274,4 +274,4 @@ The plan for packed decode of small lifting sizes was read against the requireme
      - moderate
      - The field check runs in a checker that takes one arrival per cycle and answers at a fixed delay, and only the k0 and cap searches wait for dispatch.
      - top-level ``desc_reject_burst`` and ``desc_fetch_burst_error`` with the error-log port replay
-     - not built. Both tests pass on the design with a field check in dispatch and one fetch at a time
+     - passes. Both tests also pass on the design with a field check in dispatch and one fetch at a time
