@@ -20,9 +20,12 @@ The ports, registers and descriptors are specified in `doc/interface.rst` and th
 ## Features
 
 - Decode and encode jobs on two rings (high and normal), with descriptor checks, a fence bit, in-order completion records, abort by tag, AXI error reporting, an error log and three interrupt lines.
+- Descriptors fetched ahead of dispatch in bursts of up to eight slots, each checked in a pipelined field check that answers a fixed number of cycles after its arrival.
+- Read bursts tagged with the job and code block that issued them, so a read error is charged to the work that used the data.
 - Two engines per ring. An encode and a decode of one ring run at the same time, each engine in ring order, and completion stays in ring order.
 - Rate recovery at 64 LLRs per cycle: de-interleaving for Qm 1, 2, 4, 6 and 8, bit de-selection from k0 for rv 0 to 3 with full or limited Ncb, filler skipping and saturating repetition.
-- HARQ combining in 8-bit saturating storage, prefetched while the previous code block decodes, with the write-back suppressed after a read error.
+- HARQ combining in 8-bit saturating storage, prefetched while the previous code block decodes, with the write-back suppressed after a read error. A HARQ read waits only for the older write-backs of its ring whose ranges overlap it.
+- Normal-ring reads of up to two code blocks ahead into a 128-beat staging buffer, so that short code blocks do not wait for a memory round trip each.
 - Layered offset min-sum decoding with a generated schedule per base graph, a two-stage cyclic shifter for every legal Z, compressed check-to-variable messages, early termination on a zero syndrome and a programmable offset per base graph.
 - A static iteration cap per decode and a static cost per encode, both taken from the cycle budget, so results never depend on memory timing.
 - Preemption of a normal decode by a high-priority one at the next layer boundary, with separate APP banks and a separate half of the message store, bit-identical to the unpreempted decode.
