@@ -96,7 +96,9 @@ TOP_TESTS := \
 	harq_table_full \
 	desc_reject_burst \
 	desc_fetch_burst_error \
-	fe_read_ahead
+	fe_read_ahead \
+	abort_before_arrival \
+	desc_check_qm6
 
 TB_TESTS += $(TOP_TESTS)
 
