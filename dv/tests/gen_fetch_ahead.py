@@ -98,8 +98,8 @@ def qm6(job, e, e0_count=None, e1=None):
 def desc_check_qm6():
     """Qm = 6 descriptors whose E is even but not a multiple of 3, between Qm = 6 jobs that run.
 
-    The bad values of E have base-4 digit sums that fold to 1, 2, 4, 5 and 7, and sit in e0 and e1 of
-    decodes and encodes. Two valid jobs carry a bad value in the E field that they do not use.
+    The bad values of E have base-4 digit sums that fold to 1, 2, 4, 5 and 7, four of them in e0 and four in
+    e1, of decodes and encodes. Two valid jobs carry a bad value in the E field that they do not use.
     """
     jobs = []
 
@@ -115,16 +115,16 @@ def desc_check_qm6():
     dec("lo", 0, 2400)
     dec("lo", 0, 2402)
     dec("lo", 0, 2406)
-    dec("lo", 0, 2404, 1, 2400)
+    dec("lo", 0, 2400, 0, 2404)
     dec("lo", 0, 2402, 0, 2412)
     dec("lo", 0, 4800, 1, 4814, blocks=2)
     dec("lo", 0, 4806, 1, 4800, blocks=2)
     dec("lo", 0, 1024)
-    dec("lo", 0, E_DIGITS_31)
+    dec("lo", 0, 2400, 0, E_DIGITS_31)
     dec("lo", 0, 2418)
     enc("lo", 0, 2426)
     enc("lo", 0, 2400)
-    enc("hi", 12000, 2408, 1, 2400)
+    enc("hi", 12000, 2400, 0, 2408)
     enc("hi", 12000, 2424)
     dec("hi", 12000, 2410)
     dec("hi", 12000, 2430, 1, 2420)
