@@ -223,7 +223,7 @@ The status is that of the current tree under ``make test`` at seed 1, and every 
 
 The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p`` and ``harq_order_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait`` and ``harq_order_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
-The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst`` and ``desc_fetch_burst_error`` are written by ``dv/tests/gen_job_path.py``.
+The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst`` and ``desc_fetch_burst_error`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival`` and ``desc_check_qm6`` are written by ``dv/tests/gen_fetch_ahead.py``.
 
 .. list-table::
    :header-rows: 1
@@ -585,6 +585,14 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - Eight BG2, Z = 40 decodes on the normal ring at 200-cycle memory, the first four retransmissions (rv 0, 2, 3, 1) on one HARQ buffer with combining from the second on, the last four on buffers of their own, and the example job on the high ring rung at cycle 1,500. The front end reads the HARQ and LLR data of the next job ahead into its staging buffer, the reads of a retransmission wait for the write-back of the job before it, and results are byte-exact
      - normal-ring reads ahead with HARQ ordering
      - passes, seed 1, example job 2,293 cycles
+   * - ``abort_before_arrival``
+     - Three rounds on the normal ring and then three on the high ring from cycle 30,000, with the memory answering in 100 to 192 cycles and APB transfers back to back, so that every abort is taken before the descriptors below its P arrive. The first round rings three decodes, the first and the third with one tag, and writes an abort of that tag and an abort of a tag that no job carries right after the doorbell. On the high ring ARREADY is also held low over that doorbell for 320 cycles. The first abort is held and claims the first job when its descriptor arrives, while the third job runs. The second is held and is dropped with code 7 once the last descriptor below its P has arrived. The second round rings a long decode (base graph 1, Z = 384) and a fenced decode, and 600 cycles later a decode of another tag and one with the fenced job's tag on a second doorbell, followed at once by an abort of that tag. The abort claims the fenced job at its take, before the second doorbell's descriptors arrive, and the job of the same tag below its P runs. The third round is the same without a second job of the tag below P, so the abort leaves no code 7 entry, and a job of the tag rung past P runs. The claimed jobs are expected to complete with ``aborted`` and no data traffic, and the others are compared byte for byte. ``ERR_STATUS`` is read on back-to-back transfers for 200 reads after each abort, so that the port replay checks the cycle of each code 7 entry and the ``aborted`` flag of every record
+     - abort held before its descriptors arrive, claim at the take with descriptors below P still to arrive, tag reuse below and past P
+     - passes, seeds 1 to 3, 49,735 cycles at seed 1. At seed 1 the first descriptor of the first round arrived 142 cycles after the take of the first abort on the normal ring and 437 cycles after it on the high ring, and in the second and third rounds the second doorbell's first descriptor arrived 127 to 183 cycles after the take
+   * - ``desc_check_qm6``
+     - Sixteen descriptors with Qm = 6, twelve on the normal ring rung at once and four on the high ring rung at cycle 12,000. Eight of them use an E that is even but not a multiple of 3, four in ``e0`` (decodes with E = 1,024, 2,402 and 2,410, an encode with 2,426) and four in ``e1`` (decodes with 2,404 and 4,194,298 and ``e0_count`` = 0, a two-block decode with 4,814, an encode with 2,408). Their base-4 digit sums fold to 1, 2, 4, 5 and 7, and the digit sum of a 24-bit E, at most 36, never folds to 8 or 9. Each must complete with ``desc_error``, a code 8 entry and no data traffic. The other eight run with E a multiple of 6, among them a decode with a rejected value in ``e0`` and ``e0_count`` = 0 and one with a rejected value in ``e1`` and ``e0_count`` = C. Results byte-exact
+     - descriptor check of E for Qm = 6
+     - passes, seeds 1 to 3, 13,868 cycles at seed 1
 
 Measured latency
 ----------------
@@ -1474,8 +1482,8 @@ Results
    * - m76
      - ``dlp_jobq_abort.sv``
      - procedural
-     - ``abort_queued``
-     - survives since the fetch ahead, also ``err_abort``, ``abort_stale``, ``abort_running`` and ``abort_at_record``
+     - ``abort_before_arrival``
+     - killed, write outside the writable ranges and replay compare, then assertion ``a_abort_resolved``
    * - m77
      - ``dlp_jobq_abort.sv``
      - procedural
@@ -1509,8 +1517,8 @@ Results
    * - m83
      - ``dlp_jobq_abort.sv``
      - procedural
-     - ``abort_queued``
-     - survives since the fetch ahead, as m76
+     - ``abort_before_arrival``
+     - killed, as m76
    * - m84
      - ``dlp_llrmem_load.sv``
      - procedural
@@ -1559,8 +1567,8 @@ Results
    * - m120
      - ``dlp_jobq_ring.sv``
      - procedural
-     - none
-     - survives every test that passes with no row selected
+     - ``desc_fetch_error``
+     - killed, error log and replay compare
    * - m121
      - ``dlp_jobq_ring.sv``
      - if condition
@@ -1574,8 +1582,8 @@ Results
    * - m123
      - ``dlp_jobq_ring.sv``
      - procedural
-     - none
-     - survives every test that passes with no row selected
+     - ``desc_fetch_error``
+     - killed, interrupt status read, error log and replay compare
    * - m124
      - ``dlp_jobq_check.sv``
      - procedural
@@ -1609,8 +1617,8 @@ Results
    * - m130
      - ``dlp_jobq_check.sv``
      - procedural
-     - none
-     - survives ``example_hi``, ``desc_check``, ``err_desc``, ``back_to_back``, ``ring_wrap``, ``abort_stale``, ``err_abort``, ``qm_sweep``, ``enc_desc_rules`` and ``random_jobs``
+     - ``desc_check_qm6``
+     - killed, write outside the writable ranges
    * - m131
      - ``dlp_jobq_ring.sv``
      - if condition
@@ -1650,7 +1658,9 @@ Results
 
 Of the 78 rows before the fetch ahead, 69 were killed, nine were proved equivalent, and none survived or was waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
 
-After ``149dae0`` the table holds 94 rows. ``make mutants`` ran the 19 older rows on the changed files of ``dlp_jobq`` and on ``dlp_axi_rd.sv`` against their named tests, and the 20 new rows against ``example_hi``, ``desc_check``, ``err_desc``, ``back_to_back``, ``ring_wrap``, ``abort_stale``, ``err_abort``, ``qm_sweep``, ``enc_desc_rules`` and ``random_jobs`` in that order. 16 older rows and 16 new rows are killed, and m119 is killed by ``c1_crc16``, whose A = 3824 is the one size at which its compare differs. m32 does not run, because ``err_axi_read`` fails with no row selected. Five rows survive and are listed in ``dv/known_failing.txt``. m76 and m83 also hold an abort that has claimed a job at its take, which matters only when the abort is taken before every descriptor below its P has arrived, and the fetch ahead brings the whole doorbell of every abort test in before that. m120 and m123 change the code 1 entry of a descriptor burst whose failing beat is not its last. ``desc_fetch_error`` has such a burst but fails with no row selected until the error-log model logs a failed fetch once per burst, and a replay of its trace that does so differs with either row selected. m130 changes the Qm = 6 check of E for values that no test gives.
+After ``149dae0`` the table holds 94 rows. ``make mutants`` ran the 19 older rows on the changed files of ``dlp_jobq`` and on ``dlp_axi_rd.sv`` against their named tests, and the 20 new rows against ``example_hi``, ``desc_check``, ``err_desc``, ``back_to_back``, ``ring_wrap``, ``abort_stale``, ``err_abort``, ``qm_sweep``, ``enc_desc_rules`` and ``random_jobs`` in that order. 16 older rows and 16 new rows are killed, and m119 is killed by ``c1_crc16``, whose A = 3824 is the one size at which its compare differs. m32 does not run, because ``err_axi_read`` fails with no row selected. Five rows survived and were listed in ``dv/known_failing.txt``: m76 and m83, m120 and m123, and m130.
+
+These five are now killed. ``make mutants IDS=m120,m123,m76,m83,m130 TEST=desc_fetch_error,desc_fetch_burst_error,abort_before_arrival,desc_check_qm6`` ran each row against the four tests in that order until one failed, on tree ``6887b34``, and ``make mutants IDS=m130,m76 TEST=desc_check_qm6,err_abort,abort_past_p,random_abort,abort_queued`` ran m130 again on ``c78a005`` after four of its values moved to ``e1``. m120 and m123 change the code 1 entry of a descriptor burst whose failing beat is not its last. ``desc_fetch_error`` rings its three jobs with one doorbell, so the failing second slot sits in a burst of three, and with the error-log model and the port replay logging a failed fetch once per burst it kills both rows. m120 gives a second entry and m123 none. The fault of m76 and m83 drops an abort that finds no job at its take, although it should be held until the last descriptor below its P has arrived, and holds one that claims a job at its take while descriptors below its P are still to arrive. The first effect is not limited to aborts taken before the doorbell has arrived, so the older abort tests do see it. In the second run m76 survived ``desc_check_qm6`` and was killed by ``err_abort``, whose queued jobs ran and wrote outside the writable ranges, and run by hand on the same copy at seed 1 it was also killed by ``abort_past_p`` (the same writes) and ``random_abort`` (the replay), while ``abort_queued`` passed. The survival in ``err_abort`` reported above was not seen on this tree. ``abort_before_arrival`` writes every abort right after a doorbell, at a memory latency of at least 100 cycles. In its first round the first effect lets the claimed job run, which writes outside the writable ranges, and the replay sees the code 7 entry from the read of cycle 51. In its second round ``a_abort_resolved`` fails when the abort is taken. Run on the second and third rounds alone with ``+verilator+error+limit+100000``, so that the assertion does not end the run, the second effect made the job of the same tag below P complete with ``aborted`` on both rings and left a code 7 entry for each abort of the third round, and the scoreboard and the replay both failed. m130 accepts every even E with Qm = 6 whose digit sum does not fold to 9, and ``desc_check_qm6`` fails on the writes of the first rejected descriptor that it runs.
 
 m49 and m57 were waived as equivalent by a reading of the RTL until they were proved. An eqy run of m57 on ``dlp_enc_cwbuf`` had split the 384-lane read data into 802 partitions at about two seconds each and was stopped.
 
