@@ -1660,7 +1660,7 @@ Of the 78 rows before the fetch ahead, 69 were killed, nine were proved equivale
 
 After ``149dae0`` the table holds 94 rows. ``make mutants`` ran the 19 older rows on the changed files of ``dlp_jobq`` and on ``dlp_axi_rd.sv`` against their named tests, and the 20 new rows against ``example_hi``, ``desc_check``, ``err_desc``, ``back_to_back``, ``ring_wrap``, ``abort_stale``, ``err_abort``, ``qm_sweep``, ``enc_desc_rules`` and ``random_jobs`` in that order. 16 older rows and 16 new rows are killed, and m119 is killed by ``c1_crc16``, whose A = 3824 is the one size at which its compare differs. m32 does not run, because ``err_axi_read`` fails with no row selected. Five rows survived and were listed in ``dv/known_failing.txt``: m76 and m83, m120 and m123, and m130.
 
-These five are now killed. ``make mutants IDS=m120,m123,m76,m83,m130 TEST=desc_fetch_error,desc_fetch_burst_error,abort_before_arrival,desc_check_qm6`` ran each row against the four tests in that order until one failed, on tree ``6887b34``, and ``make mutants IDS=m130,m76 TEST=desc_check_qm6,err_abort,abort_past_p,random_abort,abort_queued`` ran m130 again on ``c78a005`` after four of its values moved to ``e1``. m120 and m123 change the code 1 entry of a descriptor burst whose failing beat is not its last. ``desc_fetch_error`` rings its three jobs with one doorbell, so the failing second slot sits in a burst of three, and with the error-log model and the port replay logging a failed fetch once per burst it kills both rows. m120 gives a second entry and m123 none. The fault of m76 and m83 drops an abort that finds no job at its take, although it should be held until the last descriptor below its P has arrived, and holds one that claims a job at its take while descriptors below its P are still to arrive. The first effect is not limited to aborts taken before the doorbell has arrived, so the older abort tests do see it. In the second run m76 survived ``desc_check_qm6`` and was killed by ``err_abort``, whose queued jobs ran and wrote outside the writable ranges, and run by hand on the same copy at seed 1 it was also killed by ``abort_past_p`` (the same writes) and ``random_abort`` (the replay), while ``abort_queued`` passed. The survival in ``err_abort`` reported above was not seen on this tree. ``abort_before_arrival`` writes every abort right after a doorbell, at a memory latency of at least 100 cycles. In its first round the first effect lets the claimed job run, which writes outside the writable ranges, and the replay sees the code 7 entry from the read of cycle 51. In its second round ``a_abort_resolved`` fails when the abort is taken. Run on the second and third rounds alone with ``+verilator+error+limit+100000``, so that the assertion does not end the run, the second effect made the job of the same tag below P complete with ``aborted`` on both rings and left a code 7 entry for each abort of the third round, and the scoreboard and the replay both failed. m130 accepts every even E with Qm = 6 whose digit sum does not fold to 9, and ``desc_check_qm6`` fails on the writes of the first rejected descriptor that it runs.
+These five are now killed. ``make mutants IDS=m120,m123,m76,m83,m130 TEST=desc_fetch_error,desc_fetch_burst_error,abort_before_arrival,desc_check_qm6`` ran each row against the four tests in that order until one failed, on tree ``6887b34``, and ``make mutants IDS=m130,m76 TEST=desc_check_qm6,err_abort,abort_past_p,random_abort,abort_queued`` ran m130 again on ``c78a005`` after four of its values moved to ``e1``. m120 and m123 change the code 1 entry of a descriptor burst whose failing beat is not its last. ``desc_fetch_error`` rings its three jobs with one doorbell, so the failing second slot sits in a burst of three, and with the error-log model and the port replay logging a failed fetch once per burst it kills both rows. m120 gives a second entry and m123 none. The fault of m76 and m83 drops an abort that finds no job at its take, although it should be held until the last descriptor below its P has arrived, and holds one that claims a job at its take while descriptors below its P are still to arrive. The first effect is not limited to aborts taken before the doorbell has arrived, so the older abort tests do see it. In the second run m76 survived ``desc_check_qm6`` and was killed by ``err_abort``, whose queued jobs ran and wrote outside the writable ranges, and run by hand on the same copy at seed 1 it was also killed by ``abort_past_p`` (the same writes) and ``random_abort`` (the replay), while ``abort_queued`` passed. The survival in ``err_abort`` reported above was not seen on this tree. ``abort_before_arrival`` writes every abort right after a doorbell, at a memory latency of at least 100 cycles. In its first round the first effect lets the claimed job run, which writes outside the writable ranges, and the replay sees the code 7 entry from the read of cycle 51. In its second round ``a_abort_resolved`` fails when the abort is taken. Run on the second and third rounds alone with ``+verilator+error+limit+100000``, so that the assertion does not end the run, the second effect made the job of the same tag below P complete with ``aborted`` on both rings and left a code 7 entry for each abort of the third round, and the scoreboard and the replay both failed. m130 accepts every even E with Qm = 6 whose digit sum does not fold to 9, and ``desc_check_qm6`` fails on the writes of the first rejected descriptor that it runs. On tree ``e4d8137``, with the reads ahead of the front end merged, ``make mutants IDS=m76,m83,m120,m123,m130`` against the named tests killed all five again, and ``abort_before_arrival`` and ``desc_check_qm6`` passed at seeds 1 to 3 with the same cycle counts.
 
 m49 and m57 were waived as equivalent by a reading of the RTL until they were proved. An eqy run of m57 on ``dlp_enc_cwbuf`` had split the 384-lane read data into 802 partitions at about two seconds each and was stopped.
 
