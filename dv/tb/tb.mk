@@ -96,7 +96,8 @@ TOP_TESTS := \
 	harq_table_full \
 	desc_reject_burst \
 	desc_fetch_burst_error \
-	fe_read_ahead
+	fe_read_ahead \
+	pending_intake
 
 TB_TESTS += $(TOP_TESTS)
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Write the scenarios of ring_wrap, err_log_burst, out_backpressure, enc_offer_wait, abort_at_record,
-ar_backpressure, enc_rate_cross, preempt_last_layer, enc_copy_wait, abort_past_p and harq_order_intake.
+ar_backpressure, enc_rate_cross, preempt_last_layer, enc_copy_wait, abort_past_p, harq_order_intake and
+pending_intake.
 
 usage: gen_cases.py [case ...]    (all of them when none is named)
 
@@ -48,6 +49,16 @@ PAST_P_READS = 12
 # before the AR of its HARQ read
 HARQ_INTAKE_DELAY = 278
 HARQ_INTAKE_SWEEP = 12
+
+# at the same latency, a normal-ring decode of two code blocks (base graph 2, Z = 208, E = 480) rung alone
+# issues the last HARQ write burst of its first code block 484 cycles after its doorbell, and a one-block
+# decode rung on its own doorbell issues its LLR read 160 cycles after that doorbell. Rung 325 cycles after
+# the first, its task is offered in the cycle in which the soft buffer goes idle with the second code block
+# waiting. No port shows that cycle, and it was found as the one point of a 41-cycle sweep at which a copy
+# that writes such a task into the wrong pending slot failed.
+PENDING_DELAY = 325
+PENDING_SWEEP = 12
+PENDING_SPACING = 4000
 
 
 def address(value):
@@ -547,11 +558,39 @@ def harq_order_intake():
         "tb": {"lat_min": 100, "lat_max": 100, "reorder": 0}, "jobs": jobs, "aborts": []}, ("jobs",))
 
 
+def pending_intake():
+    """A normal-ring task offered as the soft buffer goes idle with another task waiting behind it.
+
+    Each group starts from an idle instance with a decode of two code blocks, whose second code block has
+    all its reads issued ahead and waits while the first one finalizes. A one-block decode is rung later on
+    its own doorbell, which moves by one cycle per group.
+    """
+    jobs = []
+    at = 2000
+    for group, delay in enumerate(range(PENDING_DELAY - PENDING_SWEEP, PENDING_DELAY + PENDING_SWEEP + 1)):
+        index = len(jobs)
+        harq = address(0x90000000 + group * 0x10000)
+        jobs.append({"ring": "lo", "tag": 1 + index, "bg": 2, "z": 208, "tbs": 3912, "c": 2, "kp": 1992,
+                     "e": 480, "rv": 0, "qm": 2, "ncb": "full", "max_it": 1, "budget": 60000, "harq_combine": 0,
+                     "harq_write": 1, "llr": address(0xA0000000 + group * 0x10000), "harq_in": harq,
+                     "harq_out": harq, "out": address(0xB0000000 + group * 0x1000),
+                     "status": address(0xB1000000 + index * 0x40), "snr_db": 0.0, "doorbell_at": at})
+        index = len(jobs)
+        jobs.append({"ring": "lo", "tag": 1 + index, "bg": 2, "z": 16, "tbs": 96, "e": 480, "rv": 0,
+                     "qm": 2, "ncb": "full", "max_it": 2, "budget": 60000, "harq_combine": 0, "harq_write": 0,
+                     "llr": address(0xA0008000 + group * 0x10000), "out": address(0xB0000800 + group * 0x1000),
+                     "status": address(0xB1000000 + index * 0x40), "snr_db": 0.0, "doorbell_at": at + delay})
+        at += PENDING_SPACING
+    write("pending_intake", {
+        "mem_latency": 200, "oms_offset": [2, 2], "rings": RINGS,
+        "tb": {"lat_min": 100, "lat_max": 100, "reorder": 0}, "jobs": jobs, "aborts": []}, ("jobs",))
+
+
 WRITERS = {"ring_wrap": ring_wrap, "err_log_burst": err_log_burst, "out_backpressure": out_backpressure,
            "enc_offer_wait": enc_offer_wait, "abort_at_record": abort_at_record, "ar_backpressure": ar_backpressure,
            "enc_rate_cross": enc_rate_cross, "preempt_last_layer": preempt_last_layer,
            "enc_copy_wait": enc_copy_wait, "abort_past_p": abort_past_p,
-           "harq_order_intake": harq_order_intake}
+           "harq_order_intake": harq_order_intake, "pending_intake": pending_intake}
 
 if __name__ == "__main__":
     for name in sys.argv[1:] or list(WRITERS):
