@@ -221,7 +221,7 @@ Tests
 
 The status is that of the current tree under ``make test`` at seed 1, and every test was also run on the vectors of seed 2, the directed tests on those of seeds 3 to 5 and the random regressions at seeds 1 to 36. All of them pass except those listed in ``dv/known_failing.txt``. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. Assertions are switched off over the first clock edge after time zero, because a reset net that starts low sees no falling edge and its flops keep their random value until that edge. They are on for the rest of the reset.
 
-The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p`` and ``harq_order_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait`` and ``harq_order_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
+The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p``, ``harq_order_intake`` and ``pending_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait``, ``harq_order_intake`` and ``pending_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
 The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst`` and ``desc_fetch_burst_error`` are written by ``dv/tests/gen_job_path.py``.
 
@@ -585,6 +585,10 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - Eight BG2, Z = 40 decodes on the normal ring at 200-cycle memory, the first four retransmissions (rv 0, 2, 3, 1) on one HARQ buffer with combining from the second on, the last four on buffers of their own, and the example job on the high ring rung at cycle 1,500. The front end reads the HARQ and LLR data of the next job ahead into its staging buffer, the reads of a retransmission wait for the write-back of the job before it, and results are byte-exact
      - normal-ring reads ahead with HARQ ordering
      - passes, seed 1, example job 2,293 cycles
+   * - ``pending_intake``
+     - 25 groups of a normal-ring decode of two code blocks (base graph 2, Z = 208, E = 480, writing its HARQ buffer) and a one-block decode rung on its own doorbell, each group on an idle instance with the memory answering in exactly 100 cycles. The second code block has all its reads issued ahead and waits while the first one finalizes. The one-block decode's doorbell moves by one cycle per group over 25 cycles around the point at which its task is offered in the cycle in which the soft buffer goes idle with that code block waiting. Results byte-exact
+     - task intake while a waiting task enters the soft buffer
+     - passes, seeds 1 to 3, 99,967 cycles at seed 1
 
 Measured latency
 ----------------
@@ -1067,7 +1071,7 @@ Equivalence proofs
 
 Every flop of the mutated copy is asserted to equal its twin in the original, except the loose flops that the script lists for the row. The rest of the mutated copy reads the twin in place of each asserted flop, so that the logic both copies share merges and the solver is left with the cone of the fault. This is sound because in the first cycle in which a flop differs from its twin, its assertion fails before any logic has read the substitute. ``formal/mutants/<id>.sv`` is included in the miter. It gives the conditions under which each loose flop equals its twin, and the row's assumptions. Flops without reset start from the same value in both copies. Each memory of the mutated copy is read from its twin's contents, and its writes are asserted to be the twin's, where a write outside the memory counts as none. Undefined values, such as a read past the end of an array, are taken as zero in both copies.
 
-A row whose module is not equivalent on its own is proved in a larger scope. m73 is proved in ``dlp_rrec``, whose context logic gives the run start that clears ``block_beat_q``. The abort tag of m70 is an output of ``dlp_regs`` that only ``dlp_jobq`` reads, so m70 is proved in ``formal/mutants/dlp_regs_jobq_fv.sv``, which connects the two modules as ``dlp_top`` does and leaves the other ports of ``dlp_jobq`` free. m74 is proved in ``dlp_rrec_acc`` with two assumptions on its inputs. ``dlp_rrec`` takes the buffer size and the HARQ read data from its own inputs, so it would need the same assumptions. The read clear of ``dlp_harq_order`` is read only by the context of its ring, so m103 is proved in ``formal/mutants/dlp_rrec_ctx_order_fv.sv``, which connects the two modules as ``dlp_front`` does and leaves the last write response free. In ``dlp_harq_order`` alone, a run at depth 5 fails in the cycle after the handshake of a task without HARQ combining, in which the compare flop of the mutated copy is set and its read clear is low.
+A row whose module is not equivalent on its own is proved in a larger scope. m73 is proved in ``dlp_rrec``, whose context logic gives the run start that clears ``block_beat_q``. The abort tag of m70 is an output of ``dlp_regs`` that only ``dlp_jobq`` reads, so m70 is proved in ``formal/mutants/dlp_regs_jobq_fv.sv``, which connects the two modules as ``dlp_top`` does and leaves the other ports of ``dlp_jobq`` free. m74 is proved in ``dlp_rrec_acc`` with two assumptions on its inputs. ``dlp_rrec`` takes the buffer size and the HARQ read data from its own inputs, so it would need the same assumptions. The read clear of ``dlp_harq_order`` is read only by the context of its ring, so m103 is proved in ``formal/mutants/dlp_rrec_ctx_order_fv.sv``, which connects the two modules as ``dlp_front`` does and leaves the last write response free. In ``dlp_harq_order`` alone, a run at depth 5 fails in the cycle after the handshake of a task without HARQ combining, in which the compare flop of the mutated copy is set and its read clear is low. m145 is proved in ``dlp_front_stage`` with one assumption on its inputs: the read port shows the LLR client a beat only within a burst granted to it. ``dlp_axi_rd`` fills a client's slots only from that client's own ARs, and ``a_beat_has_record`` checks the same in every run. Without the assumption the induction does not close, because a beat at a client with no burst recorded meets the stale record at the head of the empty record queue.
 
 The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the shared eight-core machine at a load average of about 22.
 
@@ -1114,6 +1118,11 @@ The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the s
      - ``compare_q`` and ``hold_q`` of the order table, except from the handshake of a task without HARQ combining to the next handshake. The context's pending task then does not combine, or with no task pending its HARQ read is not waiting. A pending task waits only in the idle or finalize phase of the one before it
      - none
      - proved, Yices, 5 s
+   * - m145
+     - ``dlp_front_stage``
+     - none
+     - The read port shows the LLR client a beat only while a burst granted to it has not ended. The miter counts these bursts from the grants and the handshakes of last beats and asserts that the count equals that of the client's record queue
+     - proved, Yices, 8 s
 
 The proofs are checked against rows that tests kill. m59 in ``dlp_enc_wr`` and m60 in ``dlp_regs`` end with an induction that does not close, and the script exits with 1 for both.
 
@@ -1646,6 +1655,21 @@ Results
      - procedural
      - ``example_hi``
      - killed, assertion ``a_fetch_last``
+   * - m141
+     - ``dlp_front_stage.sv``
+     - continuous
+     - none
+     - survives ``pending_intake`` and ``fe_read_ahead``, equivalent at the top level by argument, not proved
+   * - m143
+     - ``dlp_rrec_ctx.sv``
+     - continuous
+     - ``pending_intake``
+     - killed, output compare
+   * - m145
+     - ``dlp_front_stage.sv``
+     - procedural
+     - ``equivalent``
+     - proved equivalent in ``dlp_front_stage`` with one input assumption, 8 s
 
 
 Of the 78 rows before the fetch ahead, 69 were killed, nine were proved equivalent, and none survived or was waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
@@ -1656,7 +1680,11 @@ m49 and m57 were waived as equivalent by a reading of the RTL until they were pr
 
 m65, the default of ``crc_o`` in ``dlp_enc_intake_crc`` set to all ones, survived every test until the descriptor check was fixed. Every bit of a CRC24 is assigned after the default, and the ones of a CRC16 land in the byte after the CRC16. The specification refuses C > 1 for A <= 3824, so that byte lies beyond the only code block. ``dlp_jobq_setup`` passed such a descriptor when C (K' - 24) = A + 24, and its last code block then ended with that byte. A bounded run of ``formal/mutant_equiv.py`` with base graph 2, Z = 4, A = 8, C = 2 and K' = 40 held on ``job_i`` reached a segmenter chunk of the second code block that differed, 27 cycles after reset, and ``enc_desc_crc16_split`` showed five such descriptors running as jobs. With the rule added to the check in ``dlp_jobq_setup``, the row is proved equivalent under the same two assumptions as m45. The fix was made because the specification requires the refusal, and the test fails without it.
 
-m90 survived every test until ``harq_order_intake`` was added. Its fault keeps an entry that leaves in the cycle of the task handshake in the older mask. In the 13th pair of that test the retransmission is taken into the front end in the cycle of the first job's last HARQ write response, so the mutated table holds its read after the entry has left, and ``a_read_not_held`` fails. The pairs before and after it see the entry present or gone at the handshake.
+m90 survived every test until ``harq_order_intake`` was added. Its fault keeps an entry that leaves in the cycle of the task handshake in the older mask. In the 14th pair of that test the retransmission is taken into the front end in the cycle of the first job's last HARQ write response, so the mutated table holds its read after the entry has left, and ``a_read_not_held`` fails. The pairs before and after it see the entry present or gone at the handshake. Before the reads ahead it was the 13th pair. The window was not retuned, because the row is still killed and the test passes at seeds 1 to 3.
+
+Of the 15 rows drawn on the reads ahead, 12 are killed by ``unit-dlp_rrec``. m143 writes a task taken in the cycle in which the normal ring's soft buffer goes idle with one task waiting into the second pending slot, so that the next code block loads a stale task. Only a task offered in exactly that cycle shows it. Three one-block decodes rung together never reach it, because with two decodes of the ring in flight the third waits until the first has completed, and the soft buffer then has no task waiting. ``pending_intake`` therefore rings a decode of two code blocks and sweeps the offer of a one-block decode over 25 cycles around that cycle, and the mutated copy loads a stale task in the 13th group. m145 is proved equivalent under one input assumption (see Equivalence proofs).
+
+m141 survives and is listed in ``dv/known_failing.txt``. Its running flag differs only while the ids of the ring's youngest task and of the code block in the soft buffer are equal outside the load phase. That happens only after the youngest code block has left its load phase, and at the top level every read of it has then been issued, because ``dlp_axi_rd`` ends each burst after its command's length and the load takes all the LLRs of the code block. At the ports of ``dlp_front`` the row is not equivalent, since a read port that ends a burst after more beats than its command can complete the load while commands are still to be loaded. A proof needs the whole path from the task intake to the accumulator and the read slots of ``dlp_axi_rd``, and it was not attempted.
 
 
 Table history
