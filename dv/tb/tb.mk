@@ -98,7 +98,8 @@ TOP_TESTS := \
 	desc_fetch_burst_error \
 	fe_read_ahead \
 	abort_before_arrival \
-	desc_check_qm6
+	desc_check_qm6 \
+	pending_intake
 
 TB_TESTS += $(TOP_TESTS)
 
