@@ -65,6 +65,43 @@ module dlp_enc_cwbuf
     end
   end
 
+  // Writes are registered ahead of the RAMs, so that no register-file input is driven through
+  // logic from another unit. A write lands a cycle after its request, and every stage reads a
+  // column several cycles after its last write.
+  logic [          1:0]                fill_wr_valid_q;
+  logic [          1:0][ENC_BUF_W-1:0] fill_wr_buffer_q;
+  logic [          1:0][    COL_W-1:0] fill_wr_col_q;
+  logic [          1:0][    LANES-1:0] fill_wr_data_q;
+  logic                                par_wr_valid_q;
+  logic [ENC_BUF_W-1:0]                par_wr_buffer_q;
+  logic [    COL_W-1:0]                par_wr_col_q;
+  logic [    LANES-1:0]                par_wr_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_wr_valid_q <= '0;
+      par_wr_valid_q  <= 1'b0;
+    end else begin
+      fill_wr_valid_q <= fill_wr_valid_i;
+      par_wr_valid_q  <= par_wr_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int ring = 0; ring < 2; ring++) begin
+      if (fill_wr_valid_i[ring]) begin
+        fill_wr_buffer_q[ring] <= fill_wr_buffer_i[ring];
+        fill_wr_col_q[ring] <= fill_wr_col_i[ring];
+        fill_wr_data_q[ring] <= fill_wr_data_i[ring];
+      end
+    end
+    if (par_wr_valid_i) begin
+      par_wr_buffer_q <= par_wr_buffer_i;
+      par_wr_col_q <= par_wr_col_i;
+      par_wr_data_q <= par_wr_data_i;
+    end
+  end
+
   logic [ENC_BUFS-1:0][LANES-1:0] ram_rd_data;
 
   // one RAM per buffer, so every stage reads and writes its own buffer
@@ -79,22 +116,22 @@ module dlp_enc_cwbuf
     logic             rd_en;
     logic [COL_W-1:0] rd_addr;
 
-    assign par_wr = par_wr_valid_i && par_wr_buffer_i == ENC_BUF_W'(buffer);
+    assign par_wr = par_wr_valid_q && par_wr_buffer_q == ENC_BUF_W'(buffer);
     for (genvar ring = 0; ring < 2; ring++) begin : g_ring
-      assign fill_wr[ring] = fill_wr_valid_i[ring] && fill_wr_buffer_i[ring] == ENC_BUF_W'(buffer);
+      assign fill_wr[ring] = fill_wr_valid_q[ring] && fill_wr_buffer_q[ring] == ENC_BUF_W'(buffer);
     end
     assign wr_en = par_wr || (|fill_wr);
 
     always_comb begin
       if (par_wr) begin
-        wr_addr = par_wr_col_i;
-        wr_data = par_wr_data_i;
+        wr_addr = par_wr_col_q;
+        wr_data = par_wr_data_q;
       end else if (fill_wr[PRIO_HI]) begin
-        wr_addr = fill_wr_col_i[PRIO_HI];
-        wr_data = fill_wr_data_i[PRIO_HI];
+        wr_addr = fill_wr_col_q[PRIO_HI];
+        wr_data = fill_wr_data_q[PRIO_HI];
       end else begin
-        wr_addr = fill_wr_col_i[PRIO_LO];
-        wr_data = fill_wr_data_i[PRIO_LO];
+        wr_addr = fill_wr_col_q[PRIO_LO];
+        wr_data = fill_wr_data_q[PRIO_LO];
       end
     end
 
