@@ -65,9 +65,10 @@ module dlp_enc_cwbuf
     end
   end
 
-  // Writes are registered ahead of the RAMs, so that no register-file input is driven through
-  // logic from another unit. A write lands a cycle after its request, and every stage reads a
-  // column several cycles after its last write.
+  // The writes are registered on the falling edge, half a cycle ahead of the RAMs. The macro
+  // clock pins sit at the end of the clock tree and see the edge up to about 115 ps after the
+  // flops at the fast corner, longer than a rising-edge register holds the write data past it.
+  // A write still lands on the rising edge that ends the cycle of its request.
   logic [          1:0]                fill_wr_valid_q;
   logic [          1:0][ENC_BUF_W-1:0] fill_wr_buffer_q;
   logic [          1:0][    COL_W-1:0] fill_wr_col_q;
@@ -77,7 +78,7 @@ module dlp_enc_cwbuf
   logic [    COL_W-1:0]                par_wr_col_q;
   logic [    LANES-1:0]                par_wr_data_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(negedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_wr_valid_q <= '0;
       par_wr_valid_q  <= 1'b0;
@@ -87,7 +88,7 @@ module dlp_enc_cwbuf
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(negedge clk_i) begin
     for (int ring = 0; ring < 2; ring++) begin
       if (fill_wr_valid_i[ring]) begin
         fill_wr_buffer_q[ring] <= fill_wr_buffer_i[ring];
