@@ -353,6 +353,9 @@ def main():
     # sby stops its own engines at its time-out, which the wait below only backs up
     remaining = max(1, int(deadline - time.monotonic()))
     options = ["mode prove", f"depth {args.depth}", f"timeout {remaining}"]
+    # flops on both clock edges need the solver to step edge by edge
+    if "\\CLK_POLARITY 0" in text:
+        options.append("multiclock on")
     sby = "\n".join(["[options]", *options, "", "[engines]", engine, "", "[script]",
                      "read_rtlil miter.il", "prep -top dlp_mutant_miter", "opt -full", "",
                      "[files]", str(work / "miter.il"), ""])
