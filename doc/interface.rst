@@ -91,7 +91,7 @@ The manager uses one AXI ID per client, listed below. Beats of one ID are expect
      - 5, 6
      - encoder write, normal and high ring
 
-At most 32 read bursts are outstanding, and normal-ring clients hold at most 28 of them. One burst is always kept for descriptor fetches. The encoder read client of each ring holds at most four bursts, and the other clients of the normal ring leave it four of the 28, so an encode always keeps its four bursts while a decode of the same ring reads beside it. The AR and AW arbiters serve high-ring clients first and rotate among the rest.
+At most 32 read bursts are outstanding, and normal-ring clients hold at most 28 of them. One burst is always kept for high-ring descriptor fetches, which a normal-ring descriptor fetch never takes. The encoder read client of each ring holds at most four bursts, and the other clients of the normal ring leave it four of the 28, so an encode always keeps its four bursts while a decode of the same ring reads beside it. The AR and AW arbiters serve high-ring clients first and rotate among the rest.
 
 Reset
 ~~~~~
@@ -243,7 +243,7 @@ Error log
 
 The error log is a FIFO of 16 entries. An event that finds the log full is lost, and so is an event of a source that the log does not take before the source's next event (see Error log timing). A lost event sets the overflow bit and still sets the error status bit. A pop and an entry in the same cycle both take effect. ``ERR_HEAD0`` holds the oldest entry and reads as zero when the log is empty. ``ERR_HEAD1`` holds the address of that entry: the address of the failing burst for codes 1 to 3, the APB offset of the access for codes 4 to 6, the descriptor slot for codes 8 and 9, and zero for code 7.
 
-An AXI error entry is made once per failing burst, however many of its beats fail. The tag of a code 7 entry is the tag of the dropped abort. A write of a size above 1024 while the ring holds pending entries is logged with code 5. A slot whose descriptor fetch failed is never reported as a late completion.
+An AXI error entry is made once per failing burst, however many of its beats fail. The tag of a code 1 entry with ARID 1 to 6 is the tag of the job whose work issued the failing burst, even when later jobs of the ring have issued reads since, and it is zero for a failed descriptor fetch (ARID 0). The tag of a code 7 entry is the tag of the dropped abort. A write of a size above 1024 while the ring holds pending entries is logged with code 5. A slot whose descriptor fetch failed is never reported as a late completion.
 
 .. list-table::
    :header-rows: 1
@@ -301,11 +301,11 @@ An event of code 4, 5 or 6 is entered into the log in the access cycle of its AP
      - Event
      - Raised in cycle
    * - 0
-     - Normal ring, failed descriptor fetch (code 1, ARID 0)
-     - r + 3, where r is the handshake of the descriptor's R beat
+     - Normal ring, failed descriptor fetch (code 1, ARID 0), once per failing burst
+     - r + 3, where r is the handshake of the last R beat of the burst
    * - 1
      - Normal ring, descriptor rejected (code 8)
-     - r + 32, with r as for source 0
+     - r + 32, where r is the handshake of the descriptor's R beat
    * - 2
      - Normal ring, abort dropped (code 7)
      - The cycle of the drop, see Abort timing
@@ -345,9 +345,23 @@ A ring is an array of ``Q_*_SIZE`` descriptor slots of 64 bytes at ``Q_*_BASE``.
 
 A doorbell that would make the number of pending entries exceed the ring size, or any non-zero doorbell on a ring of size zero, is ignored, answered with PSLVERR and logged. A doorbell of zero does nothing. ``Q_*_BASE`` and ``Q_*_SIZE`` can be written only while the ring has no pending entries. A write to ``Q_*_SIZE`` also sets the ring's three indices to zero. A write while entries are pending is ignored, answered with PSLVERR and logged. A size above 1024 is ignored and answered with PSLVERR without a log entry.
 
-The instance has two engines, the decoder and the encoder, and each ring feeds both. The high ring is served strictly first. Whenever a high-ring descriptor is pending and its engine can take it, it is fetched before any normal-ring descriptor. Descriptors of one ring are fetched and dispatched in slot order, so a job whose engine cannot take it yet also holds back the later jobs of its ring.
+Each ring fetches its descriptors ahead of dispatch into a job table. A job takes its entry when the fetch of its slot is issued and frees it when the write response of its record returns, so at most ``JOB_ENTRIES`` jobs of a ring are fetched and not yet completed. A fetch is one INCR burst with ARID 0 of one to eight beats, one descriptor slot per beat from the burst's address upwards. Its length is the smallest of four counts: the entries rung and not yet fetched, the free entries of the job table, the slots up to and including the ring's last slot, and the slots up to the next 512-byte boundary. A ring has at most ``FETCH_BURSTS`` fetches outstanding, each from its issue until its last beat has arrived, and it requests the next fetch as soon as the four counts and this limit allow.
 
-Each engine takes the jobs of one ring in ring order. A decode starts only when the ring's previous decode has ended its work in the decoder, except that the front end may load the first code block of a decode while the previous decode's last code block is still decoding. An encode starts only when the ring's previous encode has left the encoder, that is, when its last output write has its response. An encode and a decode of one ring may therefore run at the same time, and so may jobs of the two rings. Of one ring, at most two decodes and one encode are in flight. A high-ring decode preempts a normal one at the next layer boundary (see Decoding), and a high-ring encode preempts a normal one within a few cycles (see Encoding).
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+   * - ``JOB_ENTRIES``
+     - 8 per ring
+   * - ``FETCH_BURSTS``
+     - 2 per ring
+
+A descriptor arrives in the job queue three cycles after the handshake of its R beat, so the descriptors of one burst can arrive in consecutive cycles. An error response on a beat fails the fetch of that beat's slot only (see Errors).
+
+The instance has two engines, the decoder and the encoder, and each ring feeds both. The high ring is served strictly first. A high-ring fetch is issued before any normal-ring fetch that could be issued in the same cycle, and the read burst kept for descriptor fetches serves high-ring fetches only, so a high-ring fetch never waits for a read burst that normal-ring fetches hold. Jobs of one ring are dispatched in slot order, so a job whose engine cannot take it yet holds back the later jobs of its ring while the fetch runs ahead into the free entries of the table.
+
+Each engine takes the jobs of one ring in ring order. A decode starts only when the ring's previous decode has ended its work in the decoder, except that the front end may load the first code block of a decode while the previous decode's last code block is still decoding. The normal-ring front end also issues the HARQ and LLR reads of up to two code blocks, of the same decode or the next one, ahead of the code block it is loading, and the high-ring front end issues the reads of one code block at a time. An encode starts only when the ring's previous encode has left the encoder, that is, when its last output write has its response. An encode and a decode of one ring may therefore run at the same time, and so may jobs of the two rings. Of one ring, at most two decodes and one encode are in flight. A high-ring decode preempts a normal one at the next layer boundary (see Decoding), and a high-ring encode preempts a normal one within a few cycles (see Encoding).
 
 A descriptor with ``fence`` set is not started until every earlier job of its ring has completed, that is, until the ring's completion index has reached its slot. Software sets it on a job that reads data that an earlier job of its ring writes. Without it, the reads of a job are ordered after earlier writes only by the HARQ rule of the decoder (see HARQ write-back). Completion is always in ring order, whatever the engine.
 
@@ -662,7 +676,14 @@ HARQ write-back
 
 When ``harq_write`` is set, the soft buffer after accumulation is written to the HARQ buffer at ``harq_out_addr``, all Ncb bytes, with filler positions written as +127. The write-back of a code block is suppressed when any of that code block's LLR or HARQ reads returned an error response. Its HARQ-out buffer is then left unchanged, and its record sets ``read_error``, and also ``harq_suppressed`` when ``harq_write`` is set.
 
-A code block's HARQ reads are issued only after every earlier HARQ write of the same ring has its write response. A retransmission queued behind the job that writes its buffer therefore always combines with that job's result.
+HARQ reads are ordered after HARQ writes of the same ring by a HARQ order table in each ring, which holds up to ``HARQ_ORDER_DEPTH`` = 8 entries. A code block's HARQ-out range is the Ncb bytes at its HARQ-out address, and its HARQ-in range the Ncb bytes at its HARQ-in address (see HARQ buffers). The rules are:
+
+* When the instance takes a decode code block with ``harq_write`` set into its front end, before any read of that code block, the code block's HARQ-out range enters the table of its ring.
+* The entry leaves at the write response of the last burst of the code block's write-back, whether that response is OKAY or an error. When the write-back is suppressed (see above), the entry leaves without a write.
+* A HARQ read of a code block is issued only while no entry that entered the table of its ring before the code block's own intake overlaps the code block's HARQ-in range. Two ranges overlap when they share at least one byte. Reads of a range that no older entry overlaps are not held, and HARQ writes of the other ring never hold a read.
+* No code block of a ring is taken into the front end while the ring's table holds ``HARQ_ORDER_DEPTH`` entries.
+
+A retransmission queued behind the job that writes its buffer therefore always combines with that job's result. The HARQ-in and HARQ-out ranges of one code block may be equal, because every read of a code block is issued before its own write-back starts.
 
 Layered decoding
 ~~~~~~~~~~~~~~~~
@@ -699,7 +720,7 @@ Static cap
 At dispatch each decode job gets one iteration cap for all of its code blocks. It depends only on descriptor fields, the ``MEM_LATENCY`` register (written L below) and the cycles per iteration CPI of the base graph (``CPI_BG1`` or ``CPI_BG2``), so results never depend on memory timing. With ceil64(x) = (x + 63) / 64 rounded down, n_col = 68 or 52, k_sys = 22 or 10, E_max the larger of the E values in use, W = ceil(E_max / (Ncb - F)) the number of passes over the circular buffer, and the constants of the table below:
 
 * R = (``harq_combine`` ? ceil64(Ncb) : 0) + ceil64(E_max), the read beats of one front end
-* T_fe1 = (``harq_combine`` ? L + ceil64(Ncb) : 0) + L + ceil64(E_max) + 1 + 2 W + 2 Qm + ceil64((n_col - 2) Z) + n_col + FE_OVH + floor(R / 4)
+* T_fe1 = (``harq_combine`` ? L + ceil64(Ncb) : 0) + L + ceil64(E_max) + 1 + 2 W + 2 Qm + ceil64((n_col - 2) Z) + n_col + FE_OVH + floor(R / 4) + P, with P = STAGE_BEATS for a normal-ring job and 0 for a high-ring job
 * T_fe2 = T_fe1 + (``harq_combine`` and ``harq_write`` ? L + ceil64(Ncb) + floor(ceil64(Ncb) / 4) : 0)
 * T_swap = k_sys + SWAP_OVH
 * T_tail = k_sys + floor(K' / 512) + 2 + 2 L + TAIL_OVH
@@ -722,8 +743,10 @@ At dispatch each decode job gets one iteration cap for all of its code blocks. I
      - 48
    * - INT_OVH
      - 256
+   * - STAGE_BEATS
+     - 128
 
-The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When cost(0) > ``budget`` the job completes at once with ``budget_hit`` set, a cap of 0 in its record and no data traffic. A job rejected by the descriptor check also reports a cap of 0. The terms floor(R / 4) and floor(ceil64(Ncb) / 4) cover the beats that an encode of the same ring, reading and writing beside the decode, takes on the AXI port. W is found by a bit-serial quotient search and the cap by a sequential search over n. The cap is reported in the job record and in every code-block record. As an example, the decode job with base graph 2, Z = 96, A = 904 (K' = 920), E = 2400, Qm = 4, full Ncb, HARQ combining and a budget of 3,200 on the high ring gets W = 1, R = 113, T_0 = 1,652 and cost(n) = 1,694 + n CPI, so its cap is 6 when CPI <= 251.
+The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When cost(0) > ``budget`` the job completes at once with ``budget_hit`` set, a cap of 0 in its record and no data traffic. A job rejected by the descriptor check also reports a cap of 0. The terms floor(R / 4) and floor(ceil64(Ncb) / 4) cover the beats that an encode of the same ring, reading and writing beside the decode, takes on the AXI port. The term P covers the reads that the normal ring issues ahead for its later code blocks. Their beats can take R-channel cycles from the code block whose front end is running, and a read ahead is issued only when room for all of its beats is reserved in a staging buffer of STAGE_BEATS beats, which only the running code block frees. The beats of later code blocks that arrive while one code block's front end runs are therefore at most the room reserved for them at its start plus the room it frees, which is STAGE_BEATS in all. High-ring jobs read nothing ahead. The normal ring's reads ahead wait while a high-ring code block loads and count against the normal ring's 28 read bursts, as its other reads do, so the cost of a high-ring job is unchanged. W is found by a bit-serial quotient search and the cap by a sequential search over n. The cap is reported in the job record and in every code-block record. As an example, the decode job with base graph 2, Z = 96, A = 904 (K' = 920), E = 2400, Qm = 4, full Ncb, HARQ combining and a budget of 3,200 on the high ring gets W = 1, R = 113, T_0 = 1,652 and cost(n) = 1,694 + n CPI, so its cap is 6 when CPI <= 251.
 
 Budget clock
 ~~~~~~~~~~~~
@@ -766,7 +789,7 @@ For a job whose record AW is first valid in cycle v and which is the only candid
 Errors
 ------
 
-An error response (SLVERR or DECERR) on any read or write of a job sets the job's ``axi_error`` flag and is logged with code 1 or 2, the channel, the address and the tag. The job starts no further code block, lets the code blocks in flight finish and completes. A code block with a failed read sets ``read_error`` and suppresses its HARQ write-back. An error on a descriptor fetch completes that slot with opcode and tag zero, ``axi_error`` set and no further traffic. An error response on a job record write is logged with code 3 and raises the error interrupt, and the completion index still advances.
+An error response (SLVERR or DECERR) on any read or write of a job sets the job's ``axi_error`` flag and is logged with code 1 or 2, the channel, the address and the job's tag. A read burst belongs to the job and the code block whose work issued it (the LLR or HARQ-in read of a code block, or the transport-block read of an encode), so an error on it is charged to that job and code block even when a later job of the ring has already issued its own reads. The job starts no further code block, lets the code blocks in flight finish and completes. A code block with a failed read of its own sets ``read_error`` and suppresses its HARQ write-back, and the code blocks of other jobs are not affected. An error response on a beat of a descriptor fetch completes that beat's slot with opcode and tag zero, ``axi_error`` set and no further traffic. The other slots of the burst are not affected, and the burst is logged once with its address. An error response on a job record write is logged with code 3 and raises the error interrupt, and the completion index still advances.
 
 Requests that meet
 ------------------
@@ -777,7 +800,7 @@ Requests that meet
    * - Requests
      - Outcome
    * - Two jobs of one ring on one HARQ buffer
-     - The later job's HARQ read is issued after the earlier job's HARQ writes have their responses, so it combines with the earlier result.
+     - The later job's HARQ read of an overlapping range is issued after the last write response of the earlier job's write-back to that range, so it combines with the earlier result (see HARQ write-back).
    * - Two jobs of different rings on one HARQ buffer
      - The order is free and the result undefined. Software must not do this.
    * - HARQ-in equal to HARQ-out in one job
@@ -792,6 +815,10 @@ Requests that meet
      - The order is free and the contents undefined.
    * - Doorbell in the same cycle as a descriptor fetch decision
      - The new entries are visible from the next cycle. No entry is lost.
+   * - High-ring and normal-ring fetches that can both be issued in one cycle
+     - The high-ring fetch is issued first.
+   * - Error responses on several beats of one descriptor fetch
+     - Each failing beat fails its own slot. The burst gives one code 1 entry, raised at its last beat, with the burst's address.
    * - Abort against the completion of the same job
      - The abort claims the job when it is taken before the job's record AW is first valid (see Abort timing). Otherwise the job completes normally, and the abort moves on to a later job with that tag below its P or is dropped.
    * - Abort write and a descriptor arrival of its ring in the cycle in which the abort would be taken

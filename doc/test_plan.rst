@@ -15,7 +15,7 @@ The testbench is built once into ``build/tb`` and selects the test at run time, 
     make tb-build                          # the testbench binary alone
     make tb-vectors-z_sweep SEED=3         # the vector set alone, in build/vectors/z_sweep_s3
 
-``make test`` runs every test in ``TOP_TESTS`` (``dv/tb/tb.mk``) at ``SEED`` (default 1). A test listed in ``dv/known_failing.txt`` is still run and reported as a known failure, and it does not fail the target. The vectors of a test are made again whenever its scenario or the model changes. Each run writes its log to ``build/tb/logs/<test>_s<seed>.log``, and a failing run appends its first errors to ``build/failures_tb.txt``.
+``make test`` runs every test in ``TOP_TESTS`` (``dv/tb/tb.mk``) at ``SEED`` (default 1), and also the tests of ``TB_SEEDS`` at the further seeds given there, each reported as ``<test>_s<seed>``. A test listed in ``dv/known_failing.txt`` is still run and reported as a known failure, and it does not fail the target. The vectors of a test are made again whenever its scenario or the model changes. Each run writes its log to ``build/tb/logs/<test>_s<seed>.log``, and a failing run appends its first errors to ``build/failures_tb.txt``.
 
 The checks run as many at a time as there are usable cores, each with its log in ``build/test``. The top-level testbench is built first, with ``TB_JOBS`` compile jobs (the number of usable cores unless it is set), and the vectors of every test are made while it compiles. The unit benches build beside it, as many at once as the free memory holds at 1.5 GB each. A build or run that takes longer than an hour fails as a time-out.
 
@@ -44,9 +44,9 @@ Testbench
    * - ``dv/tb/dlp_tb_irq_mon.sv``
      - Interrupt lines against their status and enable: a raise needs an event or a new enable, a line stays up until cleared or disabled, and an enabled completion or logged error raises its line within 24 or 64 cycles (bounds of the testbench, not of the specification)
    * - ``dv/tb/dlp_tb_engine_mon.sv``
-     - Per ring, the cycles in which the encoder (AXI IDs 5 and 6) and the decoder have bursts outstanding, the LLR read rate of each read phase, and bursts into ranges a scenario marks as not to be accessed
+     - Per ring, the cycles in which the encoder (AXI IDs 5 and 6) and the decoder have bursts outstanding, the LLR read rate of each read phase, and bursts into ranges a scenario marks as not to be accessed. It fails a HARQ read burst that overlaps a HARQ write-back burst of its ring whose write response has not returned, since that write belongs to an older code block, and it counts the HARQ read bursts issued while any HARQ write-back burst of the ring still waits for its response
    * - ``dv/tb/dlp_tb_ar_mon.sv``
-     - Read bursts at the ports, when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0 and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block
+     - Read bursts at the ports, when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0, one slot per beat from the burst address upwards, and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block
    * - ``dv/tb/dlp_tb_loopback.sv``
      - Turns an encode's output into LLRs once its record has returned, for ``enc_loopback``
    * - ``dv/tb/dlp_tb_port_trace.sv``
@@ -103,6 +103,10 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``B_STALL_PERIOD``, ``B_STALL_LEN``
      - 0, 0
      - No B response is offered in the first ``b_stall_len`` cycles of every ``b_stall_period``
+   * - ``tb.hold_b_until``, ``tb.hold_b_id``
+     - ``HOLD_B_UNTIL``, ``HOLD_B_ID``
+     - 0, all
+     - No B response, or none of that AXI ID, is offered before this cycle after reset
    * - ``tb.ar_stall_period``, ``tb.ar_stall_len``
      - ``AR_STALL_PERIOD``, ``AR_STALL_LEN``
      - 0, 0
@@ -123,6 +127,10 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``APB_BACK_TO_BACK``
      - 0
      - APB transfers that the program issues one after another follow without an idle cycle
+   * - ``tb.harq_beside``
+     - ``HARQ_BESIDE``
+     - 0
+     - Fewest HARQ read bursts that must be issued while a HARQ write-back burst of the same ring waits for its response
    * - ``tb.reset_at``, ``tb.reset_hold``
      - ``RESET_AT``, ``RESET_HOLD``
      - none, 4
@@ -198,7 +206,11 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
 Port replay
 ~~~~~~~~~~~
 
-``run_test.sh`` runs every test with ``+PORT_TRACE`` and then replays its trace with ``python3 -m dlp_model.errlog <trace>``. The replay applies the rules of Error log timing and Abort timing of the interface specification to the port events alone, cycle by cycle. It finds the error events from the descriptors and the error responses in the trace and from the APB accesses answered with PSLVERR, raises each in its source in the cycle the specification gives, lets the log take one held event per cycle in the rotating source order, and enters, loses and pops entries as specified. Each read of the log is compared with the replayed log at the read's access cycle. Each abort write is taken, claims a job, is held or is dropped by the same rules, and a drop raises its code 7 event. A held abort claims an arriving descriptor only below its P, compared modulo 2^16, and in every cycle the oldest held abort whose P the arrived count has reached is dropped, whatever else happens in that cycle. A held abort dropped more than four cycles after the later of its take and the last arrival below its P is reported as a replay problem, which fails the test, and every held abort that is still held when the descriptor at its P arrives is noted in the log. A test fails when the replay differs, and ``--log`` prints every replayed entry and loss.
+``run_test.sh`` runs every test with ``+PORT_TRACE`` and then replays its trace with ``python3 -m dlp_model.errlog <trace> --scoreboard <log>``. The replay applies the rules of Error log timing and Abort timing of the interface specification to the port events alone, cycle by cycle. It finds the error events from the descriptors and the error responses in the trace and from the APB accesses answered with PSLVERR, raises each in its source in the cycle the specification gives, lets the log take one held event per cycle in the rotating source order, and enters, loses and pops entries as specified. Each read of the log is compared with the replayed log at the read's access cycle. Each abort write is taken, claims a job, is held or is dropped by the same rules, and a drop raises its code 7 event. A held abort claims an arriving descriptor only below its P, compared modulo 2^16, and in every cycle the oldest held abort whose P the arrived count has reached is dropped, whatever else happens in that cycle. A held abort dropped more than four cycles after the later of its take and the last arrival below its P is reported as a replay problem, which fails the test, and every held abort that is still held when the descriptor at its P arrives is noted in the log. A test fails when the replay differs, and ``--log`` prints every replayed entry and loss.
+
+A code 7 event can be lost to a later drop of its ring, which depends on the cycles of the drops, so the model's entry list cannot say which one is lost. The model therefore lists as replaceable every drop of a ring that no ``WAITDONE`` or ``WAITPEND`` separates from another drop of that ring. The scoreboard lets a replaceable drop be missing from the log, names it in the simulation log, and counts it as a lost event for the overflow bit. The replay reads these lines and fails the test unless the drops it loses to a later event of their source are exactly the missing ones, counted by ring and tag. A drop that the model also marks optional may be missing without a loss in the replay.
+
+A descriptor fetch is an AR of ARID 0 with one to eight beats, and its beats hold the slots from the AR address upwards, each arriving three cycles after its R beat. A beat outside the ring of the burst's first slot is a replay problem. A burst with any failing beat raises one code 1 event from source 0 or 5, three cycles after its last beat, with the burst's address, and each failing slot completes as a failed fetch. The model's list of expected entries cannot know how the fetches group the slots, so it bounds the address of such an entry by the slot's 512-byte block and the ring base, and makes the entry of a failing slot optional when a failing slot at most seven slots before it in the same block may share its burst. It orders a failed fetch after the failed fetches before it but not after the rejections of the slots fetched just before it, because a code 8 event is raised 32 cycles after its beat and a code 1 event only three cycles after the last beat of its burst.
 
 A late completion is decided from the record's ``cycles``, its AW and B cycles and the high-ring jobs' clocks, as in the scoreboard. When that leaves the outcome open by a cycle or two, the replay tries both, up to eight such completions per run, and accepts the log if one combination matches.
 
@@ -209,7 +221,9 @@ Tests
 
 The status is that of the current tree under ``make test`` at seed 1, and every test was also run on the vectors of seed 2, the directed tests on those of seeds 3 to 5 and the random regressions at seeds 1 to 36. All of them pass except those listed in ``dv/known_failing.txt``. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. Assertions are switched off over the first clock edge after time zero, because a reset net that starts low sees no falling edge and its flops keep their random value until that edge. They are on for the rest of the reset.
 
-The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait`` and ``abort_past_p`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer`` and ``enc_copy_wait``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
+The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p`` and ``harq_order_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait`` and ``harq_order_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
+
+The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst`` and ``desc_fetch_burst_error`` are written by ``dv/tests/gen_job_path.py``.
 
 .. list-table::
    :header-rows: 1
@@ -279,6 +293,10 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - Two queued jobs on one HARQ buffer in each ring, with writes visible only at the B response and slow responses
      - review 11
      - passes, seed 1
+   * - ``harq_order_intake``
+     - 25 pairs of a normal-ring decode that writes its HARQ buffer (base graph 2, Z = 16, E = 480) and its in-place retransmission, each pair rung on an idle instance with the memory answering in exactly 100 cycles. The retransmission's doorbell moves by one cycle per pair over 25 cycles around the point at which its task is taken into the front end in the cycle of the first job's last HARQ write response
+     - HARQ order when an entry leaves at the intake of a later code block
+     - passes, seeds 1 to 5
    * - ``axi_error_harq``
      - SLVERR on one LLR beat of an in-place HARQ combine. The HARQ buffer must keep the previous job's contents, the record sets ``read_error``, ``harq_suppressed`` and ``axi_error``, and the next retransmission combines with the unchanged buffer
      - review 15
@@ -488,9 +506,9 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - abort past P, review 28
      - passes, seeds 1 and 2
    * - ``random_abort``
-     - Eight to twelve episodes on the normal ring, the high ring or both, each drained before the next. An episode rings one to four short decodes and encodes per ring with tags drawn from 1 to 4, fails the descriptor fetch of at most one job per ring, and writes bursts of one to six aborts (tags 1 to 4, or tags no job carries) right after a doorbell or up to 400 cycles later, so that the table of four fills and further aborts meet drops and arrivals. ARREADY is held low over the doorbells of half of the episodes. The memory latency (1 to 17 cycles, or 40 to 192), response reordering and back-to-back APB transfers are drawn per seed. Results are compared with the model, every job that an abort may claim shows either ``aborted`` or its full results, and the port replay checks every ``aborted`` flag and the cycle of every code 7 entry. When both rings drop aborts in consecutive cycles, a code 7 event can be lost to a later one of its source, as Error log timing specifies. The port replay predicts these losses, but the model's entry list does not, so the scoreboard then fails on a missing entry and the overflow bit. At seeds 2, 4 and 8 this happened and the replay matched every read. At seed 1 it found that the high-ring rate-recovery fetch filled the lanes past E of its last beat from the shared read bus, so the beat changed while it waited, and the fetch now zeroes those lanes
+     - Eight to twelve episodes on the normal ring, the high ring or both, each drained before the next. An episode rings one to four short decodes and encodes per ring with tags drawn from 1 to 4, fails the descriptor fetch of at most one job per ring, and writes bursts of one to six aborts (tags 1 to 4, or tags no job carries) right after a doorbell or up to 400 cycles later, so that the table of four fills and further aborts meet drops and arrivals. ARREADY is held low over the doorbells of half of the episodes. The memory latency (1 to 17 cycles, or 40 to 192), response reordering and back-to-back APB transfers are drawn per seed. Results are compared with the model, every job that an abort may claim shows either ``aborted`` or its full results, and the port replay checks every ``aborted`` flag and the cycle of every code 7 entry. When both rings drop aborts in consecutive cycles, a code 7 event can be lost to a later one of its source, as Error log timing specifies. The scoreboard accepts such a missing entry only when the port replay loses that drop (see Port replay). One drop was lost this way at seeds 2 and 4 and two at seed 8. At seed 1 it found that the high-ring rate-recovery fetch filled the lanes past E of its last beat from the shared read bus, so the beat changed while it waited, and the fetch now zeroes those lanes
      - abort past P, reused tags, full abort table, review 28
-     - passes at seeds 1 and 3 and fails at seeds 2 and 4 on lost code 7 events, with seeds 5 to 8 not run since the fetch fix
+     - passes, seeds 1 to 8, and ``make test`` runs seeds 1, 2 and 4
    * - ``random_abort_apart``
      - The episodes of ``random_abort`` drawn under their own name, with the second ring of an episode started 1,400 cycles after the first, so that the drops of the two rings do not meet. Seeds 6, 7 and 8 drew latencies of 2 to 14 cycles and the others 56 to 171
      - abort past P, reused tags, full abort table, review 28
@@ -531,6 +549,42 @@ The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_o
      - Fourteen encode descriptors on the normal ring and seven of them again on the high ring, each breaking one rule of the check and each followed by a valid encode: A = 0, C = 0, C > 1 with K' - 24 not a multiple of 8 and with C (K' - 24) other than A + 24, K' = 2Z, K' = K + 8, Ncb = N + 1 and K - 2Z - 1, ``e1`` = 0 and ``e0`` = 0 where they are in use, ``e1`` not a multiple of Qm, ``e0_count`` = C + 1, Qm = 5 and Z = 385. Each must complete with ``desc_error``, a code 8 entry and no data traffic, and the error log is drained between the rings. Results byte-exact
      - descriptor check of encodes
      - passes, seeds 1 to 3, 14,325 cycles at seed 1
+   * - ``read_error_charge_llr``
+     - Six normal-ring decodes rung at once and a high-ring pair rung at cycle 20,000. SLVERR answers the beat that holds the last LLR byte of three normal-ring jobs (a single block, the second block of a two-block job, and a single block whose LLR area starts at byte 35 of a beat) and of the first high-ring job, and the job behind each of them is clean. The failing jobs other than the unaligned one combine a random HARQ buffer and write it back, so a write-back that is not suppressed would show, and the clean ones combine a zeroed buffer and pass their CRC. The model charges each error to the job and code block whose LLR area holds the beat: that job sets ``axi_error``, that code block ``read_error`` and ``harq_suppressed``, the HARQ-out buffer keeps its contents and the code 1 entry carries that job's tag, while the job behind must match the model byte for byte with ``axi_error`` clear
+     - read errors charged by tag, error on the last burst of a job
+     - passes, seeds 1 to 3, 23,227 cycles at seed 1. The job behind a failing job issued its first read 212 cycles after the failing beat at seed 1, because the front end takes the next code block only once the failing one has entered finalize, so the charge by tag and the charge to the last task issued give the same result until the front end reads ahead
+   * - ``read_error_charge_harq``
+     - The jobs of ``read_error_charge_llr`` with SLVERR on the beat that holds the last byte of the failing jobs' HARQ-in area instead. The fifth normal-ring job combines without write-back, so its code block sets ``read_error`` alone
+     - read errors charged by tag, error on the last HARQ burst of a job
+     - passes, seeds 1 to 3, 23,227 cycles at seed 1
+   * - ``harq_same_buffer_lat20``
+     - Retransmissions queued right behind the job whose HARQ-out they combine, with writes visible only at their B response and the memory answering in 16 to 20 cycles. On the normal ring an rv 0 job writes buffer A, rv 2 combines A in place, rv 3 combines A into buffer B and rv 1 combines B back into A, and a two-block rv 0 job is followed by its rv 2 retransmission. On the high ring an rv 0 and rv 2 pair shares one buffer. Results byte-exact, and the engine monitor fails a HARQ read that overlaps a HARQ write of its ring still waiting for its response
+     - HARQ ordering by range, retransmission on one buffer, short latency
+     - passes, seeds 1 to 3, 9,119 cycles at seed 1. With the ordering by range, 42 of the 72 normal-ring HARQ read bursts were issued beside a HARQ write of the ring awaiting its response, none of them overlapping it
+   * - ``harq_same_buffer_lat200``
+     - The jobs of ``harq_same_buffer_lat20`` with the memory answering in 196 to 200 cycles and ``MEM_LATENCY`` at 208
+     - HARQ ordering by range, retransmission on one buffer, long latency
+     - passes, seeds 1 to 3, 10,191 cycles at seed 1
+   * - ``harq_distinct_buffers``
+     - Ten normal-ring decodes (two of two blocks) rung at once and three high-ring decodes rung at cycle 3,000, each combining a random HARQ buffer of its own and writing it back in place, with writes visible at their B response. Results byte-exact. The test requires at least one HARQ read burst issued while a HARQ write-back burst of its ring waits for its response (``tb.harq_beside``), which the ordering by range allows and the earlier rule, which held every HARQ read until all earlier HARQ writes of the ring had their responses, did not
+     - HARQ reads not held by unrelated writes
+     - passes, seeds 1 to 3, 14,554 cycles at seed 1, with 72 of 164 normal-ring and 10 of 30 high-ring HARQ read bursts issued beside a HARQ write of the ring. It fails on the tree before the ordering by range, whose HARQ reads waited for every earlier HARQ write of the ring, where none is
+   * - ``harq_table_full``
+     - A normal-ring decode of 41 code blocks (base graph 2, Z = 16, K' = 120, Ncb = 256, one iteration) writing its HARQ buffer while the memory holds every B response of AWID 1 until cycle 8,000, and an rv 2 retransmission queued behind it that combines the same buffer in place. Each write-back is one burst, so the HARQ-out ranges fill the ring's HARQ order table before the write client runs out of outstanding bursts, and no further code block is taken until the responses return. Results byte-exact
+     - HARQ order table full
+     - passes, seeds 1 to 3, 25,924 cycles at seed 1. With the ordering by range, eight write-backs were issued before the first HARQ write response and the LLR reads stopped at block 7 until then. The tree before it issued sixteen, the write client's limit of outstanding bursts, and read up to block 17
+   * - ``desc_reject_burst``
+     - Ten high-ring descriptors and, from cycle 12,000, eleven normal-ring ones, each ring rung with one doorbell. Thirteen descriptors, each breaking one rule of the check (Qm 3, E not a multiple of Qm, ``max_it`` 0, Ncb below K - 2Z, K' inconsistent with A, Z = 97, an unaligned HARQ-in address, ``e0_count`` above C, A not a multiple of 8, and an encode with Z = 97), sit in runs of up to three consecutive slots between valid decodes and a valid encode, so that a ring fetching ahead sees them arrive in consecutive cycles. The memory answers in exactly 40 cycles, and ``ERR_STATUS`` is read on back-to-back transfers for 500 reads after each doorbell, so that the port replay checks the cycle of every code 8 entry, raised 32 cycles after the descriptor's R beat, through the entry counts. The rings run one after the other, because rejections of both rings in consecutive cycles can lose events to later events of the same source, which the model's list of entries does not predict
+     - descriptor check with a fixed delay, rejections back to back
+     - passes, seeds 1 to 3, 14,443 cycles at seed 1 with the fetch ahead, where each ring fetched its first eight slots in one burst and the rejections of consecutive slots arrived in consecutive cycles. One slot per fetch, 76 to 82 cycles apart, passes too
+   * - ``desc_fetch_burst_error``
+     - Eight high-ring decodes and, from cycle 15,000, fourteen normal-ring ones, each ring rung with one doorbell, so that a ring fetching ahead reads several slots per burst. SLVERR answers slot 5 of the high ring and slots 3, 10 and 11 of the normal ring. Each failing slot completes with tag 0 and ``axi_error``, and the other jobs run. The port replay raises one code 1 entry per failing burst three cycles after its last beat, with the burst's address, and ``ERR_STATUS`` is read as in ``desc_reject_burst``. The model expects one entry per failing slot, with an address from the slot's 512-byte block (or the slot after the failing slot before it) up to the slot, and the entry of slot 11 only if it does not share a burst with slot 10
+     - descriptor fetch ahead, failing beat inside a fetch burst
+     - passes, seeds 1 to 3, 20,645 cycles at seed 1 with the fetch ahead, where slots 0 to 7 of each ring came in one burst, so the high-ring entry and the first normal-ring entry carry the address of slot 0, and slots 10 and 11 came in bursts of their own. The replay of the tree before the burst rule differs from that run in five reads. One slot per fetch passes too, with four entries
+   * - ``fe_read_ahead``
+     - Eight BG2, Z = 40 decodes on the normal ring at 200-cycle memory, the first four retransmissions (rv 0, 2, 3, 1) on one HARQ buffer with combining from the second on, the last four on buffers of their own, and the example job on the high ring rung at cycle 1,500. The front end reads the HARQ and LLR data of the next job ahead into its staging buffer, the reads of a retransmission wait for the write-back of the job before it, and results are byte-exact
+     - normal-ring reads ahead with HARQ ordering
+     - passes, seed 1, example job 2,293 cycles
 
 Measured latency
 ----------------
@@ -550,7 +604,7 @@ The scoreboard reports, for every high-ring job, the cycles from its doorbell (o
      - 3,200
    * - ``example_hi_loaded``
      - Example job with HARQ combining while BG1, Z = 384 jobs of twenty iterations decode, latency 192 cycles
-     - 2,436
+     - 2,438
      - 3,200
    * - ``preempt_storm``
      - Worst of twelve example jobs preempting BG1, Z = 384 decodes
@@ -679,7 +733,11 @@ Each proof reads the RTL of the tree together with a harness module that drives 
    * - ``formal/dlp_jobq_ring_fv.sv``, ``formal/dlp_jobq.sby``
      - Harness and tasks of one ring of ``dlp_jobq`` (``dlp_jobq_ring`` with ``dlp_jobq_disp`` and ``dlp_jobq_abort``)
    * - ``formal/stub/dlp_jobq_setup.sv``
-     - Stand-in for the descriptor check and the cap search, with a free outcome and a done at most four cycles after its start
+     - Stand-in for the k0 and cap searches, with a free outcome and a done at most four cycles after its start
+   * - ``formal/stub/dlp_jobq_check.sv``
+     - Stand-in for the field check, with a free verdict one cycle after the arrival
+   * - ``formal/stub/dlp_ram_1r1w.sv``
+     - The RAM wrapper's model with its words in a packed array, so that the invariants can name the stored descriptors
    * - ``formal/dlp_sched_fv.sv``, ``formal/dlp_sched.sby``
      - Harness and tasks of ``dlp_sched`` with both ``dlp_sched_fetch`` streams
    * - ``formal/pkg/dlp_bg_pkg.sv``, ``formal/pkg/dlp_sched_pkg.sv``
@@ -692,7 +750,7 @@ Each proof reads the RTL of the tree together with a harness module that drives 
 Sizes
 ~~~~~
 
-The job-queue proofs cover the normal ring with a ring size of 4, so the four entries of the job table map one to one onto the slots. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task acceptance within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
+The job-queue proofs cover the normal ring with a ring size of 4 and a job table of four entries, so the entries map one to one onto the slots. The ring fetches ahead with up to two bursts of one to four slots outstanding, and the beats of the oldest burst arrive first, one per cycle at most. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task acceptance within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
 
 The sequencer proofs use the reduced base graphs. Base graph 1 has three layers of 4, 4 and 3 circulants over six columns and base graph 2 two layers of 3 over four columns, with read and write orders that differ so that layers wait on each other's writes. Z is 2 to 15 and every lifting set is allowed. ``dlp_pkg::bg_rows`` holds the product row counts, so the runner writes a copy of ``dlp_pkg`` into the build folder whose ``bg_rows`` takes the counts from the reduced ``dlp_bg_pkg``. ``sched_resume`` and ``sched_start`` run with 2 layer slots, 8 V2C entries and a fetch depth of 4, and ``sched_start_product`` and ``sched_start_reach`` at the product sizes of 8 slots, 64 entries and a fetch depth of 8. The term unit is replaced by its decision timing, one cycle after the last write of an iteration, with a free stop. Bank H is loaded only while the high context is idle, and the normal context decodes bank A or B. ``a_high_load_idle`` and ``a_banks`` in ``dlp_sched_chk`` check these two assumptions in simulation.
 
@@ -791,6 +849,18 @@ Planted faults
    * - ``jobq_dispatch``
      - The fence bit is ignored
      - ``a_dispatch_fence``
+   * - ``jobq_order``
+     - Every entry of a fetch burst takes the burst's first slot
+     - ``a_order_record``
+   * - ``jobq_progress``
+     - The dispatcher passes over every second job of the table
+     - ``a_env_task_room``
+   * - ``jobq_abort_resolved``
+     - An abort waits for as long as descriptors arrive, so the next abort write overwrites it
+     - ``a_abort_resolved``
+   * - ``jobq_dispatch``
+     - A stored job is taken with the descriptor that arrives in the same cycle
+     - ``a_dispatch_fence``
    * - ``sched_resume``
      - A high-ring start restarts the schedule walk of the normal ring
      - ``a_resume_read_col``
@@ -810,7 +880,7 @@ Planted faults
 Not proved
 ~~~~~~~~~~
 
-The proofs cover one ring, so the fetch and record arbitration between the rings in ``dlp_jobq`` is not part of them, and neither are ring clears, tags above 1 or jobs of more than two code blocks. ``sched_resume`` does not check the rotation amounts, which are data, or that the writes of each context go to its own bank, and it does not state that a preempted decode resumes at all. That is left to the top-level tests, whose results would differ. The ranking of ``sched_start`` counts on two layer slots, so the unbounded proof runs at the reduced buffer sizes. At the product sizes the bound is checked by ``sched_start_product`` only for the 60 cycles after reset.
+The proofs cover one ring, so the fetch and record arbitration between the rings in ``dlp_jobq`` and its queue of the rings of outstanding fetch bursts are not part of them, and neither are ring clears, tags above 1, jobs of more than two code blocks, a job table larger than the ring, bursts across a 512-byte boundary or the field check itself, whose verdict the stand-in gives one cycle after the arrival. ``sched_resume`` does not check the rotation amounts, which are data, or that the writes of each context go to its own bank, and it does not state that a preempted decode resumes at all. That is left to the top-level tests, whose results would differ. The ranking of ``sched_start`` counts on two layer slots, so the unbounded proof runs at the reduced buffer sizes. At the product sizes the bound is checked by ``sched_start_product`` only for the 60 cycles after reset.
 
 Mutants
 -------
@@ -954,10 +1024,10 @@ Each form is exactly the old statement under any other number and exactly the ne
 * In the procedural form each branch is the old or the new statement unchanged.
 * The operands of a conditional operator take the width of the assignment, as the right-hand side did before. No operator of the draw makes an expression wider than the assignment, so neither side is evaluated wider than alone. A conditional operator is unsigned unless both operands are signed, so a continuous assignment or case label that names a signed variable, ``$signed`` or a signed literal is not rewritten.
 * An ``if`` condition is self-determined, so each side is reduced with ``|`` before the selection and neither is widened by the other.
-* slang elaborates the copy. A rewritten statement that does not elaborate, because it is a generate condition, a parameter or part of a function evaluated as a constant, is put back to its old text and its row gets a build of its own.
+* slang elaborates the copy. A rewritten statement that does not elaborate, because it is a generate condition, a parameter or part of a function evaluated as a constant, is put back to its old text and its row gets a build of its own. So does a continuous assignment of an assignment pattern, which has no type inside a conditional operator.
 * Every named test must pass on the copy with no row selected and print ``dlp_mutant 0`` before its rows run, and each row's run must print its own number.
 
-A row with a build of its own gets a copy of the selector tree with its plain fault, in which its bench is built and run by its make target. In the current table these are m35, a generate condition in ``dlp_enc_rate``, and m42 and m48, functions of ``dlp_enc_parity_pkg`` that build a constant program.
+A row with a build of its own gets a copy of the selector tree with its plain fault, in which its bench is built and run by its make target. In the current table these are m35, a generate condition in ``dlp_enc_rate``, m42 and m48, functions of ``dlp_enc_parity_pkg`` that build a constant program, and m85, the assignment pattern of the descriptor read command in ``dlp_jobq``.
 
 Runs
 ~~~~
@@ -983,7 +1053,7 @@ The runner builds the top-level testbench and every unit bench that the table na
      - 1800
      - Seconds after which no build, test or row starts and a running one ends as a time-out (3600 in CI)
 
-In the two-core run of ``bash .ci/run`` on tree ``edc428c`` (see the README), ``make mutants-ci`` took 36.6 minutes after coverage for 67 rows and 16 tests, of which the builds and the runs with no row selected took the first 14 minutes. A row then took at most 68 seconds with a top-level test, except m52 and m55, which run ``random_memory`` to its cycle watchdog in 178 seconds. A row with a build of its own took at most 116 seconds, and m27 took 158 seconds, which only the last run of the product ``dlp_sched`` bench stops. Rows m47 and m67 took 9.6 minutes each to the watchdog of the product bench, and the reduced bench, which now runs first, stops them in 12 seconds. On the loaded eight-core machine, ``make mutants IDS=m13,m27,m46,m47,m67`` with three jobs took 874 seconds with the runner of tree ``444c2c6``, whose rows ran the whole make target, and 465 seconds with that of tree ``fc38594``.
+In the two-core run of ``bash .ci/run`` on tree ``edc428c`` (see CI runs), ``make mutants-ci`` took 36.6 minutes after coverage for 67 rows and 16 tests, of which the builds and the runs with no row selected took the first 14 minutes. A row then took at most 68 seconds with a top-level test, except m52 and m55, which run ``random_memory`` to its cycle watchdog in 178 seconds. A row with a build of its own took at most 116 seconds, and m27 took 158 seconds, which only the last run of the product ``dlp_sched`` bench stops. Rows m47 and m67 took 9.6 minutes each to the watchdog of the product bench, and the reduced bench, which now runs first, stops them in 12 seconds. On the loaded eight-core machine, ``make mutants IDS=m13,m27,m46,m47,m67`` with three jobs took 874 seconds with the runner of tree ``444c2c6``, whose rows ran the whole make target, and 465 seconds with that of tree ``fc38594``.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -997,7 +1067,7 @@ Equivalence proofs
 
 Every flop of the mutated copy is asserted to equal its twin in the original, except the loose flops that the script lists for the row. The rest of the mutated copy reads the twin in place of each asserted flop, so that the logic both copies share merges and the solver is left with the cone of the fault. This is sound because in the first cycle in which a flop differs from its twin, its assertion fails before any logic has read the substitute. ``formal/mutants/<id>.sv`` is included in the miter. It gives the conditions under which each loose flop equals its twin, and the row's assumptions. Flops without reset start from the same value in both copies. Each memory of the mutated copy is read from its twin's contents, and its writes are asserted to be the twin's, where a write outside the memory counts as none. Undefined values, such as a read past the end of an array, are taken as zero in both copies.
 
-A row whose module is not equivalent on its own is proved in a larger scope. m73 is proved in ``dlp_rrec``, whose context logic gives the run start that clears ``block_beat_q``. The abort tag of m70 is an output of ``dlp_regs`` that only ``dlp_jobq`` reads, so m70 is proved in ``formal/mutants/dlp_regs_jobq_fv.sv``, which connects the two modules as ``dlp_top`` does and leaves the other ports of ``dlp_jobq`` free. m74 is proved in ``dlp_rrec_acc`` with two assumptions on its inputs. ``dlp_rrec`` takes the buffer size and the HARQ read data from its own inputs, so it would need the same assumptions.
+A row whose module is not equivalent on its own is proved in a larger scope. m73 is proved in ``dlp_rrec``, whose context logic gives the run start that clears ``block_beat_q``. The abort tag of m70 is an output of ``dlp_regs`` that only ``dlp_jobq`` reads, so m70 is proved in ``formal/mutants/dlp_regs_jobq_fv.sv``, which connects the two modules as ``dlp_top`` does and leaves the other ports of ``dlp_jobq`` free. m74 is proved in ``dlp_rrec_acc`` with two assumptions on its inputs. ``dlp_rrec`` takes the buffer size and the HARQ read data from its own inputs, so it would need the same assumptions. The read clear of ``dlp_harq_order`` is read only by the context of its ring, so m103 is proved in ``formal/mutants/dlp_rrec_ctx_order_fv.sv``, which connects the two modules as ``dlp_front`` does and leaves the last write response free. In ``dlp_harq_order`` alone, a run at depth 5 fails in the cycle after the handshake of a task without HARQ combining, in which the compare flop of the mutated copy is set and its read clear is low.
 
 The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the shared eight-core machine at a load average of about 22.
 
@@ -1039,6 +1109,11 @@ The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the s
      - ``s2_q`` and ``s3_q``. The mutated copy holds all ones in ``s2_q`` in the first cycle after reset and in ``s3_q`` in the second. From then on valid and write enables are equal, and the whole record is equal while either is set. The merge stage never holds the bank address 255 of that record
      - Every segment ends within the 25,344 LLRs of the soft buffer, as the ncb of every checked descriptor does, and no HARQ base row arrives in the two cycles after reset, because a base row answers a read of a code block. The write ports of the mutated copy carry the reset record in those cycles
      - proved, Bitwuzla, 197 s
+   * - m103
+     - ``dlp_rrec_ctx`` joined to ``dlp_harq_order``
+     - ``compare_q`` and ``hold_q`` of the order table, except from the handshake of a task without HARQ combining to the next handshake. The context's pending task then does not combine, or with no task pending its HARQ read is not waiting. A pending task waits only in the idle or finalize phase of the one before it
+     - none
+     - proved, Yices, 5 s
 
 The proofs are checked against rows that tests kill. m59 in ``dlp_enc_wr`` and m60 in ``dlp_regs`` end with an induction that does not close, and the script exits with 1 for both.
 
@@ -1086,11 +1161,6 @@ Results
      - continuous
      - ``example_hi``
      - killed, write outside the expected ranges
-   * - m06
-     - ``dlp_jobq_setup.sv``
-     - continuous
-     - ``example_hi``
-     - killed, register read compare
    * - m07
      - ``dlp_term.sv``
      - if condition
@@ -1106,11 +1176,6 @@ Results
      - if condition
      - ``unit-dlp_rrec``
      - killed, watchdog
-   * - m10
-     - ``dlp_jobq_ring.sv``
-     - procedural
-     - ``desc_check``
-     - killed, register read compare
    * - m11
      - ``dlp_jobq.sv``
      - continuous
@@ -1147,7 +1212,7 @@ Results
      - ``z_sweep``
      - killed, output compare
    * - m19
-     - ``dlp_jobq_setup.sv``
+     - ``dlp_jobq_check.sv``
      - case label
      - ``qm_sweep``
      - killed, register read compare
@@ -1210,7 +1275,7 @@ Results
      - ``dlp_axi_rd.sv``
      - continuous
      - ``err_axi_read``
-     - killed, error log compare
+     - killed, error log compare, before the fetch ahead. ``err_axi_read`` fails with no row selected since then (``dv/known_failing.txt``), so the row does not run
    * - m33
      - ``dlp_jobq_ring.sv``
      - continuous
@@ -1306,11 +1371,6 @@ Results
      - procedural
      - ``unit-dlp_enc``
      - killed, assertion ``a_launch_streams_empty``
-   * - m52
-     - ``dlp_jobq_ring.sv``
-     - procedural
-     - ``random_memory``
-     - killed, watchdog
    * - m53
      - ``dlp_enc_parity.sv``
      - procedural
@@ -1356,11 +1416,6 @@ Results
      - procedural
      - ``unit-dlp_rrec``
      - killed, bench compare
-   * - m63
-     - ``dlp_jobq_setup.sv``
-     - continuous
-     - ``example_hi``
-     - killed, register read compare
    * - m64
      - ``dlp_enc_intake.sv``
      - continuous
@@ -1420,7 +1475,7 @@ Results
      - ``dlp_jobq_abort.sv``
      - procedural
      - ``abort_queued``
-     - killed
+     - survives since the fetch ahead, also ``err_abort``, ``abort_stale``, ``abort_running`` and ``abort_at_record``
    * - m77
      - ``dlp_jobq_abort.sv``
      - procedural
@@ -1455,19 +1510,153 @@ Results
      - ``dlp_jobq_abort.sv``
      - procedural
      - ``abort_queued``
-     - killed, assertion ``a_abort_resolved``
+     - survives since the fetch ahead, as m76
    * - m84
      - ``dlp_llrmem_load.sv``
      - procedural
      - ``example_hi``
      - killed, output compare
+   * - m85
+     - ``dlp_jobq.sv``
+     - own build
+     - ``example_hi``
+     - killed, assertion ``a_rd_desc_tag_zero``
+   * - m86
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - ``axi_error_harq``
+     - killed, error log compare
+   * - m87
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - ``axi_error_harq``
+     - killed, error log, record and memory compare
+   * - m88
+     - ``dlp_jobq_ring.sv``
+     - if condition
+     - ``axi_error_harq``
+     - killed, error log compare
+   * - m90
+     - ``dlp_harq_order.sv``
+     - procedural
+     - ``harq_order_intake``
+     - killed, assertion ``a_read_not_held``
+   * - m103
+     - ``dlp_harq_order.sv``
+     - procedural
+     - ``equivalent``
+     - proved equivalent in ``dlp_rrec_ctx`` joined to ``dlp_harq_order``, 5 s
+   * - m118
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - ``example_hi``
+     - killed, assertion ``a_check_delay``
+   * - m119
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - ``c1_crc16``
+     - killed
+   * - m120
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - none
+     - survives every test that passes with no row selected
+   * - m121
+     - ``dlp_jobq_ring.sv``
+     - if condition
+     - ``example_hi``
+     - killed, assertion ``a_fetch_burst``
+   * - m122
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - ``example_hi``
+     - killed, assertion ``a_done_index``
+   * - m123
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - none
+     - survives every test that passes with no row selected
+   * - m124
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - ``back_to_back``
+     - killed, output compare
+   * - m125
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``example_hi``
+     - killed
+   * - m126
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``err_desc``
+     - killed
+   * - m127
+     - ``dlp_jobq_check.sv``
+     - continuous
+     - ``example_hi``
+     - killed
+   * - m128
+     - ``dlp_jobq_ring.sv``
+     - continuous
+     - ``example_hi``
+     - killed, assertion ``a_dispatch_tasks``
+   * - m129
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - ``example_hi``
+     - killed, error log compare
+   * - m130
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - none
+     - survives ``example_hi``, ``desc_check``, ``err_desc``, ``back_to_back``, ``ring_wrap``, ``abort_stale``, ``err_abort``, ``qm_sweep``, ``enc_desc_rules`` and ``random_jobs``
+   * - m131
+     - ``dlp_jobq_ring.sv``
+     - if condition
+     - ``example_hi``
+     - killed, assertion ``a_fetch_burst``
+   * - m132
+     - ``dlp_jobq_disp.sv``
+     - continuous
+     - ``err_desc``
+     - killed, error log compare
+   * - m133
+     - ``dlp_jobq_ring.sv``
+     - continuous
+     - ``desc_check``
+     - killed
+   * - m134
+     - ``dlp_jobq_check.sv``
+     - continuous
+     - ``err_desc``
+     - killed
+   * - m135
+     - ``dlp_jobq_disp.sv``
+     - if condition
+     - ``example_hi``
+     - killed, watchdog
+   * - m136
+     - ``dlp_jobq_check.sv``
+     - procedural
+     - ``random_jobs``
+     - killed, output compare
+   * - m137
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``example_hi``
+     - killed, assertion ``a_fetch_last``
 
 
-Of the 78 rows, 69 are killed, nine are proved equivalent, and none survives or is waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
+Of the 78 rows before the fetch ahead, 69 were killed, nine were proved equivalent, and none survived or was waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
+
+After ``149dae0`` the table holds 94 rows. ``make mutants`` ran the 19 older rows on the changed files of ``dlp_jobq`` and on ``dlp_axi_rd.sv`` against their named tests, and the 20 new rows against ``example_hi``, ``desc_check``, ``err_desc``, ``back_to_back``, ``ring_wrap``, ``abort_stale``, ``err_abort``, ``qm_sweep``, ``enc_desc_rules`` and ``random_jobs`` in that order. 16 older rows and 16 new rows are killed, and m119 is killed by ``c1_crc16``, whose A = 3824 is the one size at which its compare differs. m32 does not run, because ``err_axi_read`` fails with no row selected. Five rows survive and are listed in ``dv/known_failing.txt``. m76 and m83 also hold an abort that has claimed a job at its take, which matters only when the abort is taken before every descriptor below its P has arrived, and the fetch ahead brings the whole doorbell of every abort test in before that. m120 and m123 change the code 1 entry of a descriptor burst whose failing beat is not its last. ``desc_fetch_error`` has such a burst but fails with no row selected until the error-log model logs a failed fetch once per burst, and a replay of its trace that does so differs with either row selected. m130 changes the Qm = 6 check of E for values that no test gives.
 
 m49 and m57 were waived as equivalent by a reading of the RTL until they were proved. An eqy run of m57 on ``dlp_enc_cwbuf`` had split the 384-lane read data into 802 partitions at about two seconds each and was stopped.
 
 m65, the default of ``crc_o`` in ``dlp_enc_intake_crc`` set to all ones, survived every test until the descriptor check was fixed. Every bit of a CRC24 is assigned after the default, and the ones of a CRC16 land in the byte after the CRC16. The specification refuses C > 1 for A <= 3824, so that byte lies beyond the only code block. ``dlp_jobq_setup`` passed such a descriptor when C (K' - 24) = A + 24, and its last code block then ended with that byte. A bounded run of ``formal/mutant_equiv.py`` with base graph 2, Z = 4, A = 8, C = 2 and K' = 40 held on ``job_i`` reached a segmenter chunk of the second code block that differed, 27 cycles after reset, and ``enc_desc_crc16_split`` showed five such descriptors running as jobs. With the rule added to the check in ``dlp_jobq_setup``, the row is proved equivalent under the same two assumptions as m45. The fix was made because the specification requires the refusal, and the test fails without it.
+
+m90 survived every test until ``harq_order_intake`` was added. Its fault keeps an entry that leaves in the cycle of the task handshake in the older mask. In the 13th pair of that test the retransmission is taken into the front end in the cycle of the first job's last HARQ write response, so the mutated table holds its read after the entry has left, and ``a_read_not_held`` fails. The pairs before and after it see the entry present or gone at the handshake.
 
 
 Table history
@@ -1502,8 +1691,23 @@ The rows were added in the commits below. Each commit left the test column of it
    * - m80 to m84
      - ``bfcb30f``
      - Not drawn. The faults of m02, m17, m25, m54 and m68, each on the line that now does the job of its old line
+   * - m85 to m88
+     - ``fddcd4f``
+     - ``draw --at`` on the lines that charge a read error by the tag of its burst. The lines of ``dlp_rrec`` that build the tags of the front-end reads were named first, and their only fault, an index one past the ring, does not elaborate
+   * - m89 to m108
+     - ``d6a52c6``
+     - ``draw --at`` on the lines of the HARQ order table and of the write-back ends and read clear that it takes from ``dlp_harq`` and ``dlp_rrec_ctx``, drawn as m85 to m104 beside other draws and renumbered before they were merged
+   * - m109 to m117
+     - ``91cbd43``
+     - ``draw --at`` on the lines of the segmented lane select of ``dlp_shift``
+   * - m118 to m137
+     - ``149dae0``
+     - ``draw --at`` on the first 20 new lines of the field check and the fetch ahead of ``dlp_jobq``, in the draw's shuffled order
+   * - m138 to m152
+     - ``d557b63``
+     - ``draw --at`` on 15 lines of the normal-ring reads ahead in ``dlp_front_stage``, ``dlp_rrec_issue``, ``dlp_rrec_ctx`` and ``dlp_rrec``. The script numbered the first of them m108, which had just left, and it was renumbered m152 before the table was committed
 
-No id has been drawn a second time or given to another fault. Apart from 62 line moves of 34 rows, which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
+No id has been drawn a second time or given to another fault. Apart from line moves, which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
 
 .. list-table::
    :header-rows: 1
@@ -1526,10 +1730,16 @@ No id has been drawn a second time or given to another fault. Apart from 62 line
      - not restored
      - none
      - no result recorded
+   * - m06
+     - ``ea9ae41``
+     - ``149dae0``
+     - not restored
+     - none
+     - killed by ``example_hi``
    * - m10
      - ``ea9ae41``
-     - ``ebabcb4``
-     - m10 (``351f091``)
+     - ``ebabcb4``, and again ``149dae0``
+     - m10 (``351f091``), not restored after ``149dae0``
      - The dispatch-state term, which the RTL line had lost, removed at its return
      - killed by ``desc_check``
    * - m14
@@ -1580,18 +1790,42 @@ No id has been drawn a second time or given to another fault. Apart from 62 line
      - m34 (``c64f7ce``)
      - The port names of the split of ``dlp_out`` (``1a6b5a0``)
      - killed by ``example_hi``
+   * - m52
+     - ``5fd02c6``
+     - ``149dae0``
+     - not restored
+     - none
+     - killed by ``random_memory``
    * - m54
      - ``5fd02c6``
      - ``8d5df53``
      - m83 (``bfcb30f``)
      - none
      - killed by ``abort_queued``, assertion ``a_abort_resolved``
+   * - m63
+     - ``5fd02c6``
+     - ``149dae0``
+     - not restored
+     - none
+     - killed by ``example_hi``
    * - m68
      - ``5fd02c6``
      - ``29133c2``
      - m84 (``bfcb30f``)
      - none
      - killed by ``example_hi``
+   * - m100
+     - ``046a310``
+     - ``d557b63``
+     - m151 (``d557b63``)
+     - none
+     - killed by ``unit-dlp_rrec``
+   * - m108
+     - ``046a310``
+     - ``d557b63``
+     - not restored
+     - none
+     - killed by ``unit-dlp_rrec``
 
 m02 left although its line was still there. The edit ``641f727`` had moved it down by four lines, and ``prune`` found its text ``if (task_offer) begin`` twice in ``dlp_jobq_ring.sv``. m17 and m25 left in the same commit because ``641f727`` had rewritten their lines, the strobe compare ``4'hF`` as ``'1`` and ``rec_order_q`` as its ``valid`` field. No run of m02, m04, m17 or m25 was recorded before they left, so it is not known whether a test caught them. m80, m81 and m82 carry the same faults on those statements as they read today, m80 in ``dlp_jobq_disp.sv``, which has held the dispatch since the encode jobs were added (``a9207fc``).
 
@@ -1601,9 +1835,81 @@ m10, m20 and m21 left when the encode dispatch renamed the queue index of ``dlp_
 
 m14, m23 and m34 had been rewritten with the split of ``dlp_out`` when a mutant run that had started before the split wrote its older copy of the table back. ``prune`` then found their old texts gone and removed them, and they came back with the texts of the split 17 minutes later. The runner now reads the table again before it records a catching test (``62494b8``).
 
+m06, m10, m52 and m63 left in ``149dae0``. The field check had moved from ``dlp_jobq_setup`` into the pipeline of ``dlp_jobq_check``, where the Ncb range of m06 and the HARQ-out alignment of m63 are compared on registered fields, and the code 8 event of m10 is now raised by the verdict. The flag of the one fetch at a time that m52 cleared is gone with the fetch ahead. m19 followed its Qm check into ``dlp_jobq_check``, the one other file of the unit that holds its text.
+
 m54 left when the held-abort fix ``4eab0a3`` rewrote its line. Its fault, the inverted ``job_hit_o == '0`` of ``abort_store``, had already been drawn on the rewritten line as m76, so m83 repeats m76 in file, line, old text and new text. m68 left when the split of ``dlp_llrmem`` (``d921f84``) moved the column select of a load into ``dlp_llrmem_load``, where m84 puts its fault.
 
+m100 and m108 left when the reads ahead rewrote the read start and the task ready of ``dlp_rrec_ctx``. The read start of the high ring is still built on m100's line, and m151 puts the same fault on it. The normal ring's task ready no longer tests a pending task alone, so m108's fault has no line of its own, and m138 and m150 were drawn on the two lines that replaced it.
+
 Besides the catching tests that runs recorded, the test column of m49 and m57 changed from a waiver to ``equivalent:`` when their proofs passed (``88d4881``), and the reasons of m70, m73 and m74 were reworded to begin with ``equivalent:`` (``b195fa7``).
+
+
+CI runs
+-------
+
+These runs of ``bash .ci/run`` were taken on clean clones. The machine has eight cores and 23 GB, and seven other users and a layout run worked on it at the same time, which kept its load average far above eight, so no time below is that of an idle machine. Runs on fewer cores were pinned with ``taskset`` (``-c 0,1`` or ``-c 2-7``) and started with an empty ``HOME``, and other work was kept off cores 0 and 1 during the two-core runs. On six or more cores the stages ran side by side. On two cores the proofs ran alone first, lint, elab and coverage with the tests followed side by side, and the mutants followed coverage. Stage times are in minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cores
+     - Tree
+     - Load average and other work
+     - Time
+     - Stages
+     - Result
+   * - 8
+     - ``c4c9073``
+     - 20 to 46
+     - 21.4 min
+     - lint 2.9, elab 17.2, formal 8.8, coverage 21.3, mutants 18.5
+     - 553 passed, 32 failed. 30 mutant rows had no test yet, and the proofs ``sched_resume`` and ``jobq_progress`` ran past their wall-clock time-outs under the load
+   * - 8
+     - ``7314c6a``
+     - 3 to 40, a second CI run beside it for its first 18 min
+     - 26.4 min
+     - lint 3.4, elab 14.5, formal 11.0, coverage 22.5, mutants 26.4
+     - 586 passed, 0 failed, 7 known failures (the surviving mutant rows) and 2 waived mutant rows skipped
+   * - 2
+     - ``edc428c``
+     - 10 to 28 in samples
+     - 80.7 min
+     - formal 4.2, then lint 2.6, elab 15.3 and coverage 39.7 (16.5 of it the coverage build of the testbench), then mutants 36.6
+     - 597 passed, 1 failed, 7 known failures (the surviving mutant rows) and 2 waived mutant rows skipped
+   * - 6
+     - ``f3d292f``
+     - 8 to 34, the two-core run below and a layout beside it
+     - 24.2 min
+     - lint 2.6, elab 13.1, formal 10.8, coverage 24.1, mutants 19.8
+     - 610 passed, 0 failed, 3 known failures (the surviving mutant rows)
+   * - 2
+     - ``f3d292f``
+     - 8 to 34, the six-core run above and a layout beside it
+     - 68.1 min, 4.6 GiB peak
+     - formal 3.9, then lint 2.8, elab 10.6 and coverage 35.0, then mutants 29.1, most of it in the builds and in the runs of the 16 named tests with no row selected
+     - 610 passed, 0 failed, 3 known failures (the surviving mutant rows)
+   * - 2
+     - ``b6bad40``
+     - 13 to 14 in two samples, two layouts, a netlist build and the six-core run below beside it for its last 16 min
+     - 71.2 min, 4.6 GiB peak
+     - formal 4.6, then lint 2.8, elab 15.0 and coverage 39.0, then mutants 27.6
+     - 630 passed, 0 failed. The mutant stage closed with ``mutant table: 78 rows, 69 killed, 9 proved equivalent, 0 waived, 0 known failures, 0 failed``
+   * - 6
+     - ``091a891``
+     - not sampled, two layouts and the two-core run above beside it for its first 16 min
+     - 29.1 min
+     - lint 2.4, elab 15.6, formal 12.3, coverage 29.1, mutants 24.8
+     - 630 passed, 0 failed, with the same mutant counts
+   * - 2
+     - ``2b98f68``
+     - 10 to 14, a layout, two layouts of parts and one taken to global routing beside it
+     - 62.0 min, 4.6 GiB peak
+     - formal 4.5, then lint 2.1, elab 12.8 and coverage 33.8, then mutants 23.7
+     - 630 passed, 0 failed, with the same mutant counts
+
+The failure on tree ``edc428c`` is m54, whose line in ``dlp_jobq_abort.sv`` the held-abort fix had rewritten in that tree, so the runner no longer found its text. In that run rows m47 and m67 ran the product ``dlp_sched`` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from ``fc38594`` on and stops both in 12 s. In the six-core run on tree ``091a891`` the proofs of the six equivalent mutant rows took 16 CPU-minutes of the mutant stage.
+
+In the two-core run on tree ``2b98f68``, coverage with the tests spent much of its time in the build of the 384-lane testbench with coverage, and the mutant stage most of its time in the selector build and in the runs of the named tests with no row selected. No test runs twice on one build.
 
 
 Not covered

@@ -86,9 +86,24 @@ TOP_TESTS := \
 	enc_abort_sweep \
 	enc_preempt_boundary \
 	enc_desc_crc16_split \
-	enc_desc_rules
+	enc_desc_rules \
+	harq_order_intake \
+	read_error_charge_llr \
+	read_error_charge_harq \
+	harq_same_buffer_lat20 \
+	harq_same_buffer_lat200 \
+	harq_distinct_buffers \
+	harq_table_full \
+	desc_reject_burst \
+	desc_fetch_burst_error \
+	fe_read_ahead
 
 TB_TESTS += $(TOP_TESTS)
+
+# further seeds that make test and make coverage run, as <test>:<seed>
+TB_SEEDS += \
+	random_abort:2 \
+	random_abort:4
 
 TB_SOURCES := $(shell cat $(TB_DIR)/tb.f)
 TB_RTL := $(shell grep -E '\.s?v$$' $(TB_LIST) 2>/dev/null)

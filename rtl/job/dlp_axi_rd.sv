@@ -31,9 +31,10 @@ module dlp_axi_rd
     input  logic                  m_axi_rvalid_i,
     output logic                  m_axi_rready_o,
 
-    output logic                  axi_jobq_rd_err_valid_o,
-    output logic [  CLIENT_W-1:0] axi_jobq_rd_err_client_o,
-    output logic [AXI_ADDR_W-1:0] axi_jobq_rd_err_addr_o
+    output logic                         axi_jobq_rd_err_valid_o,
+    output logic        [  CLIENT_W-1:0] axi_jobq_rd_err_client_o,
+    output logic        [AXI_ADDR_W-1:0] axi_jobq_rd_err_addr_o,
+    output dlp_rd_tag_t                  axi_jobq_rd_err_tag_o
 );
 
   localparam int unsigned SLOT_W = $clog2(READ_SLOTS);
@@ -102,6 +103,7 @@ module dlp_axi_rd
   dlp_rd_cmd_t ar_cmd;
 
   assign ar_load = !ar_valid_q || m_axi_arready_i;
+  // the last slot is kept for high-ring descriptor fetches
   assign slot_room_desc = slot_used_q < slot_cnt_t'(READ_SLOTS);
   assign slot_room_data = slot_used_q < slot_cnt_t'(READ_SLOTS - 1);
   assign slot_room_lo = slot_lo_used_q < slot_cnt_t'(READ_SLOTS_LO_MAX);
@@ -117,7 +119,7 @@ module dlp_axi_rd
     for (int unsigned client = 0; client < RD_CLIENTS; client++) begin
       ar_req[client] = ar_load && client_axi_rd_cmd_valid_i[client]
           && (client_hi[client] || slot_room_lo)
-          && ((client == RD_DESC) ? slot_room_desc : slot_room_data)
+          && ((client == RD_DESC && client_hi[client]) ? slot_room_desc : slot_room_data)
           && (client_hi[client] || client_enc[client] || slot_room_lo_other)
           && (!client_enc[client] || enc_room[client_hi[client]]);
     end
@@ -403,21 +405,21 @@ module dlp_axi_rd
       .rd_data_o(ram_rd_data)
   );
 
-  // error burst address
+  // error burst address and tag
   logic err_valid_s2;
   logic [CLIENT_W-1:0] err_client_s2;
 
   dlp_ram_1r1w #(
-      .WIDTH(AXI_ADDR_W),
+      .WIDTH($bits(dlp_rd_tag_t) + AXI_ADDR_W),
       .DEPTH(READ_SLOTS)
   ) u_addr_ram (
       .clk_i    (clk_i),
       .wr_en_i  (ar_issue),
       .wr_addr_i(alloc_slot),
-      .wr_data_i(ar_cmd.addr),
+      .wr_data_i({ar_cmd.tag, ar_cmd.addr}),
       .rd_en_i  (r_err_report_s1),
       .rd_addr_i(r_slot_s1),
-      .rd_data_o(axi_jobq_rd_err_addr_o)
+      .rd_data_o({axi_jobq_rd_err_tag_o, axi_jobq_rd_err_addr_o})
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

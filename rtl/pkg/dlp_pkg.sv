@@ -3,6 +3,8 @@ package dlp_pkg;
   // datapath sizes
   localparam int unsigned LANES = 384;
   localparam int unsigned Z_W = 9;
+  localparam int unsigned SEGMENTS_MAX = 8;
+  localparam int unsigned SEGMENTS_W = 4;
   localparam int unsigned LLR_W = 8;
   localparam int unsigned APP_W = 10;
   localparam int unsigned MAG_W = 8;
@@ -90,6 +92,7 @@ package dlp_pkg;
   localparam int unsigned CAP_SWAP_OVH = 32;
   localparam int unsigned CAP_TAIL_OVH = 48;
   localparam int unsigned CAP_INT_OVH = 256;
+  localparam int unsigned FE_STAGE_BEATS = 128;
 
   // encode static cost constants, in cycles
   localparam int unsigned ENC_PAR_OVH = 64;
@@ -322,6 +325,14 @@ package dlp_pkg;
 
   // AXI client side
   typedef struct packed {
+    logic ring;
+    logic [RING_IDX_W-1:0] slot;
+    logic [CB_W-1:0] cb_index;
+  } dlp_rd_tag_t;
+
+  // a read burst carries the job and code block whose work issued it, zero for a descriptor
+  typedef struct packed {
+    dlp_rd_tag_t tag;
     logic [AXI_ADDR_W-1:0] addr;
     logic [BEAT_LEN_W-1:0] len;
   } dlp_rd_cmd_t;

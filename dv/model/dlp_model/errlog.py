@@ -5,16 +5,22 @@ specification fixes for it, and entries that depend on the run (late
 completions, aborts without a stated outcome, merged events) as candidates that
 the testbench resolves from the records it saw. A dropped abort can be logged
 after the entries of events in the DROP_WINDOW cycles after its drop, so no
-such entry is ordered behind it. The specification names the address only for
-AXI errors. For the other codes the model expects the APB offset of the access
-(codes 4 to 6), the descriptor slot (codes 8 and 9) and zero (code 7).
+such entry is ordered behind it. Drops of one ring that no wait keeps apart are
+also listed as replaceable, because a later drop of their source can replace one
+the log has not taken yet. The scoreboard lets such an entry be missing, and the
+replay of the run must then lose exactly that drop. The specification names the
+address only for AXI errors. For the other codes the model expects the APB
+offset of the access (codes 4 to 6), the descriptor slot (codes 8 and 9) and
+zero (code 7).
 
 replay() takes the port trace of a run instead and predicts every entry and the
 aborted flag of every job cycle by cycle, by the rules of Error log timing and
-Abort timing (python3 -m dlp_model.errlog <trace>).
+Abort timing (python3 -m dlp_model.errlog <trace> --scoreboard <simulation log>).
 """
 
+import re
 from bisect import bisect_left
+from collections import Counter
 from dataclasses import dataclass, field
 
 from .job import OP_ENCODE, ncb64, reject_cycles_max
@@ -86,6 +92,7 @@ class Item:
     ident: int = 0
     possible_at: int = 0
     certain_at: object = None
+    replaceable: bool = False
 
     def conditional(self):
         return self.kind != "E"
@@ -116,6 +123,7 @@ class JobView:
     outcome: str
     doorbell_cmd: int
     candidate: bool = False
+    ring_base: int = 0
 
 
 class Plan:
@@ -381,6 +389,8 @@ class Predictor:
         self.apb_last = []
         self.events = []
         self.fetch_last = {"hi": [], "lo": []}
+        self.fetch_error_last = {"hi": [], "lo": []}
+        self.fetch_failed = {"hi": None, "lo": None}
         self.done_of = {"hi": {}, "lo": {}}
         self.elapsed = [0]
         self.merge = merge or {}
@@ -447,11 +457,19 @@ class Predictor:
         after, _ = self.follow(self.apb_last, index, self.lat_min)
         for view in views:
             first = len(self.plan.items)
-            fetch_after = self.fetch_last[ring] + list(after.values())
+            # a failed fetch is raised three cycles after its burst, so it can overtake the rejections of
+            # the slots fetched just before it, which are raised 32 cycles after their beats
+            failed = view.outcome == "fetch_error"
+            earlier = self.fetch_error_last[ring] if failed else self.fetch_last[ring]
+            fetch_after = earlier + list(after.values())
             fetch, data, done = job_errors(self.plan, view, self.faults, fetch_after, self.slow, self.mem_latency)
             for item in done:
                 item.after |= {i.ident for i in self.done_of[ring].get(view.position - 1, [])}
-            if fetch:
+            if failed:
+                self.fetch_burst(view, fetch[0])
+                self.fetch_error_last[ring] = fetch
+                self.fetch_last[ring] = self.fetch_last[ring] + fetch
+            elif fetch:
                 self.fetch_last[ring] = fetch
             # a record's write error is placed at its response only, so nothing is ordered behind it
             self.done_of[ring][view.position] = [i for i in done if i.code != RECORD_WRITE]
@@ -462,6 +480,24 @@ class Predictor:
                 elif view.candidate and item.kind == "E" and item.code in (AXI_READ, AXI_WRITE):
                     item.kind = "O"
                 self.event(item, index, None)
+
+    def fetch_burst(self, view, item):
+        """Address bounds of the fetch burst that failed on a slot.
+
+        A burst holds up to eight slots of one 512-byte block and never starts below the
+        ring base. When the slot failed before lies in the same block at most seven slots
+        back and a wait has not shown it completed, the two can share one burst and one
+        entry, so this entry becomes optional.
+        """
+        slot, block = view.slot, view.slot // 512 * 512
+        low = max(block, view.ring_base)
+        before = self.fetch_failed[view.ring]
+        if before is not None and before[1] // 512 * 512 == block and before[1] < slot:
+            low = max(low, before[1] + 64)
+            if view.position - before[0] < 8 and before[0] >= self.rings[view.ring].waited:
+                item.kind = "O"
+        item.addr_lo, item.addr_hi = low, slot
+        self.fetch_failed[view.ring] = (view.position, slot)
 
     def abort(self, index, abort, timed=True):
         ring, tag, outcome = abort["ring"], abort["tag"], abort.get("expect")
@@ -610,6 +646,21 @@ class Predictor:
                 tails[(view.index, item.axi_id)] = item
         for item in tails.values():
             item.must = True
+        self.mark_replaceable()
+
+    def mark_replaceable(self):
+        """Drops of one ring can meet in their source unless a wait lies between the one certainly raised
+        and the other one becoming possible."""
+        drops = [item for item in self.events if item.code == ABORT_DROPPED]
+        waits = sorted(self.waits)
+
+        def apart(first, second):
+            return first.certain_at is not None and any(first.certain_at <= wait < second.possible_at
+                                                        for wait in waits)
+
+        for item in drops:
+            item.replaceable = any(other is not item and other.abort_ring == item.abort_ring
+                                   and not apart(item, other) and not apart(other, item) for other in drops)
 
 
 def simulate(commands, events, jobs, waits):
@@ -668,8 +719,9 @@ def predict(commands, jobs, faults, timing, merge=None, contest=False):
     whose room in the log depends on timing becomes optional, and the scenario
     pins the entry count with ERR_STATUS reads. Returns the
     items the log must hold, the final overflow bit ("0", "1", "-" when the run
-    decides it, or "M" when it follows the merged events), the interrupt status
-    before each command as (value, mask), and the least number of merged events.
+    decides it, or "M" when it follows the merged and replaced events), the
+    interrupt status before each command as (value, mask), and the least number
+    of merged events.
     """
     predictor = Predictor(jobs, faults, timing, merge)
     predictor.run(commands)
@@ -700,7 +752,18 @@ def predict(commands, jobs, faults, timing, merge=None, contest=False):
         overflow = "M"
     else:
         overflow = str(eager.overflow) if eager.overflow == lazy.overflow else "-"
+    # a replaced drop sets the overflow bit, which a later clear can take back at a time the run decides
+    replaceable = [item.possible_at for item in kept if item.replaceable]
+    if replaceable and overflow == "0":
+        clears = [index for index, (line, _) in enumerate(commands) if clears_overflow(line)]
+        overflow = "-" if any(index >= min(replaceable) for index in clears) else "M"
     return kept, overflow, status_at, (merge or {}).get("min_lost", 0)
+
+
+def clears_overflow(line):
+    words, _ = parse_command(line)
+    return (len(words) >= 3 and words[0] in ("W", "WS") and int(words[1], 16) & 0xFFF == REG_ERR_STATUS
+            and int(words[2], 16) >> 8 & 1)
 
 
 # replay of a run from its port trace, cycle by cycle, by the rules of Error log timing and Abort timing
@@ -719,6 +782,10 @@ GRANT_LEAD = 4
 CLOCK_SLACK = 1
 REG_ERR_HEAD0 = 0x04C
 REG_ERR_HEAD1 = 0x050
+
+# lines of the scoreboard's error-log check in the simulation log
+UNLOGGED = re.compile(r"error log: replaceable item \d+ \(ring (\d) tag (\d+)\) not logged( but optional)?$")
+CHECKED = re.compile(r"error log: \d+ entries read, \d+ model items$")
 
 
 @dataclass
@@ -811,6 +878,7 @@ class PortReplay:
         self.clears = []
         self.problems = []
         self.late_open = []
+        self.replaced = []
         self.epochs = []
         self.fetch_next = {"hi": 0, "lo": 0}
         self.record_next = {"hi": 0, "lo": 0}
@@ -846,9 +914,11 @@ class PortReplay:
                 if last:
                     ar_queue[axi_id].pop(0)
                 if axi_id == ARID_DESC:
+                    # a fetch burst holds one slot per beat, and one entry covers all of its failing beats
                     ring = self.ring_of_slot(addr)
-                    if ring is None:
-                        self.problems.append(f"cycle {cycle}: descriptor beat at {addr:08X} is in no ring")
+                    if ring is None or ring != self.ring_of_slot(burst[0]):
+                        self.problems.append(f"cycle {cycle}: descriptor beat at {addr:08X} is in no ring or "
+                                             f"past the last slot of the ring of its burst at {burst[0]:08X}")
                     else:
                         job = self.jobs[ring][fetch_next[ring]]
                         fetch_next[ring] += 1
@@ -857,8 +927,7 @@ class PortReplay:
                         job.arrival = cycle + DESC_DELAY
                         job.fetch_error = resp != 0
                         if resp:
-                            self.raise_event(cycle + DESC_DELAY, RING_OFFSET[ring] + SOURCE_FETCH,
-                                             Event(AXI_READ, ring, CHANNEL_READ, 0, ARID_DESC, addr))
+                            read_failed[ARID_DESC] = ring
                         else:
                             data = int(words[3], 16).to_bytes(64, "little")
                             from .job import Descriptor, descriptor_ok
@@ -866,6 +935,10 @@ class PortReplay:
                             if not descriptor_ok(job.d):
                                 self.raise_event(cycle + REJECT_DELAY, RING_OFFSET[ring] + SOURCE_REJECT,
                                                  Event(DESCRIPTOR, ring, tag=job.d.tag, addr=addr))
+                    failed = read_failed.pop(ARID_DESC, None) if last else None
+                    if failed is not None:
+                        self.raise_event(cycle + DESC_DELAY, RING_OFFSET[failed] + SOURCE_FETCH,
+                                         Event(AXI_READ, failed, CHANNEL_READ, 0, ARID_DESC, burst[0]))
                 else:
                     if resp:
                         read_failed[axi_id] = True
@@ -1118,6 +1191,7 @@ class PortReplay:
         if not cycles:
             return [], [], 0
         held = [None] * SOURCES
+        self.replaced = []
         last_taken = SOURCES - 1
         taken = None
         entries, overflow, lost_later = [], 0, {}
@@ -1165,6 +1239,7 @@ class PortReplay:
             for source, event in raised.get(cycle, []):
                 if held[source] is not None:
                     lost_later[cycle + 1] = True
+                    self.replaced.append(held[source][1])
                     log_trace.append(f"{cycle} lost to a later event of source {source}: code "
                                      f"{held[source][1].code} tag {held[source][1].tag}")
                 held[source] = (cycle + 1, event)
@@ -1174,10 +1249,48 @@ class PortReplay:
         return mismatches, log_trace, len(entries)
 
 
-def replay(trace_lines, lateness_limit=8):
-    """Replays every run of a trace. Completions whose lateness the ports leave open are tried both ways."""
+def scoreboard_unlogged(log_lines):
+    """Replaceable drops that the scoreboard found missing from the log, as (ring, tag, optional), or None
+    when the scoreboard never checked the log."""
+    checked = False
+    unlogged = []
+    for line in log_lines:
+        line = line.rstrip()
+        match = UNLOGGED.search(line)
+        if match:
+            unlogged.append(("hi" if match[1] == "1" else "lo", int(match[2]), bool(match[3])))
+        checked |= CHECKED.search(line) is not None
+    return unlogged if checked else None
+
+
+def compare_replaced(replaced, unlogged):
+    """Every drop the scoreboard missed must be replaced in the replay, and every replaced drop must be one
+    the scoreboard missed, by ring and tag."""
+    if unlogged is None:
+        return ["the scoreboard did not check the error log, so its missing drops are not known"]
+    lost = Counter((event.ring, event.tag) for event in replaced if event.code == ABORT_DROPPED)
+    must = Counter((ring, tag) for ring, tag, optional in unlogged if not optional)
+    may = Counter((ring, tag) for ring, tag, _ in unlogged)
+    out = []
+    for (ring, tag), count in sorted(must.items()):
+        if lost[(ring, tag)] < count:
+            out.append(f"{ring} ring tag {tag}: the scoreboard misses {count} code 7 entries, the replay "
+                       f"loses {lost[(ring, tag)]} to a later drop")
+    for (ring, tag), count in sorted(lost.items()):
+        if may[(ring, tag)] < count:
+            out.append(f"{ring} ring tag {tag}: the replay loses {count} code 7 events to a later drop, the "
+                       f"scoreboard misses {may[(ring, tag)]} replaceable entries")
+    return out
+
+
+def replay(trace_lines, lateness_limit=8, scoreboard_log=None):
+    """Replays every run of a trace. Completions whose lateness the ports leave open are tried both ways.
+
+    With the lines of the simulation log, the drops the scoreboard missed are compared with those the
+    replayed log loses to a later event of their source."""
     runs = parse_trace(trace_lines)
-    report = {"mismatches": [], "aborted": [], "problems": [], "notes": []}
+    report = {"mismatches": [], "aborted": [], "problems": [], "notes": [], "replaced": []}
+    replaced = []
     for number, run in enumerate(runs):
         best = None
         choice = 0
@@ -1193,6 +1306,7 @@ def replay(trace_lines, lateness_limit=8):
                 break
             choice += 1
         port, mismatches, log_trace, choice = best
+        replaced += port.replaced
         if len(port.late_open) > lateness_limit:
             report["problems"].append(f"run {number}: {len(port.late_open)} late completions left open")
         report["mismatches"] += [f"run {number}: {m}" for m in mismatches]
@@ -1215,6 +1329,12 @@ def replay(trace_lines, lateness_limit=8):
                     f"{abort.p}) held past the arrival of descriptor {job.position} ({tag}) in cycle {job.arrival}, "
                     f"dropped in cycle {abort.drop_cycle}")
         report["log"] = log_trace
+    if scoreboard_log is not None:
+        unlogged = scoreboard_unlogged(scoreboard_log)
+        report["replaced"] = compare_replaced(replaced, unlogged)
+        drops = sum(1 for event in replaced if event.code == ABORT_DROPPED)
+        report["notes"].append(f"{drops} drops replaced in their source, {len(unlogged or [])} replaceable "
+                               f"drops missing in the scoreboard")
     return report
 
 
@@ -1224,15 +1344,21 @@ def replay_main(argv=None):
     parser = argparse.ArgumentParser(description="check a run's error log and aborted flags from its port trace")
     parser.add_argument("trace")
     parser.add_argument("--log", action="store_true", help="print every entry and loss of the replayed log")
+    parser.add_argument("--scoreboard", metavar="LOG",
+                        help="simulation log whose missing replaceable drops must be the replayed losses")
     args = parser.parse_args(argv)
+    scoreboard_log = None
+    if args.scoreboard:
+        with open(args.scoreboard, errors="replace") as handle:
+            scoreboard_log = handle.read().splitlines()
     with open(args.trace) as handle:
-        report = replay(handle.read().splitlines())
+        report = replay(handle.read().splitlines(), scoreboard_log=scoreboard_log)
     for note in report["notes"]:
         print(f"TB_INFO replay {note}")
     if args.log:
         for line in report.get("log", []):
             print(f"TB_INFO replay {line}")
-    failed = report["mismatches"] + report["aborted"] + report["problems"]
+    failed = report["mismatches"] + report["aborted"] + report["problems"] + report["replaced"]
     for line in failed[:40]:
         print(f"TB_ERROR replay {line}")
     print(f"TB_INFO replay {len(report['mismatches'])} log reads and {len(report['aborted'])} aborted flags differ")
