@@ -66,9 +66,9 @@ module dlp_enc_cwbuf
   end
 
   // The writes are registered on the falling edge, half a cycle ahead of the RAMs. The macro
-  // clock pins sit at the end of the clock tree and see the edge up to about 115 ps after the
-  // flops at the fast corner, longer than a rising-edge register holds the write data past it.
-  // A write still lands on the rising edge that ends the cycle of its request.
+  // clock pins sit at the end of long clock wires, and at CTS they see the edge up to about
+  // 115 ps after the flops at the fast corner, longer than a rising-edge register holds the
+  // write data past it. A write still lands on the rising edge that ends its request cycle.
   logic [          1:0]                fill_wr_valid_q;
   logic [          1:0][ENC_BUF_W-1:0] fill_wr_buffer_q;
   logic [          1:0][    COL_W-1:0] fill_wr_col_q;
