@@ -348,10 +348,17 @@ The parts were laid out one at a time, smallest first, with `PNR_CORES=2 PNR_TIM
 | `dlp_llrmem_load`, 20 % core | fadf265 | 14,756 | +11.7 ps, 0 | +17.4 ps, 0 | none of 2,210 | 0 and 0 | 6,604 um2 and 5,938 um2 | 23.3 % | none | 1 h 8 min | 5.7 GiB |
 | `dlp_enc_copy` | 3cb14c4 | 15,237 | +1,081.2 ps, 0 | +14.9 ps, 0 | none of 1,830 | 0 and 0 | 4,813 um2 and 4,248 um2 | 41.9 % | none | 1 h 8 min | 4.7 GiB |
 | `dlp_enc_cwbuf` | 750fbf2 | 12,024 after placement | not reached | not reached | not reached | not reached | 15,325 um2 core | 41.2 % after placement | 18 `fakeregfile_128x64` | 15 min, stopped in CTS | 0.6 GiB |
+| `dlp_enc_cwbuf`, 4 cores and 3 h | e4ae7bb | 13,975 | +200.9 ps, 0 | +11.9 ps, 0 | none of 3,419 | 0 and 0 | 17,370 um2 and 16,275 um2 | 41.8 % | 18 `fakeregfile_128x64` | 58 min | 8.5 GiB |
 
 At the other corners `dlp_rrec_ctx` had +1,097.9 ps for setup at BC and +27.9 ps for hold at WC, `dlp_rrec_seg` +733.8 ps and +32.1 ps, `dlp_llrmem_load` +641.5 ps and +43.6 ps, and `dlp_enc_copy` +1,675.2 ps and +48.2 ps. The worst setup endpoints at WC are outputs, `harq_rd_start_o` in the context, `in_ready_o` in the segmentation, whose next endpoints have more than +380 ps, and the bits of the lane mask `load_wr_mask_o` in the load port, between +11.7 ps and +18.0 ps for the worst five.
 
-The run of `dlp_enc_cwbuf` stopped in the hold repair at CTS. It found 1,226 endpoints failing hold at BC, the worst at -93.8 ps on a write-data pin of a register file, inserted 2,414 hold buffers and then stopped at the resizer's limit on inserted buffers (RSZ-0060) with -76.7 ps left. The write data of its register files comes from the unit's inputs through one select and no flop, so the hold check there depends on the minimum input delay and on how late the register-file clock pins arrive. `dlp_llrmem_app` and `dlp_llrmem_rec_LANES96` also write data from their inputs into register files without a flop.
+The first run of `dlp_enc_cwbuf` stopped in the hold repair at CTS. It found 1,226 endpoints failing hold at BC, the worst at -93.8 ps on a write-data pin of a register file, inserted 2,414 hold buffers and then stopped at the resizer's limit on inserted buffers (RSZ-0060) with -76.7 ps left. The write data of its register files comes from the unit's inputs through one select and no flop, so the hold check there depends on the minimum input delay and on how late the register-file clock pins arrive. `dlp_llrmem_app` and `dlp_llrmem_rec_LANES96` also write data from their inputs into register files without a flop.
+
+That run was repeated up to CTS on tree 2144b43, which has the same RTL and flow settings, without the repair (`SKIP_CTS_REPAIR_TIMING=1`), and timed at BC with the placement parasitics. The port delays already count from the reference flop (`copy_data_buffer_q[0]`, clock at 143.7 ps), so the worst path starts at `fill_wr_data_i[581]` at 163.7 ps and reaches `wdata_in[5]` of a register file of buffer 2 at 226.5 ps through the input buffer, an AND3 and an OA31. The clock of that register file arrives at 250.3 ps, and its 50 ps hold time and the 20 ps uncertainty need the data held until 320.3 ps. The flow builds one clock tree for the 36 clock pins of the register files and one for the flops, and balances the two by its own estimate. The register-file tree ends in long wires into clock pins of 25 fF each, and at BC these pins saw the edge between 169 ps and 250 ps, up to 108 ps after the flops. The skew lies inside the unit, so the port delays of `pnr.sdc` were left as they are.
+
+A register stage on the rising edge between the ports and the register files (tree c3d3c01) moved the failures onto its own flops. Timed the same way, 1,041 endpoints failed hold at BC, the worst at -92.8 ps and the total at -38.0 ns, with the flops at 190 ps and the register-file clocks up to 305 ps. The repair at CTS inserted 3,096 hold buffers and stopped at RSZ-0060 again, with -70.6 ps left. Other CTS options (macro clustering size and diameter, buffer distance, static H-tree levels, level balancing and the delay-buffer derate) were tried on the same placement and left between 99 ps and 300 ps of skew, so `config.mk` keeps the flow's defaults. The stage therefore captures the writes on the falling edge (tree e4ae7bb). The write data then changes half a cycle away from the edge that the register files sample, and each write lands on the same rising edge as without the stage, so the encoder runs cycle for cycle as before.
+
+The run on tree e4ae7bb met every check. It ran with the default cores and time limit beside one other layout chain. The repair at CTS found 21 hold endpoints, led by read addresses launched on the rising edge, and inserted 33 hold buffers, and the repair after global routing fixed one endpoint with 2 buffers. The router's passes ended with 5,097, 686, 470, 12, 1, 1 and 0 violations, and detailed routing took 40 min of the run. At the other corners the run had +345.9 ps for setup at BC and +50.0 ps for hold at WC. The worst setup endpoints at WC are the data flops of the stage (`fill_wr_data_q`, from +200.9 ps), whose inputs have half a cycle less the 937.5 ps input delay. The worst hold endpoint at BC is the read enable of a register file of buffer 0, at +11.9 ps, and every write pin has more than +1,540 ps. After extraction the register-file clocks arrived between 111 ps and 170 ps at BC and the rising-edge flops at about 131 ps. The stage adds 1,182 flops, and synthesis gave 11,340 standard cells against 8,690 without it.
 
 ### Results
 
