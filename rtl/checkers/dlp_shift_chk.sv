@@ -1,6 +1,7 @@
 module dlp_shift_chk #(
     parameter int unsigned LANES = dlp_pkg::LANES,
-    parameter int unsigned WIDTH = dlp_pkg::APP_W
+    parameter int unsigned WIDTH = dlp_pkg::APP_W,
+    parameter int unsigned SEGMENTS_MAX = 1
 ) (
     input logic                                      clk_i,
     input logic                                      rst_ni,
@@ -28,10 +29,10 @@ module dlp_shift_chk #(
   a_z_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> dlp_pkg::z_legal(in_z_i));
 
-  // segment count
+  // segment count, exactly one in a single-segment build
   a_segments_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_segments_i >= 1
-      && int'(in_segments_i) <= dlp_pkg::SEGMENTS_MAX);
+      && int'(in_segments_i) <= SEGMENTS_MAX);
 
   a_segments_fit_z :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> int'(in_segments_i) * int'(

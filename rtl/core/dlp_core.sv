@@ -251,7 +251,8 @@ module dlp_core #(
 
   dlp_shift #(
       .LANES(LANES),
-      .WIDTH(APP_W)
+      .WIDTH(APP_W),
+      .SEGMENTS_MAX(dlp_pkg::SEGMENTS_MAX)
   ) u_shift (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -103,7 +103,8 @@ module dlp_enc_code_tb;
 
   bind dlp_shift dlp_shift_chk #(
       .LANES(LANES),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .SEGMENTS_MAX(SEGMENTS_MAX)
   ) u_shift_chk (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -6,8 +6,12 @@ module dlp_shift_tb;
 `else
   localparam int unsigned WIDTH = dlp_pkg::APP_W;
 `endif
-  localparam int unsigned Z_W = dlp_pkg::Z_W;
+`ifdef SHIFT_SEGMENTED
   localparam int unsigned SEGMENTS_MAX = dlp_pkg::SEGMENTS_MAX;
+`else
+  localparam int unsigned SEGMENTS_MAX = 1;
+`endif
+  localparam int unsigned Z_W = dlp_pkg::Z_W;
   localparam int unsigned SEGMENTS_W = dlp_pkg::SEGMENTS_W;
   localparam int unsigned RANDOM_VECTORS = 3000;
   localparam int unsigned WATCHDOG_CYCLES = 60000;
@@ -27,7 +31,8 @@ module dlp_shift_tb;
 
   dlp_shift #(
       .LANES(LANES),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .SEGMENTS_MAX(SEGMENTS_MAX)
   ) u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -43,7 +48,8 @@ module dlp_shift_tb;
 
   bind dlp_shift dlp_shift_chk #(
       .LANES(LANES),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .SEGMENTS_MAX(SEGMENTS_MAX)
   ) u_chk (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -267,9 +273,14 @@ module dlp_shift_tb;
       $display("ERROR %0d outputs checked, %0d inputs driven", checked, driven);
       errors++;
     end
+    if ((SEGMENTS_MAX > 1) != (segmented > 0)) begin
+      $display("ERROR %0d rotations with several segments in a build of up to %0d", segmented,
+               SEGMENTS_MAX);
+      errors++;
+    end
     $display(
-        "dlp_shift width %0d: %0d rotations checked, %0d of them with several segments, %0d errors",
-        WIDTH, checked, segmented, errors);
+        "dlp_shift width %0d, SEGMENTS_MAX %0d: %0d rotations checked, %0d segmented, %0d errors",
+        WIDTH, SEGMENTS_MAX, checked, segmented, errors);
     if (errors == 0) begin
       $display("PASS");
       $finish;
