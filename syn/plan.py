@@ -81,9 +81,9 @@ class Planner:
         self.work = pathlib.Path(args.out) / "plan"
         self.work.mkdir(parents=True, exist_ok=True)
 
-    def elaborate(self, module, params):
+    def elaborate(self, module, params, extra_files=(), tag=None):
         """The design below one module with every other unit as a black box, read back as JSON."""
-        tag = module + "".join(f"_{name}{value}" for name, value in params)
+        tag = tag or module + "".join(f"_{name}{value}" for name, value in params)
         dump = self.work / f"{tag}.json"
         log = self.work / f"{tag}.log"
         blackboxes = [name for name in self.units + self.macros if name != module]
@@ -91,7 +91,7 @@ class Planner:
                  "--ignore-assertions", "--top", module, *self.args.defines.split()]
         slang += [f"-G {name}={value}" for name, value in params]
         slang += [f"--blackboxed-module {name}" for name in blackboxes]
-        slang += self.files
+        slang += self.files + [str(path) for path in extra_files]
         script = f"read_liberty -lib {self.args.libs}; {' '.join(slang)}; write_json {dump}"
         with open(log, "w") as handle:
             result = subprocess.run([self.args.yosys, "-m", "slang", "-p", script],
@@ -99,6 +99,22 @@ class Planner:
         if result.returncode != 0:
             raise PlanError(f"elaboration of {tag} failed, see {log}")
         return json.loads(dump.read_text())["modules"]
+
+    def defaults(self, module):
+        """Declared values of a unit's header parameters, read from an instance that sets none."""
+        wrapper = self.work / f"{module}_defaults.sv"
+        wrapper.write_text(f"module dlp_plan_defaults;\n  {module} u_unit ();\nendmodule\n")
+        modules = self.elaborate("dlp_plan_defaults", (), [wrapper], f"{module}_defaults")
+        cell = modules.get("dlp_plan_defaults", {}).get("cells", {}).get("u_unit")
+        if cell is None:
+            raise PlanError(f"elaboration of the defaults of {module} has no instance of it")
+        raw = cell.get("parameters", {})
+        values = {}
+        for parameter in self.header(module):
+            if parameter not in raw:
+                raise PlanError(f"the defaults of {module} carry no value for {parameter}")
+            values[parameter] = bits(raw[parameter], f"default of {module} {parameter}")
+        return values
 
     def header(self, module):
         if module not in self.headers:
@@ -185,10 +201,9 @@ class Planner:
             }
         return plan
 
-    @staticmethod
-    def names(runs):
-        """A run is named after its module, and after its differing parameters where one module
-        has several parameter sets."""
+    def names(self, runs):
+        """A run is named after its module, and where one module has several parameter sets,
+        after those of its parameters that differ between the sets and from their defaults."""
         by_module = {}
         for module, header in runs:
             by_module.setdefault(module, []).append(header)
@@ -197,11 +212,16 @@ class Planner:
             if len(headers) == 1:
                 names[(module, headers[0])] = module
                 continue
+            defaults = self.defaults(module)
             differ = [index for index in range(len(headers[0]))
                       if len({header[index][1] for header in headers}) > 1]
             for header in headers:
-                suffix = "".join(f"_{header[index][0]}{header[index][1]}" for index in differ)
+                suffix = "".join(f"_{header[index][0]}{header[index][1]}" for index in differ
+                                 if header[index][1] != defaults[header[index][0]])
                 names[(module, header)] = module + suffix
+            given = [names[(module, header)] for header in headers]
+            if len(set(given)) != len(given):
+                raise PlanError(f"the runs of {module} share a name: {' '.join(sorted(given))}")
         return names
 
 

@@ -45,7 +45,7 @@ dlp_llrmem_rec_LANES96_PARAMS := LANES 96 SLOTS 8
 dlp_cnu_LANES32_MODULE := dlp_cnu
 dlp_cnu_LANES32_PARAMS := LANES 32
 dlp_shift_WIDTH10_LANES64_MODULE := dlp_shift
-dlp_shift_WIDTH10_LANES64_PARAMS := LANES 64 WIDTH 10
+dlp_shift_WIDTH10_LANES64_PARAMS := LANES 64 WIDTH 10 SEGMENTS_MAX 8
 
 # A part cut at a wide interface has more ports than a 40 % core has pin positions on its edge
 # (about ten per micrometre), so these runs get a larger core.

@@ -47,7 +47,7 @@ The design is read by the slang front end with `SYNTHESIS` and `DLP_RAM_MACROS` 
 | Timing | `sta.tcl` | `sta/`, `sta_time.txt` |
 | Summary | `report.py` | `summary.txt`, and `synth_time.txt` with the run time of the whole target |
 
-`plan.py` elaborates `dlp_top` with every kept unit black-boxed and reads the parameters of each unit instance from the black-box cells. It then elaborates each unit the same way, with those parameters, to find the units inside it. Every distinct pair of unit and header parameters becomes one run. A unit module with more than one parameter set gets one run per set, named after the parameters that differ: `dlp_shift_WIDTH10` is the shifter of the core, and `dlp_shift_WIDTH1` serves the two 1-bit shifters of `dlp_out` and `dlp_enc`. A run synthesizes its module as `DESIGN_NAME` with its parameters in `VERILOG_TOP_PARAMS` and the units directly below it in `SYNTH_BLACKBOXES`, so `dlp_cnu_lane` is synthesized once and `dlp_cnu` contains 384 black boxes of it. The top run is given `constraints.sdc` and the unit runs `unit.sdc`. The flow only copies them, because the period for ABC comes from `config.mk`.
+`plan.py` elaborates `dlp_top` with every kept unit black-boxed and reads the parameters of each unit instance from the black-box cells. It then elaborates each unit the same way, with those parameters, to find the units inside it. Every distinct pair of unit and header parameters becomes one run. A unit module with more than one parameter set gets one run per set, named after the parameters that differ between the sets and, in each run, from their declared defaults: `dlp_shift_SEGMENTS_MAX8` is the segmented shifter of the core, and `dlp_shift_WIDTH1` serves the two 1-bit shifters of `dlp_out` and `dlp_enc`. A run synthesizes its module as `DESIGN_NAME` with its parameters in `VERILOG_TOP_PARAMS` and the units directly below it in `SYNTH_BLACKBOXES`, so `dlp_cnu_lane` is synthesized once and `dlp_cnu` contains 384 black boxes of it. The top run is given `constraints.sdc` and the unit runs `unit.sdc`. The flow only copies them, because the period for ABC comes from `config.mk`.
 
 The slang front end declares a black-boxed module once per run, with the ports of the instance it meets first, and Yosys resizes the connections of any other instance to those ports. `plan.py` therefore fails when a black box of a run has ports that differ from the elaborated unit, and `link.py` fails on any `Resizing cell port` line in the log of a run. The keep estimate of the hierarchical flow stops at a black box without a gate cost, so `keep.tcl` gives every black-boxed unit a cost of zero.
 
@@ -143,6 +143,7 @@ The ports keep 40 % of the period (1,250 ps) for the logic between a port and th
 ```
 make synth-unit UNIT=dlp_enc                   # into build/synth-unit/dlp_enc
 make synth-unit UNIT=dlp_shift UNIT_PARAMS="WIDTH 1"   # the 1-bit shifter of dlp_out and dlp_enc
+make synth-unit UNIT=dlp_shift UNIT_PARAMS="SEGMENTS_MAX 8"   # the segmented shifter of the core
 ```
 
 | Item (`unit.sdc`) | Value |
