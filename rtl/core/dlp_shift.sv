@@ -19,6 +19,7 @@ module dlp_shift #(
   localparam int unsigned SPLIT = 4;
   localparam int unsigned Z_W = dlp_pkg::Z_W;
   localparam int unsigned SEGMENTS_W = dlp_pkg::SEGMENTS_W;
+  localparam int unsigned SPAN_W = Z_W + $clog2(SEGMENTS_MAX);
 
   typedef logic [LANES-1:0][WIDTH-1:0] word_t;
 
@@ -60,12 +61,16 @@ module dlp_shift #(
     end
   end
 
+  // lanes from the span up are zero
+  logic  [SPAN_W-1:0] in_span_s1;
+
   // stage 1 registers
-  logic            valid_s2;
-  logic  [Z_W-1:0] down_s2;
-  logic  [Z_W-1:0] up_s2;
-  word_t           down_data_s2;
-  word_t           up_data_s2;
+  logic               valid_s2;
+  logic  [SPAN_W-1:0] span_s2;
+  logic  [   Z_W-1:0] down_s2;
+  logic  [   Z_W-1:0] up_s2;
+  word_t              down_data_s2;
+  word_t              up_data_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,6 +82,7 @@ module dlp_shift #(
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
+      span_s2      <= in_span_s1;
       down_s2      <= in_down_s1;
       up_s2        <= in_up_s1;
       down_data_s2 <= in_down_data_s1;
@@ -101,17 +107,15 @@ module dlp_shift #(
     end
   end
 
+  // lane select, in a segmented build with the segment bounds of stage 1
   word_t shift_out_data_s2;
 
   if (SEGMENTS_MAX > 1) begin : g_segments
-    localparam int unsigned SPAN_W = Z_W + $clog2(SEGMENTS_MAX);
-
     // segment bounds
     // segment m holds lanes m z to (m + 1) z - 1. the two shifts move the whole word, so a lane
     // of segment m takes the down shift below m z + up and the up shift from there on.
-    logic [SEGMENTS_MAX:0][SPAN_W-1:0] in_start_s1;
+    logic [  SEGMENTS_MAX:0][SPAN_W-1:0] in_start_s1;
     logic [SEGMENTS_MAX-1:0][SPAN_W-1:0] in_split_s1;
-    logic [SPAN_W-1:0] in_span_s1;
 
     always_comb begin
       for (int segment = 0; segment <= SEGMENTS_MAX; segment++) begin
@@ -135,6 +139,7 @@ module dlp_shift #(
     // lane select per segment
     // the count is left out here because lanes from the span up are zeroed in stage 2
     logic [LANES-1:0] in_lower_s1;
+    logic [LANES-1:0] lower_s2;
 
     always_comb begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -147,13 +152,8 @@ module dlp_shift #(
       end
     end
 
-    // stage 1 select registers
-    logic [SPAN_W-1:0] span_s2;
-    logic [ LANES-1:0] lower_s2;
-
     always_ff @(posedge clk_i) begin
       if (in_valid_i) begin
-        span_s2  <= in_span_s1;
         lower_s2 <= in_lower_s1;
       end
     end
@@ -171,31 +171,24 @@ module dlp_shift #(
       end
     end
   end else begin : g_single
-    // stage 1 lifting size
-    logic [Z_W-1:0] z_s2;
+    // one segment selects its lanes by up and z in stage 2 and has no use for the count
+    logic [SEGMENTS_W-1:0] segments_unused;
 
-    always_ff @(posedge clk_i) begin
-      if (in_valid_i) begin
-        z_s2 <= in_z_i;
-      end
-    end
+    assign in_span_s1 = in_z_i;
+    assign segments_unused = in_segments_i;
 
     // lane select and mask
     always_comb begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane < int'(up_s2)) begin
           shift_out_data_s2[lane] = down_full_s2[lane];
-        end else if (lane < int'(z_s2)) begin
+        end else if (lane < int'(span_s2)) begin
           shift_out_data_s2[lane] = up_full_s2[lane];
         end else begin
           shift_out_data_s2[lane] = '0;
         end
       end
     end
-
-    // a single-segment build has no use for the count
-    logic unused_segments;
-    assign unused_segments = ^in_segments_i;
   end
 
   // stage 2 registers
