@@ -300,7 +300,7 @@ The cells are those of the synthesis step of each run's own layout flow, on tree
 | `dlp_rrec_seg` | `dlp_rrec_seg`, `QM_MAX` 8 | `dlp_rrec`, segmentation | 8,094 | none |
 | `dlp_rrec_fin` | `dlp_rrec_fin`, `ROWS_W` 9, `OUT_DEPTH` 4 | `dlp_rrec`, finish | 15,866 | none |
 | `dlp_cnu_LANES32` | `dlp_cnu`, `LANES` 32 | `dlp_cnu`, the array of lanes with its broadcast logic, at 32 of 384 lanes | 27,322 | none |
-| `dlp_shift_WIDTH10_LANES64` | `dlp_shift`, `LANES` 64, `WIDTH` 10 | `dlp_shift_WIDTH10` at 64 of 384 lanes | 16,847 | none |
+| `dlp_shift_WIDTH10_LANES64` | `dlp_shift`, `LANES` 64, `WIDTH` 10, `SEGMENTS_MAX` 8 | `dlp_shift_SEGMENTS_MAX8` at 64 of 384 lanes | 22,113 in `make synth-unit` on tree 456e6d1 | none |
 
 The reduced lane counts are lifting sizes, so each is a configuration that the RTL supports. The ten-bit shifter runs at 64 lanes, the size of the reduced build of the core's unit bench, because at 128 lanes it maps to 40,056 cells. `dlp_cnu` grows by 849 cells a lane and would stay below 40,000 cells up to 46 lanes. It runs at 32, for which the layout flow needs an estimated 11 GB. The record module maps to 133,138 cells and 334 `fakeregfile_32x46` at 384 lanes in a run of its own, almost eight cells of logic beside the flop for each of the 15,360 bits of its record select and register, against the 35,865 cells of the same module in the function table above. The cause of the difference was not looked into.
 
