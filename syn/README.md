@@ -47,7 +47,7 @@ The design is read by the slang front end with `SYNTHESIS` and `DLP_RAM_MACROS` 
 | Timing | `sta.tcl` | `sta/`, `sta_time.txt` |
 | Summary | `report.py` | `summary.txt`, and `synth_time.txt` with the run time of the whole target |
 
-`plan.py` elaborates `dlp_top` with every kept unit black-boxed and reads the parameters of each unit instance from the black-box cells. It then elaborates each unit the same way, with those parameters, to find the units inside it. Every distinct pair of unit and header parameters becomes one run. A unit module with more than one parameter set gets one run per set, named after the parameters that differ: `dlp_shift_WIDTH10` is the shifter of the core, and `dlp_shift_WIDTH1` serves the two 1-bit shifters of `dlp_out` and `dlp_enc`. A run synthesizes its module as `DESIGN_NAME` with its parameters in `VERILOG_TOP_PARAMS` and the units directly below it in `SYNTH_BLACKBOXES`, so `dlp_cnu_lane` is synthesized once and `dlp_cnu` contains 384 black boxes of it. The top run is given `constraints.sdc` and the unit runs `unit.sdc`. The flow only copies them, because the period for ABC comes from `config.mk`.
+`plan.py` elaborates `dlp_top` with every kept unit black-boxed and reads the parameters of each unit instance from the black-box cells. It then elaborates each unit the same way, with those parameters, to find the units inside it. Every distinct pair of unit and header parameters becomes one run. A unit module with more than one parameter set gets one run per set, named after the parameters that differ between the sets and, in each run, from their declared defaults: `dlp_shift_SEGMENTS_MAX8` is the segmented shifter of the core, and `dlp_shift_WIDTH1` serves the two 1-bit shifters of `dlp_out` and `dlp_enc`. A run synthesizes its module as `DESIGN_NAME` with its parameters in `VERILOG_TOP_PARAMS` and the units directly below it in `SYNTH_BLACKBOXES`, so `dlp_cnu_lane` is synthesized once and `dlp_cnu` contains 384 black boxes of it. The top run is given `constraints.sdc` and the unit runs `unit.sdc`. The flow only copies them, because the period for ABC comes from `config.mk`.
 
 The slang front end declares a black-boxed module once per run, with the ports of the instance it meets first, and Yosys resizes the connections of any other instance to those ports. `plan.py` therefore fails when a black box of a run has ports that differ from the elaborated unit, and `link.py` fails on any `Resizing cell port` line in the log of a run. The keep estimate of the hierarchical flow stops at a black box without a gate cost, so `keep.tcl` gives every black-boxed unit a cost of zero.
 
@@ -166,6 +166,7 @@ The ports keep 40 % of the period (1,250 ps) for the logic between a port and th
 ```
 make synth-unit UNIT=dlp_enc                   # into build/synth-unit/dlp_enc
 make synth-unit UNIT=dlp_shift UNIT_PARAMS="WIDTH 1"   # the 1-bit shifter of dlp_out and dlp_enc
+make synth-unit UNIT=dlp_shift UNIT_PARAMS="SEGMENTS_MAX 8"   # the segmented shifter of the core
 ```
 
 | Item (`unit.sdc`) | Value |
@@ -324,7 +325,7 @@ The cells are those of the synthesis step of each run's own layout flow, on tree
 | `dlp_rrec_seg` | `dlp_rrec_seg`, `QM_MAX` 8 | `dlp_rrec`, segmentation | 8,094 | none |
 | `dlp_rrec_fin` | `dlp_rrec_fin`, `ROWS_W` 9, `OUT_DEPTH` 4 | `dlp_rrec`, finish | 15,866 | none |
 | `dlp_cnu_LANES32` | `dlp_cnu`, `LANES` 32 | `dlp_cnu`, the array of lanes with its broadcast logic, at 32 of 384 lanes | 27,322 | none |
-| `dlp_shift_WIDTH10_LANES64` | `dlp_shift`, `LANES` 64, `WIDTH` 10 | `dlp_shift_WIDTH10` at 64 of 384 lanes | 16,847 | none |
+| `dlp_shift_WIDTH10_LANES64` | `dlp_shift`, `LANES` 64, `WIDTH` 10, `SEGMENTS_MAX` 8 | `dlp_shift_SEGMENTS_MAX8` at 64 of 384 lanes | 22,113 in `make synth-unit` on tree 456e6d1 | none |
 
 The reduced lane counts are lifting sizes, so each is a configuration that the RTL supports. The ten-bit shifter runs at 64 lanes, the size of the reduced build of the core's unit bench, because at 128 lanes it maps to 40,056 cells. `dlp_cnu` grows by 849 cells a lane and would stay below 40,000 cells up to 46 lanes. It runs at 32, for which the layout flow needs an estimated 11 GB. The record module maps to 133,138 cells and 334 `fakeregfile_32x46` at 384 lanes in a run of its own, almost eight cells of logic beside the flop for each of the 15,360 bits of its record select and register, against the 35,865 cells of the same module in the function table above. The cause of the difference was not looked into.
 
