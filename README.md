@@ -127,6 +127,9 @@ A layout meets the target when every net is routed and it has no DRC or antenna 
 | `dlp_llrmem_load`, LANES=384, 20 % core | fadf265 | `make pnr UNIT=dlp_llrmem_load PNR_CORES=2 PNR_TIMEOUT=2h` | +11.7 ps | +17.4 ps | 0 and 0 of 2,210 | 0 | 0 | 14,756 | 5,938 um2, 23.3 % | 1 h 8 min of flow steps | 5.7 GiB | met |
 | `dlp_enc_copy` | 3cb14c4 | `make pnr UNIT=dlp_enc_copy PNR_CORES=2 PNR_TIMEOUT=2h` | +1,081.2 ps | +14.9 ps | 0 and 0 of 1,830 | 0 | 0 | 15,237 | 4,248 um2, 41.9 % | 1 h 8 min | 4.7 GiB | met |
 | `dlp_enc_cwbuf`, with 18 `fakeregfile_128x64` | 750fbf2 | `make pnr UNIT=dlp_enc_cwbuf PNR_CORES=2 PNR_TIMEOUT=2h` | not reached | not reached | - | - | - | - | - | 15 min | 0.6 GiB | not finished, stopped in the hold repair at CTS |
+| `dlp_enc_cwbuf`, with 18 `fakeregfile_128x64`, writes registered on the falling edge | e4ae7bb | `make pnr UNIT=dlp_enc_cwbuf` | +200.9 ps | +11.9 ps | 0 and 0 of 3,419 | 0 | 0 | 13,975 | 16,275 um2, 41.8 % | 58 min | 8.5 GiB | met |
+| `dlp_enc_intake` | 2144b43 | `make pnr UNIT=dlp_enc_intake` | +812.1 ps | +16.4 ps | 0 and 0 of 2,815 | 0 | 0 | 18,318 | 5,736 um2, 42.1 % | 1 h 16 min | 6.5 GiB | met |
+| `dlp_enc_rm`, with 16 `fakeregfile_128x64` | 2144b43 | `make pnr UNIT=dlp_enc_rm` | +142.7 ps | +7.3 ps | 0 and 0 of 2,904 | 0 | 0 | 19,686 | 15,858 um2, 42.5 % | 1 h 9 min | 8.7 GiB | met |
 
 The area of every unit in `make synth` is given in `syn/README.md` under Area by unit.
 

@@ -350,8 +350,12 @@ The parts were laid out one at a time, smallest first, with `PNR_CORES=2 PNR_TIM
 | `dlp_enc_copy` | 3cb14c4 | 15,237 | +1,081.2 ps, 0 | +14.9 ps, 0 | none of 1,830 | 0 and 0 | 4,813 um2 and 4,248 um2 | 41.9 % | none | 1 h 8 min | 4.7 GiB |
 | `dlp_enc_cwbuf` | 750fbf2 | 12,024 after placement | not reached | not reached | not reached | not reached | 15,325 um2 core | 41.2 % after placement | 18 `fakeregfile_128x64` | 15 min, stopped in CTS | 0.6 GiB |
 | `dlp_enc_cwbuf`, 4 cores and 3 h | e4ae7bb | 13,975 | +200.9 ps, 0 | +11.9 ps, 0 | none of 3,419 | 0 and 0 | 17,370 um2 and 16,275 um2 | 41.8 % | 18 `fakeregfile_128x64` | 58 min | 8.5 GiB |
+| `dlp_enc_intake`, 4 cores and 3 h | 2144b43 | 18,318 | +812.1 ps, 0 | +16.4 ps, 0 | none of 2,815 | 0 and 0 | 6,396 um2 and 5,736 um2 | 42.1 % | none | 1 h 16 min | 6.5 GiB |
+| `dlp_enc_rm`, 4 cores and 3 h | 2144b43 | 19,686 | +142.7 ps, 0 | +7.3 ps, 0 | none of 2,904 | 0 and 0 | 16,931 um2 and 15,858 um2 | 42.5 % | 16 `fakeregfile_128x64` | 1 h 9 min | 8.7 GiB |
 
 At the other corners `dlp_rrec_ctx` had +1,097.9 ps for setup at BC and +27.9 ps for hold at WC, `dlp_rrec_seg` +733.8 ps and +32.1 ps, `dlp_llrmem_load` +641.5 ps and +43.6 ps, and `dlp_enc_copy` +1,675.2 ps and +48.2 ps. The worst setup endpoints at WC are outputs, `harq_rd_start_o` in the context, `in_ready_o` in the segmentation, whose next endpoints have more than +380 ps, and the bits of the lane mask `load_wr_mask_o` in the load port, between +11.7 ps and +18.0 ps for the worst five.
+
+The intake and the rate-matching stage were laid out one after the other on tree 2144b43 beside the other layouts and builds of the shared machine. At the other corners the intake had +1,021.8 ps for setup at BC and +34.9 ps for hold at WC, and the rate-matching stage +689.1 ps and +40.3 ps. The worst setup endpoints at WC are outputs in both, `done_blk_o` in the intake and `slot_done_o` in the rate-matching stage, whose next endpoints (`pos_q`) have +349.3 ps. The read tag that the intake issues with each burst was added after tree 2144b43 and is not in its layout. The rate-matching stage has not changed since that tree.
 
 The first run of `dlp_enc_cwbuf` stopped in the hold repair at CTS. It found 1,226 endpoints failing hold at BC, the worst at -93.8 ps on a write-data pin of a register file, inserted 2,414 hold buffers and then stopped at the resizer's limit on inserted buffers (RSZ-0060) with -76.7 ps left. The write data of its register files comes from the unit's inputs through one select and no flop, so the hold check there depends on the minimum input delay and on how late the register-file clock pins arrive. `dlp_llrmem_app` and `dlp_llrmem_rec_LANES96` also write data from their inputs into register files without a flop.
 
