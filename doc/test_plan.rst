@@ -1944,6 +1944,12 @@ These runs of ``bash .ci/run`` were taken on clean clones. The machine has eight
      - 62.0 min, 4.6 GiB peak
      - formal 4.5, then lint 2.1, elab 12.8 and coverage 33.8, then mutants 23.7
      - 630 passed, 0 failed, with the same mutant counts
+   * - 2
+     - ``8bb90d4``
+     - about 15, two layouts, six other builds and runs beside it
+     - 54.8 min, 4.8 GiB peak
+     - formal 3.8, then lint 1.5, elab 5.5 and coverage 22.4, then mutants 28.5
+     - 715 passed, 1 failed, 6 known failures (surviving mutant rows). The mutant stage closed with ``mutant table: 140 rows, 124 killed, 9 proved equivalent, 0 waived, 6 known failures, 1 failed``. The failure is the proof of m103, whose harness no longer elaborated after the reads ahead renamed the pending task of ``dlp_rrec_ctx``
 
 The failure on tree ``edc428c`` is m54, whose line in ``dlp_jobq_abort.sv`` the held-abort fix had rewritten in that tree, so the runner no longer found its text. In that run rows m47 and m67 ran the product ``dlp_sched`` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from ``fc38594`` on and stops both in 12 s. In the six-core run on tree ``091a891`` the proofs of the six equivalent mutant rows took 16 CPU-minutes of the mutant stage.
 
