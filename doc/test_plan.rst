@@ -1079,7 +1079,7 @@ Equivalence proofs
 
 Every flop of the mutated copy is asserted to equal its twin in the original, except the loose flops that the script lists for the row. The rest of the mutated copy reads the twin in place of each asserted flop, so that the logic both copies share merges and the solver is left with the cone of the fault. This is sound because in the first cycle in which a flop differs from its twin, its assertion fails before any logic has read the substitute. ``formal/mutants/<id>.sv`` is included in the miter. It gives the conditions under which each loose flop equals its twin, and the row's assumptions. Flops without reset start from the same value in both copies. Each memory of the mutated copy is read from its twin's contents, and its writes are asserted to be the twin's, where a write outside the memory counts as none. Undefined values, such as a read past the end of an array, are taken as zero in both copies.
 
-A row whose module is not equivalent on its own is proved in a larger scope. m73 is proved in ``dlp_rrec``, whose context logic gives the run start that clears ``block_beat_q``. The abort tag of m70 is an output of ``dlp_regs`` that only ``dlp_jobq`` reads, so m70 is proved in ``formal/mutants/dlp_regs_jobq_fv.sv``, which connects the two modules as ``dlp_top`` does and leaves the other ports of ``dlp_jobq`` free. m74 is proved in ``dlp_rrec_acc`` with two assumptions on its inputs. ``dlp_rrec`` takes the buffer size and the HARQ read data from its own inputs, so it would need the same assumptions. The read clear of ``dlp_harq_order`` is read only by the context of its ring, so m103 is proved in ``formal/mutants/dlp_rrec_ctx_order_fv.sv``, which connects the two modules as ``dlp_front`` does and leaves the last write response free. In ``dlp_harq_order`` alone, a run at depth 5 fails in the cycle after the handshake of a task without HARQ combining, in which the compare flop of the mutated copy is set and its read clear is low. m145 is proved in ``dlp_front_stage`` with one assumption on its inputs: the read port shows the LLR client a beat only within a burst granted to it. ``dlp_axi_rd`` fills a client's slots only from that client's own ARs, and ``a_beat_has_record`` checks the same in every run. Without the assumption the induction does not close, because a beat at a client with no burst recorded meets the stale record at the head of the empty record queue.
+A row whose module is not equivalent on its own is proved in a larger scope. m73 is proved in ``dlp_rrec``, whose context logic gives the run start that clears ``block_beat_q``. The abort tag of m70 is an output of ``dlp_regs`` that only ``dlp_jobq`` reads, so m70 is proved in ``formal/mutants/dlp_regs_jobq_fv.sv``, which connects the two modules as ``dlp_top`` does and leaves the other ports of ``dlp_jobq`` free. m74 is proved in ``dlp_rrec_acc`` with two assumptions on its inputs. ``dlp_rrec`` takes the buffer size and the HARQ read data from its own inputs, so it would need the same assumptions. The read clear of each ring's ``dlp_harq_order`` is read by the high ring's context and by the normal ring's ``dlp_rrec_issue``, which issues that ring's reads ahead of its context. m103 is therefore proved in ``formal/mutants/dlp_rrec_order_fv.sv``, which joins both rings' contexts, the normal ring's read issue and both order tables as ``dlp_rrec`` and ``dlp_front`` join them and leaves the last write responses free. In ``dlp_harq_order`` alone, a run at depth 5 fails in the cycle after the handshake of a task without HARQ combining, in which the compare flop of the mutated copy is set and its read clear is low. m145 is proved in ``dlp_front_stage`` with one assumption on its inputs: the read port shows the LLR client a beat only within a burst granted to it. ``dlp_axi_rd`` fills a client's slots only from that client's own ARs, and ``a_beat_has_record`` checks the same in every run. Without the assumption the induction does not close, because a beat at a client with no burst recorded meets the stale record at the head of the empty record queue.
 
 The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the shared eight-core machine at a load average of about 22.
 
@@ -1122,8 +1122,8 @@ The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the s
      - Every segment ends within the 25,344 LLRs of the soft buffer, as the ncb of every checked descriptor does, and no HARQ base row arrives in the two cycles after reset, because a base row answers a read of a code block. The write ports of the mutated copy carry the reset record in those cycles
      - proved, Bitwuzla, 197 s
    * - m103
-     - ``dlp_rrec_ctx`` joined to ``dlp_harq_order``
-     - ``compare_q`` and ``hold_q`` of the order table, except from the handshake of a task without HARQ combining to the next handshake. The context's pending task then does not combine, or with no task pending its HARQ read is not waiting. A pending task waits only in the idle or finalize phase of the one before it
+     - both rings of ``dlp_rrec_ctx`` and ``dlp_harq_order``, with the normal ring's ``dlp_rrec_issue``
+     - ``compare_q`` and ``hold_q`` of each order table, except from the handshake of a task without HARQ combining to the next handshake. The high ring's pending task then does not combine, or with no task pending its HARQ read is not waiting, and the normal ring's read issue is not waiting for a HARQ read. The high ring holds at most one pending task, and only in the idle or finalize phase of the one before it
      - none
      - proved, Yices, 5 s
    * - m145
@@ -1562,7 +1562,7 @@ Results
      - ``dlp_harq_order.sv``
      - procedural
      - ``equivalent``
-     - proved equivalent in ``dlp_rrec_ctx`` joined to ``dlp_harq_order``, 5 s
+     - proved equivalent in both rings of ``dlp_rrec_ctx`` joined to ``dlp_harq_order`` and the read issue, 5 s
    * - m118
      - ``dlp_jobq_check.sv``
      - procedural

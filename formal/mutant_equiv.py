@@ -26,7 +26,7 @@ SCOPE = {
     "m65": "dlp_enc_intake",
     "m70": "dlp_regs_jobq_fv",
     "m73": "dlp_rrec",
-    "m103": "dlp_rrec_ctx_order_fv",
+    "m103": "dlp_rrec_order_fv",
 }
 
 # flops of the mutated copy that may differ from their twins, by path below the module
@@ -41,7 +41,7 @@ LOOSE = {
     "m70": [r"u_regs\.regs_jobq_abort_tag_o"],
     "m73": [r"g_prio\[\d\]\.u_fetch\.block_beat_q"],
     "m74": [r"s2_q", r"s3_q"],
-    "m103": [r"u_order\.compare_q", r"u_order\.hold_q"],
+    "m103": [r"g_prio\[\d\]\.u_order\.compare_q", r"g_prio\[\d\]\.u_order\.hold_q"],
 }
 
 # Yices had not closed the induction of m74 after 17 minutes, and Bitwuzla closes it in 3 to 7.
