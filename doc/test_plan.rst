@@ -1663,22 +1663,84 @@ Results
      - procedural
      - ``example_hi``
      - killed, assertion ``a_fetch_last``
+   * - m138
+     - ``dlp_rrec_ctx.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, watchdog
+   * - m139
+     - ``dlp_front_stage.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, assertion ``a_unread_in_range``
+   * - m140
+     - ``dlp_rrec_issue.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, assertion ``a_read_in_order``
    * - m141
      - ``dlp_front_stage.sv``
      - continuous
      - none
      - survives ``pending_intake`` and ``fe_read_ahead``, equivalent at the top level by argument, not proved
+   * - m142
+     - ``dlp_front_stage.sv``
+     - procedural
+     - ``unit-dlp_rrec``
+     - killed, assertion ``a_pop_from_stage``
    * - m143
      - ``dlp_rrec_ctx.sv``
      - continuous
      - ``pending_intake``
      - killed, output compare
+   * - m144
+     - ``dlp_front_stage.sv``
+     - procedural
+     - ``unit-dlp_rrec``
+     - killed, bench compare
    * - m145
      - ``dlp_front_stage.sv``
      - procedural
      - ``equivalent``
      - proved equivalent in ``dlp_front_stage`` with one input assumption, 8 s
+   * - m146
+     - ``dlp_front_stage.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, assertion ``a_record_room``
+   * - m147
+     - ``dlp_front_stage.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, assertion ``a_stage_no_overflow``
+   * - m148
+     - ``dlp_rrec_issue.sv``
+     - if condition
+     - ``unit-dlp_rrec``
+     - killed, preemption phase wait, then watchdog
+   * - m149
+     - ``dlp_front_stage.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, watchdog
+   * - m150
+     - ``dlp_rrec_ctx.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, assertion ``a_one_read``
+   * - m151
+     - ``dlp_rrec_ctx.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, watchdog
+   * - m152
+     - ``dlp_rrec.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, assertion ``a_record_room``
 
+
+The mutant table holds 140 rows. 128 name the test that kills them, 11 are proved equivalent and m141 survives. m32 is counted with the killed rows, although it has not run since the fetch ahead.
 
 Of the 78 rows before the fetch ahead, 69 were killed, nine were proved equivalent, and none survived or was waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
 
