@@ -27,6 +27,7 @@ SCOPE = {
     "m70": "dlp_regs_jobq_fv",
     "m73": "dlp_rrec",
     "m103": "dlp_rrec_ctx_order_fv",
+    "m141": "dlp_front",
 }
 
 # flops of the mutated copy that may differ from their twins, by path below the module
