@@ -1663,22 +1663,84 @@ Results
      - procedural
      - ``example_hi``
      - killed, assertion ``a_fetch_last``
+   * - m138
+     - ``dlp_rrec_ctx.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, watchdog
+   * - m139
+     - ``dlp_front_stage.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, assertion ``a_unread_in_range``
+   * - m140
+     - ``dlp_rrec_issue.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, assertion ``a_read_in_order``
    * - m141
      - ``dlp_front_stage.sv``
      - continuous
      - none
-     - survives ``pending_intake`` and ``fe_read_ahead``, equivalent at the top level by argument, not proved
+     - survives ``pending_intake`` and ``fe_read_ahead``, equivalent at the top level by argument, induction in ``dlp_front`` not closed
+   * - m142
+     - ``dlp_front_stage.sv``
+     - procedural
+     - ``unit-dlp_rrec``
+     - killed, assertion ``a_pop_from_stage``
    * - m143
      - ``dlp_rrec_ctx.sv``
      - continuous
      - ``pending_intake``
      - killed, output compare
+   * - m144
+     - ``dlp_front_stage.sv``
+     - procedural
+     - ``unit-dlp_rrec``
+     - killed, bench compare
    * - m145
      - ``dlp_front_stage.sv``
      - procedural
      - ``equivalent``
      - proved equivalent in ``dlp_front_stage`` with one input assumption, 8 s
+   * - m146
+     - ``dlp_front_stage.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, assertion ``a_record_room``
+   * - m147
+     - ``dlp_front_stage.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, assertion ``a_stage_no_overflow``
+   * - m148
+     - ``dlp_rrec_issue.sv``
+     - if condition
+     - ``unit-dlp_rrec``
+     - killed, preemption phase wait, then watchdog
+   * - m149
+     - ``dlp_front_stage.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, watchdog
+   * - m150
+     - ``dlp_rrec_ctx.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, assertion ``a_one_read``
+   * - m151
+     - ``dlp_rrec_ctx.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, watchdog
+   * - m152
+     - ``dlp_rrec.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, assertion ``a_record_room``
 
+
+The mutant table holds 140 rows. 128 name the test that kills them, 11 are proved equivalent and m141 survives. m32 is counted with the killed rows, although it has not run since the fetch ahead.
 
 Of the 78 rows before the fetch ahead, 69 were killed, nine were proved equivalent, and none survived or was waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
 
@@ -1694,7 +1756,9 @@ m90 survived every test until ``harq_order_intake`` was added. Its fault keeps a
 
 Of the 15 rows drawn on the reads ahead, 12 are killed by ``unit-dlp_rrec``. m143 writes a task taken in the cycle in which the normal ring's soft buffer goes idle with one task waiting into the second pending slot, so that the next code block loads a stale task. Only a task offered in exactly that cycle shows it. Three one-block decodes rung together never reach it, because with two decodes of the ring in flight the third waits until the first has completed, and the soft buffer then has no task waiting. ``pending_intake`` therefore rings a decode of two code blocks and sweeps the offer of a one-block decode over 25 cycles around that cycle, and the mutated copy loads a stale task in the 13th group. m145 is proved equivalent under one input assumption (see Equivalence proofs).
 
-m141 survives and is listed in ``dv/known_failing.txt``. Its running flag differs only while the ids of the ring's youngest task and of the code block in the soft buffer are equal outside the load phase. That happens only after the youngest code block has left its load phase, and at the top level every read of it has then been issued, because ``dlp_axi_rd`` ends each burst after its command's length and the load takes all the LLRs of the code block. At the ports of ``dlp_front`` the row is not equivalent, since a read port that ends a burst after more beats than its command can complete the load while commands are still to be loaded. A proof needs the whole path from the task intake to the accumulator and the read slots of ``dlp_axi_rd``, and it was not attempted.
+m141 survives and is listed in ``dv/known_failing.txt``. Its running flag differs only while the ids of the ring's youngest task and of the code block in the soft buffer are equal outside the load phase. That happens only after the youngest code block has left its load phase, and every read of it has then been loaded, as long as each burst ends exactly after its command's length and the load takes all the LLRs of the code block. At the ports of ``dlp_front`` the row is not equivalent, since a read port that ends a burst after more beats than its command can complete the load while commands are still to be loaded.
+
+``python3 formal/mutant_equiv.py m141`` compares ``dlp_front`` under the burst contract of ``formal/mutants/m141.sv``: a normal-ring client of ``dlp_front_stage`` sees a beat only while it has a burst recorded, and the last flag comes exactly after its command's beats. ``dlp_axi_rd`` fills a client's slots only from that client's ARs and sets the last flag where ``drain_beat`` equals ``slot_len_q`` of the slot at the head of the client's queue. No assertion of ``dlp_axi_chk`` checks the client-side last flag, and ``a_beat_has_record`` checks the first half of the contract in every run. The base case passes at depth 2, and the induction did not close in 15 runs of about two minutes each. The file holds invariants on the id difference, the issue, context and fetch states, the beats of each code block from the read generators through the stage's records and staged counts to the fetch, and the last beat through ``dlp_rrec_ctb``, ``dlp_rrec_seg`` and ``dlp_rrec_acc``. The last runs fail only on tasks that the job queue never sends. A task with E = 0 leaves its fetch with one raw beat and no beat to send, and ``dlp_jobq_check`` refuses E = 0. A combining task with Ncb = 0 can end its load while its base reads still wait for the HARQ order table, and ``dlp_jobq_setup`` replaces Ncb = 0 by N. Closing the induction needs an assumption on these task fields at the task port of ``dlp_front``. Further steps were not reached.
 
 
 Table history
