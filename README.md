@@ -135,7 +135,7 @@ The area of every unit in `make synth` is given in `syn/README.md` under Area by
 
 ## Release 1.0
 
-Release 1.0 is the tree that carries this README. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`). It contains every feature listed above for decode and encode on both rings, with the register map, descriptors, records, error log and abort rules of `doc/interface.rst`. The release criteria of the requirements are not all met. Only `dlp_regs`, `dlp_cnu_lane`, `dlp_term`, `dlp_harq` and the 1-bit `dlp_shift` are laid out whole and meet every check, and the test command takes 62 minutes on two cores against the half hour aimed at. These and the other open points are listed below.
+Release 1.0 is tree 2144b43. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`) there and in this tree. The tree after it adds the job path for short code blocks: descriptor fetch ahead with the pipelined field check, read bursts tagged with their job and code block, HARQ ordering by range and the normal-ring reads ahead. Its descriptor fetches are bursts of up to eight slots, and a failed fetch burst is logged once, as `doc/interface.rst` specifies. Packed decode, which these serve, is not built yet, and `VERSION` changes when it is. The release criteria of the requirements are not all met: most units are not laid out whole, and the test command takes longer than the half hour aimed at on two cores. These and the other open points are listed below.
 
 ## Known issues
 
@@ -143,19 +143,25 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 
 | Issue | Reason |
 |---|---|
-| The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 62 minutes on two cores and 29 minutes on six of the shared machine, and it has not been timed on an idle one. On two cores coverage with the tests took 34 minutes, much of it in the coverage build of the 384-lane testbench, and the mutant stage 24 minutes after it. |
+| The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 54.8 minutes on two cores of the shared machine (tree 8bb90d4), with coverage and the tests taking 22.4 minutes and the mutant stage 28.5 minutes after them. It has not been timed on an idle machine. The test plan lists every run under CI runs. |
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw, the selector copy, the runs and the report, against 183 to 344 lines for each of the other check scripts. |
-| Most units are not laid out whole | Only `dlp_regs`, `dlp_cnu_lane`, `dlp_term`, `dlp_harq`, the 1-bit `dlp_shift` and four parts of larger units meet every check (Place and route). Each unit that fits one run but is not laid out needs the shared machine alone for about three hours with 15 to 18 GB, and `syn/README.md` lists every unit and part with its state and reason. |
+| Most units are not laid out whole | Only `dlp_regs`, `dlp_cnu_lane`, `dlp_term`, `dlp_harq`, the 1-bit `dlp_shift` and seven parts of larger units meet every check (Place and route). Each unit that fits one run but is not laid out needs the shared machine alone for about three hours with 15 to 18 GB. The units that packed decode will change wait for it, and `syn/README.md` lists every unit and part with its state and reason. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget uses only that sum. |
 | The decode front end slows beside an encode of its ring | It takes 57.4 instead of 64 LLRs per cycle, because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it, which covers down to 0.8 beats per cycle. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check, and `enc_z_sweep` runs it as a rejected descriptor. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. Arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded in `dv/coverage/exclusions.txt`. |
-| Mutant proofs rest on input assumptions, and eqy proves none | No row survives or is waived, and of the ten rows proved equivalent by `formal/mutant_equiv.py`, m45, m64, m65 and m74 assume properties of their inputs. eqy had not closed the induction of m49, m57 or m70 at ten times that script's time, so it proves no row (test plan, Equivalence proofs). |
+| Mutant row m141 survives | Its fault in the staging buffer of the reads ahead changes nothing at the ports of the instance by argument, but `formal/mutant_equiv.py` in `dlp_front` under the read port's burst contract did not close its induction, which stopped on tasks with E = 0 or a combining Ncb of 0 that the descriptor check never passes. No test kills it, and it is listed in `dv/known_failing.txt`. |
+| Mutant proofs rest on input assumptions, and eqy proves none | Of the 140 rows, 128 are killed, 11 are proved equivalent by `formal/mutant_equiv.py` and none is waived. m45, m64, m65, m74 and m145 assume properties of their inputs. eqy had not closed the induction of m49, m57 or m70 at ten times that script's time, so it proves no row (test plan, Equivalence proofs). |
 | `make synth` was run on tree e485ae2 | Its figures do not cover an RTL change after tree 11a7beb, and `make synth-flat` was last run on tree 7aaf786, before the area cuts. |
 | The netlist checks run at 24 lanes | The 384-lane netlist (1,143,744 cells) did not compile in Icarus within 11 GiB and does not fit one Verilator run in 8 GiB. At 24 lanes the encoder, front end, job and bus units are those of the 384-lane instance, and `make netlist-reset NETLIST_LANES=384` runs the full netlist where memory allows. |
 | The netlist tests use cell models of their own | Verilator 5.052 does not simulate the UDP tables of the platform's sequential cells as written, so `make netlist-test` uses `syn/sim/asap7_seq.v`, which `make netlist-cells` compares with the tables. `syn/README.md` gives the failure and the one race left out of the comparison. |
 | Code 7 entries can be lost | A ring drops at most one abort per cycle, so when both rings drop aborts in consecutive cycles the log loses code 7 events as for any source that raises events faster than the log takes them. Software then sees fewer drop entries than dropped aborts. |
-| `abort_past_p` does not reach the window of the old held-abort rule | No sequence found at the ports made the old design claim a job past P, because a ring fetches its descriptors one at a time. The rule is proved by `jobq_abort_window` and checked by its twin in every simulation. |
+| `abort_past_p` was not shown to reach the window of the old held-abort rule | On the design before the fetch ahead, no sequence found at the ports made the old rule claim a job past P, because a ring then fetched one descriptor at a time, and the old rule was not tried against the fetch ahead. The rule is proved by `jobq_abort_window` and checked by its twin in every simulation. |
 | The error-log replay allows two outcomes near the budget | A record's `cycles` may be taken up to four cycles before its AW, so the port replay accepts a completion within a cycle or two of its budget either way, at most eight times per run. |
 | Bounded parts of the proofs | `sched_start` is unbounded only with two layer slots, eight V2C entries and a fetch depth of four, and is the bounded check `sched_start_product` of depth 60 at the product sizes. `jobq_progress` has no simulation twin, because its bound assumes memory responses within a bound that a simulation does not keep. |
 | Repeated code | Checkers, `dlp_top`, the testbench and the proof harnesses restate unit port lists, records share fields, and each proved job-queue property is written in its harness and again as its SVA twin. Queue pointers and vector loaders repeat where their signals or file formats differ, and the bit order of the AXI byte lanes is written in both `dlp_enc_wr` and `dlp_out_queue`, because a shared function would move lines that the mutant table names by number. |
+| Packed decode is not built | Several small-Z code blocks across the 384 lanes is the first item of the later work. The job path for it is built, and the segmented mode of `dlp_shift` is built and tested on its unit bench with the core driving one segment, but packs, the `PACK_CTRL` register and the per-segment state of the core are not, so the packing throughput targets are not measured. |
+| A high-ring descriptor fetch can wait for one normal-ring fetch | A normal-ring fetch that is already in the job queue's command register and waits for a read slot of its ring is accepted before a high-ring fetch can be issued. Moving it aside needs a change in `dlp_axi`. |
+| The front-end rate beside an encode fell slightly with the reads ahead | `enc_fe_rate` measures 0.894 beats per cycle at seed 1 against 0.896 before, because beats of the next code block now arrive within the current read phase and leave a gap in the next. The decodes complete in the same cycles within one. |
+| Two tests reach their window by timing alone | `harq_order_intake` (m90) and `pending_intake` (m143) sweep a doorbell over a window found from the port trace or against the mutated copy. If the design's timing moves, they can stop reaching the window and still pass, and only `make mutants` shows it. |
+| The codeword-buffer writes are captured on the falling edge | The register stage in front of the register files of `dlp_enc_cwbuf` gives the paths from the encoder stages half a cycle. The part alone meets every check, but `make synth` has not been run since, so these paths have not been timed in the whole instance. |
