@@ -74,7 +74,7 @@ Each figure was taken by the target of its row. A row without a tree gives the f
 | Example job under a saturated normal ring (BG1, Z = 384, 20 iterations, memory latency up to 200 cycles) | 3,200-cycle budget | 2,438 cycles from doorbell to completion at seed 1 | `make test TEST=example_hi_loaded` |
 | Jobs past their budget in the random regressions | none | none in `random_jobs` and `random_memory` at seeds 1 to 8 | `make test TEST=random_jobs SEED=<n>` |
 | Rate recovery with 200-cycle memory | 64 LLRs per cycle | 63.5 (BG1 Z = 384 Qm 8, normal ring) and 63.8 (BG2 Z = 384 Qm 2, high ring) | `make test TEST=unit-dlp_rrec` |
-| Decode front end beside a normal-ring encode, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.4 (0.896 beats per cycle), against 64.0 without the encoder | `make test TEST=enc_fe_rate` |
+| Decode front end beside a normal-ring encode, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.2 (0.894 beats per cycle at seed 1), against 64.0 without the encoder | `make test TEST=enc_fe_rate` |
 | Encode of the example job per code block (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 264, parity 380, copy 66, output 208 cycles | intake 123 to 129, parity 315 to 321, copy 72, output 201 (61.1 bits per cycle), and 1,777 cycles from job to done | `make test TEST=unit-dlp_enc` |
 | Encode per code block at small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200) | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
 | Line and branch coverage, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,049 of 4,081), 98.4 % of branches (1,683 of 1,711), 307 of 307 cover points | `make coverage` |
@@ -147,7 +147,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw, the selector copy, the runs and the report, against 183 to 344 lines for each of the other check scripts. |
 | Most units are not laid out whole | Only `dlp_regs`, `dlp_cnu_lane`, `dlp_term`, `dlp_harq`, the 1-bit `dlp_shift` and seven parts of larger units meet every check (Place and route). Each unit that fits one run but is not laid out needs the shared machine alone for about three hours with 15 to 18 GB. The units that packed decode will change wait for it, and `syn/README.md` lists every unit and part with its state and reason. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget uses only that sum. |
-| The decode front end slows beside an encode of its ring | It takes 57.4 instead of 64 LLRs per cycle, because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it, which covers down to 0.8 beats per cycle. |
+| The decode front end slows beside an encode of its ring | It takes 57.2 instead of 64 LLRs per cycle, because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it, which covers down to 0.8 beats per cycle. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check, and `enc_z_sweep` runs it as a rejected descriptor. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. Arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded in `dv/coverage/exclusions.txt`. |
 | Mutant row m141 survives | Its fault in the staging buffer of the reads ahead changes nothing at the ports of the instance by argument, but `formal/mutant_equiv.py` in `dlp_front` under the read port's burst contract did not close its induction, which stopped on tasks with E = 0 or a combining Ncb of 0 that the descriptor check never passes. No test kills it, and it is listed in `dv/known_failing.txt`. |
