@@ -165,3 +165,4 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | The front-end rate beside an encode fell slightly with the reads ahead | `enc_fe_rate` measures 0.894 beats per cycle at seed 1 against 0.896 before, because beats of the next code block now arrive within the current read phase and leave a gap in the next. The decodes complete in the same cycles within one. |
 | Two tests reach their window by timing alone | `harq_order_intake` (m90) and `pending_intake` (m143) sweep a doorbell over a window found from the port trace or against the mutated copy. If the design's timing moves, they can stop reaching the window and still pass, and only `make mutants` shows it. |
 | The codeword-buffer writes are captured on the falling edge | The register stage in front of the register files of `dlp_enc_cwbuf` gives the paths from the encoder stages half a cycle. The part alone meets every check, but `make synth` has not been run since, so these paths have not been timed in the whole instance. |
+| Rate recovery of a large normal-ring code block fell slightly with the reads ahead | `unit-dlp_rrec` measures 63.5 LLRs per cycle for BG1, Z = 384, Qm = 8 on the normal ring against 63.8 before, with a 200-cycle memory. The high ring is unchanged at 63.8. The cause has not been traced. |
