@@ -352,6 +352,7 @@ The parts were laid out one at a time, smallest first, with `PNR_CORES=2 PNR_TIM
 | `dlp_enc_cwbuf`, 4 cores and 3 h | e4ae7bb | 13,975 | +200.9 ps, 0 | +11.9 ps, 0 | none of 3,419 | 0 and 0 | 17,370 um2 and 16,275 um2 | 41.8 % | 18 `fakeregfile_128x64` | 58 min | 8.5 GiB |
 | `dlp_enc_intake`, 4 cores and 3 h | 2144b43 | 18,318 | +812.1 ps, 0 | +16.4 ps, 0 | none of 2,815 | 0 and 0 | 6,396 um2 and 5,736 um2 | 42.1 % | none | 1 h 16 min | 6.5 GiB |
 | `dlp_enc_rm`, 4 cores and 3 h | 2144b43 | 19,686 | +142.7 ps, 0 | +7.3 ps, 0 | none of 2,904 | 0 and 0 | 16,931 um2 and 15,858 um2 | 42.5 % | 16 `fakeregfile_128x64` | 1 h 9 min | 8.7 GiB |
+| `dlp_cnu_LANES32`, 20 % core, 4 cores and 3 h | eccd95d | 33,319 | +3.5 ps, 0 | +17.8 ps, 0 | none of 3,900 | 0 and 0 | 18,414 um2 and 17,304 um2 | 23.5 % | none | 1 h 7 min | 13.2 GiB |
 
 At the other corners `dlp_rrec_ctx` had +1,097.9 ps for setup at BC and +27.9 ps for hold at WC, `dlp_rrec_seg` +733.8 ps and +32.1 ps, `dlp_llrmem_load` +641.5 ps and +43.6 ps, and `dlp_enc_copy` +1,675.2 ps and +48.2 ps. The worst setup endpoints at WC are outputs, `harq_rd_start_o` in the context, `in_ready_o` in the segmentation, whose next endpoints have more than +380 ps, and the bits of the lane mask `load_wr_mask_o` in the load port, between +11.7 ps and +18.0 ps for the worst five.
 
@@ -364,6 +365,8 @@ That run was repeated up to CTS on tree 2144b43, which has the same RTL and flow
 A register stage on the rising edge between the ports and the register files (tree c3d3c01) moved the failures onto its own flops. Timed the same way, 1,041 endpoints failed hold at BC, the worst at -92.8 ps and the total at -38.0 ns, with the flops at 190 ps and the register-file clocks up to 305 ps. The repair at CTS inserted 3,096 hold buffers and stopped at RSZ-0060 again, with -70.6 ps left. Other CTS options (macro clustering size and diameter, buffer distance, static H-tree levels, level balancing and the delay-buffer derate) were tried on the same placement and left between 99 ps and 300 ps of skew, so `config.mk` keeps the flow's defaults. The stage therefore captures the writes on the falling edge (tree e4ae7bb). The write data then changes half a cycle away from the edge that the register files sample, and each write lands on the same rising edge as without the stage, so the encoder runs cycle for cycle as before.
 
 The run on tree e4ae7bb met every check. It ran with the default cores and time limit beside one other layout chain. The repair at CTS found 21 hold endpoints, led by read addresses launched on the rising edge, and inserted 33 hold buffers, and the repair after global routing fixed one endpoint with 2 buffers. The router's passes ended with 5,097, 686, 470, 12, 1, 1 and 0 violations, and detailed routing took 40 min of the run. At the other corners the run had +345.9 ps for setup at BC and +50.0 ps for hold at WC. The worst setup endpoints at WC are the data flops of the stage (`fill_wr_data_q`, from +200.9 ps), whose inputs have half a cycle less the 937.5 ps input delay. The worst hold endpoint at BC is the read enable of a register file of buffer 0, at +11.9 ps, and every write pin has more than +1,540 ps. After extraction the register-file clocks arrived between 111 ps and 170 ps at BC and the rising-edge flops at about 131 ps. The stage adds 1,182 flops, and synthesis gave 11,340 standard cells against 8,690 without it.
+
+`dlp_cnu_LANES32` met every check on tree eccd95d, on its 20 % core with the default cores and time limit. Its worst setup endpoints at WC are the outputs `rd_v2c_s3_o`, from +3.5 ps. These paths run from the input `rd_pos_s3_i` through the broadcast logic and the combinational V2C result of a lane to the output, so the two port delays leave them 1,250 ps. On the global route they were estimated at -54.7 ps, with 170 endpoints and -4.2 ns TNS left after the repair, and they met only after extraction. The repair at CTS found 11 hold endpoints and inserted 15 hold buffers, and the 27,322 cells of synthesis grew to 33,319. The router's passes ended with 7,061, 751, 430, 8, 1, 1 and 0 violations in 30 min. At the other corners the run had +590.0 ps for setup at BC and +56.5 ps for hold at WC. Its peak memory of 13.2 GiB is above the 11 GB estimated for it.
 
 ### Results
 
@@ -437,7 +440,7 @@ The cells below are those of the `make synth` unit runs on tree e9de66e for the 
 | `dlp_rrec_ctb` | 49,708 | fits one run, not run in the time available |
 | `dlp_enc` | 501,392 | above one run, and laid out by stage (see Sub-blocks and reduced sizes). The copy stage meets every check, the codeword buffers stopped in CTS, and the intake, parity, rate matching and writer were not run in the time available |
 | `dlp_llrmem` | 144,546 and 820 register files after its cuts | above one run, and laid out by function. The load port meets every check, and the APP banks, the forwarding and the record module at 96 lanes were not run in the time available |
-| `dlp_cnu` | 326,192 (384 lanes of 849 and 176 of its own) | above one run, and only its lane is laid out (`dlp_cnu_lane`). The array of lanes with its broadcast logic at 32 lanes (`dlp_cnu_LANES32`) was not run in the time available |
+| `dlp_cnu` | 326,192 (384 lanes of 849 and 176 of its own) | above one run, and laid out as its lane (`dlp_cnu_lane`) and as the array of lanes with its broadcast logic at 32 lanes (`dlp_cnu_LANES32`), both of which meet every check |
 | `dlp_shift_WIDTH10` | 149,404 | above one run, and one module without sub-blocks to split along. Its ten bit planes share one control path, and each has the structure of `dlp_shift_WIDTH1`. The run at 64 lanes (`dlp_shift_WIDTH10_LANES64`) was not run in the time available |
 | `dlp_rrec` | 123,671 without `dlp_rrec_ctb` | above one run, and laid out by sub-module. The context and the segmentation meet every check, the fetch and the finish were not run in the time available, and the accumulation (54,244 cells) has no run |
 | `dlp_top` | its own logic and the assembly of the units | not part of `make pnr` |
