@@ -130,6 +130,7 @@ A layout meets the target when every net is routed and it has no DRC or antenna 
 | `dlp_enc_cwbuf`, with 18 `fakeregfile_128x64`, writes registered on the falling edge | e4ae7bb | `make pnr UNIT=dlp_enc_cwbuf` | +200.9 ps | +11.9 ps | 0 and 0 of 3,419 | 0 | 0 | 13,975 | 16,275 um2, 41.8 % | 58 min | 8.5 GiB | met |
 | `dlp_enc_intake` | 2144b43 | `make pnr UNIT=dlp_enc_intake` | +812.1 ps | +16.4 ps | 0 and 0 of 2,815 | 0 | 0 | 18,318 | 5,736 um2, 42.1 % | 1 h 16 min | 6.5 GiB | met |
 | `dlp_enc_rm`, with 16 `fakeregfile_128x64` | 2144b43 | `make pnr UNIT=dlp_enc_rm` | +142.7 ps | +7.3 ps | 0 and 0 of 2,904 | 0 | 0 | 19,686 | 15,858 um2, 42.5 % | 1 h 9 min | 8.7 GiB | met |
+| `dlp_cnu_LANES32`, LANES=32, 20 % core | eccd95d | `make pnr UNIT=dlp_cnu_LANES32` | +3.5 ps | +17.8 ps | 0 and 0 of 3,900 | 0 | 0 | 33,319 | 17,304 um2, 23.5 % | 1 h 7 min | 13.2 GiB | met |
 
 The area of every unit in `make synth` is given in `syn/README.md` under Area by unit.
 
@@ -145,7 +146,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 |---|---|
 | The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 54.8 minutes on two cores of the shared machine (tree 8bb90d4), with coverage and the tests taking 22.4 minutes and the mutant stage 28.5 minutes after them. It has not been timed on an idle machine. The test plan lists every run under CI runs. |
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw, the selector copy, the runs and the report, against 183 to 344 lines for each of the other check scripts. |
-| Most units are not laid out whole | Only `dlp_regs`, `dlp_cnu_lane`, `dlp_term`, `dlp_harq`, the 1-bit `dlp_shift` and seven parts of larger units meet every check (Place and route). Each unit that fits one run but is not laid out needs the shared machine alone for about three hours with 15 to 18 GB. The units that packed decode will change wait for it, and `syn/README.md` lists every unit and part with its state and reason. |
+| Most units are not laid out whole | Only `dlp_regs`, `dlp_cnu_lane`, `dlp_term`, `dlp_harq`, the 1-bit `dlp_shift`, seven parts of larger units and `dlp_cnu` at 32 lanes meet every check (Place and route). Each unit that fits one run but is not laid out needs the shared machine alone for about three hours with 15 to 18 GB. The units that packed decode will change wait for it, and `syn/README.md` lists every unit and part with its state and reason. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget uses only that sum. |
 | The decode front end slows beside an encode of its ring | It takes 57.2 instead of 64 LLRs per cycle, because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it, which covers down to 0.8 beats per cycle. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check, and `enc_z_sweep` runs it as a rejected descriptor. |

@@ -438,7 +438,7 @@ The cells below are those of the `make synth` unit runs on tree e9de66e for the 
 | `dlp_sched` | 41,956 | fits one run, not run in the time available |
 | `dlp_out` with its 1-bit shifter | 56,142 (39,977 and 16,165) and 26 `fakeregfile_32x46` | fits one run, not run in the time available |
 | `dlp_rrec_ctb` | 49,708 | fits one run, not run in the time available |
-| `dlp_enc` | 501,392 | above one run, and laid out by stage (see Sub-blocks and reduced sizes). The copy stage meets every check, the codeword buffers stopped in CTS, and the intake, parity, rate matching and writer were not run in the time available |
+| `dlp_enc` | 501,392 | above one run, and laid out by stage (see Sub-blocks and reduced sizes). The intake, the codeword buffers, the copy stage and the rate-matching stage meet every check. The writer was in detailed routing at the time of this tree, and the parity stage was not run in the time available |
 | `dlp_llrmem` | 144,546 and 820 register files after its cuts | above one run, and laid out by function. The load port meets every check, and the APP banks, the forwarding and the record module at 96 lanes were not run in the time available |
 | `dlp_cnu` | 326,192 (384 lanes of 849 and 176 of its own) | above one run, and laid out as its lane (`dlp_cnu_lane`) and as the array of lanes with its broadcast logic at 32 lanes (`dlp_cnu_LANES32`), both of which meet every check |
 | `dlp_shift_WIDTH10` | 149,404 | above one run, and one module without sub-blocks to split along. Its ten bit planes share one control path, and each has the structure of `dlp_shift_WIDTH1`. The run at 64 lanes (`dlp_shift_WIDTH10_LANES64`) was not run in the time available |
