@@ -2014,6 +2014,12 @@ These runs of ``bash .ci/run`` were taken on clean clones. The machine has eight
      - 54.8 min, 4.8 GiB peak
      - formal 3.8, then lint 1.5, elab 5.5 and coverage 22.4, then mutants 28.5
      - 715 passed, 1 failed, 6 known failures (surviving mutant rows). The mutant stage closed with ``mutant table: 140 rows, 124 killed, 9 proved equivalent, 0 waived, 6 known failures, 1 failed``. The failure is the proof of m103, whose harness no longer elaborated after the reads ahead renamed the pending task of ``dlp_rrec_ctx``
+   * - 8
+     - ``b4de5c7``
+     - 1 to 15, two layouts beside it
+     - 26.3 min, 4.8 GiB peak
+     - lint 1.5, elab 6.7, formal 8.0, coverage 14.5, mutants 26.3
+     - 728 passed, 0 failed, 1 known failure (m141). The mutant stage closed with ``mutant table: 140 rows, 128 killed, 11 proved equivalent, 0 waived, 1 known failures, 0 failed``
 
 The failure on tree ``edc428c`` is m54, whose line in ``dlp_jobq_abort.sv`` the held-abort fix had rewritten in that tree, so the runner no longer found its text. In that run rows m47 and m67 ran the product ``dlp_sched`` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from ``fc38594`` on and stops both in 12 s. In the six-core run on tree ``091a891`` the proofs of the six equivalent mutant rows took 16 CPU-minutes of the mutant stage.
 

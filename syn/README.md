@@ -352,11 +352,12 @@ The parts were laid out one at a time, smallest first, with `PNR_CORES=2 PNR_TIM
 | `dlp_enc_cwbuf`, 4 cores and 3 h | e4ae7bb | 13,975 | +200.9 ps, 0 | +11.9 ps, 0 | none of 3,419 | 0 and 0 | 17,370 um2 and 16,275 um2 | 41.8 % | 18 `fakeregfile_128x64` | 58 min | 8.5 GiB |
 | `dlp_enc_intake`, 4 cores and 3 h | 2144b43 | 18,318 | +812.1 ps, 0 | +16.4 ps, 0 | none of 2,815 | 0 and 0 | 6,396 um2 and 5,736 um2 | 42.1 % | none | 1 h 16 min | 6.5 GiB |
 | `dlp_enc_rm`, 4 cores and 3 h | 2144b43 | 19,686 | +142.7 ps, 0 | +7.3 ps, 0 | none of 2,904 | 0 and 0 | 16,931 um2 and 15,858 um2 | 42.5 % | 16 `fakeregfile_128x64` | 1 h 9 min | 8.7 GiB |
+| `dlp_enc_wr`, `BEAT_DEPTH` 16, 4 cores and 3 h | 2144b43 | 21,405 | +1,347.0 ps, 0 | +10.0 ps, 0 | none of 4,587 | 0 and 0 | 11,291 um2 and 10,427 um2 | 41.4 % | 13 `fakeregfile_32x46` | 1 h 6 min | 8.7 GiB |
 | `dlp_cnu_LANES32`, 20 % core, 4 cores and 3 h | eccd95d | 33,319 | +3.5 ps, 0 | +17.8 ps, 0 | none of 3,900 | 0 and 0 | 18,414 um2 and 17,304 um2 | 23.5 % | none | 1 h 7 min | 13.2 GiB |
 
 At the other corners `dlp_rrec_ctx` had +1,097.9 ps for setup at BC and +27.9 ps for hold at WC, `dlp_rrec_seg` +733.8 ps and +32.1 ps, `dlp_llrmem_load` +641.5 ps and +43.6 ps, and `dlp_enc_copy` +1,675.2 ps and +48.2 ps. The worst setup endpoints at WC are outputs, `harq_rd_start_o` in the context, `in_ready_o` in the segmentation, whose next endpoints have more than +380 ps, and the bits of the lane mask `load_wr_mask_o` in the load port, between +11.7 ps and +18.0 ps for the worst five.
 
-The intake and the rate-matching stage were laid out one after the other on tree 2144b43 beside the other layouts and builds of the shared machine. At the other corners the intake had +1,021.8 ps for setup at BC and +34.9 ps for hold at WC, and the rate-matching stage +689.1 ps and +40.3 ps. The worst setup endpoints at WC are outputs in both, `done_blk_o` in the intake and `slot_done_o` in the rate-matching stage, whose next endpoints (`pos_q`) have +349.3 ps. The read tag that the intake issues with each burst was added after tree 2144b43 and is not in its layout. The rate-matching stage has not changed since that tree.
+The intake, the rate-matching stage and the writer were laid out one after the other on tree 2144b43 beside the other layouts and builds of the shared machine. At the other corners the intake had +1,021.8 ps for setup at BC and +34.9 ps for hold at WC, the rate-matching stage +689.1 ps and +40.3 ps, and the writer +1,751.6 ps and +43.0 ps. The worst setup endpoints at WC are outputs in both, `done_blk_o` in the intake and `slot_done_o` in the rate-matching stage, whose next endpoints (`pos_q`) have +349.3 ps. The read tag that the intake issues with each burst was added after tree 2144b43 and is not in its layout. The rate-matching stage and the writer have not changed since that tree.
 
 The first run of `dlp_enc_cwbuf` stopped in the hold repair at CTS. It found 1,226 endpoints failing hold at BC, the worst at -93.8 ps on a write-data pin of a register file, inserted 2,414 hold buffers and then stopped at the resizer's limit on inserted buffers (RSZ-0060) with -76.7 ps left. The write data of its register files comes from the unit's inputs through one select and no flop, so the hold check there depends on the minimum input delay and on how late the register-file clock pins arrive. `dlp_llrmem_app` and `dlp_llrmem_rec_LANES96` also write data from their inputs into register files without a flop.
 
@@ -438,7 +439,7 @@ The cells below are those of the `make synth` unit runs on tree e9de66e for the 
 | `dlp_sched` | 41,956 | fits one run, not run in the time available |
 | `dlp_out` with its 1-bit shifter | 56,142 (39,977 and 16,165) and 26 `fakeregfile_32x46` | fits one run, not run in the time available |
 | `dlp_rrec_ctb` | 49,708 | fits one run, not run in the time available |
-| `dlp_enc` | 501,392 | above one run, and laid out by stage (see Sub-blocks and reduced sizes). The intake, the codeword buffers, the copy stage and the rate-matching stage meet every check. The writer was in detailed routing at the time of this tree, and the parity stage was not run in the time available |
+| `dlp_enc` | 501,392 | above one run, and laid out by stage (see Sub-blocks and reduced sizes). The intake, the codeword buffers, the copy stage, the rate-matching stage and the writer meet every check, and the parity stage was not run in the time available |
 | `dlp_llrmem` | 144,546 and 820 register files after its cuts | above one run, and laid out by function. The load port meets every check, and the APP banks, the forwarding and the record module at 96 lanes were not run in the time available |
 | `dlp_cnu` | 326,192 (384 lanes of 849 and 176 of its own) | above one run, and laid out as its lane (`dlp_cnu_lane`) and as the array of lanes with its broadcast logic at 32 lanes (`dlp_cnu_LANES32`), both of which meet every check |
 | `dlp_shift_WIDTH10` | 149,404 | above one run, and one module without sub-blocks to split along. Its ten bit planes share one control path, and each has the structure of `dlp_shift_WIDTH1`. The run at 64 lanes (`dlp_shift_WIDTH10_LANES64`) was not run in the time available |
