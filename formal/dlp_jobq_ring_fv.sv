@@ -335,7 +335,7 @@ module dlp_jobq_ring_fv
       end
       if (task_fire) begin
         task_fifo_q[task_count_q-(cb_done_valid_i?1 : 0)] <= '{
-            seq: task_data.seq,
+            job: task_data.job,
             last_cb: task_data.last_cb
         };
       end
@@ -346,7 +346,7 @@ module dlp_jobq_ring_fv
   m_cb_done_expected :
   assume property (@(posedge clk_i)
       !cb_done_valid_i || (task_count_q != '0 && cb_done_i.prio == 1'b0
-      && cb_done_i.seq == task_fifo_q[0].seq && cb_done_i.last_cb == task_fifo_q[0].last_cb));
+      && cb_done_i.job == task_fifo_q[0].job && cb_done_i.last_cb == task_fifo_q[0].last_cb));
   a_env_task_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !task_fire || task_count_q < TASKS_MAX || cb_done_valid_i);
@@ -439,7 +439,7 @@ module dlp_jobq_ring_fv
     seq_tasks = '0;
     for (int entry = 0; entry < TASKS_MAX; entry++) begin
       if (entry < int'(task_count_q)) begin
-        seq_tasks[task_fifo_q[entry].seq] = 1'b1;
+        seq_tasks[task_fifo_q[entry].job[0]] = 1'b1;
       end
     end
   end
@@ -449,7 +449,7 @@ module dlp_jobq_ring_fv
       idle_hold_q <= '1;
     end else begin
       for (int seq = 0; seq < 2; seq++) begin
-        if (task_fire && task_data.seq == 1'(seq)) begin
+        if (task_fire && task_data.job[0] == 1'(seq)) begin
           idle_hold_q[seq] <= 1'b0;
         end else if (!seq_tasks[seq] && wr_idle_i[seq]) begin
           idle_hold_q[seq] <= 1'b1;
@@ -595,7 +595,7 @@ module dlp_jobq_ring_fv
       && 9'(u_ring.u_disp.cb_index_q) == u_ring.job_q[disp_slot].issued
       && u_ring.job_q[disp_slot].issued < 9'(u_ring.job_q[disp_slot].c)
       && (!u_ring.u_disp.task_valid_q || (u_ring.u_disp.task_q.slot == RING_IDX_W'(disp_slot)
-      && u_ring.u_disp.task_q.seq == u_ring.job_q[disp_slot].dec_seq
+      && u_ring.u_disp.task_q.job[0] == u_ring.job_q[disp_slot].dec_seq
       && u_ring.u_disp.task_q.cb_index == u_ring.u_disp.cb_index_q
       && u_ring.u_disp.task_q.first_cb == (u_ring.u_disp.cb_index_q == '0)
       && u_ring.u_disp.task_q.last_cb

@@ -227,7 +227,7 @@ module dlp_enc_chk
     a_cmd_in_block :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         enc_axi_wr_cmd_valid_o[ring] |-> enc_axi_wr_cmd_o[ring].addr[5:0] == '0
-        && !enc_axi_wr_cmd_o[ring].seq
+        && enc_axi_wr_cmd_o[ring].job == '0
         && ({1'b0, enc_axi_wr_cmd_o[ring].addr[8:6]} + {1'b0, enc_axi_wr_cmd_o[ring].len})
         < 4'd8);
 

@@ -267,6 +267,8 @@ module dlp_sched
       sched_llrmem_res_o[ctx].bank = ctx_q[ctx].bank;
       sched_llrmem_res_o[ctx].iterations = ctx_q[ctx].iterations;
       sched_llrmem_res_o[ctx].early_term = ctx_q[ctx].early_term;
+      sched_llrmem_res_o[ctx].segment = '0;
+      sched_llrmem_res_o[ctx].pack_last = 1'b1;
       sched_term_start_o[ctx] = fetch_start[ctx];
       sched_term_z_o[ctx] = llrmem_sched_task_i[ctx].z;
     end

@@ -390,7 +390,7 @@ module dlp_enc_wr
   always_comb begin
     push_cmd.addr = (burst_beats_q == '0) ? held_addr_q : burst_addr_q;
     push_cmd.len  = burst_beats_q;
-    push_cmd.seq  = 1'b0;
+    push_cmd.job  = '0;
   end
 
   // stream bit g sits in bit 7 - g mod 8 of its byte

@@ -124,7 +124,7 @@ module dlp_harq
     assign cmd_fire = cmd_valid && harq_axi_wr_cmd_ready_i[prio];
     assign cmd_new.addr = cmd_addr_q;
     assign cmd_new.len = BEAT_LEN_W'(cmd_beats - 1'b1);
-    assign cmd_new.seq = seq_q;
+    assign cmd_new.job = JOB_IDX_W'(seq_q);
 
     // data beats, sent after their command was taken
     logic [AXI_ADDR_W-1:0] w_addr_q;

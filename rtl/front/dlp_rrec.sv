@@ -298,7 +298,7 @@ module dlp_rrec
     assign rrec_harq_wr_beats_o[prio] = ctx_harq_rows[prio];
     assign rrec_harq_wr_tail_o[prio] = (ctx_ncb[prio][LANE_W-1:0] == '0) ? LEN_W'(FE_LANES)
                                                                         : LEN_W'(ctx_ncb[prio][LANE_W-1:0]);
-    assign rrec_harq_wr_seq_o[prio] = ctx_task[prio].seq;
+    assign rrec_harq_wr_seq_o[prio] = ctx_task[prio].job[0];
   end
 
   assign rrec_harq_rd_issue_en_o = issue_en;

@@ -110,7 +110,7 @@ module dlp_axi_resp
       .clk_i    (clk_i),
       .wr_en_i  (wr_resp_issue_valid_i),
       .wr_addr_i({wr_resp_issue_client_i, issue_ptr_q[wr_resp_issue_client_i][ENTRY_W-1:0]}),
-      .wr_data_i({wr_resp_issue_cmd_i.addr, wr_resp_issue_cmd_i.seq}),
+      .wr_data_i({wr_resp_issue_cmd_i.addr, wr_resp_issue_cmd_i.job[0]}),
       .rd_en_i  (b_known),
       .rd_addr_i({b_client, resp_ptr_q[b_client][ENTRY_W-1:0]}),
       .rd_data_o(table_rd_data)
@@ -145,7 +145,7 @@ module dlp_axi_resp
           logic dec;
           inc = wr_resp_issue_valid_i && client_counted[wr_resp_issue_client_i]
               && client_hi[wr_resp_issue_client_i] == prio[0]
-              && wr_resp_issue_cmd_i.seq == seq[0];
+              && wr_resp_issue_cmd_i.job[0] == seq[0];
           dec = b_valid_s1 && client_counted[b_client_s1] && client_hi[b_client_s1] == prio[0]
               && b_seq_s1 == seq[0];
           if (inc != dec) begin

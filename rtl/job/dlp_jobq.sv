@@ -325,7 +325,7 @@ module dlp_jobq
   end
 
   assign jobq_axi_wr_cmd_valid_o = rec_cmd_valid_q;
-  assign jobq_axi_wr_cmd_o = '{addr: rec_addr_q, len: '0, seq: 1'b0};
+  assign jobq_axi_wr_cmd_o = '{addr: rec_addr_q, len: '0, job: '0};
   assign jobq_axi_rec_hi_o = rec_hi_q;
   assign jobq_axi_wr_beat_valid_o = rec_beat_valid_q;
   assign jobq_axi_wr_beat_o = '{data: rec_q, strb: '1, last: 1'b1};

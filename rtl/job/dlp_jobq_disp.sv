@@ -249,7 +249,7 @@ module dlp_jobq_disp
   always_ff @(posedge clk_i) begin
     if (task_offer) begin
       task_q.prio <= RING_HI;
-      task_q.seq <= task_seq_q;
+      task_q.job <= JOB_IDX_W'(task_seq_q);
       task_q.slot <= slot_q;
       task_q.cb_index <= cb_index_q;
       task_q.c <= desc_q.c;

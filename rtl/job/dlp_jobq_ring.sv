@@ -338,7 +338,7 @@ module dlp_jobq_ring
   logic [JOBS-1:0] wr_err_hit;
   job_idx_t wr_err_idx;
 
-  assign cb_done_hit = dec_match(job_q, cb_done_i.seq) & {JOBS{cb_done_valid_i}};
+  assign cb_done_hit = dec_match(job_q, cb_done_i.job[0]) & {JOBS{cb_done_valid_i}};
   assign wr_err_dec_hit = dec_match(job_q, wr_err_seq_i);
 
   always_comb begin

@@ -131,7 +131,7 @@ module dlp_out_queue #(
   always_comb begin
     done_entry = '0;
     done_entry.prio = prio_i;
-    done_entry.seq = cb_i.task_info.seq;
+    done_entry.job = cb_i.task_info.job;
     done_entry.last_cb = cb_i.task_info.last_cb;
     done_entry.tb_crc_pass = cb_i.task_info.last_cb && tb_crc_zero_i;
     // Write responses mostly return after the completion is offered, so their errors reach
@@ -180,7 +180,7 @@ module dlp_out_queue #(
     always_comb begin
       cmd_in_valid = ring_active && ((beat_push_i && burst_end_s8) || record_fire_i);
       cmd_in = '0;
-      cmd_in.cmd.seq = cb_i.task_info.seq;
+      cmd_in.cmd.job = cb_i.task_info.job;
       if (record_fire_i) begin
         cmd_in.record = 1'b1;
         cmd_in.cmd.addr = {

@@ -5,6 +5,7 @@ package dlp_pkg;
   localparam int unsigned Z_W = 9;
   localparam int unsigned SEGMENTS_MAX = 8;
   localparam int unsigned SEGMENTS_W = 4;
+  localparam int unsigned SEG_IDX_W = 3;
   localparam int unsigned LLR_W = 8;
   localparam int unsigned APP_W = 10;
   localparam int unsigned MAG_W = 8;
@@ -50,6 +51,9 @@ package dlp_pkg;
   localparam int unsigned RING_SIZE_MAX = 1024;
   localparam int unsigned PRIO_LO = 0;
   localparam int unsigned PRIO_HI = 1;
+
+  // job index, the job-table entry of a dispatched job in its ring
+  localparam int unsigned JOB_IDX_W = 5;
 
   // APP banks
   localparam int unsigned BANKS = 3;
@@ -105,6 +109,10 @@ package dlp_pkg;
   // register defaults
   localparam logic [LATENCY_W-1:0] MEM_LATENCY_RESET = 16'd200;
   localparam logic [OFFSET_W-1:0] OMS_OFFSET_RESET = 4'd2;
+  localparam logic PACK_ENABLE_RESET = 1'b1;
+
+  // packed decode of small lifting sizes
+  localparam int unsigned PACK_Z_MAX = 192;
 
   // error log codes
   typedef enum logic [3:0] {
@@ -197,7 +205,7 @@ package dlp_pkg;
   // code-block task, passed jobq -> rrec -> core -> out
   typedef struct packed {
     logic prio;
-    logic seq;
+    logic [JOB_IDX_W-1:0] job;
     logic [RING_IDX_W-1:0] slot;
     logic [CB_W-1:0] cb_index;
     logic [CB_W-1:0] c;
@@ -243,9 +251,23 @@ package dlp_pkg;
     logic [MAG_W-1:0]   min1;
   } dlp_c2v_rec_t;
 
-  // decode result, core -> out
+  // decode result of one segment, sched -> llrmem
+  typedef struct packed {
+    logic [ITER_W-1:0] iterations;
+    logic early_term;
+  } dlp_seg_res_t;
+
+  // decode result of a pack, sched -> llrmem
   typedef struct packed {
     logic [BANK_W-1:0] bank;
+    dlp_seg_res_t [SEGMENTS_MAX-1:0] seg;
+  } dlp_pack_res_t;
+
+  // decode result of one code block, core -> out; segment 0 and pack_last for an unpacked one
+  typedef struct packed {
+    logic [BANK_W-1:0] bank;
+    logic [SEG_IDX_W-1:0] segment;
+    logic pack_last;
     logic [ITER_W-1:0] iterations;
     logic early_term;
   } dlp_dec_res_t;
@@ -258,7 +280,7 @@ package dlp_pkg;
   // code-block completion, out -> jobq
   typedef struct packed {
     logic prio;
-    logic seq;
+    logic [JOB_IDX_W-1:0] job;
     logic last_cb;
     logic tb_crc_pass;
     logic write_error;
@@ -346,7 +368,7 @@ package dlp_pkg;
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
     logic [BEAT_LEN_W-1:0] len;
-    logic seq;
+    logic [JOB_IDX_W-1:0] job;
   } dlp_wr_cmd_t;
 
   typedef struct packed {

@@ -517,7 +517,7 @@ module dlp_enc_tb;
                burst.beats
                ));
         end
-        if (wr_cmd[ring].seq != 1'b0) begin
+        if (wr_cmd[ring].job != '0) begin
           fail($sformatf("ring %0d write command with seq set", ring));
         end
         wr_queue[ring].push_back(burst);

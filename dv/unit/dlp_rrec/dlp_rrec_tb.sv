@@ -259,7 +259,7 @@ module dlp_rrec_tb;
     dlp_cb_task_t t;
     t = '0;
     t.prio = c.prio[0];
-    t.seq = c.id[0];
+    t.job = dlp_pkg::JOB_IDX_W'(c.id[0]);
     t.slot = RING_IDX_W'(c.id);
     t.c = 8'd1;
     t.first_cb = 1'b1;
@@ -527,9 +527,9 @@ module dlp_rrec_tb;
           end
           if (wb_queue[prio].size() == 0) begin
             fail($sformatf("HARQ write of ring %0d without a code block", prio));
-          end else if (cmd.seq != cases[wb_queue[prio][0]].id[0]) begin
+          end else if (cmd.job[0] != cases[wb_queue[prio][0]].id[0]) begin
             fail($sformatf(
-                 "HARQ write seq %0d, expected %0d", cmd.seq, cases[wb_queue[prio][0]].id[0]));
+                 "HARQ write job %0d, expected %0d", cmd.job[0], cases[wb_queue[prio][0]].id[0]));
           end
           wr_cmds[prio].push_back('{addr: cmd.addr, beats: cmd.len + 1});
           wr_outstanding[prio]++;
