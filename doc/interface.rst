@@ -353,7 +353,7 @@ Each ring fetches its descriptors ahead of dispatch into a job table. A job take
    * - Constant
      - Value
    * - ``JOB_ENTRIES``
-     - 8 per ring
+     - 32 for the normal ring, 8 for the high ring
    * - ``FETCH_BURSTS``
      - 2 per ring
 
@@ -361,7 +361,7 @@ A descriptor arrives in the job queue three cycles after the handshake of its R 
 
 The instance has two engines, the decoder and the encoder, and each ring feeds both. The high ring is served strictly first. A high-ring fetch is issued before any normal-ring fetch that could be issued in the same cycle, and the read burst kept for descriptor fetches serves high-ring fetches only, so a high-ring fetch never waits for a read burst that normal-ring fetches hold. Jobs of one ring are dispatched in slot order, so a job whose engine cannot take it yet holds back the later jobs of its ring while the fetch runs ahead into the free entries of the table.
 
-Each engine takes the jobs of one ring in ring order. A decode starts only when the ring's previous decode has ended its work in the decoder, except that the front end may load the first code block of a decode while the previous decode's last code block is still decoding. The normal-ring front end also issues the HARQ and LLR reads of up to two code blocks, of the same decode or the next one, ahead of the code block it is loading, and the high-ring front end issues the reads of one code block at a time. An encode starts only when the ring's previous encode has left the encoder, that is, when its last output write has its response. An encode and a decode of one ring may therefore run at the same time, and so may jobs of the two rings. Of one ring, at most two decodes and one encode are in flight. A high-ring decode preempts a normal one at the next layer boundary (see Decoding), and a high-ring encode preempts a normal one within a few cycles (see Encoding).
+Each engine takes the jobs of one ring in ring order. A decode starts only when the ring's previous decode has ended its work in the decoder, except that the front end may load the first code block of a decode while the previous decode's last code block is still decoding. The normal-ring front end also issues the HARQ and LLR reads of up to two code blocks, of the same decode or the next one, ahead of the code block it is loading, and the high-ring front end issues the reads of one code block at a time. An encode starts only when the ring's previous encode has left the encoder, that is, when its last output write has its response. An encode and a decode of one ring may therefore run at the same time, and so may jobs of the two rings. Of one ring, at most one encode is in flight, and the decodes in flight are limited only by the ring's ``JOB_ENTRIES``. A high-ring decode preempts a normal one at the next layer boundary (see Decoding), and a high-ring encode preempts a normal one within a few cycles (see Encoding).
 
 A descriptor with ``fence`` set is not started until every earlier job of its ring has completed, that is, until the ring's completion index has reached its slot. Software sets it on a job that reads data that an earlier job of its ring writes. Without it, the reads of a job are ordered after earlier writes only by the HARQ rule of the decoder (see HARQ write-back). Completion is always in ring order, whatever the engine.
 

@@ -84,6 +84,7 @@ module dlp_top #(
   logic                                            jobq_regs_err_valid;
   dlp_err_entry_t                                  jobq_regs_err;
   logic                                            jobq_regs_err_lost;
+  logic           [           1:0][   JOBS_LO-1:0] axi_jobq_wr_idle;
 
   dlp_regs u_regs (
       .clk_i(clk_i),
@@ -119,49 +120,48 @@ module dlp_top #(
       .jobq_regs_err_lost_i(jobq_regs_err_lost)
   );
 
-  logic          [            1:0]      jobq_rrec_task_valid;
-  logic          [            1:0]      rrec_jobq_task_ready;
-  dlp_cb_task_t  [            1:0]      jobq_rrec_task;
-  logic          [            1:0]      out_jobq_cb_done_valid;
-  logic          [            1:0]      jobq_out_cb_done_ready;
-  dlp_cb_done_t  [            1:0]      out_jobq_cb_done;
+  logic          [            1:0] jobq_rrec_task_valid;
+  logic          [            1:0] rrec_jobq_task_ready;
+  dlp_cb_task_t  [            1:0] jobq_rrec_task;
+  logic          [            1:0] out_jobq_cb_done_valid;
+  logic          [            1:0] jobq_out_cb_done_ready;
+  dlp_cb_done_t  [            1:0] out_jobq_cb_done;
 
   // encode jobs
-  logic          [            1:0]      jobq_enc_job_valid;
-  logic          [            1:0]      enc_jobq_job_ready;
-  dlp_enc_job_t  [            1:0]      jobq_enc_job;
-  logic          [            1:0]      jobq_enc_abort;
-  logic          [            1:0]      enc_jobq_done_valid;
-  logic          [            1:0]      jobq_enc_done_ready;
-  dlp_enc_done_t [            1:0]      enc_jobq_done;
-  logic                                 jobq_axi_enc_lo_busy;
+  logic          [            1:0] jobq_enc_job_valid;
+  logic          [            1:0] enc_jobq_job_ready;
+  dlp_enc_job_t  [            1:0] jobq_enc_job;
+  logic          [            1:0] jobq_enc_abort;
+  logic          [            1:0] enc_jobq_done_valid;
+  logic          [            1:0] jobq_enc_done_ready;
+  dlp_enc_done_t [            1:0] enc_jobq_done;
+  logic                            jobq_axi_enc_lo_busy;
 
-  logic                                 jobq_axi_rd_cmd_valid;
-  logic                                 axi_jobq_rd_cmd_ready;
-  dlp_rd_cmd_t                          jobq_axi_rd_cmd;
-  logic                                 jobq_axi_desc_hi;
-  logic                                 axi_jobq_rd_beat_valid;
-  logic                                 jobq_axi_rd_beat_ready;
-  dlp_rd_beat_t                         axi_jobq_rd_beat;
-  logic                                 jobq_axi_wr_cmd_valid;
-  logic                                 axi_jobq_wr_cmd_ready;
-  dlp_wr_cmd_t                          jobq_axi_wr_cmd;
-  logic                                 jobq_axi_rec_hi;
-  logic                                 jobq_axi_wr_beat_valid;
-  logic                                 axi_jobq_wr_beat_ready;
-  dlp_wr_beat_t                         jobq_axi_wr_beat;
-  logic                                 axi_jobq_wr_resp_valid;
-  logic                                 axi_jobq_wr_resp_err;
+  logic                            jobq_axi_rd_cmd_valid;
+  logic                            axi_jobq_rd_cmd_ready;
+  dlp_rd_cmd_t                     jobq_axi_rd_cmd;
+  logic                            jobq_axi_desc_hi;
+  logic                            axi_jobq_rd_beat_valid;
+  logic                            jobq_axi_rd_beat_ready;
+  dlp_rd_beat_t                    axi_jobq_rd_beat;
+  logic                            jobq_axi_wr_cmd_valid;
+  logic                            axi_jobq_wr_cmd_ready;
+  dlp_wr_cmd_t                     jobq_axi_wr_cmd;
+  logic                            jobq_axi_rec_hi;
+  logic                            jobq_axi_wr_beat_valid;
+  logic                            axi_jobq_wr_beat_ready;
+  dlp_wr_beat_t                    jobq_axi_wr_beat;
+  logic                            axi_jobq_wr_resp_valid;
+  logic                            axi_jobq_wr_resp_err;
 
-  logic          [            1:0][1:0] axi_jobq_wr_idle;
-  logic                                 axi_jobq_rd_err_valid;
-  logic          [RD_CLIENT_W-1:0]      axi_jobq_rd_err_client;
-  logic          [ AXI_ADDR_W-1:0]      axi_jobq_rd_err_addr;
-  dlp_rd_tag_t                          axi_jobq_rd_err_tag;
-  logic                                 axi_jobq_wr_err_valid;
-  logic          [WR_CLIENT_W-1:0]      axi_jobq_wr_err_client;
-  logic                                 axi_jobq_wr_err_seq;
-  logic          [ AXI_ADDR_W-1:0]      axi_jobq_wr_err_addr;
+  logic                            axi_jobq_rd_err_valid;
+  logic          [RD_CLIENT_W-1:0] axi_jobq_rd_err_client;
+  logic          [ AXI_ADDR_W-1:0] axi_jobq_rd_err_addr;
+  dlp_rd_tag_t                     axi_jobq_rd_err_tag;
+  logic                            axi_jobq_wr_err_valid;
+  logic          [WR_CLIENT_W-1:0] axi_jobq_wr_err_client;
+  logic          [  JOB_IDX_W-1:0] axi_jobq_wr_err_job;
+  logic          [ AXI_ADDR_W-1:0] axi_jobq_wr_err_addr;
 
   dlp_jobq u_jobq (
       .clk_i(clk_i),
@@ -219,7 +219,7 @@ module dlp_top #(
       .axi_jobq_rd_err_tag_i(axi_jobq_rd_err_tag),
       .axi_jobq_wr_err_valid_i(axi_jobq_wr_err_valid),
       .axi_jobq_wr_err_client_i(axi_jobq_wr_err_client),
-      .axi_jobq_wr_err_seq_i(axi_jobq_wr_err_seq),
+      .axi_jobq_wr_err_job_i(axi_jobq_wr_err_job),
       .axi_jobq_wr_err_addr_i(axi_jobq_wr_err_addr)
   );
 
@@ -617,7 +617,7 @@ module dlp_top #(
       .axi_jobq_rd_err_tag_o(axi_jobq_rd_err_tag),
       .axi_jobq_wr_err_valid_o(axi_jobq_wr_err_valid),
       .axi_jobq_wr_err_client_o(axi_jobq_wr_err_client),
-      .axi_jobq_wr_err_seq_o(axi_jobq_wr_err_seq),
+      .axi_jobq_wr_err_job_o(axi_jobq_wr_err_job),
       .axi_jobq_wr_err_addr_o(axi_jobq_wr_err_addr)
   );
 

@@ -4,7 +4,6 @@ module dlp_jobq_chk
     parameter  int unsigned JOBS         = 8,
     parameter  int unsigned FETCH_BURSTS = 2,
     parameter  int unsigned CHECK_DELAY  = 29,
-    localparam int unsigned JOB_CNT_W    = $clog2(JOBS + 1),
     localparam int unsigned JOB_W        = $clog2(JOBS)
 ) (
     input logic clk_i,
@@ -46,7 +45,7 @@ module dlp_jobq_chk
     input logic [     JOBS-1:0] job_valid_i,
     input logic [     JOBS-1:0] cb_done_hit_i,
     input logic                 cb_done_valid_i,
-    input logic [JOB_CNT_W-1:0] dec_inflight_i,
+    input logic [    JOB_W-1:0] disp_job_i,
 
     // job starts
     input logic        start_i,
@@ -207,12 +206,15 @@ module dlp_jobq_chk
       cb_done_hit_i
   ));
 
-  // fence and engine limits
+  // fence
   a_fence :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_i && start_fence_i |-> disp_pos_i == done_pos_i);
-  a_two_decodes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_inflight_i <= JOB_CNT_W'(2));
+
+  // a task carries the table entry of its job
+  a_task_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      task_valid_o |-> task_o.job == JOB_IDX_W'(disp_job_i));
 
   // one encode of the ring in the encoder
   logic enc_open_q;
@@ -524,7 +526,7 @@ bind dlp_jobq_ring dlp_jobq_chk #(
     .done_started_i    (done_job.started),
     .done_encode_i     (done_job.encode),
     .done_ended_i      (done_job.ended),
-    .done_idle_i       (wr_idle_i[done_job.dec_seq]),
+    .done_idle_i       (wr_idle_i[done_idx]),
     .done_drained_i    (done_job.finished == done_job.issued),
     .done_slot_i       (done_job.slot),
     .task_valid_o      (task_valid_o),
@@ -546,7 +548,7 @@ bind dlp_jobq_ring dlp_jobq_chk #(
     .job_valid_i       (job_valid),
     .cb_done_hit_i     (cb_done_hit),
     .cb_done_valid_i   (cb_done_valid_i),
-    .dec_inflight_i    (dec_inflight),
+    .disp_job_i        (disp_idx),
     .start_i           (dec_start || enc_start),
     .start_fence_i     (u_disp.desc_q.fence),
     .fetch_pos_i       (fetch_pos_q),

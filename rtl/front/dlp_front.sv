@@ -58,7 +58,7 @@ module dlp_front
   logic         [         1:0][AXI_ADDR_W-1:0] rrec_harq_wr_addr;
   logic         [         1:0][    ROWS_W-1:0] rrec_harq_wr_beats;
   logic         [         1:0][     LEN_W-1:0] rrec_harq_wr_tail;
-  logic         [         1:0]                 rrec_harq_wr_seq;
+  logic         [         1:0][ JOB_IDX_W-1:0] rrec_harq_wr_job;
   logic         [         1:0]                 rrec_harq_wr_push;
   logic         [FE_LANES-1:0][     LLR_W-1:0] rrec_harq_wr_data;
   logic         [         1:0]                 harq_rrec_wr_space;
@@ -142,7 +142,7 @@ module dlp_front
       .rrec_harq_wr_addr_o      (rrec_harq_wr_addr),
       .rrec_harq_wr_beats_o     (rrec_harq_wr_beats),
       .rrec_harq_wr_tail_o      (rrec_harq_wr_tail),
-      .rrec_harq_wr_seq_o       (rrec_harq_wr_seq),
+      .rrec_harq_wr_job_o       (rrec_harq_wr_job),
       .rrec_harq_wr_push_o      (rrec_harq_wr_push),
       .rrec_harq_wr_data_o      (rrec_harq_wr_data),
       .harq_rrec_wr_space_i     (harq_rrec_wr_space),
@@ -176,7 +176,7 @@ module dlp_front
       .rrec_harq_wr_addr_i     (rrec_harq_wr_addr),
       .rrec_harq_wr_beats_i    (rrec_harq_wr_beats),
       .rrec_harq_wr_tail_i     (rrec_harq_wr_tail),
-      .rrec_harq_wr_seq_i      (rrec_harq_wr_seq),
+      .rrec_harq_wr_job_i      (rrec_harq_wr_job),
       .rrec_harq_wr_push_i     (rrec_harq_wr_push),
       .rrec_harq_wr_data_i     (rrec_harq_wr_data),
       .harq_rrec_wr_space_o    (harq_rrec_wr_space),

@@ -26,7 +26,7 @@ module dlp_harq
     input  logic [         1:0][AXI_ADDR_W-1:0] rrec_harq_wr_addr_i,
     input  logic [         1:0][    ROWS_W-1:0] rrec_harq_wr_beats_i,
     input  logic [         1:0][     LEN_W-1:0] rrec_harq_wr_tail_i,
-    input  logic [         1:0]                 rrec_harq_wr_seq_i,
+    input  logic [         1:0][ JOB_IDX_W-1:0] rrec_harq_wr_job_i,
     input  logic [         1:0]                 rrec_harq_wr_push_i,
     input  logic [FE_LANES-1:0][     LLR_W-1:0] rrec_harq_wr_data_i,
     output logic [         1:0]                 harq_rrec_wr_space_o,
@@ -110,7 +110,7 @@ module dlp_harq
     logic [CLAIM_W-1:0] unclaimed_q;
     logic cmd_valid;
     logic queue_full;
-    logic seq_q;
+    logic [JOB_IDX_W-1:0] job_q;
     logic [LEN_W-1:0] tail_q;
     logic [BURST_W-1:0] cmd_beats;
     logic cmd_load;
@@ -124,7 +124,7 @@ module dlp_harq
     assign cmd_fire = cmd_valid && harq_axi_wr_cmd_ready_i[prio];
     assign cmd_new.addr = cmd_addr_q;
     assign cmd_new.len = BEAT_LEN_W'(cmd_beats - 1'b1);
-    assign cmd_new.job = JOB_IDX_W'(seq_q);
+    assign cmd_new.job = job_q;
 
     // data beats, sent after their command was taken
     logic [AXI_ADDR_W-1:0] w_addr_q;
@@ -156,7 +156,7 @@ module dlp_harq
         cmd_addr_q <= '0;
         cmd_left_q <= '0;
         unclaimed_q <= '0;
-        seq_q <= 1'b0;
+        job_q <= '0;
         tail_q <= '0;
         w_addr_q <= '0;
         w_left_q <= '0;
@@ -169,7 +169,7 @@ module dlp_harq
           w_addr_q <= rrec_harq_wr_addr_i[prio];
           w_left_q <= rrec_harq_wr_beats_i[prio];
           w_beat_q <= '0;
-          seq_q <= rrec_harq_wr_seq_i[prio];
+          job_q <= rrec_harq_wr_job_i[prio];
           tail_q <= rrec_harq_wr_tail_i[prio];
         end else begin
           if (cmd_load) begin

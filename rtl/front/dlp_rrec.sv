@@ -40,7 +40,7 @@ module dlp_rrec
     output logic [         1:0][AXI_ADDR_W-1:0] rrec_harq_wr_addr_o,
     output logic [         1:0][    ROWS_W-1:0] rrec_harq_wr_beats_o,
     output logic [         1:0][     LEN_W-1:0] rrec_harq_wr_tail_o,
-    output logic [         1:0]                 rrec_harq_wr_seq_o,
+    output logic [         1:0][ JOB_IDX_W-1:0] rrec_harq_wr_job_o,
     output logic [         1:0]                 rrec_harq_wr_push_o,
     output logic [FE_LANES-1:0][     LLR_W-1:0] rrec_harq_wr_data_o,
     input  logic [         1:0]                 harq_rrec_wr_space_i,
@@ -298,7 +298,7 @@ module dlp_rrec
     assign rrec_harq_wr_beats_o[prio] = ctx_harq_rows[prio];
     assign rrec_harq_wr_tail_o[prio] = (ctx_ncb[prio][LANE_W-1:0] == '0) ? LEN_W'(FE_LANES)
                                                                         : LEN_W'(ctx_ncb[prio][LANE_W-1:0]);
-    assign rrec_harq_wr_seq_o[prio] = ctx_task[prio].job[0];
+    assign rrec_harq_wr_job_o[prio] = ctx_task[prio].job;
   end
 
   assign rrec_harq_rd_issue_en_o = issue_en;

@@ -60,15 +60,15 @@ module dlp_axi
     input  logic                          jobq_axi_rec_hi_i,
 
     // job queue
-    output logic        [            1:0][1:0] axi_jobq_wr_idle_o,
-    output logic                               axi_jobq_rd_err_valid_o,
-    output logic        [RD_CLIENT_W-1:0]      axi_jobq_rd_err_client_o,
-    output logic        [ AXI_ADDR_W-1:0]      axi_jobq_rd_err_addr_o,
-    output dlp_rd_tag_t                        axi_jobq_rd_err_tag_o,
-    output logic                               axi_jobq_wr_err_valid_o,
-    output logic        [WR_CLIENT_W-1:0]      axi_jobq_wr_err_client_o,
-    output logic                               axi_jobq_wr_err_seq_o,
-    output logic        [ AXI_ADDR_W-1:0]      axi_jobq_wr_err_addr_o
+    output logic        [            1:0][JOBS_LO-1:0] axi_jobq_wr_idle_o,
+    output logic                                       axi_jobq_rd_err_valid_o,
+    output logic        [RD_CLIENT_W-1:0]              axi_jobq_rd_err_client_o,
+    output logic        [ AXI_ADDR_W-1:0]              axi_jobq_rd_err_addr_o,
+    output dlp_rd_tag_t                                axi_jobq_rd_err_tag_o,
+    output logic                                       axi_jobq_wr_err_valid_o,
+    output logic        [WR_CLIENT_W-1:0]              axi_jobq_wr_err_client_o,
+    output logic        [  JOB_IDX_W-1:0]              axi_jobq_wr_err_job_o,
+    output logic        [ AXI_ADDR_W-1:0]              axi_jobq_wr_err_addr_o
 );
 
   logic wr_resp_issue_valid;
@@ -150,7 +150,7 @@ module dlp_axi
       .axi_jobq_wr_idle_o        (axi_jobq_wr_idle_o),
       .axi_jobq_wr_err_valid_o   (axi_jobq_wr_err_valid_o),
       .axi_jobq_wr_err_client_o  (axi_jobq_wr_err_client_o),
-      .axi_jobq_wr_err_seq_o     (axi_jobq_wr_err_seq_o),
+      .axi_jobq_wr_err_job_o     (axi_jobq_wr_err_job_o),
       .axi_jobq_wr_err_addr_o    (axi_jobq_wr_err_addr_o)
   );
 

@@ -19,17 +19,17 @@ module dlp_axi_resp
     output logic [WR_CLIENTS-1:0] axi_client_wr_resp_valid_o,
     output logic [WR_CLIENTS-1:0] axi_client_wr_resp_err_o,
 
-    output logic [1:0][1:0] axi_jobq_wr_idle_o,
+    output logic [1:0][JOBS_LO-1:0] axi_jobq_wr_idle_o,
     output logic axi_jobq_wr_err_valid_o,
     output logic [CLIENT_W-1:0] axi_jobq_wr_err_client_o,
-    output logic axi_jobq_wr_err_seq_o,
+    output logic [JOB_IDX_W-1:0] axi_jobq_wr_err_job_o,
     output logic [AXI_ADDR_W-1:0] axi_jobq_wr_err_addr_o
 );
 
   localparam int unsigned OUTSTANDING = 16;
   localparam int unsigned ENTRY_W = $clog2(OUTSTANDING);
   localparam int unsigned TABLE_DEPTH = (2 ** CLIENT_W) * OUTSTANDING;
-  localparam int unsigned TABLE_W = AXI_ADDR_W + 1;
+  localparam int unsigned TABLE_W = AXI_ADDR_W + JOB_IDX_W;
   localparam int unsigned PENDING_W = 7;
 
   typedef logic [ENTRY_W:0] entry_ptr_t;
@@ -68,7 +68,7 @@ module dlp_axi_resp
   logic [CLIENT_W-1:0] b_client_s1;
   logic b_err_s1;
   logic [TABLE_W-1:0] table_rd_data;
-  logic b_seq_s1;
+  logic [JOB_IDX_W-1:0] b_job_s1;
   logic [AXI_ADDR_W-1:0] b_addr_s1;
 
   assign resp_unused = {m_axi_bresp_i[0], wr_resp_issue_cmd_i.len};
@@ -110,14 +110,14 @@ module dlp_axi_resp
       .clk_i    (clk_i),
       .wr_en_i  (wr_resp_issue_valid_i),
       .wr_addr_i({wr_resp_issue_client_i, issue_ptr_q[wr_resp_issue_client_i][ENTRY_W-1:0]}),
-      .wr_data_i({wr_resp_issue_cmd_i.addr, wr_resp_issue_cmd_i.job[0]}),
+      .wr_data_i({wr_resp_issue_cmd_i.addr, wr_resp_issue_cmd_i.job}),
       .rd_en_i  (b_known),
       .rd_addr_i({b_client, resp_ptr_q[b_client][ENTRY_W-1:0]}),
       .rd_data_o(table_rd_data)
   );
 
-  assign b_addr_s1 = table_rd_data[TABLE_W-1:1];
-  assign b_seq_s1  = table_rd_data[0];
+  assign b_addr_s1 = table_rd_data[TABLE_W-1:JOB_IDX_W];
+  assign b_job_s1  = table_rd_data[JOB_IDX_W-1:0];
 
   // routing back to the client
   always_comb begin
@@ -129,38 +129,56 @@ module dlp_axi_resp
 
   assign axi_jobq_wr_err_valid_o = b_valid_s1 && b_err_s1;
   assign axi_jobq_wr_err_client_o = b_client_s1;
-  assign axi_jobq_wr_err_seq_o = b_seq_s1;
+  assign axi_jobq_wr_err_job_o = b_job_s1;
   assign axi_jobq_wr_err_addr_o = b_addr_s1;
 
-  // data writes per job
-  logic [1:0][1:0][PENDING_W-1:0] pending_q;
+  // data writes per job, by ring and job index
+  logic issue_counted;
+  logic issue_hi;
+  logic resp_counted;
+  logic resp_hi;
+  logic [JOBS_LO-1:0][PENDING_W-1:0] pending_lo_q;
+  logic [JOBS_HI-1:0][PENDING_W-1:0] pending_hi_q;
+
+  assign issue_counted = wr_resp_issue_valid_i && client_counted[wr_resp_issue_client_i];
+  assign issue_hi = client_hi[wr_resp_issue_client_i];
+  assign resp_counted = b_valid_s1 && client_counted[b_client_s1];
+  assign resp_hi = client_hi[b_client_s1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= '0;
+      pending_lo_q <= '0;
+      pending_hi_q <= '0;
     end else begin
-      for (int unsigned prio = 0; prio < 2; prio++) begin
-        for (int unsigned seq = 0; seq < 2; seq++) begin
-          logic inc;
-          logic dec;
-          inc = wr_resp_issue_valid_i && client_counted[wr_resp_issue_client_i]
-              && client_hi[wr_resp_issue_client_i] == prio[0]
-              && wr_resp_issue_cmd_i.job[0] == seq[0];
-          dec = b_valid_s1 && client_counted[b_client_s1] && client_hi[b_client_s1] == prio[0]
-              && b_seq_s1 == seq[0];
-          if (inc != dec) begin
-            pending_q[prio][seq] <= inc ? pending_q[prio][seq] + 1'b1 : pending_q[prio][seq] - 1'b1;
-          end
+      for (int unsigned job = 0; job < JOBS_LO; job++) begin
+        logic inc;
+        logic dec;
+        inc = issue_counted && !issue_hi && wr_resp_issue_cmd_i.job == JOB_IDX_W'(job);
+        dec = resp_counted && !resp_hi && b_job_s1 == JOB_IDX_W'(job);
+        if (inc != dec) begin
+          pending_lo_q[job] <= inc ? pending_lo_q[job] + 1'b1 : pending_lo_q[job] - 1'b1;
+        end
+      end
+      for (int unsigned job = 0; job < JOBS_HI; job++) begin
+        logic inc;
+        logic dec;
+        inc = issue_counted && issue_hi && wr_resp_issue_cmd_i.job == JOB_IDX_W'(job);
+        dec = resp_counted && resp_hi && b_job_s1 == JOB_IDX_W'(job);
+        if (inc != dec) begin
+          pending_hi_q[job] <= inc ? pending_hi_q[job] + 1'b1 : pending_hi_q[job] - 1'b1;
         end
       end
     end
   end
 
+  // the high ring's table is smaller, so its upper indices never have writes
   always_comb begin
-    for (int unsigned prio = 0; prio < 2; prio++) begin
-      for (int unsigned seq = 0; seq < 2; seq++) begin
-        axi_jobq_wr_idle_o[prio][seq] = pending_q[prio][seq] == '0;
-      end
+    axi_jobq_wr_idle_o = '1;
+    for (int unsigned job = 0; job < JOBS_LO; job++) begin
+      axi_jobq_wr_idle_o[PRIO_LO][job] = pending_lo_q[job] == '0;
+    end
+    for (int unsigned job = 0; job < JOBS_HI; job++) begin
+      axi_jobq_wr_idle_o[PRIO_HI][job] = pending_hi_q[job] == '0;
     end
   end
 

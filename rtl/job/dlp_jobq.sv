@@ -66,20 +66,19 @@ module dlp_jobq
     input  logic         axi_jobq_wr_resp_err_i,
 
     // AXI outcome
-    input logic        [            1:0][1:0] axi_jobq_wr_idle_i,
-    input logic                               axi_jobq_rd_err_valid_i,
-    input logic        [RD_CLIENT_W-1:0]      axi_jobq_rd_err_client_i,
-    input logic        [ AXI_ADDR_W-1:0]      axi_jobq_rd_err_addr_i,
-    input dlp_rd_tag_t                        axi_jobq_rd_err_tag_i,
-    input logic                               axi_jobq_wr_err_valid_i,
-    input logic        [WR_CLIENT_W-1:0]      axi_jobq_wr_err_client_i,
-    input logic                               axi_jobq_wr_err_seq_i,
-    input logic        [ AXI_ADDR_W-1:0]      axi_jobq_wr_err_addr_i
+    input logic        [            1:0][JOBS_LO-1:0] axi_jobq_wr_idle_i,
+    input logic                                       axi_jobq_rd_err_valid_i,
+    input logic        [RD_CLIENT_W-1:0]              axi_jobq_rd_err_client_i,
+    input logic        [ AXI_ADDR_W-1:0]              axi_jobq_rd_err_addr_i,
+    input dlp_rd_tag_t                                axi_jobq_rd_err_tag_i,
+    input logic                                       axi_jobq_wr_err_valid_i,
+    input logic        [WR_CLIENT_W-1:0]              axi_jobq_wr_err_client_i,
+    input logic        [  JOB_IDX_W-1:0]              axi_jobq_wr_err_job_i,
+    input logic        [ AXI_ADDR_W-1:0]              axi_jobq_wr_err_addr_i
 );
 
   localparam int unsigned RING_EVENTS = 5;
   localparam int unsigned EVENTS = 2 * RING_EVENTS + 2;
-  localparam int unsigned JOBS = 8;
   localparam int unsigned FETCH_BURSTS = 2;
   localparam int unsigned FETCHES = 2 * FETCH_BURSTS;
   localparam int unsigned FETCH_PTR_W = $clog2(FETCHES);
@@ -142,9 +141,11 @@ module dlp_jobq
   assign enc_hi_busy_unused = enc_busy[PRIO_HI];
 
   for (genvar ring = 0; ring < 2; ring++) begin : g_ring
+    localparam int unsigned RING_JOBS = (ring == PRIO_HI) ? JOBS_HI : JOBS_LO;
+
     dlp_jobq_ring #(
         .RING_HI     (ring == PRIO_HI),
-        .JOBS        (JOBS),
+        .JOBS        (RING_JOBS),
         .FETCH_BURSTS(FETCH_BURSTS)
     ) u_ring (
         .clk_i             (clk_i),
@@ -184,12 +185,12 @@ module dlp_jobq
         .enc_done_valid_i  (enc_jobq_done_valid_i[ring]),
         .enc_done_i        (enc_jobq_done_i[ring]),
         .enc_busy_o        (enc_busy[ring]),
-        .wr_idle_i         (axi_jobq_wr_idle_i[ring]),
+        .wr_idle_i         (axi_jobq_wr_idle_i[ring][RING_JOBS-1:0]),
         .rd_err_i          (rd_err[ring]),
         .rd_err_slot_i     (axi_jobq_rd_err_tag_i.slot),
         .wr_err_i          (wr_err[ring]),
         .wr_err_enc_i      (wr_err_enc),
-        .wr_err_seq_i      (axi_jobq_wr_err_seq_i),
+        .wr_err_job_i      (axi_jobq_wr_err_job_i),
         .rd_err_tag_o      (rd_err_tag[ring]),
         .wr_err_tag_o      (wr_err_tag[ring]),
         .rec_req_o         (rec_req[ring]),

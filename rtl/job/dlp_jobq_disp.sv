@@ -18,14 +18,13 @@ module dlp_jobq_disp
     output logic                       idle_o,
 
     // state of the job in hand
-    input logic job_checked_i,
-    input logic job_desc_ok_i,
-    input logic job_claimed_i,
-    input logic job_axi_error_i,
-    input logic fence_clear_i,
-    input logic dec_room_i,
-    input logic enc_room_i,
-    input logic dec_seq_i,
+    input logic                 job_checked_i,
+    input logic                 job_desc_ok_i,
+    input logic                 job_claimed_i,
+    input logic                 job_axi_error_i,
+    input logic                 fence_clear_i,
+    input logic                 enc_room_i,
+    input logic [JOB_IDX_W-1:0] job_idx_i,
 
     // job events
     output logic              setup_done_o,
@@ -114,7 +113,7 @@ module dlp_jobq_disp
   // the searches and the field check end independently, so the job waits for the later of the two
   assign setup_end = state_q == DS_SETUP && (setup_done || searched_q) && job_checked_i;
   assign setup_go  = job_desc_ok_i && setup_budget_ok && !job_claimed_i;
-  assign start_ok  = (!desc_q.fence || fence_clear_i) && (op_encode ? enc_room_i : dec_room_i);
+  assign start_ok  = (!desc_q.fence || fence_clear_i) && (!op_encode || enc_room_i);
   assign wait_drop = state_q == DS_WAIT && job_claimed_i;
   assign dec_start = state_q == DS_WAIT && !job_claimed_i && start_ok && !op_encode;
   assign enc_start = state_q == DS_WAIT && !job_claimed_i && start_ok && op_encode;
@@ -122,7 +121,7 @@ module dlp_jobq_disp
   // code-block tasks
   logic task_valid_q;
   dlp_cb_task_t task_q;
-  logic task_seq_q;
+  logic [JOB_IDX_W-1:0] task_job_q;
   logic [CB_W-1:0] cb_index_q;
   logic [AXI_ADDR_W-1:0] llr_addr_q;
   logic [AXI_ADDR_W-1:0] harq_in_addr_q;
@@ -167,7 +166,7 @@ module dlp_jobq_disp
       setup_start_q <= 1'b0;
       searched_q <= 1'b0;
       task_valid_q <= 1'b0;
-      task_seq_q <= 1'b0;
+      task_job_q <= '0;
       cb_index_q <= '0;
       enc_valid_q <= 1'b0;
     end else begin
@@ -197,7 +196,7 @@ module dlp_jobq_disp
             state_q <= DS_IDLE;
           end else if (dec_start) begin
             state_q <= DS_DISPATCH;
-            task_seq_q <= dec_seq_i;
+            task_job_q <= job_idx_i;
           end else if (enc_start) begin
             state_q <= DS_OFFER;
             enc_valid_q <= 1'b1;
@@ -249,7 +248,7 @@ module dlp_jobq_disp
   always_ff @(posedge clk_i) begin
     if (task_offer) begin
       task_q.prio <= RING_HI;
-      task_q.job <= JOB_IDX_W'(task_seq_q);
+      task_q.job <= task_job_q;
       task_q.slot <= slot_q;
       task_q.cb_index <= cb_index_q;
       task_q.c <= desc_q.c;

@@ -58,12 +58,12 @@ module dlp_jobq_ring
     output logic          enc_busy_o,
 
     // AXI outcome
-    input  logic [           1:0] wr_idle_i,
+    input  logic [      JOBS-1:0] wr_idle_i,
     input  logic                  rd_err_i,
     input  logic [RING_IDX_W-1:0] rd_err_slot_i,
     input  logic                  wr_err_i,
     input  logic                  wr_err_enc_i,
-    input  logic                  wr_err_seq_i,
+    input  logic [ JOB_IDX_W-1:0] wr_err_job_i,
     output logic [     TAG_W-1:0] rd_err_tag_o,
     output logic [     TAG_W-1:0] wr_err_tag_o,
 
@@ -97,14 +97,13 @@ module dlp_jobq_ring
   localparam int unsigned BLOCK_SLOTS_W = 3;
   localparam int unsigned CB_CNT_W = CB_W + 1;
   localparam int unsigned SLOT_BYTES_W = 6;
-  localparam int unsigned DEC_INFLIGHT_MAX = 2;
 
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [JOB_W-1:0] job_idx_t;
   typedef logic [BEAT_CNT_W-1:0] beat_cnt_t;
 
-  if ((JOBS & (JOBS - 1)) != 0) begin : g_jobs_power_of_two
-    $error("dlp_jobq_ring: JOBS must be a power of two");
+  if ((JOBS & (JOBS - 1)) != 0 || JOBS > (1 << JOB_IDX_W)) begin : g_jobs_power_of_two
+    $error("dlp_jobq_ring: JOBS must be a power of two that the job index holds");
   end
 
   typedef struct packed {
@@ -125,7 +124,6 @@ module dlp_jobq_ring
     logic axi_error;
     logic tb_crc_pass;
     logic started;
-    logic dec_seq;
     logic [CB_CNT_W-1:0] issued;
     logic [CB_CNT_W-1:0] finished;
     logic dispatched;
@@ -240,19 +238,9 @@ module dlp_jobq_ring
       .rd_data_o(stored_desc)
   );
 
-  // engines in use
+  // encoder in use
   logic enc_busy_q;
   job_idx_t enc_idx_q;
-  logic dec_seq_q;
-  logic [$clog2(JOBS+1)-1:0] dec_inflight;
-
-  always_comb begin
-    dec_inflight = '0;
-    for (int unsigned idx = 0; idx < JOBS; idx++) begin
-      dec_inflight = dec_inflight +
-          ($clog2(JOBS + 1))'(job_q[idx].valid && job_q[idx].started && !job_q[idx].encode);
-    end
-  end
 
   // field check, one arrival per cycle with a fixed delay
   logic verdict_valid;
@@ -303,9 +291,8 @@ module dlp_jobq_ring
       .job_claimed_i     (job_q[disp_idx].claimed),
       .job_axi_error_i   (job_q[disp_idx].axi_error),
       .fence_clear_i     (fence_clear),
-      .dec_room_i        (dec_inflight < ($clog2(JOBS + 1))'(DEC_INFLIGHT_MAX)),
       .enc_room_i        (!enc_busy_q),
-      .dec_seq_i         (dec_seq_q),
+      .job_idx_i         (JOB_IDX_W'(disp_idx)),
       .setup_done_o      (setup_done),
       .setup_budget_ok_o (setup_budget_ok),
       .setup_cap_o       (setup_cap),
@@ -321,33 +308,22 @@ module dlp_jobq_ring
       .enc_job_o         (enc_job_o)
   );
 
-  // decodes are found by their sequence bit, which alternates over the started decodes
-  function automatic logic [JOBS-1:0] dec_match(input job_t [JOBS-1:0] jobs, input logic seq);
-    logic [JOBS-1:0] match;
-    for (int unsigned idx = 0; idx < JOBS; idx++) begin
-      match[idx] = jobs[idx].valid && jobs[idx].started && !jobs[idx].encode
-          && jobs[idx].dec_seq == seq;
-    end
-    return match;
-  endfunction
-
-  // a read error goes to the job in the slot of its burst's tag
+  // decode completions and write errors by job index, a read error by the slot of its burst
   logic [JOBS-1:0] cb_done_hit;
-  logic [JOBS-1:0] wr_err_dec_hit;
   logic [JOBS-1:0] rd_err_hit;
   logic [JOBS-1:0] wr_err_hit;
   job_idx_t wr_err_idx;
 
-  assign cb_done_hit = dec_match(job_q, cb_done_i.job[0]) & {JOBS{cb_done_valid_i}};
-  assign wr_err_dec_hit = dec_match(job_q, wr_err_seq_i);
-
   always_comb begin
     wr_err_idx = enc_idx_q;
     for (int unsigned idx = 0; idx < JOBS; idx++) begin
+      logic dec_live;
+      dec_live = job_q[idx].valid && job_q[idx].started && !job_q[idx].encode;
+      cb_done_hit[idx] = cb_done_valid_i && cb_done_i.job == JOB_IDX_W'(idx) && dec_live;
       rd_err_hit[idx] = rd_err_i && job_q[idx].valid && job_q[idx].slot == rd_err_slot_i;
-      wr_err_hit[idx] = wr_err_i
-          && (wr_err_enc_i ? enc_idx_q == job_idx_t'(idx) : wr_err_dec_hit[idx]);
-      if (!wr_err_enc_i && wr_err_dec_hit[idx]) begin
+      wr_err_hit[idx] = wr_err_i && (wr_err_enc_i ? enc_idx_q == job_idx_t'(idx)
+          : wr_err_job_i == JOB_IDX_W'(idx) && dec_live);
+      if (!wr_err_enc_i && wr_err_job_i == JOB_IDX_W'(idx)) begin
         wr_err_idx = job_idx_t'(idx);
       end
     end
@@ -431,7 +407,7 @@ module dlp_jobq_ring
   assign done_job = job_q[done_idx];
   assign budget_known = done_job.arrived && !done_job.fetch_err;
   assign done_ended = !done_job.started || (done_job.encode ? done_job.ended
-      : done_job.finished == done_job.issued && wr_idle_i[done_job.dec_seq]);
+      : done_job.finished == done_job.issued && wr_idle_i[done_idx]);
   assign done_ready = done_job.valid && done_job.arrived && done_job.dispatched && done_ended
       && !done_job.rec_issued;
   assign rec_req_o = done_ready && done_ready_q;
@@ -521,11 +497,7 @@ module dlp_jobq_ring
               job_q[idx].cap <= job_q[idx].desc_error ? '0 : setup_cap;
               job_q[idx].budget_hit <= !job_q[idx].desc_error && !setup_budget_ok;
             end
-            if (dec_start) begin
-              job_q[idx].started <= 1'b1;
-              job_q[idx].dec_seq <= dec_seq_q;
-            end
-            if (enc_start) begin
+            if (dec_start || enc_start) begin
               job_q[idx].started <= 1'b1;
             end
             if (task_fire) begin
@@ -571,22 +543,16 @@ module dlp_jobq_ring
 
   assign wr_err_tag_o = job_q[wr_err_idx].tag;
 
-  // engine state
+  // encoder state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enc_busy_q <= 1'b0;
       enc_idx_q  <= '0;
-      dec_seq_q  <= 1'b0;
-    end else begin
-      if (enc_start) begin
-        enc_busy_q <= 1'b1;
-        enc_idx_q  <= disp_idx;
-      end else if (enc_done_valid_i) begin
-        enc_busy_q <= 1'b0;
-      end
-      if (dec_start) begin
-        dec_seq_q <= !dec_seq_q;
-      end
+    end else if (enc_start) begin
+      enc_busy_q <= 1'b1;
+      enc_idx_q  <= disp_idx;
+    end else if (enc_done_valid_i) begin
+      enc_busy_q <= 1'b0;
     end
   end
 

@@ -52,8 +52,10 @@ package dlp_pkg;
   localparam int unsigned PRIO_LO = 0;
   localparam int unsigned PRIO_HI = 1;
 
-  // job index, the job-table entry of a dispatched job in its ring
+  // job index, the job-table entry of a dispatched job in its ring, and the table sizes
   localparam int unsigned JOB_IDX_W = 5;
+  localparam int unsigned JOBS_LO = 32;
+  localparam int unsigned JOBS_HI = 8;
 
   // APP banks
   localparam int unsigned BANKS = 3;
