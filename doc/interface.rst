@@ -726,7 +726,8 @@ At dispatch each decode job gets one iteration cap for all of its code blocks. I
 * T_tail = k_sys + floor(K' / 512) + 2 + 2 L + TAIL_OVH
 * T_0 = L + DESC_OVH + INT_OVH + T_fe1 + T_tail
 * X(n) = T_swap + n CPI
-* cost(n) = T_0 + X(n) + (C - 1) Y(n), with Y(n) = X(n) + T_fe2 for the high ring and Y(n) = max(X(n), T_fe2) for the normal ring
+* T_pack = ceil64((n_col - 2) Z) + n_col for a packable job (a normal-ring decode with C = 1 and Z <= 192) and 0 for every other job
+* cost(n) = T_0 + X(n) + (C - 1) Y(n) + T_pack, with Y(n) = X(n) + T_fe2 for the high ring and Y(n) = max(X(n), T_fe2) for the normal ring
 
 .. list-table::
    :header-rows: 1
@@ -746,7 +747,7 @@ At dispatch each decode job gets one iteration cap for all of its code blocks. I
    * - STAGE_BEATS
      - 128
 
-The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When cost(0) > ``budget`` the job completes at once with ``budget_hit`` set, a cap of 0 in its record and no data traffic. A job rejected by the descriptor check also reports a cap of 0. The terms floor(R / 4) and floor(ceil64(Ncb) / 4) cover the beats that an encode of the same ring, reading and writing beside the decode, takes on the AXI port. The term P covers the reads that the normal ring issues ahead for its later code blocks. Their beats can take R-channel cycles from the code block whose front end is running, and a read ahead is issued only when room for all of its beats is reserved in a staging buffer of STAGE_BEATS beats, which only the running code block frees. The beats of later code blocks that arrive while one code block's front end runs are therefore at most the room reserved for them at its start plus the room it frees, which is STAGE_BEATS in all. High-ring jobs read nothing ahead. The normal ring's reads ahead wait while a high-ring code block loads and count against the normal ring's 28 read bursts, as its other reads do, so the cost of a high-ring job is unchanged. W is found by a bit-serial quotient search and the cap by a sequential search over n. The cap is reported in the job record and in every code-block record. As an example, the decode job with base graph 2, Z = 96, A = 904 (K' = 920), E = 2400, Qm = 4, full Ncb, HARQ combining and a budget of 3,200 on the high ring gets W = 1, R = 113, T_0 = 1,652 and cost(n) = 1,694 + n CPI, so its cap is 6 when CPI <= 251.
+The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When cost(0) > ``budget`` the job completes at once with ``budget_hit`` set, a cap of 0 in its record and no data traffic. A job rejected by the descriptor check also reports a cap of 0. The terms floor(R / 4) and floor(ceil64(Ncb) / 4) cover the beats that an encode of the same ring, reading and writing beside the decode, takes on the AXI port. The term P covers the reads that the normal ring issues ahead for its later code blocks. Their beats can take R-channel cycles from the code block whose front end is running, and a read ahead is issued only when room for all of its beats is reserved in a staging buffer of STAGE_BEATS beats, which only the running code block frees. The beats of later code blocks that arrive while one code block's front end runs are therefore at most the room reserved for them at its start plus the room it frees, which is STAGE_BEATS in all. High-ring jobs read nothing ahead. The normal ring's reads ahead wait while a high-ring code block loads and count against the normal ring's 28 read bursts, as its other reads do, so the cost of a high-ring job is unchanged. The term T_pack covers the finalize of a pack member that is in progress when the job's pack starts, which can delay the start by one finalize of that base graph and Z. It applies whether or not packing is on, so a cap never depends on ``PACK_CTRL``. W is found by a bit-serial quotient search and the cap by a sequential search over n. The cap is reported in the job record and in every code-block record. As an example, the decode job with base graph 2, Z = 96, A = 904 (K' = 920), E = 2400, Qm = 4, full Ncb, HARQ combining and a budget of 3,200 on the high ring gets W = 1, R = 113, T_0 = 1,652 and cost(n) = 1,694 + n CPI, so its cap is 6 when CPI <= 251.
 
 Budget clock
 ~~~~~~~~~~~~

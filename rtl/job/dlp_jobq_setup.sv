@@ -91,8 +91,10 @@ module dlp_jobq_setup
   assign e_max = (e0_used && (!e1_used || desc_i.e0 >= desc_i.e1)) ? desc_i.e0 : desc_i.e1;
 
   logic op_encode;
+  logic packable;
 
   assign op_encode = desc_i.opcode == OP_ENCODE;
+  assign packable  = !RING_HI && !op_encode && desc_i.c == CB_W'(1) && z <= Z_W'(PACK_Z_MAX);
 
   // cost terms
   logic [LATENCY_W-1:0] latency_q;
@@ -111,6 +113,7 @@ module dlp_jobq_setup
   cost_t fe_b_q;
   cost_t t_fe1_q;
   cost_t t0_part_q;
+  cost_t t_pack_q;
   cost_t t_fe2_q;
   cost_t t0_q;
   cost_t t_swap;
@@ -297,6 +300,7 @@ module dlp_jobq_setup
         )) + cost_t'(1) + cost_t'(CAP_FE_OVH) + (passes_qm <<< 1) +
             (RING_HI ? cost_t'(0) : cost_t'(FE_STAGE_BEATS));
         t0_part_q <= cost_t'(latency_q) + cost_t'(CAP_DESC_OVH) + cost_t'(CAP_INT_OVH) + tail_q;
+        t_pack_q <= packable ? cost_t'(ceil_n_q) + cost_t'(bg_cols(desc_i.bg)) : '0;
         enc_ip_q <= (cost_t'(ceil_k_q) <<< 1) + enc_nnz + cost_t'(ENC_PAR_OVH);
         enc_yo_q <= cost_t'(bg_cols(
             desc_i.bg
@@ -312,7 +316,7 @@ module dlp_jobq_setup
       end
       ST_PREP5: begin
         t_fe2_q <= t_fe1_q + ((desc_i.harq_combine && desc_i.harq_write) ? wb_q : '0);
-        t0_q <= t0_part_q + t_fe1_q;
+        t0_q <= t0_part_q + t_fe1_q + t_pack_q;
         mul_cpi_q <= '0;
         mul_swap_q <= '0;
         mul_fe2_q <= '0;
