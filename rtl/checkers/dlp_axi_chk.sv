@@ -1,7 +1,9 @@
 module dlp_axi_chk
   import dlp_pkg::*;
 #(
-    localparam int unsigned RD_CLIENT_W = $clog2(RD_CLIENTS)
+    parameter  int unsigned PENDING_W   = 7,
+    localparam int unsigned RD_CLIENT_W = $clog2(RD_CLIENTS),
+    localparam int unsigned JOB_HI_W    = $clog2(JOBS_HI)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,7 +44,17 @@ module dlp_axi_chk
     input logic                          axi_jobq_rd_err_valid_o,
     input logic        [RD_CLIENT_W-1:0] axi_jobq_rd_err_client_o,
     input logic        [ AXI_ADDR_W-1:0] axi_jobq_rd_err_addr_o,
-    input dlp_rd_tag_t                   axi_jobq_rd_err_tag_o
+    input dlp_rd_tag_t                   axi_jobq_rd_err_tag_o,
+
+    // per-job write counters
+    input logic                                wr_issue_counted_i,
+    input logic                                wr_issue_hi_i,
+    input logic [JOB_IDX_W-1:0]                wr_issue_job_i,
+    input logic                                wr_resp_counted_i,
+    input logic                                wr_resp_hi_i,
+    input logic [JOB_IDX_W-1:0]                wr_resp_job_i,
+    input logic [  JOBS_LO-1:0][PENDING_W-1:0] wr_pending_lo_i,
+    input logic [  JOBS_HI-1:0][PENDING_W-1:0] wr_pending_hi_i
 );
 
   localparam int unsigned BURST_BYTES_W = 9;
@@ -246,6 +258,19 @@ module dlp_axi_chk
         == (client == RD_LLR_HI || client == RD_HARQ_HI || client == RD_ENC_HI));
   end
 
+  // data writes counted per ring and job index, a high-ring index inside its table
+  a_wr_job_hi :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_issue_counted_i && wr_issue_hi_i |-> wr_issue_job_i < JOB_IDX_W'(JOBS_HI));
+  a_wr_pending_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_issue_counted_i |-> (wr_issue_hi_i ? wr_pending_hi_i[JOB_HI_W'(wr_issue_job_i)]
+      : wr_pending_lo_i[wr_issue_job_i]) != '1);
+  a_wr_pending_resp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_resp_counted_i |-> (wr_resp_hi_i ? wr_pending_hi_i[JOB_HI_W'(wr_resp_job_i)]
+      : wr_pending_lo_i[wr_resp_job_i]) != '0);
+
 endmodule
 
 bind dlp_axi dlp_axi_chk u_axi_chk (
@@ -284,7 +309,15 @@ bind dlp_axi dlp_axi_chk u_axi_chk (
     .axi_jobq_rd_err_valid_o   (axi_jobq_rd_err_valid_o),
     .axi_jobq_rd_err_client_o  (axi_jobq_rd_err_client_o),
     .axi_jobq_rd_err_addr_o    (axi_jobq_rd_err_addr_o),
-    .axi_jobq_rd_err_tag_o     (axi_jobq_rd_err_tag_o)
+    .axi_jobq_rd_err_tag_o     (axi_jobq_rd_err_tag_o),
+    .wr_issue_counted_i        (u_resp.issue_counted),
+    .wr_issue_hi_i             (u_resp.issue_hi),
+    .wr_issue_job_i            (u_resp.wr_resp_issue_cmd_i.job),
+    .wr_resp_counted_i         (u_resp.resp_counted),
+    .wr_resp_hi_i              (u_resp.resp_hi),
+    .wr_resp_job_i             (u_resp.b_job_s1),
+    .wr_pending_lo_i           (u_resp.pending_lo_q),
+    .wr_pending_hi_i           (u_resp.pending_hi_q)
 );
 
 // descriptor and job-record commands with their ring
