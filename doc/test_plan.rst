@@ -762,7 +762,7 @@ Each proof reads the RTL of the tree together with a harness module that drives 
 Sizes
 ~~~~~
 
-The job-queue proofs cover the normal ring with a ring size of 4 and a job table of four entries, so the entries map one to one onto the slots. The ring fetches ahead with up to two bursts of one to four slots outstanding, and the beats of the oldest burst arrive first, one per cycle at most. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task acceptance within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
+The job-queue proofs cover the normal ring with a ring size of 4 and a job table of four entries, so the entries map one to one onto the slots. The tasks ending in ``_deep`` run ``jobq_order``, ``jobq_once`` and ``jobq_dispatch`` again with a ring size and job table of 8 (``FV_JOBQ_DEEP``), so that up to eight decodes are in flight. The ring fetches ahead with up to two bursts of one to four slots outstanding, and the beats of the oldest burst arrive first, one per cycle at most. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task acceptance within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
 
 The sequencer proofs use the reduced base graphs. Base graph 1 has three layers of 4, 4 and 3 circulants over six columns and base graph 2 two layers of 3 over four columns, with read and write orders that differ so that layers wait on each other's writes. Z is 2 to 15 and every lifting set is allowed. ``dlp_pkg::bg_rows`` holds the product row counts, so the runner writes a copy of ``dlp_pkg`` into the build folder whose ``bg_rows`` takes the counts from the reduced ``dlp_bg_pkg``. ``sched_resume`` and ``sched_start`` run with 2 layer slots, 8 V2C entries and a fetch depth of 4, and ``sched_start_product`` and ``sched_start_reach`` at the product sizes of 8 slots, 64 entries and a fetch depth of 8. The term unit is replaced by its decision timing, one cycle after the last write of an iteration, with a free stop. Bank H is loaded only while the high context is idle, and the normal context decodes bank A or B. ``a_high_load_idle`` and ``a_banks`` in ``dlp_sched_chk`` check these two assumptions in simulation.
 
@@ -801,6 +801,10 @@ Properties
      - Jobs start (first code-block task or encode hand-over) in ring order over both engines, only fetched jobs without a fetch error, a fenced job only when every earlier job of its ring has completed, and the later tasks of a decode come before the next start. A task and an encode are never offered together.
      - Unbounded, k-induction depth 6 with Yices
      - ``a_dispatch_one_engine``, ``a_dispatch_in_flight``, ``a_dispatch_order``, ``a_dispatch_fence``, ``a_dispatch_tasks``
+   * - ``jobq_order_deep``, ``jobq_once_deep``, ``jobq_dispatch_deep``
+     - The statements of ``jobq_order``, ``jobq_once`` and ``jobq_dispatch`` with a ring size and job table of 8.
+     - Unbounded, k-induction depth 6 with Yices, 75 to 100 s each
+     - as for the ring of 4
    * - ``sched_resume``
      - The reads of each context follow its own schedule walk whatever the other context does in between: the same layer, position, iteration, column and bank at the read, the lifting size, message read, check-node position and offset and record write down the pipeline, and no new layer after the context has stopped. At its end a context reports the bank, iterations and early termination of its own decisions.
      - Unbounded, k-induction depth 6 with Yices
@@ -824,7 +828,7 @@ Properties
 
 The k-induction proofs hold invariants that tie the design's positions, job table, dispatcher, abort table, fetch streams, context registers and layer slots to the harness bookkeeping. These are proved with the property, none of them is assumed, and they have no twins.
 
-``jobq_progress`` also ties the harness's queue of open decode tasks to the job table: the tasks open under each sequence bit are those that its decode has issued and not finished, and the older decode's tasks come first. On top of this it holds a ranking, the number of cycles the oldest job can still take when every response comes at its bound. The ranking is computed from the job's flags, the dispatcher state, the setup stand-in, the pending task offer and the wait counters of the harness. It drops by at least one in every cycle and is 29 for a job whose descriptor has just been requested, so the oldest job's age plus the ranking stays within 30 from every reachable state, not only within a depth.
+``jobq_progress`` also ties the harness's queue of open decode tasks to the job table: the tasks open under each job index are those that its decode has issued and not finished, the tasks of older jobs come first, and the decode in the dispatcher is the newest one started. Every started decode of the table can have tasks open, since only the table limits the decodes in flight. On top of this it holds a ranking, the number of cycles the oldest job can still take when every response comes at its bound. The ranking is computed from the job's flags, the dispatcher state, the setup stand-in, the pending task offer and the wait counters of the harness. It drops by at least one in every cycle and is 29 for a job whose descriptor has just been requested, so the oldest job's age plus the ranking stays within 30 from every reachable state, not only within a depth.
 
 ``sched_start`` runs with the invariants of ``sched_resume`` and adds its own. They tie the column scoreboard, the V2C count and the writes in stages 3 to 5 to the layer slots and the reference walks, so that a read waits only on a write that is on its way, and they hold the high context in step with its wait count from its start until its first read reaches the head of its queue. From then on a ranking bounds the rest of the wait: six cycles for each read left in a normal-ring layer in progress, plus the refill of the normal-ring read queue, plus the writes of the older layer slot, whose release the first read of a new layer waits for. The ranking drops by at least one in every cycle and is at most 31 when the first read reaches the head, five cycles after the start, so the first high-ring read comes within 44 cycles of the start from every reachable state. The proof uses Bitwuzla, because Yices had not finished the same induction after ten minutes.
 
@@ -866,7 +870,7 @@ Planted faults
      - ``a_order_record``
    * - ``jobq_progress``
      - The dispatcher passes over every second job of the table
-     - ``a_env_task_room``
+     - ``a_once_progress``
    * - ``jobq_abort_resolved``
      - An abort waits for as long as descriptors arrive, so the next abort write overwrites it
      - ``a_abort_resolved``
@@ -892,7 +896,7 @@ Planted faults
 Not proved
 ~~~~~~~~~~
 
-The proofs cover one ring, so the fetch and record arbitration between the rings in ``dlp_jobq`` and its queue of the rings of outstanding fetch bursts are not part of them, and neither are ring clears, tags above 1, jobs of more than two code blocks, a job table larger than the ring, bursts across a 512-byte boundary or the field check itself, whose verdict the stand-in gives one cycle after the arrival. ``sched_resume`` does not check the rotation amounts, which are data, or that the writes of each context go to its own bank, and it does not state that a preempted decode resumes at all. That is left to the top-level tests, whose results would differ. The ranking of ``sched_start`` counts on two layer slots, so the unbounded proof runs at the reduced buffer sizes. At the product sizes the bound is checked by ``sched_start_product`` only for the 60 cycles after reset.
+The proofs cover one ring, so the fetch and record arbitration between the rings in ``dlp_jobq`` and its queue of the rings of outstanding fetch bursts are not part of them, and neither are ring clears, tags above 1, jobs of more than two code blocks, a job table larger than the ring or than eight entries (the product's normal ring has 32), bursts across a 512-byte boundary or the field check itself, whose verdict the stand-in gives one cycle after the arrival. At 8 entries the induction of ``jobq_abort`` did not finish within the 240 s time-out and that of ``jobq_progress`` within 6 minutes, so the abort and progress properties are proved for the table of 4 only. ``sched_resume`` does not check the rotation amounts, which are data, or that the writes of each context go to its own bank, and it does not state that a preempted decode resumes at all. That is left to the top-level tests, whose results would differ. The ranking of ``sched_start`` counts on two layer slots, so the unbounded proof runs at the reduced buffer sizes. At the product sizes the bound is checked by ``sched_start_product`` only for the 60 cycles after reset.
 
 Mutants
 -------

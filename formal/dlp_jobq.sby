@@ -7,6 +7,9 @@ progress: rank flat
 progress_cover: cover flat
 abort_resolved: deep exact
 abort_window: wide window
+order_deep: kind
+once_deep: kind
+dispatch_deep: kind
 
 [options]
 kind: mode prove
@@ -37,6 +40,9 @@ progress: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_PROGRESS -D FV_JOBQ_INV d
 progress_cover: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_PROGRESS dlp_pkg.sv dlp_ram_1r1w.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
 exact: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_ABORT -D FV_JOBQ_INV -D FV_ABORT_EXACT dlp_pkg.sv dlp_ram_1r1w.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
 window: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_WINDOW -D FV_JOBQ_INV dlp_pkg.sv dlp_ram_1r1w.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+order_deep: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_DEEP -D FV_JOBQ_ORDER -D FV_JOBQ_INV dlp_pkg.sv dlp_ram_1r1w.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+once_deep: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_DEEP -D FV_JOBQ_ONCE -D FV_JOBQ_INV dlp_pkg.sv dlp_ram_1r1w.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
+dispatch_deep: read_slang --top dlp_jobq_ring_fv -D FV_JOBQ_DEEP -D FV_JOBQ_DISPATCH -D FV_JOBQ_INV dlp_pkg.sv dlp_ram_1r1w.sv dlp_jobq_check.sv dlp_jobq_setup.sv dlp_jobq_abort.sv dlp_jobq_disp.sv dlp_jobq_ring.sv dlp_jobq_ring_fv.sv
 setundef -undriven -anyseq
 prep -top dlp_jobq_ring_fv
 flat: flatten

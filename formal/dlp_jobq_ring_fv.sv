@@ -18,12 +18,12 @@ module dlp_jobq_ring_fv
     input logic               task_ready_i,
     input logic               cb_done_valid_i,
     input dlp_cb_done_t       cb_done_i,
-    input logic         [1:0] wr_idle_i,
+    input logic         [7:0] wr_idle_i,
     input logic               rd_err_i,
-    input logic         [1:0] rd_err_slot_i,
+    input logic         [2:0] rd_err_slot_i,
     input logic               wr_err_i,
     input logic               wr_err_enc_i,
-    input logic               wr_err_seq_i,
+    input logic         [4:0] wr_err_job_i,
     input logic               rec_grant_i,
     input logic               rec_pending_i,
     input logic               rec_resp_valid_i,
@@ -34,12 +34,18 @@ module dlp_jobq_ring_fv
     input logic               hi_clock_run_i
 );
 
+`ifdef FV_JOBQ_DEEP
+  localparam int unsigned RING_SIZE = 8;
+`else
   localparam int unsigned RING_SIZE = 4;
+`endif
   localparam logic [AXI_ADDR_W-1:0] RING_BASE = 32'h0000_4000;
   localparam int unsigned SLOT_BYTES_W = 6;
-  localparam int unsigned CNT_W = 4;
-  localparam int unsigned SLOT_W = 2;
-  localparam int unsigned TASKS_MAX = 4;
+  localparam int unsigned SLOT_W = $clog2(RING_SIZE);
+  localparam int unsigned CNT_W = SLOT_W + 2;
+  localparam int unsigned BEAT_W = SLOT_W + 1;
+  localparam int unsigned TASKS_MAX = 2 * RING_SIZE;
+  localparam int unsigned TASK_CNT_W = $clog2(TASKS_MAX + 1);
   localparam int unsigned BURSTS = 2;
 
   // environment response bounds, in cycles, for the progress check
@@ -148,12 +154,12 @@ module dlp_jobq_ring_fv
       .enc_done_valid_i  (enc_done_valid_i),
       .enc_done_i        (enc_done),
       .enc_busy_o        (),
-      .wr_idle_i         (wr_idle_i),
+      .wr_idle_i         (wr_idle_i[RING_SIZE-1:0]),
       .rd_err_i          (rd_err_i),
       .rd_err_slot_i     (RING_IDX_W'(rd_err_slot_i)),
       .wr_err_i          (wr_err_i),
       .wr_err_enc_i      (wr_err_enc_i),
-      .wr_err_seq_i      (wr_err_seq_i),
+      .wr_err_job_i      (wr_err_job_i),
       .rd_err_tag_o      (),
       .wr_err_tag_o      (),
       .rec_req_o         (rec_req),
@@ -183,7 +189,7 @@ module dlp_jobq_ring_fv
   slot_t fetch_slot_q;
   slot_t done_slot_q;
   cnt_t arrive_cnt_q;
-  logic [BURSTS-1:0][2:0] burst_left_q;
+  logic [BURSTS-1:0][BEAT_W-1:0] burst_left_q;
   logic [1:0] burst_cnt_q;
   logic burst_open_q;
   cnt_t fetch_count;
@@ -210,9 +216,9 @@ module dlp_jobq_ring_fv
   assign fetch_count = cnt_t'(fetch_len) + cnt_t'(1);
   assign arrive_slot = slot_t'(arrive_cnt_q);
 
-  // the slots of a ring of four map one to one onto its table, and a burst ends at the last beat
+  // the slots of the ring map one to one onto its table, and a burst ends at the last beat
   // of the oldest outstanding one
-  assign desc_last = burst_left_q[0] == 3'd1;
+  assign desc_last = burst_left_q[0] == BEAT_W'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -260,20 +266,20 @@ module dlp_jobq_ring_fv
 
       // outstanding bursts, oldest first
       begin
-        logic [BURSTS-1:0][2:0] left;
+        logic [BURSTS-1:0][BEAT_W-1:0] left;
         logic [1:0] count;
         left  = burst_left_q;
         count = burst_cnt_q;
         if (desc_valid_i) begin
           if (desc_last) begin
-            left  = {3'd0, left[1]};
+            left  = {BEAT_W'(0), left[1]};
             count = count - 2'd1;
           end else begin
-            left[0] = left[0] - 3'd1;
+            left[0] = left[0] - BEAT_W'(1);
           end
         end
         if (fetch_fire) begin
-          left[count[0]] = 3'(fetch_count);
+          left[count[0]] = BEAT_W'(fetch_count);
           count = count + 2'd1;
         end
         burst_left_q <= left;
@@ -318,12 +324,12 @@ module dlp_jobq_ring_fv
 
   // decode tasks complete in issue order
   typedef struct packed {
-    logic seq;
+    logic [JOB_IDX_W-1:0] job;
     logic last_cb;
   } task_rec_t;
 
   task_rec_t [TASKS_MAX-1:0] task_fifo_q;
-  logic [$clog2(TASKS_MAX+1)-1:0] task_count_q;
+  logic [TASK_CNT_W-1:0] task_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -386,7 +392,7 @@ module dlp_jobq_ring_fv
   logic [2:0] desc_wait_q;
   logic [2:0] task_wait_q;
   logic [2:0] cb_wait_q;
-  logic [1:0][2:0] idle_wait_q;
+  logic [RING_SIZE-1:0][2:0] idle_wait_q;
   logic [2:0] rec_wait_q;
   logic [2:0] resp_wait_q;
   logic [2:0] enc_wait_q;
@@ -408,8 +414,8 @@ module dlp_jobq_ring_fv
       desc_wait_q <= burst_cnt_q != '0 && !desc_valid_i ? desc_wait_q + 3'd1 : '0;
       task_wait_q <= task_valid && !task_ready_i ? task_wait_q + 3'd1 : '0;
       cb_wait_q <= task_count_q != '0 && !cb_done_valid_i ? cb_wait_q + 3'd1 : '0;
-      for (int seq = 0; seq < 2; seq++) begin
-        idle_wait_q[seq] <= !wr_idle_i[seq] ? idle_wait_q[seq] + 3'd1 : '0;
+      for (int job = 0; job < RING_SIZE; job++) begin
+        idle_wait_q[job] <= !wr_idle_i[job] ? idle_wait_q[job] + 3'd1 : '0;
       end
       rec_wait_q <= rec_req && !rec_grant_i ? rec_wait_q + 3'd1 : '0;
       resp_wait_q <= rec_open_q && !rec_resp_valid_i ? resp_wait_q + 3'd1 : '0;
@@ -426,20 +432,20 @@ module dlp_jobq_ring_fv
   assume property (@(posedge clk_i) !task_valid || task_ready_i || task_wait_q < TASK_WAIT);
   m_cb_wait :
   assume property (@(posedge clk_i) task_count_q == '0 || cb_done_valid_i || cb_wait_q < CB_WAIT);
-  m_idle_wait :
-  assume property (@(posedge clk_i)
-      (wr_idle_i[0] || idle_wait_q[0] < IDLE_WAIT) && (wr_idle_i[1] || idle_wait_q[1] < IDLE_WAIT));
+  for (genvar job = 0; job < RING_SIZE; job++) begin : gen_idle_wait
+    m_idle_wait :
+    assume property (@(posedge clk_i) wr_idle_i[job] || idle_wait_q[job] < IDLE_WAIT);
+  end
 
-  // the writes of a decode sequence drain once its tasks are done, and stay drained until
-  // its next task
-  logic [1:0] seq_tasks;
-  logic [1:0] idle_hold_q;
+  // the writes of a job drain once its tasks are done, and stay drained until its next task
+  logic [RING_SIZE-1:0] job_tasks;
+  logic [RING_SIZE-1:0] idle_hold_q;
 
   always_comb begin
-    seq_tasks = '0;
+    job_tasks = '0;
     for (int entry = 0; entry < TASKS_MAX; entry++) begin
       if (entry < int'(task_count_q)) begin
-        seq_tasks[task_fifo_q[entry].job[0]] = 1'b1;
+        job_tasks[slot_t'(task_fifo_q[entry].job)] = 1'b1;
       end
     end
   end
@@ -448,11 +454,11 @@ module dlp_jobq_ring_fv
     if (!rst_ni) begin
       idle_hold_q <= '1;
     end else begin
-      for (int seq = 0; seq < 2; seq++) begin
-        if (task_fire && task_data.job[0] == 1'(seq)) begin
-          idle_hold_q[seq] <= 1'b0;
-        end else if (!seq_tasks[seq] && wr_idle_i[seq]) begin
-          idle_hold_q[seq] <= 1'b1;
+      for (int job = 0; job < RING_SIZE; job++) begin
+        if (task_fire && task_data.job == JOB_IDX_W'(job)) begin
+          idle_hold_q[job] <= 1'b0;
+        end else if (!job_tasks[job] && wr_idle_i[job]) begin
+          idle_hold_q[job] <= 1'b1;
         end
       end
     end
@@ -591,11 +597,11 @@ module dlp_jobq_ring_fv
   a_inv_disp_tasks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       disp_state != DS_DISPATCH || (!u_ring.job_q[disp_slot].encode
-      && u_ring.u_disp.task_seq_q == u_ring.job_q[disp_slot].dec_seq
+      && u_ring.u_disp.task_job_q == JOB_IDX_W'(disp_slot)
       && 9'(u_ring.u_disp.cb_index_q) == u_ring.job_q[disp_slot].issued
       && u_ring.job_q[disp_slot].issued < 9'(u_ring.job_q[disp_slot].c)
       && (!u_ring.u_disp.task_valid_q || (u_ring.u_disp.task_q.slot == RING_IDX_W'(disp_slot)
-      && u_ring.u_disp.task_q.job[0] == u_ring.job_q[disp_slot].dec_seq
+      && u_ring.u_disp.task_q.job == JOB_IDX_W'(disp_slot)
       && u_ring.u_disp.task_q.cb_index == u_ring.u_disp.cb_index_q
       && u_ring.u_disp.task_q.first_cb == (u_ring.u_disp.cb_index_q == '0)
       && u_ring.u_disp.task_q.last_cb
@@ -994,12 +1000,12 @@ module dlp_jobq_ring_fv
 `ifdef FV_JOBQ_PROGRESS
 `ifdef FV_JOBQ_INV
 
-  // induction invariants of the environment, the open tasks of each sequence bit being those
-  // that its decode has issued and not finished, the older decode's ahead of the newer one's
+  // induction invariants of the environment, the open tasks of each job being those that its
+  // decode has issued and not finished, in the order of the jobs in the ring
   logic [RING_SIZE-1:0] dec_live;
   logic [RING_SIZE-1:0] dec_newest;
-  logic [1:0][3:0] seq_open;
-  logic [1:0][3:0] seq_fifo;
+  logic [RING_SIZE-1:0][TASK_CNT_W-1:0] job_open;
+  logic [RING_SIZE-1:0][TASK_CNT_W-1:0] job_fifo;
   logic fifo_ordered;
 
   always_comb begin
@@ -1016,23 +1022,26 @@ module dlp_jobq_ring_fv
         end
       end
     end
-    seq_open = '0;
-    seq_fifo = '0;
+    job_open = '0;
+    job_fifo = '0;
     for (int idx = 0; idx < RING_SIZE; idx++) begin
       if (dec_live[idx]) begin
-        seq_open[u_ring.job_q[idx].dec_seq] = seq_open[u_ring.job_q[idx].dec_seq]
-            + 4'(u_ring.job_q[idx].issued - u_ring.job_q[idx].finished);
+        job_open[idx] = TASK_CNT_W'(u_ring.job_q[idx].issued - u_ring.job_q[idx].finished);
       end
     end
     for (int entry = 0; entry < TASKS_MAX; entry++) begin
       if (entry < int'(task_count_q)) begin
-        seq_fifo[task_fifo_q[entry].seq] = seq_fifo[task_fifo_q[entry].seq] + 4'd1;
+        job_fifo[slot_t'(task_fifo_q[entry].job)] = job_fifo[slot_t'(task_fifo_q[entry].job)]
+            + TASK_CNT_W'(1);
       end
     end
     fifo_ordered = 1'b1;
-    for (int entry = 0; entry + 1 < TASKS_MAX; entry++) begin
-      if (entry + 1 < int'(task_count_q) && task_fifo_q[entry].seq != u_ring.dec_seq_q
-          && task_fifo_q[entry+1].seq == u_ring.dec_seq_q) begin
+    for (int entry = 0; entry < TASKS_MAX; entry++) begin
+      if (entry < int'(task_count_q) && task_fifo_q[entry].job >= JOB_IDX_W'(RING_SIZE)) begin
+        fifo_ordered = 1'b0;
+      end
+      if (entry + 1 < int'(task_count_q) && slot_t'(slot_t'(task_fifo_q[entry].job) - done_slot_q)
+          > slot_t'(slot_t'(task_fifo_q[entry+1].job) - done_slot_q)) begin
         fifo_ordered = 1'b0;
       end
     end
@@ -1040,18 +1049,15 @@ module dlp_jobq_ring_fv
 
   a_inv_env_tasks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      task_count_q <= TASKS_MAX && seq_fifo == seq_open && fifo_ordered);
+      task_count_q <= TASKS_MAX && job_fifo == job_open && fifo_ordered);
   a_inv_env_decodes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (u_ring.u_disp.state_q != DS_DISPATCH || u_ring.u_disp.task_seq_q != u_ring.dec_seq_q)
-      && $countones(dec_live) <= 2);
+      disp_state != DS_DISPATCH || dec_newest[disp_slot]);
   for (genvar idx = 0; idx < RING_SIZE; idx++) begin : gen_inv_env
     a_inv_env_decode :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         u_ring.job_q[idx].finished <= u_ring.job_q[idx].issued
-        && (!u_ring.job_q[idx].rec_issued || u_ring.job_q[idx].finished == u_ring.job_q[idx].issued)
-        && (!dec_live[idx]
-        || (u_ring.job_q[idx].dec_seq == !u_ring.dec_seq_q) == dec_newest[idx]));
+        && (!u_ring.job_q[idx].rec_issued || u_ring.job_q[idx].finished == u_ring.job_q[idx].issued));
   end
   a_inv_env_encoder :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1076,7 +1082,6 @@ module dlp_jobq_ring_fv
     logic encode;
     logic claimed;
     logic axi_error;
-    logic dec_seq;
     logic [8:0] issued;
     logic [8:0] finished;
     logic [7:0] c;
@@ -1100,7 +1105,6 @@ module dlp_jobq_ring_fv
     oldest.encode = u_ring.job_q[done_slot_q].encode;
     oldest.claimed = u_ring.job_q[done_slot_q].claimed;
     oldest.axi_error = u_ring.job_q[done_slot_q].axi_error;
-    oldest.dec_seq = u_ring.job_q[done_slot_q].dec_seq;
     oldest.issued = u_ring.job_q[done_slot_q].issued;
     oldest.finished = u_ring.job_q[done_slot_q].finished;
     oldest.c = u_ring.job_q[done_slot_q].c;
@@ -1150,7 +1154,7 @@ module dlp_jobq_ring_fv
     end else if (cb_any) begin
       idle_at = cb_end + IDLE_WAIT + 1;
     end else begin
-      idle_at = idle_hold_q[oldest.dec_seq] ? 0 : IDLE_WAIT - int'(idle_wait_q[oldest.dec_seq]);
+      idle_at = idle_hold_q[done_slot_q] ? 0 : IDLE_WAIT - int'(idle_wait_q[done_slot_q]);
     end
 
     if (rec_open_q) begin
