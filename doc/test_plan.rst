@@ -326,7 +326,7 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - end-to-end latency target (3,200 cycles from the doorbell)
      - passes, seed 1
    * - ``budget_edges``
-     - Budgets of 0, one below the cost at cap 0, the cost at cap 0, one above it, and one below and at a cap boundary, on both rings
+     - Budgets of 0, one below the cost at cap 0, the cost at cap 0, one above it, and one below and at a cap boundary, on both rings, and on the normal ring also for a job that can pack (base graph 2, Z = 48, C = 1), whose cost holds T_pack
      - review 9
      - passes, seed 1
    * - ``budget_slow_memory``
