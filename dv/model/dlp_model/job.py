@@ -22,6 +22,8 @@ ENC_CB_OVH = 64
 ENC_PRE_OVH = 16
 ENC_NNZ = {1: 316, 2: 197}
 
+PACK_Z_MAX = 192
+
 # (word, low bit, width) of every descriptor field, with bg stored as 0 for BG1
 DESC_LAYOUT = {
     "opcode": (0, 0, 8), "tag": (0, 8, 8), "bg_bit": (0, 16, 1), "rv": (0, 17, 2), "qm": (0, 19, 4),
@@ -182,7 +184,19 @@ def job_cost(d, n, high, mem_latency, cpi):
     t_0 = lat + DESC_OVH + INT_OVH + t_fe1 + t_tail
     x = t_swap + n * cpi
     y = x + t_fe2 if high else max(x, t_fe2)
-    return t_0 + x + (d.c - 1) * y
+    return t_0 + x + (d.c - 1) * y + pack_cost(d, high)
+
+
+def packable(d, high):
+    return not high and d.opcode == OP_DECODE and d.c == 1 and d.z <= PACK_Z_MAX
+
+
+def pack_cost(d, high):
+    """T_pack of a job that can join a pack, charged whatever PACK_CTRL holds."""
+    if not packable(d, high):
+        return 0
+    n_col = frontend.cols(d.bg)
+    return ceil64((n_col - 2) * d.z) + n_col
 
 
 def encode_cost(d, high, mem_latency):

@@ -115,13 +115,70 @@ def test_encoder_share_terms():
 
 
 def test_normal_ring_stage_term():
-    # P = 128 in T_fe1 of a normal-ring job, so in T_0 and in every T_fe2
+    # P = 128 in T_fe1 of a normal-ring job, so in T_0 and in every T_fe2, and T_pack on top for C = 1
     single = example_descriptor()
-    assert job.job_cost(single, 3, False, 200, 213) - job.job_cost(single, 3, True, 200, 213) == 128
+    assert job.job_cost(single, 3, False, 200, 213) - job.job_cost(single, 3, True, 200, 213) == 128 + 127
     # at CPI 0, X = T_swap = 54 is below T_fe2, so the normal ring pays 128 + 2 (T_fe2 + 128) where the
     # high ring pays 2 (X + T_fe2)
     multi = example_descriptor(c=3, tbs=2136, kp=736, e0_count=3, budget=1 << 20, bg=1, z=36)
     assert job.job_cost(multi, 0, False, 200, 0) - job.job_cost(multi, 0, True, 200, 0) == 128 + 256 - 2 * 54
+
+
+def pack_descriptor(**changes):
+    # BG2, Z = 48, A = 360 (K' = 376), QPSK, E = 1,200, HARQ combining and write-back
+    fields = dict(bg=2, z=48, qm=2, c=1, tbs=360, kp=376, ncb=0, e0_count=1, e0=1200, e1=1200, max_it=8,
+                  budget=1 << 20)
+    fields.update(changes)
+    return example_descriptor(**fields)
+
+
+@pytest.mark.parametrize("bg, z, t_pack", [(2, 48, 38 + 52), (2, 2, 2 + 52), (2, 192, 150 + 52), (1, 96, 99 + 68),
+                                           (1, 192, 198 + 68), (1, 36, 38 + 68), (1, 208, 0), (2, 384, 0)])
+def test_pack_term(bg, z, t_pack):
+    # ceil64((n_col - 2) Z) + n_col, e.g. BG2 Z = 48: 2,400 entries in 38 beats, plus 52 columns
+    d = Descriptor(bg=bg, z=z)
+    assert job.pack_cost(d, False) == t_pack
+    assert job.pack_cost(d, True) == 0
+
+
+def test_pack_term_only_for_packable_jobs():
+    single = pack_descriptor()
+    stage_only = 128
+    assert job.job_cost(single, 8, False, 200, 213) - job.job_cost(single, 8, True, 200, 213) == stage_only + 90
+    multi = example_descriptor(c=3, tbs=2136, kp=736, e0_count=3, budget=1 << 20, bg=1, z=36)
+    assert job.pack_cost(multi, False) == 0
+    large = example_descriptor(bg=2, z=208, tbs=1992, kp=2008, e0=4800, e1=4800)
+    assert job.descriptor_ok(large) and job.pack_cost(large, False) == 0
+    edge = example_descriptor(bg=2, z=192, tbs=1896, kp=1912, e0=4800, e1=4800)
+    assert job.descriptor_ok(edge) and job.pack_cost(edge, False) == 50 * 3 + 52
+    assert job.pack_cost(example_descriptor(opcode=job.OP_ENCODE), False) == 0
+
+
+def test_pack_worked_figures():
+    # BG2, Z = 48, K' = 376, Ncb = N = 2,400, E = 1,200, Qm = 2, L = 200, normal ring
+    d = pack_descriptor()
+    assert job.descriptor_ok(d) and job.repetition_passes(d) == 1
+    read_beats = 38 + 19
+    t_fe1 = (200 + 38) + 200 + 19 + 1 + 2 * 1 + 2 * 2 + 38 + 52 + 32 + read_beats // 4 + 128
+    assert t_fe1 == 728
+    t_tail = 10 + 0 + 2 + 2 * 200 + 48
+    t_0 = 200 + 24 + 256 + t_fe1 + t_tail
+    assert t_0 == 1668
+    t_swap = 10 + 32
+    t_pack = 38 + 52
+    assert all(job.job_cost(d, n, False, 200, 213) == t_0 + t_swap + 213 * n + t_pack == 1800 + 213 * n
+               for n in range(9))
+    assert job.static_cap(pack_descriptor(budget=1800 + 8 * 213), False, 200, 213) == 8
+    assert job.static_cap(pack_descriptor(budget=1800 + 8 * 213 - 1), False, 200, 213) == 7
+    assert job.static_cap(pack_descriptor(budget=1799), False, 200, 213) is None
+    assert all(job.job_cost(d, n, True, 200, 213) == 1800 - 128 - t_pack + 213 * n for n in range(9))
+    assert job.static_cap(pack_descriptor(budget=1799), True, 200, 213) == 1
+
+
+def test_pack_register_in_map():
+    from dlp_model import errlog
+    assert errlog.register_of(0x034) == (None, "rw")
+    assert errlog.register_of(0x038) == (None, None)
 
 
 def repetition_descriptor(**changes):
