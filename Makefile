@@ -14,8 +14,9 @@ UNIT_TESTS :=
 TB_TESTS :=
 TB_SEEDS :=
 EFFICIENCY_TARGETS :=
+PACK_RATE_TARGETS :=
 
-.PHONY: all lint test elab vectors efficiency mutants mutants-ci sched bg-pkg clean synth
+.PHONY: all lint test elab vectors efficiency pack-rate mutants mutants-ci sched bg-pkg clean synth
 
 all: lint test elab
 
@@ -43,6 +44,9 @@ vectors:
 
 efficiency: $(EFFICIENCY_TARGETS)
 	@if [ -z "$(EFFICIENCY_TARGETS)" ]; then echo "efficiency: no measurement registered"; exit 1; fi
+
+pack-rate: $(PACK_RATE_TARGETS)
+	@if [ -z "$(PACK_RATE_TARGETS)" ]; then echo "pack-rate: no measurement registered"; exit 1; fi
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --ids "$(IDS)" --test "$(TEST)" --unit-tests "$(UNIT_TESTS)" \
@@ -199,8 +203,8 @@ netlist-reset: $(NETLIST_NEEDS)
 		$(ASAP7_MODELS)
 	/usr/bin/time -v -o $(NETLIST_BUILD)/reset/run_time.txt vvp -n $(NETLIST_BUILD)/reset/dlp_top_reset
 
-# the cover module reads signals inside the design, which the netlist does not keep
-NETLIST_TB_SOURCES = $(filter-out dv/tb/dlp_tb_cover.sv,$(TB_SOURCES))
+# the cover and pack monitors read signals inside the design, which the netlist does not keep
+NETLIST_TB_SOURCES = $(filter-out dv/tb/dlp_tb_cover.sv dv/tb/dlp_tb_pack_mon.sv,$(TB_SOURCES))
 
 NETLIST_TB_DIR = $(NETLIST_BUILD)/tb
 NETLIST_CXX = -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"

@@ -131,6 +131,10 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``HARQ_BESIDE``
      - 0
      - Fewest HARQ read bursts that must be issued while a HARQ write-back burst of the same ring waits for its response
+   * - ``tb.pack_log``
+     - ``PACK_LOG``
+     - 0
+     - Logs every decode start with its pack's member count and every decode end, which ``make pack-rate`` reads
    * - ``tb.reset_at``, ``tb.reset_hold``
      - ``RESET_AT``, ``RESET_HOLD``
      - none, 4
@@ -223,7 +227,7 @@ The status is that of the current tree under ``make test`` at seed 1, and every 
 
 The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p``, ``harq_order_intake`` and ``pending_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait``, ``harq_order_intake`` and ``pending_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
-The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst`` and ``desc_fetch_burst_error`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival`` and ``desc_check_qm6`` are written by ``dv/tests/gen_fetch_ahead.py``.
+The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst`` and ``desc_fetch_burst_error`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival`` and ``desc_check_qm6`` are written by ``dv/tests/gen_fetch_ahead.py``. The streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
 
 .. list-table::
    :header-rows: 1
@@ -2034,3 +2038,4 @@ The following are not checked by the top-level tests today:
 * A pop and a push in the same cycle on a full error log cannot be told apart at the ports from a pop followed by a push, so that case is not checked.
 * The start-latency target (first check-node update within one layer plus 40 cycles of the last LLR) is an internal event and is not measured at the ports.
 * Decode efficiency is measured by ``make efficiency``, not by these tests.
+* The packing throughput is measured by ``make pack-rate``, not by ``make test``. It runs 64 normal-ring decodes that do not converge (eight iterations each, HARQ combining and write-back, memory answering in 192 cycles) twice, with packing on and after a write of 0 to ``PACK_CTRL``, for base graph 2 at Z = 48 and base graph 1 at Z = 96, each run a top-level test compared with the model. From the decode starts and ends logged with ``tb.pack_log`` it takes the code blocks per cycle between the end of the second decode and the end of the last but one, the mean pack size and the share of those cycles in which a decode has started and not ended. It fails unless the rate with packing on is at least 6 (base graph 2) and 3.5 (base graph 1) times the rate with packing off, every pack with packing off has one member and all four runs pass.

@@ -11,5 +11,6 @@ dv/tb/dlp_tb_ar_mon.sv
 dv/tb/dlp_tb_loopback.sv
 dv/tb/dlp_tb_write_once.sv
 dv/tb/dlp_tb_cover.sv
+dv/tb/dlp_tb_pack_mon.sv
 dv/tb/dlp_tb_port_trace.sv
 dv/tb/tb_top.sv

@@ -114,6 +114,10 @@ TB_RTL := $(shell grep -E '\.s?v$$' $(TB_LIST) 2>/dev/null)
 TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(TB_JOBS) -Wno-fatal \
 	--x-assign unique --x-initial unique
 
+# the pack monitor takes every decode as one code block on a core without the pack's member count
+TB_PACK_SEGMENTS := $(shell grep -lw 'llrmem_sched_segments' $(TB_RTL) 2>/dev/null)
+TB_FLAGS += $(if $(TB_PACK_SEGMENTS),,+define+DLP_TB_NO_PACK_SEGMENTS)
+
 .PHONY: tb-build tb-vectors-% tb-test-%
 
 tb-build: $(TB_BIN)
@@ -138,3 +142,19 @@ tb-vectors-%: $(VECTOR_DIR)/%_s$(SEED)/expect.hex
 tb-test-%: $(TB_BIN) $(VECTOR_DIR)/%_s$(SEED)/expect.hex
 	$(TB_DIR)/run_test.sh $(TB_BIN) $* $(SEED) $(VECTOR_DIR)/$*_s$(SEED) \
 		$(TB_BUILD)/cases/$*_s$(SEED)/$*.json
+
+# code blocks per cycle of normal-ring streams with packing on against the same streams with PACK_CTRL = 0,
+# every run compared with the model as a top-level test
+PACK_RATE_TARGETS += pack-rate-tb
+PACK_RATE_CASES := pack_rate_bg2_z48 pack_rate_bg2_z48_off pack_rate_bg1_z96 pack_rate_bg1_z96_off
+PACK_RATE_VECTORS := $(foreach case,$(PACK_RATE_CASES),$(VECTOR_DIR)/$(case)_s$(SEED)/expect.hex)
+
+.PHONY: pack-rate-tb
+pack-rate-tb: $(TB_BIN) $(PACK_RATE_VECTORS)
+	failed=0; for case in $(PACK_RATE_CASES); do \
+		$(TB_DIR)/run_test.sh $(TB_BIN) $$case $(SEED) $(VECTOR_DIR)/$${case}_s$(SEED) \
+			$(TB_BUILD)/cases/$${case}_s$(SEED)/$$case.json > /dev/null || failed=1; \
+	done; \
+	$(PYTHON) scripts/pack_rate.py --logs $(TB_BUILD)/logs --vectors $(VECTOR_DIR) --seed $(SEED) \
+		--pair pack_rate_bg2_z48 6 --pair pack_rate_bg1_z96 3.5 || failed=1; \
+	exit $$failed

@@ -49,6 +49,7 @@ On all eight cores a clean clone's run on tree b4de5c7 took 26.3 min with a 4.8 
 | `make coverage` | The checks of `make test` on coverage builds, with line, branch and cover-point coverage |
 | `make mutants-ci` | Every row of `dv/mutants/mutants.tsv` against its named test. `make mutants IDS=m05` runs chosen rows |
 | `make efficiency` | Decoder cycles per iteration at every lifting size of both base graphs |
+| `make pack-rate` | Code blocks per cycle of small-Z normal-ring streams with packing on against `PACK_CTRL` = 0, with the mean pack size and the busy share of the core |
 | `make synth` | ORFS synthesis of the 384-lane instance unit by unit, linked into one netlist and timed at the slow corner |
 | `make synth-flat` | The same instance in one ORFS run |
 | `make synth-unit UNIT=<unit>` | One unit alone, each port constrained to 30 % of the period |
@@ -72,6 +73,8 @@ Each figure was taken by the target of its row. A row without a tree gives the f
 | High-ring start, last LLR into bank H to first check-node update | one layer plus 40 cycles (59) | 15 cycles at worst over the preemption runs | `make test TEST=unit-dlp_sched` |
 | High-ring start under a saturated normal ring | 59 cycles | never exceeded, `a_high_ring_start` holds in every top-level run | `make test TEST=example_hi_loaded` |
 | Example job under a saturated normal ring (BG1, Z = 384, 20 iterations, memory latency up to 200 cycles) | 3,200-cycle budget | 2,438 cycles from doorbell to completion at seed 1 | `make test TEST=example_hi_loaded` |
+| Packed decode, BG2, Z = 48 (A = 360, QPSK, E = 1,200, HARQ combining, 8 iterations, 200-cycle memory) | at least 6 times the code blocks per cycle of `PACK_CTRL` = 0 | not measured, because packing is not built. One code block per decode gives 0.000581 code blocks per cycle (1,720 cycles each) with the core busy 99.9 % of the cycles | `make pack-rate` at tree 33193d1 |
+| Packed decode, BG1, Z = 96 (A = 2,048, QPSK, E = 3,000, HARQ combining, 8 iterations, 200-cycle memory) | at least 3.5 times the code blocks per cycle of `PACK_CTRL` = 0 | not measured, because packing is not built. One code block per decode gives 0.000360 code blocks per cycle (2,776 cycles each) with the core busy 100.0 % of the cycles | `make pack-rate` at tree 33193d1 |
 | Jobs past their budget in the random regressions | none | none in `random_jobs` and `random_memory` at seeds 1 to 8 | `make test TEST=random_jobs SEED=<n>` |
 | Rate recovery with 200-cycle memory | 64 LLRs per cycle | 63.5 (BG1 Z = 384 Qm 8, normal ring) and 63.8 (BG2 Z = 384 Qm 2, high ring) | `make test TEST=unit-dlp_rrec` |
 | Decode front end beside a normal-ring encode, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.0 (0.891 beats per cycle at seed 1), against 64.0 without the encoder | `make test TEST=enc_fe_rate` |
