@@ -227,7 +227,7 @@ The status is that of the current tree under ``make test`` at seed 1, and every 
 
 The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p``, ``harq_order_intake`` and ``pending_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait``, ``harq_order_intake`` and ``pending_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
-The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst`` and ``desc_fetch_burst_error`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival`` and ``desc_check_qm6`` are written by ``dv/tests/gen_fetch_ahead.py``. The streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
+The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst`` and ``desc_fetch_burst_error`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival`` and ``desc_check_qm6`` are written by ``dv/tests/gen_fetch_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
 
 .. list-table::
    :header-rows: 1
@@ -601,6 +601,10 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - 25 groups of a normal-ring decode of two code blocks (base graph 2, Z = 208, E = 480, writing its HARQ buffer) and a one-block decode rung on its own doorbell, each group on an idle instance with the memory answering in exactly 100 cycles. The second code block has all its reads issued ahead and waits while the first one finalizes. The one-block decode's doorbell moves by one cycle per group over 25 cycles around the point at which its task is offered in the cycle in which the soft buffer goes idle with that code block waiting. Results byte-exact
      - task intake while a waiting task enters the soft buffer
      - passes, seeds 1 to 3, 99,967 cycles at seed 1
+   * - ``example_hi_small_z``
+     - The example job with HARQ combining rung six times at irregular points while 48 normal-ring decodes of base graph 2 at Z = 48 (A = 360, QPSK, E = 1,200, HARQ combining and write-back, eight iterations each) are rung at once with packing on, the memory answering in 192 cycles. Every high-ring job must complete within its 3,200-cycle budget from its doorbell. Results byte-exact
+     - end-to-end latency target beside packs of small Z
+     - passes, seed 1, with one code block per decode, 91,624 cycles
 
 Measured latency
 ----------------
@@ -621,6 +625,10 @@ The scoreboard reports, for every high-ring job, the cycles from its doorbell (o
    * - ``example_hi_loaded``
      - Example job with HARQ combining while BG1, Z = 384 jobs of twenty iterations decode, latency 192 cycles
      - 2,438
+     - 3,200
+   * - ``example_hi_small_z``
+     - Worst of six example jobs beside a stream of BG2, Z = 48 decodes with HARQ, latency 192 cycles, one code block per decode
+     - 2,429
      - 3,200
    * - ``preempt_storm``
      - Worst of twelve example jobs preempting BG1, Z = 384 decodes

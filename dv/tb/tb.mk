@@ -99,7 +99,8 @@ TOP_TESTS := \
 	fe_read_ahead \
 	abort_before_arrival \
 	desc_check_qm6 \
-	pending_intake
+	pending_intake \
+	example_hi_small_z
 
 TB_TESTS += $(TOP_TESTS)
 

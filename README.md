@@ -75,6 +75,7 @@ Each figure was taken by the target of its row. A row without a tree gives the f
 | Example job under a saturated normal ring (BG1, Z = 384, 20 iterations, memory latency up to 200 cycles) | 3,200-cycle budget | 2,438 cycles from doorbell to completion at seed 1 | `make test TEST=example_hi_loaded` |
 | Packed decode, BG2, Z = 48 (A = 360, QPSK, E = 1,200, HARQ combining, 8 iterations, 200-cycle memory) | at least 6 times the code blocks per cycle of `PACK_CTRL` = 0 | not measured, because packing is not built. One code block per decode gives 0.000581 code blocks per cycle (1,720 cycles each) with the core busy 99.9 % of the cycles | `make pack-rate` at tree 33193d1 |
 | Packed decode, BG1, Z = 96 (A = 2,048, QPSK, E = 3,000, HARQ combining, 8 iterations, 200-cycle memory) | at least 3.5 times the code blocks per cycle of `PACK_CTRL` = 0 | not measured, because packing is not built. One code block per decode gives 0.000360 code blocks per cycle (2,776 cycles each) with the core busy 100.0 % of the cycles | `make pack-rate` at tree 33193d1 |
+| Example job beside a normal-ring stream of BG2, Z = 48 jobs with HARQ (memory latency 192 cycles) | 3,200-cycle budget | 2,429 cycles at worst over six doorbells at seed 1, with one code block per decode | `make test TEST=example_hi_small_z` at tree 33193d1 |
 | Jobs past their budget in the random regressions | none | none in `random_jobs` and `random_memory` at seeds 1 to 8 | `make test TEST=random_jobs SEED=<n>` |
 | Rate recovery with 200-cycle memory | 64 LLRs per cycle | 63.5 (BG1 Z = 384 Qm 8, normal ring) and 63.8 (BG2 Z = 384 Qm 2, high ring) | `make test TEST=unit-dlp_rrec` |
 | Decode front end beside a normal-ring encode, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.0 (0.891 beats per cycle at seed 1), against 64.0 without the encoder | `make test TEST=enc_fe_rate` |
