@@ -181,6 +181,16 @@ def test_pack_register_in_map():
     assert errlog.register_of(0x038) == (None, None)
 
 
+def test_pack_register_changes_no_result():
+    scenario = small_scenario()
+    quiet = vectors.build(scenario, 4)
+    scenario["apb_prologue"] = ["W 034 00000000 OK", "R 034 00000000 FFFFFFFF OK"]
+    off = vectors.build(scenario, 4)
+    for name in ("mem.hex", "expect.hex", "jobs.txt", "errlog.txt", "apb.txt"):
+        assert off[0][name] == quiet[0][name], name
+    assert off[1] == quiet[1]
+
+
 def repetition_descriptor(**changes):
     # BG2, Z = 8: K = 80, K' = 56, F = 24, N = 400
     fields = dict(bg=2, z=8, qm=2, c=1, tbs=40, kp=56, ncb=0, e0_count=1, e0=3000, e1=3000, max_it=8)
