@@ -287,16 +287,17 @@ module dlp_top #(
   );
 
   // layered core
-  logic          [       1:0] core_out_done_valid;
-  logic          [       1:0] out_core_done_ready;
-  dlp_dec_done_t [       1:0] core_out_done;
-  logic                       out_core_rd_valid;
-  logic          [BANK_W-1:0] out_core_rd_bank;
-  logic          [ COL_W-1:0] out_core_rd_col;
-  logic                       core_out_rd_valid;
-  logic          [ LANES-1:0] core_out_rd_data;
-  logic                       out_core_release_valid;
-  logic          [BANK_W-1:0] out_core_release_bank;
+  logic          [          1:0] core_out_done_valid;
+  logic          [          1:0] out_core_done_ready;
+  dlp_dec_done_t [          1:0] core_out_done;
+  logic                          out_core_rd_valid;
+  logic          [   BANK_W-1:0] out_core_rd_bank;
+  logic          [    COL_W-1:0] out_core_rd_col;
+  logic          [SEG_IDX_W-1:0] out_core_rd_segment;
+  logic                          core_out_rd_valid;
+  logic          [    LANES-1:0] core_out_rd_data;
+  logic                          out_core_release_valid;
+  logic          [   BANK_W-1:0] out_core_release_bank;
 
   dlp_core #(
       .LANES(LANES)
@@ -315,6 +316,7 @@ module dlp_top #(
       .out_core_rd_valid_i(out_core_rd_valid),
       .out_core_rd_bank_i(out_core_rd_bank),
       .out_core_rd_col_i(out_core_rd_col),
+      .out_core_rd_segment_i(out_core_rd_segment),
       .core_out_rd_valid_o(core_out_rd_valid),
       .core_out_rd_data_o(core_out_rd_data),
       .out_core_release_valid_i(out_core_release_valid),
@@ -342,6 +344,7 @@ module dlp_top #(
       .out_core_rd_valid_o(out_core_rd_valid),
       .out_core_rd_bank_o(out_core_rd_bank),
       .out_core_rd_col_o(out_core_rd_col),
+      .out_core_rd_segment_o(out_core_rd_segment),
       .core_out_rd_valid_i(core_out_rd_valid),
       .core_out_rd_data_i(core_out_rd_data),
       .out_core_release_valid_o(out_core_release_valid),

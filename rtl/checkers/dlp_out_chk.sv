@@ -9,11 +9,12 @@ module dlp_out_chk #(
     input logic                   [1:0] core_out_done_ready_o,
     input dlp_pkg::dlp_dec_done_t [1:0] core_out_done_i,
 
-    input logic                       out_core_rd_valid_o,
-    input logic [dlp_pkg::BANK_W-1:0] out_core_rd_bank_o,
-    input logic [ dlp_pkg::COL_W-1:0] out_core_rd_col_o,
-    input logic                       core_out_rd_valid_i,
-    input logic [          LANES-1:0] core_out_rd_data_i,
+    input logic                          out_core_rd_valid_o,
+    input logic [   dlp_pkg::BANK_W-1:0] out_core_rd_bank_o,
+    input logic [    dlp_pkg::COL_W-1:0] out_core_rd_col_o,
+    input logic [dlp_pkg::SEG_IDX_W-1:0] out_core_rd_segment_o,
+    input logic                          core_out_rd_valid_i,
+    input logic [             LANES-1:0] core_out_rd_data_i,
 
     input logic                       out_core_release_valid_o,
     input logic [dlp_pkg::BANK_W-1:0] out_core_release_bank_o,
@@ -66,9 +67,18 @@ module dlp_out_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_core_rd_valid_o |-> out_core_rd_bank_o == active_cb_i.res.bank);
 
+  a_rd_segment :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_core_rd_valid_o |-> out_core_rd_segment_o == active_cb_i.res.segment);
+
   a_release_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_core_release_valid_o |-> out_core_release_bank_o == active_cb_i.res.bank);
+
+  // a bank is released only by the last member of its pack
+  a_release_pack_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_core_release_valid_o |-> active_cb_i.res.pack_last);
 
   a_controls_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
@@ -87,6 +97,52 @@ module dlp_out_chk #(
     a_done_in_prio :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         core_out_done_valid_i[prio] |-> core_out_done_i[prio].task_info.prio == prio[0]);
+
+    // members of a pack, in segment order within one normal bank
+    dlp_dec_done_t done_item;
+    logic done_take;
+    logic open_q;
+    logic [BANK_W-1:0] open_bank_q;
+    logic [SEG_IDX_W-1:0] next_segment_q;
+
+    assign done_item = core_out_done_i[prio];
+    assign done_take = core_out_done_valid_i[prio] && core_out_done_ready_o[prio];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        open_q <= 1'b0;
+        open_bank_q <= '0;
+        next_segment_q <= '0;
+      end else if (done_take) begin
+        open_q <= !done_item.res.pack_last;
+        open_bank_q <= done_item.res.bank;
+        next_segment_q <= done_item.res.segment + 1'b1;
+      end
+    end
+
+    a_member_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        core_out_done_valid_i[prio] |-> done_item.res.segment == (open_q ? next_segment_q : '0)
+        && (!open_q || done_item.res.bank == open_bank_q));
+
+    a_member_fits :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        core_out_done_valid_i[prio] && done_item.res.segment != '0
+        |-> done_item.res.bank != BANK_H && done_item.task_info.c == CB_W'(1) && done_item.task_info.z <= Z_W'(PACK_Z_MAX)
+        && (int'(done_item.res.segment) + 1) * int'(done_item.task_info.z) <= int'(LANES));
+
+    a_member_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        core_out_done_valid_i[prio] |-> (done_item.res.bank == BANK_H) == (prio == PRIO_HI));
+
+    a_member_last :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        core_out_done_valid_i[prio] && (done_item.res.bank == BANK_H
+        || done_item.res.segment == SEG_IDX_W'(SEGMENTS_MAX - 1)) |-> done_item.res.pack_last);
+
+    c_member_taken :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        done_take && done_item.res.segment != '0);
 
     // write client
     a_cmd_in_block :
@@ -167,6 +223,10 @@ module dlp_out_chk #(
     cover property (@(posedge clk_i) disable iff (!rst_ni)
         cmd_take && out_axi_wr_cmd_o[prio].len == 3'd7);
   end
+
+  c_member_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      out_core_rd_valid_o && !active_cb_i.res.pack_last);
 
   c_both_offered :
   cover property (@(posedge clk_i) disable iff (!rst_ni) &core_out_done_valid_i);

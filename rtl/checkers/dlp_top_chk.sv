@@ -9,6 +9,7 @@ bind dlp_out dlp_out_chk #(
     .out_core_rd_valid_o(out_core_rd_valid_o),
     .out_core_rd_bank_o(out_core_rd_bank_o),
     .out_core_rd_col_o(out_core_rd_col_o),
+    .out_core_rd_segment_o(out_core_rd_segment_o),
     .core_out_rd_valid_i(core_out_rd_valid_i),
     .core_out_rd_data_i(core_out_rd_data_i),
     .out_core_release_valid_o(out_core_release_valid_o),

@@ -20,13 +20,14 @@ module dlp_core #(
     output dlp_pkg::dlp_dec_done_t [1:0] core_out_done_o,
 
     // readout
-    input  logic                       out_core_rd_valid_i,
-    input  logic [dlp_pkg::BANK_W-1:0] out_core_rd_bank_i,
-    input  logic [ dlp_pkg::COL_W-1:0] out_core_rd_col_i,
-    output logic                       core_out_rd_valid_o,
-    output logic [          LANES-1:0] core_out_rd_data_o,
-    input  logic                       out_core_release_valid_i,
-    input  logic [dlp_pkg::BANK_W-1:0] out_core_release_bank_i
+    input  logic                          out_core_rd_valid_i,
+    input  logic [   dlp_pkg::BANK_W-1:0] out_core_rd_bank_i,
+    input  logic [    dlp_pkg::COL_W-1:0] out_core_rd_col_i,
+    input  logic [dlp_pkg::SEG_IDX_W-1:0] out_core_rd_segment_i,
+    output logic                          core_out_rd_valid_o,
+    output logic [             LANES-1:0] core_out_rd_data_o,
+    input  logic                          out_core_release_valid_i,
+    input  logic [   dlp_pkg::BANK_W-1:0] out_core_release_bank_i
 );
 
   import dlp_pkg::*;
@@ -116,6 +117,10 @@ module dlp_core #(
   logic                                    cnu_wr_valid_s6;
   word_t                                   cnu_llrmem_app_s6;
   logic         [   LANES-1:0]             cnu_term_sign_s6;
+
+  // open until dlp_llrmem loads packs, so every readout is of segment 0
+  logic                                    unused_pack;
+  assign unused_pack = ^out_core_rd_segment_i;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin

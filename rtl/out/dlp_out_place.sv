@@ -16,13 +16,14 @@ module dlp_out_place #(
     input logic                   beat_room_i,
 
     // readout and bank release
-    output logic                       out_core_rd_valid_o,
-    output logic [dlp_pkg::BANK_W-1:0] out_core_rd_bank_o,
-    output logic [ dlp_pkg::COL_W-1:0] out_core_rd_col_o,
-    input  logic                       core_out_rd_valid_i,
-    input  logic [          LANES-1:0] core_out_rd_data_i,
-    output logic                       out_core_release_valid_o,
-    output logic [dlp_pkg::BANK_W-1:0] out_core_release_bank_o,
+    output logic                          out_core_rd_valid_o,
+    output logic [   dlp_pkg::BANK_W-1:0] out_core_rd_bank_o,
+    output logic [    dlp_pkg::COL_W-1:0] out_core_rd_col_o,
+    output logic [dlp_pkg::SEG_IDX_W-1:0] out_core_rd_segment_o,
+    input  logic                          core_out_rd_valid_i,
+    input  logic [             LANES-1:0] core_out_rd_data_i,
+    output logic                          out_core_release_valid_o,
+    output logic [   dlp_pkg::BANK_W-1:0] out_core_release_bank_o,
 
     // column and flush steps
     output logic                  seq_issue_o,
@@ -262,22 +263,27 @@ module dlp_out_place #(
     end
   end
 
-  assign out_core_rd_valid_o = rd_valid_s2;
-  assign out_core_rd_bank_o  = cb_i.res.bank;
-  assign out_core_rd_col_o   = rd_col_s2;
-  assign drain_done_o        = valid_s7 && ctl_s7.last;
+  assign out_core_rd_valid_o   = rd_valid_s2;
+  assign out_core_rd_bank_o    = cb_i.res.bank;
+  assign out_core_rd_col_o     = rd_col_s2;
+  assign out_core_rd_segment_o = cb_i.res.segment;
+  assign drain_done_o          = valid_s7 && ctl_s7.last;
 
-  // bank release once the last column is back
+  // bank release once the last column of the last member is back
+  logic release_s4;
+
+  assign release_s4 = valid_s4 && ctl_s4.last && cb_i.res.pack_last;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_core_release_valid_o <= 1'b0;
     end else begin
-      out_core_release_valid_o <= valid_s4 && ctl_s4.last;
+      out_core_release_valid_o <= release_s4;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_s4 && ctl_s4.last) begin
+    if (release_s4) begin
       out_core_release_bank_o <= cb_i.res.bank;
     end
   end
