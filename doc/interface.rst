@@ -155,6 +155,11 @@ All registers are 32 bits wide, at word-aligned offsets in a 4 KB APB window. ``
      - RO
      - table
      - Decoder cycles per iteration for base graph 2, bits 15:0
+   * - 0x034
+     - ``PACK_CTRL``
+     - RW
+     - 1
+     - Bit 0 ``PACK_EN``, packed decode of small normal-ring jobs (see Packed decode)
    * - 0x040
      - ``IRQ_STATUS``
      - W1C

@@ -426,7 +426,7 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - all Z, both base graphs
      - passes, seed 1
    * - ``cov_regs``
-     - Misaligned reads and writes of a global and a ring register, ``Q_*_FETCH`` before and after a job in each ring, and ``ERR_HEAD1`` of the empty log
+     - Misaligned reads and writes of a global and a ring register, ``Q_*_FETCH`` before and after a job in each ring, ``ERR_HEAD1`` of the empty log, and ``PACK_CTRL`` with its reset value of 1, writes of 0, 1 and all ones (reserved bits read 0) and an ignored partial-strobe write
      - registers, error log
      - passes, seed 1
    * - ``enc_example``

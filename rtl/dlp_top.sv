@@ -77,6 +77,7 @@ module dlp_top #(
   logic           [     TAG_W-1:0]                 regs_jobq_abort_tag;
   logic           [           1:0][  OFFSET_W-1:0] regs_jobq_oms_offset;
   logic           [ LATENCY_W-1:0]                 regs_jobq_mem_latency;
+  logic                                            regs_core_pack_en;
   logic           [           1:0][RING_IDX_W-1:0] jobq_regs_fetch_idx;
   logic           [           1:0][RING_IDX_W-1:0] jobq_regs_done_idx;
   logic           [           1:0]                 jobq_regs_done_adv;
@@ -110,6 +111,7 @@ module dlp_top #(
       .regs_jobq_abort_tag_o(regs_jobq_abort_tag),
       .regs_jobq_oms_offset_o(regs_jobq_oms_offset),
       .regs_jobq_mem_latency_o(regs_jobq_mem_latency),
+      .regs_core_pack_en_o(regs_core_pack_en),
       .jobq_regs_fetch_idx_i(jobq_regs_fetch_idx),
       .jobq_regs_done_idx_i(jobq_regs_done_idx),
       .jobq_regs_done_adv_i(jobq_regs_done_adv),
@@ -304,6 +306,7 @@ module dlp_top #(
   ) u_core (
       .clk_i(clk_i),
       .rst_ni(rst_n),
+      .regs_core_pack_en_i(regs_core_pack_en),
       .rrec_core_task_valid_i(rrec_core_task_valid),
       .rrec_core_task_ready_o(core_rrec_task_ready),
       .rrec_core_task_i(rrec_core_task),

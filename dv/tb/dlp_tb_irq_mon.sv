@@ -68,8 +68,8 @@ module dlp_tb_irq_mon
 
   // offsets listed in the specification, for the unmapped-access events
   function automatic bit listed(input logic [11:0] offset);
-    if (offset inside {12'h000, 12'h004, 12'h008, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h040,
-                       12'h044, 12'h048, 12'h04C, 12'h050, 12'h054}) begin
+    if (offset inside {12'h000, 12'h004, 12'h008, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034,
+                       12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054}) begin
       return 1'b1;
     end
     return (offset >= 12'h100 && offset < 12'h120 || offset >= 12'h140 && offset < 12'h160)

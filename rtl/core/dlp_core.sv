@@ -6,6 +6,9 @@ module dlp_core #(
     input logic clk_i,
     input logic rst_ni,
 
+    // PACK_CTRL.PACK_EN
+    input logic regs_core_pack_en_i,
+
     // load port, one task offer per priority
     input  logic                   [1:0] rrec_core_task_valid_i,
     output logic                   [1:0] rrec_core_task_ready_o,
@@ -118,9 +121,9 @@ module dlp_core #(
   word_t                                   cnu_llrmem_app_s6;
   logic         [   LANES-1:0]             cnu_term_sign_s6;
 
-  // open until dlp_llrmem loads packs, so every readout is of segment 0
+  // Both stay open until dlp_llrmem loads packs, so every readout is of segment 0.
   logic                                    unused_pack;
-  assign unused_pack = ^out_core_rd_segment_i;
+  assign unused_pack = ^{regs_core_pack_en_i, out_core_rd_segment_i};
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin

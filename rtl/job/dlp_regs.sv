@@ -21,6 +21,9 @@ module dlp_regs
     output logic irq_lo_o,
     output logic irq_err_o,
 
+    // packed decode
+    output logic regs_core_pack_en_o,
+
     // ring control, indexed by priority
     output logic [           1:0][AXI_ADDR_W-1:0] regs_jobq_ring_base_o,
     output logic [           1:0][RING_IDX_W-1:0] regs_jobq_ring_size_o,
@@ -55,6 +58,7 @@ module dlp_regs
   localparam logic [APB_ADDR_W-1:0] REG_MEM_LATENCY = 12'h028;
   localparam logic [APB_ADDR_W-1:0] REG_CPI_BG1 = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] REG_CPI_BG2 = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_PACK_CTRL = 12'h034;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h044;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_STATUS = 12'h048;
@@ -81,6 +85,7 @@ module dlp_regs
   localparam int unsigned IRQ_LO = 1;
   localparam int unsigned IRQ_ERR = 2;
   localparam int unsigned IRQ_W = 3;
+  localparam int unsigned PACK_CTRL_EN = 0;
   localparam int unsigned Q_STATUS_RUNNING = 16;
   localparam int unsigned ERR_STATUS_OVERFLOW = 8;
   localparam int unsigned ERR_HEAD0_VALID = 31;
@@ -96,6 +101,7 @@ module dlp_regs
   // register state
   logic [1:0][OFFSET_W-1:0] oms_offset_q;
   logic [LATENCY_W-1:0] mem_latency_q;
+  logic pack_en_q;
   logic [IRQ_W-1:0] irq_status_q;
   logic [IRQ_W-1:0] irq_enable_q;
   logic [1:0][AXI_ADDR_W-1:RING_BASE_LSB] ring_base_q;
@@ -179,6 +185,10 @@ module dlp_regs
         end
         REG_CPI_BG1: reg_rdata = APB_DATA_W'(dlp_sched_pkg::CPI_BG1);
         REG_CPI_BG2: reg_rdata = APB_DATA_W'(dlp_sched_pkg::CPI_BG2);
+        REG_PACK_CTRL: begin
+          reg_writable = 1'b1;
+          reg_rdata[PACK_CTRL_EN] = pack_en_q;
+        end
         REG_IRQ_STATUS: begin
           reg_writable = 1'b1;
           reg_rdata = APB_DATA_W'(irq_status_q);
@@ -299,12 +309,14 @@ module dlp_regs
     if (!rst_ni) begin
       oms_offset_q  <= {OMS_OFFSET_RESET, OMS_OFFSET_RESET};
       mem_latency_q <= MEM_LATENCY_RESET;
+      pack_en_q     <= PACK_ENABLE_RESET;
       irq_enable_q  <= '0;
     end else if (do_write && !ring_access) begin
       unique case (paddr_i)
         REG_OMS_OFFSET_BG1: oms_offset_q[0] <= pwdata_i[OFFSET_W-1:0];
         REG_OMS_OFFSET_BG2: oms_offset_q[1] <= pwdata_i[OFFSET_W-1:0];
         REG_MEM_LATENCY: mem_latency_q <= pwdata_i[LATENCY_W-1:0];
+        REG_PACK_CTRL: pack_en_q <= pwdata_i[PACK_CTRL_EN];
         REG_IRQ_ENABLE: irq_enable_q <= pwdata_i[IRQ_W-1:0];
         default: ;
       endcase
@@ -313,6 +325,7 @@ module dlp_regs
 
   assign regs_jobq_oms_offset_o  = oms_offset_q;
   assign regs_jobq_mem_latency_o = mem_latency_q;
+  assign regs_core_pack_en_o     = pack_en_q;
 
   // rings
   logic ring_write;

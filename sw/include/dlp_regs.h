@@ -12,6 +12,7 @@
 #define DLP_MEM_LATENCY     0x028u
 #define DLP_CPI_BG1         0x02Cu
 #define DLP_CPI_BG2         0x030u
+#define DLP_PACK_CTRL       0x034u
 #define DLP_IRQ_STATUS      0x040u
 #define DLP_IRQ_ENABLE      0x044u
 #define DLP_ERR_STATUS      0x048u
@@ -64,6 +65,8 @@
 #define DLP_OMS_OFFSET_MASK         0xFu
 #define DLP_MEM_LATENCY_MASK        0xFFFFu
 #define DLP_CPI_MASK                0xFFFFu
+
+#define DLP_PACK_CTRL_EN            (1u << 0)
 
 #define DLP_IRQ_HI                  (1u << 0)
 #define DLP_IRQ_LO                  (1u << 1)
