@@ -366,7 +366,7 @@ A descriptor arrives in the job queue three cycles after the handshake of its R 
 
 The instance has two engines, the decoder and the encoder, and each ring feeds both. The high ring is served strictly first. A high-ring fetch is issued before any normal-ring fetch that could be issued in the same cycle, and the read burst kept for descriptor fetches serves high-ring fetches only, so a high-ring fetch never waits for a read burst that normal-ring fetches hold. Jobs of one ring are dispatched in slot order, so a job whose engine cannot take it yet holds back the later jobs of its ring while the fetch runs ahead into the free entries of the table.
 
-Each engine takes the jobs of one ring in ring order. A decode starts only when the ring's previous decode has ended its work in the decoder, except that the front end may load the first code block of a decode while the previous decode's last code block is still decoding. The normal-ring front end also issues the HARQ and LLR reads of up to two code blocks, of the same decode or the next one, ahead of the code block it is loading, and the high-ring front end issues the reads of one code block at a time. An encode starts only when the ring's previous encode has left the encoder, that is, when its last output write has its response. An encode and a decode of one ring may therefore run at the same time, and so may jobs of the two rings. Of one ring, at most two decodes and one encode are in flight. A high-ring decode preempts a normal one at the next layer boundary (see Decoding), and a high-ring encode preempts a normal one within a few cycles (see Encoding).
+Each engine takes the jobs of one ring in ring order. A decode starts only when the ring's previous decode has ended its work in the decoder, except that the front end may load the first code block of a decode while the previous decode's last code block is still decoding, and that a normal-ring decode may join a pack (see Packed decode). The normal-ring front end also issues the HARQ and LLR reads of up to two code blocks, of the same decode or the next one, ahead of the code block it is loading, and the high-ring front end issues the reads of one code block at a time. An encode starts only when the ring's previous encode has left the encoder, that is, when its last output write has its response. An encode and a decode of one ring may therefore run at the same time, and so may jobs of the two rings. Of one ring, at most two decodes (on the normal ring two packs) and one encode are in flight. A high-ring decode preempts a normal one at the next layer boundary (see Decoding), and a high-ring encode preempts a normal one within a few cycles (see Encoding).
 
 A descriptor with ``fence`` set is not started until every earlier job of its ring has completed, that is, until the ring's completion index has reached its slot. Software sets it on a job that reads data that an earlier job of its ring writes. Without it, the reads of a job are ordered after earlier writes only by the HARQ rule of the decoder (see HARQ write-back). Completion is always in ring order, whatever the engine.
 
@@ -715,6 +715,48 @@ CRC and output
 ~~~~~~~~~~~~~~
 
 The decoded code block is the hard decisions c_0 to c_(K'-1). When C > 1, ``crc_pass`` is set when the CRC24B remainder of these K' bits is zero. When C = 1 there is no CRC24B, and ``crc_na`` is set with ``crc_pass`` clear. The transport-block CRC is CRC16 when A <= 3824 and CRC24A otherwise, and ``tb_crc_pass`` is set when its remainder over the B bits of the transport block is zero. The generator polynomials are those of TS 38.212 clause 5.1, with a zero initial state and no final inversion.
+
+Packed decode
+~~~~~~~~~~~~~
+
+Small normal-ring decode jobs are decoded together in one pass across the lanes as a pack. Member i of a pack occupies lanes i Z to (i + 1) Z - 1, and a pack holds at most G = min(8, floor(384 / Z)) members:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Z
+     - G
+   * - 2 to 48
+     - 8
+   * - 52
+     - 7
+   * - 56 to 64
+     - 6
+   * - 72
+     - 5
+   * - 80 to 96
+     - 4
+   * - 104 to 128
+     - 3
+   * - 144 to 192
+     - 2
+
+Only normal-ring decode jobs with C = 1 and Z <= 192 pack. High-ring jobs, encodes and decodes with C > 1 or Z > 192 are always decoded alone.
+
+The normal ring loads its code blocks into two APP banks, one decoding while the other is loaded. A job taken into an empty bank opens a pack there as member 0, and ``PACK_CTRL`` is read at that moment. A later normal-ring decode joins the open pack as its next member when all of the following hold:
+
+* ``PACK_EN`` was set when the pack opened.
+* The pack has not started decoding, and the other bank holds a normal-ring decode that has started and not ended. A preempted decode counts as started.
+* The pack has fewer than G members.
+* The job and member 0 both have C = 1, and Z <= 192.
+* The job has the base graph and Z of member 0, and its offset as sampled at dispatch equals member 0's.
+* The job's cap is not larger than member 0's cap.
+
+A job that cannot join waits until the open pack has started decoding, and then opens the next pack in the other bank once that bank is free. The members of a pack are therefore consecutive decodes of the normal ring, in ring order. A pack starts decoding in the first cycle in which the core holds no normal-ring decode and no code block is still loading into the pack's bank. A lone job on an idle core therefore starts at once, and packs form only while the core is busy.
+
+The members share one iteration loop. Each member stops by the rules of Early termination with its own cap, and its lanes are not written after it has stopped. The pass ends when every member has stopped. A high-ring decode preempts a pack at a layer boundary as it would a single code block. An abort or an error of one member does not change the pass or the other members.
+
+The members are read out in member order. Each gets its own filler removal, transport-block CRC, output writes, code-block record and job record, as a job decoded alone does. The decoded bits, every record field other than ``cycles`` and ``budget_overrun``, and the HARQ buffers of every member equal those of the same job decoded alone, and none of them depends on ``PACK_CTRL``. A write to ``PACK_CTRL`` takes effect from the next pack that opens. With ``PACK_EN`` clear every job is decoded alone.
 
 Budget
 ------
