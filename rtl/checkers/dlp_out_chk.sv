@@ -128,7 +128,8 @@ module dlp_out_chk #(
     a_member_fits :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         core_out_done_valid_i[prio] && done_item.res.segment != '0
-        |-> done_item.res.bank != BANK_H && done_item.task_info.c == CB_W'(1) && done_item.task_info.z <= Z_W'(PACK_Z_MAX)
+        |-> done_item.res.bank != BANK_H && done_item.task_info.c == CB_W'(1)
+        && done_item.task_info.z <= Z_W'(PACK_Z_MAX)
         && (int'(done_item.res.segment) + 1) * int'(done_item.task_info.z) <= int'(LANES));
 
     a_member_bank :
