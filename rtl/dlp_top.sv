@@ -77,6 +77,7 @@ module dlp_top #(
   logic           [     TAG_W-1:0]                 regs_jobq_abort_tag;
   logic           [           1:0][  OFFSET_W-1:0] regs_jobq_oms_offset;
   logic           [ LATENCY_W-1:0]                 regs_jobq_mem_latency;
+  logic                                            regs_core_pack_en;
   logic           [           1:0][RING_IDX_W-1:0] jobq_regs_fetch_idx;
   logic           [           1:0][RING_IDX_W-1:0] jobq_regs_done_idx;
   logic           [           1:0]                 jobq_regs_done_adv;
@@ -111,6 +112,7 @@ module dlp_top #(
       .regs_jobq_abort_tag_o(regs_jobq_abort_tag),
       .regs_jobq_oms_offset_o(regs_jobq_oms_offset),
       .regs_jobq_mem_latency_o(regs_jobq_mem_latency),
+      .regs_core_pack_en_o(regs_core_pack_en),
       .jobq_regs_fetch_idx_i(jobq_regs_fetch_idx),
       .jobq_regs_done_idx_i(jobq_regs_done_idx),
       .jobq_regs_done_adv_i(jobq_regs_done_adv),
@@ -287,22 +289,24 @@ module dlp_top #(
   );
 
   // layered core
-  logic          [       1:0] core_out_done_valid;
-  logic          [       1:0] out_core_done_ready;
-  dlp_dec_done_t [       1:0] core_out_done;
-  logic                       out_core_rd_valid;
-  logic          [BANK_W-1:0] out_core_rd_bank;
-  logic          [ COL_W-1:0] out_core_rd_col;
-  logic                       core_out_rd_valid;
-  logic          [ LANES-1:0] core_out_rd_data;
-  logic                       out_core_release_valid;
-  logic          [BANK_W-1:0] out_core_release_bank;
+  logic          [          1:0] core_out_done_valid;
+  logic          [          1:0] out_core_done_ready;
+  dlp_dec_done_t [          1:0] core_out_done;
+  logic                          out_core_rd_valid;
+  logic          [   BANK_W-1:0] out_core_rd_bank;
+  logic          [    COL_W-1:0] out_core_rd_col;
+  logic          [SEG_IDX_W-1:0] out_core_rd_segment;
+  logic                          core_out_rd_valid;
+  logic          [    LANES-1:0] core_out_rd_data;
+  logic                          out_core_release_valid;
+  logic          [   BANK_W-1:0] out_core_release_bank;
 
   dlp_core #(
       .LANES(LANES)
   ) u_core (
       .clk_i(clk_i),
       .rst_ni(rst_n),
+      .regs_core_pack_en_i(regs_core_pack_en),
       .rrec_core_task_valid_i(rrec_core_task_valid),
       .rrec_core_task_ready_o(core_rrec_task_ready),
       .rrec_core_task_i(rrec_core_task),
@@ -315,6 +319,7 @@ module dlp_top #(
       .out_core_rd_valid_i(out_core_rd_valid),
       .out_core_rd_bank_i(out_core_rd_bank),
       .out_core_rd_col_i(out_core_rd_col),
+      .out_core_rd_segment_i(out_core_rd_segment),
       .core_out_rd_valid_o(core_out_rd_valid),
       .core_out_rd_data_o(core_out_rd_data),
       .out_core_release_valid_i(out_core_release_valid),
@@ -342,6 +347,7 @@ module dlp_top #(
       .out_core_rd_valid_o(out_core_rd_valid),
       .out_core_rd_bank_o(out_core_rd_bank),
       .out_core_rd_col_o(out_core_rd_col),
+      .out_core_rd_segment_o(out_core_rd_segment),
       .core_out_rd_valid_i(core_out_rd_valid),
       .core_out_rd_data_i(core_out_rd_data),
       .out_core_release_valid_o(out_core_release_valid),
