@@ -10,7 +10,9 @@ module dlp_sched_fv
     input logic         [BANK_W-1:0] lo_bank_i,
     input logic                      hi_runnable_i,
     input dlp_cb_task_t [       1:0] task_i,
-    input logic                      decide_stop_i
+    input logic [1:0][SEGMENTS_W-1:0] segments_i,
+    input logic [1:0][SEGMENTS_MAX-1:0][ITER_W-1:0] caps_i,
+    input logic [SEGMENTS_MAX-1:0] decide_stop_i
 );
 
 // the reference walks serve the resume assertions and the invariants
@@ -49,7 +51,11 @@ module dlp_sched_fv
   logic         [         1:0][BANK_W-1:0] bank;
   logic         [         1:0]             start;
   logic         [         1:0]             done;
-  dlp_dec_res_t [         1:0]             res;
+  dlp_pack_res_t [1:0] res;
+  logic [SEGMENTS_MAX-1:0] app_wr_frozen_s6;
+  logic [SEGMENTS_W-1:0] shift_segments_s1;
+  logic [1:0] term_start;
+  logic [1:0][SEGMENTS_W-1:0] term_segments;
   logic                                    wr_valid_s6;
   logic                                    wr_iter_end_s6;
   logic                                    wr_ctx_s6;
@@ -89,11 +95,14 @@ module dlp_sched_fv
       .llrmem_sched_runnable_i       (runnable),
       .llrmem_sched_bank_i           (bank),
       .llrmem_sched_task_i           (task_i),
+      .llrmem_sched_segments_i       (segments_i),
+      .llrmem_sched_caps_i           (caps_i),
       .sched_llrmem_start_o          (start),
       .sched_llrmem_done_o           (done),
       .sched_llrmem_res_o            (res),
-      .sched_term_start_o            (),
+      .sched_term_start_o            (term_start),
       .sched_term_z_o                (),
+      .sched_term_segments_o         (term_segments),
       .sched_term_rd_valid_s3_o      (),
       .sched_term_rd_first_s3_o      (),
       .sched_term_rd_last_s3_o       (),
@@ -113,8 +122,10 @@ module dlp_sched_fv
       .sched_llrmem_app_wr_en_s6_o   (app_wr_en_s6),
       .sched_llrmem_app_wr_bank_s6_o (app_wr_bank_s6),
       .sched_llrmem_app_wr_col_s6_o  (),
+      .sched_llrmem_app_wr_frozen_s6_o(app_wr_frozen_s6),
       .sched_shift_valid_s1_o        (shift_valid_s1),
       .sched_shift_z_s1_o            (shift_z_s1),
+      .sched_shift_segments_s1_o     (shift_segments_s1),
       .sched_shift_amount_s1_o       (),
       .sched_llrmem_msg_rd_en_s2_o   (msg_rd_en_s2),
       .sched_llrmem_msg_rd_ctx_s2_o  (msg_rd_ctx_s2),
@@ -203,8 +214,16 @@ module dlp_sched_fv
   logic [1:0][ITER_W-1:0] ref_iter_q;
   logic [1:0] ref_stop_q;
   logic [1:0] ref_finish_q;
-  logic [1:0][ITER_W-1:0] ref_iterations_q;
-  logic [1:0] ref_early_q;
+  logic [1:0][SEGMENTS_W-1:0] ref_segments_q;
+  logic [1:0][SEGMENTS_MAX-1:0][ITER_W-1:0] ref_seg_cap_q;
+  logic [1:0][SEGMENTS_MAX-1:0][ITER_W-1:0] ref_iterations_q;
+  logic [1:0][SEGMENTS_MAX-1:0] ref_early_q;
+  logic [1:0][SEGMENTS_MAX-1:0] ref_frozen_q;
+  logic [1:0][SEGMENTS_W-1:0] start_segments;
+  logic [1:0][SEGMENTS_MAX-1:0][ITER_W-1:0] start_seg_cap;
+  logic [1:0][SEGMENTS_MAX-1:0] start_frozen;
+  logic [1:0] ref_decide;
+  logic [1:0][SEGMENTS_MAX-1:0] ref_frozen_now;
 
   logic rd_ctx;
   logic [ENTRY_W-1:0] rd_slot;
@@ -227,9 +246,22 @@ module dlp_sched_fv
   );
   assign rd_iter_last = ref_layer_q[rd_ctx] == bg_rows(ref_bg_q[rd_ctx]) - LAYER_W'(1);
 
+  // each member's cap, none above the pass cap, 0 past the member count; bank H holds one
   always_comb begin
     for (int ctx = 0; ctx < 2; ctx++) begin
       start_cap[ctx] = task_i[ctx].cap < task_i[ctx].max_it ? task_i[ctx].cap : task_i[ctx].max_it;
+      start_segments[ctx] = ctx == int'(PRIO_HI) ? SEGMENTS_W'(1) : segments_i[ctx];
+      for (int seg = 0; seg < SEGMENTS_MAX; seg++) begin
+        start_seg_cap[ctx][seg] = SEGMENTS_W'(seg) >= start_segments[ctx] ? '0
+            : caps_i[ctx][seg] < start_cap[ctx] ? caps_i[ctx][seg] : start_cap[ctx];
+        start_frozen[ctx][seg] = start_seg_cap[ctx][seg] == '0;
+      end
+      ref_decide[ctx] = decide_valid_q && decide_ctx_q == 1'(ctx) && !ref_finish_q[ctx];
+      for (int seg = 0; seg < SEGMENTS_MAX; seg++) begin
+        ref_frozen_now[ctx][seg] = ref_frozen_q[ctx][seg] || (ref_decide[ctx]
+            && (decide_stop_i[seg]
+            || ref_iterations_q[ctx][seg] + ITER_W'(1) == ref_seg_cap_q[ctx][seg]));
+      end
     end
   end
 
@@ -239,6 +271,9 @@ module dlp_sched_fv
       ref_stop_q <= '0;
       ref_finish_q <= '0;
       ref_early_q <= '0;
+      ref_segments_q <= '0;
+      ref_seg_cap_q <= '0;
+      ref_frozen_q <= '0;
       ref_bg_q <= '0;
       ref_z_q <= '0;
       ref_cap_q <= '0;
@@ -260,10 +295,13 @@ module dlp_sched_fv
           ref_layer_q[ctx] <= '0;
           ref_pos_q[ctx] <= '0;
           ref_iter_q[ctx] <= '0;
-          ref_stop_q[ctx] <= start_cap[ctx] == '0;
-          ref_finish_q[ctx] <= start_cap[ctx] == '0;
+          ref_stop_q[ctx] <= &start_frozen[ctx];
+          ref_finish_q[ctx] <= &start_frozen[ctx];
+          ref_segments_q[ctx] <= start_segments[ctx];
+          ref_seg_cap_q[ctx] <= start_seg_cap[ctx];
+          ref_frozen_q[ctx] <= start_frozen[ctx];
           ref_iterations_q[ctx] <= '0;
-          ref_early_q[ctx] <= 1'b0;
+          ref_early_q[ctx] <= '0;
         end else begin
           if (done[ctx]) begin
             ref_active_q[ctx] <= 1'b0;
@@ -281,16 +319,16 @@ module dlp_sched_fv
               end
             end
           end
-          if (decide_valid_q && decide_ctx_q == 1'(ctx) && !ref_finish_q[ctx]) begin
-            ref_iterations_q[ctx] <= ref_iterations_q[ctx] + ITER_W'(1);
-            if (decide_stop_i) begin
-              ref_early_q[ctx]  <= 1'b1;
-              ref_stop_q[ctx]   <= 1'b1;
-              ref_finish_q[ctx] <= 1'b1;
-            end else if (ref_iterations_q[ctx] + ITER_W'(1) == ref_cap_q[ctx]) begin
-              ref_stop_q[ctx]   <= 1'b1;
-              ref_finish_q[ctx] <= 1'b1;
+          if (ref_decide[ctx]) begin
+            for (int seg = 0; seg < SEGMENTS_MAX; seg++) begin
+              if (!ref_frozen_q[ctx][seg]) begin
+                ref_iterations_q[ctx][seg] <= ref_iterations_q[ctx][seg] + ITER_W'(1);
+                ref_early_q[ctx][seg] <= decide_stop_i[seg];
+              end
             end
+            ref_frozen_q[ctx] <= ref_frozen_now[ctx];
+            ref_stop_q[ctx]   <= &ref_frozen_now[ctx];
+            ref_finish_q[ctx] <= &ref_frozen_now[ctx];
           end
         end
       end
@@ -306,6 +344,7 @@ module dlp_sched_fv
     logic                valid;
     logic                ctx;
     logic [Z_W-1:0]      z;
+    logic [SEGMENTS_W-1:0] segments;
     logic [LAYER_W-1:0]  layer;
     logic [ITER_W-1:0]   iter;
     logic [DEG_W-1:0]    pos;
@@ -321,6 +360,7 @@ module dlp_sched_fv
     ref_tag_s0.valid = rd_en_s0;
     ref_tag_s0.ctx = rd_ctx;
     ref_tag_s0.z = ref_z_q[rd_ctx];
+    ref_tag_s0.segments = ref_segments_q[rd_ctx];
     ref_tag_s0.layer = ref_layer_q[rd_ctx];
     ref_tag_s0.iter = ref_iter_q[rd_ctx];
     ref_tag_s0.pos = ref_pos_q[rd_ctx];
@@ -352,7 +392,7 @@ module dlp_sched_fv
   a_resume_lifting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       shift_valid_s1 == ref_tag_q[1].valid && (!shift_valid_s1
-      || shift_z_s1 == ref_tag_q[1].z));
+      || (shift_z_s1 == ref_tag_q[1].z && shift_segments_s1 == ref_tag_q[1].segments)));
   a_resume_messages :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       msg_rd_en_s2 == (ref_tag_q[2].valid && ref_tag_q[2].first && ref_tag_q[2].iter != '0)
@@ -369,11 +409,29 @@ module dlp_sched_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rec_wr_en_s5 == (ref_tag_q[5].valid && ref_tag_q[5].last) && (!rec_wr_en_s5
       || (rec_wr_ctx_s5 == ref_tag_q[5].ctx && rec_wr_layer_s5 == ref_tag_q[5].layer)));
+  logic [1:0] result_ok;
+
+  always_comb begin
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      result_ok[ctx] = ref_active_q[ctx] && res[ctx].bank == ref_bank_q[ctx];
+      for (int seg = 0; seg < SEGMENTS_MAX; seg++) begin
+        result_ok[ctx] = result_ok[ctx] && res[ctx].seg[seg].iterations
+            == ref_iterations_q[ctx][seg] && res[ctx].seg[seg].early_term
+            == ref_early_q[ctx][seg];
+      end
+    end
+  end
+
   a_resume_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (done & ~result_ok) == '0);
+  // the APP write of a preempted or resumed pack spares exactly the frozen segments
+  a_resume_frozen :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !done[PRIO_LO] || (ref_active_q[PRIO_LO] && res[PRIO_LO].bank == ref_bank_q[PRIO_LO]
-      && res[PRIO_LO].iterations == ref_iterations_q[PRIO_LO]
-      && res[PRIO_LO].early_term == ref_early_q[PRIO_LO]));
+      !wr_valid_s6 || (app_wr_en_s6 ? app_wr_frozen_s6 == ref_frozen_now[wr_ctx_s6]
+      : &ref_frozen_now[wr_ctx_s6]));
+  a_resume_term_segments :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !term_start[PRIO_LO] || term_segments[PRIO_LO] == segments_i[PRIO_LO]);
   a_resume_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (start & ref_active_q) == '0);
 
@@ -441,6 +499,20 @@ module dlp_sched_fv
     logic s1_ok;
     logic walk_ok;
     walk_t here;
+    logic [SEGMENTS_MAX-1:0] seg_ok;
+
+    // a segment holds the reference's state, and an open one its iterations left
+    always_comb begin
+      for (int seg = 0; seg < SEGMENTS_MAX; seg++) begin
+        seg_ok[seg] = u_sched.gen_seg[ctx].u_seg.seg_q[seg].frozen == ref_frozen_q[ctx][seg]
+            && u_sched.gen_seg[ctx].u_seg.seg_q[seg].iterations == ref_iterations_q[ctx][seg]
+            && u_sched.gen_seg[ctx].u_seg.seg_q[seg].early_term == ref_early_q[ctx][seg]
+            && ref_seg_cap_q[ctx][seg] <= ref_cap_q[ctx]
+            && (ref_frozen_q[ctx][seg] || (ref_iterations_q[ctx][seg] < ref_seg_cap_q[ctx][seg]
+            && u_sched.gen_seg[ctx].u_seg.seg_q[seg].left
+            == ref_seg_cap_q[ctx][seg] - ref_iterations_q[ctx][seg]));
+      end
+    end
 
     assign bg = ref_bg_q[ctx];
     assign count = u_sched.gen_fetch[ctx].u_fetch.fifo_count_q;
@@ -551,9 +623,9 @@ module dlp_sched_fv
         && u_sched.ctx_q[ctx].finish == ref_finish_q[ctx]
         && u_sched.ctx_q[ctx].bank == ref_bank_q[ctx] && u_sched.ctx_q[ctx].bg == ref_bg_q[ctx]
         && u_sched.ctx_q[ctx].z == ref_z_q[ctx] && u_sched.ctx_q[ctx].offset == ref_offset_q[ctx]
-        && u_sched.ctx_q[ctx].cap == ref_cap_q[ctx]
-        && u_sched.ctx_q[ctx].iterations == ref_iterations_q[ctx]
-        && u_sched.ctx_q[ctx].early_term == ref_early_q[ctx])));
+        && (!u_sched.ctx_q[ctx].squash || ref_stop_q[ctx]) && seg_ok == '1
+        && u_sched.gen_seg[ctx].u_seg.segments_o == ref_segments_q[ctx]
+        && ref_stop_q[ctx] == &ref_frozen_q[ctx])));
   end
 
 

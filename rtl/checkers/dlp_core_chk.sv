@@ -7,7 +7,9 @@ module dlp_core_chk (
     input logic sched_llrmem_rec_wr_en_s5,
     input logic cnu_rec_valid_s5,
     input logic sched_term_wr_valid_s6,
-    input logic cnu_wr_valid_s6
+    input logic cnu_wr_valid_s6,
+    input logic sched_llrmem_app_wr_en_s6,
+    input logic [dlp_pkg::SEGMENTS_MAX-1:0] sched_llrmem_app_wr_frozen_s6
 );
 
 
@@ -21,15 +23,23 @@ module dlp_core_chk (
   a_write_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cnu_wr_valid_s6 == sched_term_wr_valid_s6);
 
+  // an APP write leaves at least one segment open
+  a_write_segments :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_llrmem_app_wr_en_s6 |-> !$isunknown(
+      sched_llrmem_app_wr_frozen_s6
+  ) && !(&sched_llrmem_app_wr_frozen_s6));
+
 endmodule
 
 bind dlp_core dlp_core_chk u_core_chk (
-    .clk_i                    (clk_i),
-    .rst_ni                   (rst_ni),
-    .sched_cnu_rd_valid_s3    (sched_cnu_rd_valid_s3),
-    .shift_cnu_valid_s3       (shift_cnu_valid_s3),
-    .sched_llrmem_rec_wr_en_s5(sched_llrmem_rec_wr_en_s5),
-    .cnu_rec_valid_s5         (cnu_rec_valid_s5),
-    .sched_term_wr_valid_s6   (sched_term_wr_valid_s6),
-    .cnu_wr_valid_s6          (cnu_wr_valid_s6)
+    .clk_i                        (clk_i),
+    .rst_ni                       (rst_ni),
+    .sched_cnu_rd_valid_s3        (sched_cnu_rd_valid_s3),
+    .shift_cnu_valid_s3           (shift_cnu_valid_s3),
+    .sched_llrmem_rec_wr_en_s5    (sched_llrmem_rec_wr_en_s5),
+    .cnu_rec_valid_s5             (cnu_rec_valid_s5),
+    .sched_term_wr_valid_s6       (sched_term_wr_valid_s6),
+    .cnu_wr_valid_s6              (cnu_wr_valid_s6),
+    .sched_llrmem_app_wr_en_s6    (sched_llrmem_app_wr_en_s6),
+    .sched_llrmem_app_wr_frozen_s6(sched_llrmem_app_wr_frozen_s6)
 );

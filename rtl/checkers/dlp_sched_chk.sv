@@ -19,6 +19,7 @@ module dlp_sched_chk
     input logic [         BANK_W-1:0] wr_bank_s5,
     input logic [          COL_W-1:0] wr_col_s5,
     input logic                       wr_valid_s6,
+    input logic                       wr_ctx_s6,
     input logic [                1:0] sched_llrmem_start_o,
     input logic [                1:0] sched_llrmem_done_o,
     input logic                       issue_go,
@@ -28,29 +29,35 @@ module dlp_sched_chk
     input logic [$clog2(SLOTS+1)-1:0] slot_count_q,
 
     // ports the formal proofs look at
-    input logic         [         1:0]             llrmem_sched_runnable_i,
-    input logic         [         1:0][BANK_W-1:0] llrmem_sched_bank_i,
-    input dlp_cb_task_t [         1:0]             llrmem_sched_task_i,
-    input dlp_dec_res_t [         1:0]             sched_llrmem_res_o,
-    input logic                                    term_sched_decide_valid_i,
-    input logic                                    term_sched_decide_ctx_i,
-    input logic                                    term_sched_decide_stop_i,
-    input logic                                    sched_shift_valid_s1_o,
-    input logic         [     Z_W-1:0]             sched_shift_z_s1_o,
-    input logic                                    sched_llrmem_msg_rd_en_s2_o,
-    input logic                                    sched_llrmem_msg_rd_ctx_s2_o,
-    input logic         [ LAYER_W-1:0]             sched_llrmem_msg_rd_layer_s2_o,
-    input logic                                    sched_cnu_rd_valid_s3_o,
-    input logic                                    sched_cnu_rd_first_s3_o,
-    input logic                                    sched_cnu_rd_last_s3_o,
-    input logic         [   DEG_W-1:0]             sched_cnu_rd_pos_s3_o,
-    input logic                                    sched_cnu_rd_msg_zero_s3_o,
-    input logic         [OFFSET_W-1:0]             sched_cnu_rd_offset_s3_o,
-    input logic                                    sched_term_rd_ctx_s3_o,
-    input logic                                    sched_term_rd_parity_s3_o,
-    input logic                                    sched_llrmem_rec_wr_en_s5_o,
-    input logic                                    sched_llrmem_rec_wr_ctx_s5_o,
-    input logic         [ LAYER_W-1:0]             sched_llrmem_rec_wr_layer_s5_o
+    input logic [1:0] llrmem_sched_runnable_i,
+    input logic [1:0][BANK_W-1:0] llrmem_sched_bank_i,
+    input dlp_cb_task_t [1:0] llrmem_sched_task_i,
+    input logic [1:0][SEGMENTS_W-1:0] llrmem_sched_segments_i,
+    input logic [1:0][SEGMENTS_MAX-1:0][ITER_W-1:0] llrmem_sched_caps_i,
+    input dlp_pack_res_t [1:0] sched_llrmem_res_o,
+    input logic [1:0] sched_term_start_o,
+    input logic [1:0][SEGMENTS_W-1:0] sched_term_segments_o,
+    input logic [SEGMENTS_MAX-1:0] sched_llrmem_app_wr_frozen_s6_o,
+    input logic term_sched_decide_valid_i,
+    input logic term_sched_decide_ctx_i,
+    input logic [SEGMENTS_MAX-1:0] term_sched_decide_stop_i,
+    input logic sched_shift_valid_s1_o,
+    input logic [Z_W-1:0] sched_shift_z_s1_o,
+    input logic [SEGMENTS_W-1:0] sched_shift_segments_s1_o,
+    input logic sched_llrmem_msg_rd_en_s2_o,
+    input logic sched_llrmem_msg_rd_ctx_s2_o,
+    input logic [LAYER_W-1:0] sched_llrmem_msg_rd_layer_s2_o,
+    input logic sched_cnu_rd_valid_s3_o,
+    input logic sched_cnu_rd_first_s3_o,
+    input logic sched_cnu_rd_last_s3_o,
+    input logic [DEG_W-1:0] sched_cnu_rd_pos_s3_o,
+    input logic sched_cnu_rd_msg_zero_s3_o,
+    input logic [OFFSET_W-1:0] sched_cnu_rd_offset_s3_o,
+    input logic sched_term_rd_ctx_s3_o,
+    input logic sched_term_rd_parity_s3_o,
+    input logic sched_llrmem_rec_wr_en_s5_o,
+    input logic sched_llrmem_rec_wr_ctx_s5_o,
+    input logic [LAYER_W-1:0] sched_llrmem_rec_wr_layer_s5_o
 );
 
 
@@ -172,9 +179,17 @@ module dlp_sched_chk
   logic [1:0][DEG_W-1:0] ref_pos_q;
   logic [1:0][ITER_W-1:0] ref_iter_q;
   logic [1:0] ref_stop_q;
-  logic [1:0][ITER_W-1:0] ref_iterations_q;
-  logic [1:0] ref_early_q;
+  logic [1:0][SEGMENTS_W-1:0] ref_segments_q;
+  logic [1:0][SEGMENTS_MAX-1:0][ITER_W-1:0] ref_seg_cap_q;
+  logic [1:0][SEGMENTS_MAX-1:0][ITER_W-1:0] ref_iterations_q;
+  logic [1:0][SEGMENTS_MAX-1:0] ref_early_q;
+  logic [1:0][SEGMENTS_MAX-1:0] ref_frozen_q;
   logic [1:0][ITER_W-1:0] start_cap;
+  logic [1:0][SEGMENTS_W-1:0] start_segments;
+  logic [1:0][SEGMENTS_MAX-1:0][ITER_W-1:0] start_seg_cap;
+  logic [1:0] ref_decide;
+  logic [1:0][SEGMENTS_MAX-1:0] ref_freeze;
+  logic [1:0][SEGMENTS_MAX-1:0] ref_frozen_now;
   logic rd_ctx;
   logic [dlp_sched_lookup_pkg::ENTRY_W-1:0] rd_slot;
   logic [COL_W-1:0] rd_col;
@@ -195,10 +210,25 @@ module dlp_sched_chk
   );
   assign rd_iter_last = ref_layer_q[rd_ctx] == bg_rows(ref_bg_q[rd_ctx]) - LAYER_W'(1);
 
+  // member caps, none above the pass cap, 0 past the member count; bank H holds one member
   always_comb begin
     for (int ctx = 0; ctx < 2; ctx++) begin
       start_cap[ctx] = llrmem_sched_task_i[ctx].cap < llrmem_sched_task_i[ctx].max_it
           ? llrmem_sched_task_i[ctx].cap : llrmem_sched_task_i[ctx].max_it;
+      start_segments[ctx] = ctx == int'(PRIO_HI) ? SEGMENTS_W'(1) : llrmem_sched_segments_i[ctx];
+      for (int seg = 0; seg < SEGMENTS_MAX; seg++) begin
+        start_seg_cap[ctx][seg] = SEGMENTS_W'(seg) >= start_segments[ctx] ? '0
+            : llrmem_sched_caps_i[ctx][seg] < start_cap[ctx] ? llrmem_sched_caps_i[ctx][seg]
+            : start_cap[ctx];
+      end
+      ref_decide[ctx] = term_sched_decide_valid_i && term_sched_decide_ctx_i == 1'(ctx)
+          && !ref_stop_q[ctx];
+      for (int seg = 0; seg < SEGMENTS_MAX; seg++) begin
+        ref_freeze[ctx][seg] = ref_decide[ctx] && !ref_frozen_q[ctx][seg]
+            && (term_sched_decide_stop_i[seg]
+            || ref_iterations_q[ctx][seg] + ITER_W'(1) == ref_seg_cap_q[ctx][seg]);
+      end
+      ref_frozen_now[ctx] = ref_frozen_q[ctx] | ref_freeze[ctx];
     end
   end
 
@@ -214,8 +244,11 @@ module dlp_sched_chk
       ref_pos_q <= '0;
       ref_iter_q <= '0;
       ref_stop_q <= '0;
+      ref_segments_q <= '0;
+      ref_seg_cap_q <= '0;
       ref_iterations_q <= '0;
       ref_early_q <= '0;
+      ref_frozen_q <= '0;
     end else begin
       for (int ctx = 0; ctx < 2; ctx++) begin
         if (sched_llrmem_start_o[ctx]) begin
@@ -228,9 +261,19 @@ module dlp_sched_chk
           ref_layer_q[ctx] <= '0;
           ref_pos_q[ctx] <= '0;
           ref_iter_q[ctx] <= '0;
-          ref_stop_q[ctx] <= start_cap[ctx] == '0;
+          ref_segments_q[ctx] <= start_segments[ctx];
+          ref_seg_cap_q[ctx] <= start_seg_cap[ctx];
           ref_iterations_q[ctx] <= '0;
-          ref_early_q[ctx] <= 1'b0;
+          ref_early_q[ctx] <= '0;
+          for (int seg = 0; seg < SEGMENTS_MAX; seg++) begin
+            ref_frozen_q[ctx][seg] <= start_seg_cap[ctx][seg] == '0;
+          end
+          ref_stop_q[ctx] <= 1'b1;
+          for (int seg = 0; seg < SEGMENTS_MAX; seg++) begin
+            if (start_seg_cap[ctx][seg] != '0) begin
+              ref_stop_q[ctx] <= 1'b0;
+            end
+          end
         end else begin
           if (sched_llrmem_done_o[ctx]) begin
             ref_active_q[ctx] <= 1'b0;
@@ -248,15 +291,15 @@ module dlp_sched_chk
               end
             end
           end
-          if (term_sched_decide_valid_i && term_sched_decide_ctx_i == 1'(ctx)
-              && !ref_stop_q[ctx]) begin
-            ref_iterations_q[ctx] <= ref_iterations_q[ctx] + ITER_W'(1);
-            if (term_sched_decide_stop_i) begin
-              ref_early_q[ctx] <= 1'b1;
-              ref_stop_q[ctx]  <= 1'b1;
-            end else if (ref_iterations_q[ctx] + ITER_W'(1) == ref_cap_q[ctx]) begin
-              ref_stop_q[ctx] <= 1'b1;
+          if (ref_decide[ctx]) begin
+            for (int seg = 0; seg < SEGMENTS_MAX; seg++) begin
+              if (!ref_frozen_q[ctx][seg]) begin
+                ref_iterations_q[ctx][seg] <= ref_iterations_q[ctx][seg] + ITER_W'(1);
+                ref_early_q[ctx][seg] <= term_sched_decide_stop_i[seg];
+              end
             end
+            ref_frozen_q[ctx] <= ref_frozen_now[ctx];
+            ref_stop_q[ctx]   <= &ref_frozen_now[ctx];
           end
         end
       end
@@ -264,15 +307,16 @@ module dlp_sched_chk
   end
 
   typedef struct packed {
-    logic                valid;
-    logic                ctx;
-    logic [Z_W-1:0]      z;
-    logic [LAYER_W-1:0]  layer;
-    logic [ITER_W-1:0]   iter;
-    logic [DEG_W-1:0]    pos;
-    logic                first;
-    logic                last;
-    logic [OFFSET_W-1:0] offset;
+    logic                  valid;
+    logic                  ctx;
+    logic [Z_W-1:0]        z;
+    logic [SEGMENTS_W-1:0] segments;
+    logic [LAYER_W-1:0]    layer;
+    logic [ITER_W-1:0]     iter;
+    logic [DEG_W-1:0]      pos;
+    logic                  first;
+    logic                  last;
+    logic [OFFSET_W-1:0]   offset;
   } ref_tag_t;
 
   ref_tag_t ref_tag_s0;
@@ -282,6 +326,7 @@ module dlp_sched_chk
     ref_tag_s0.valid = sched_llrmem_app_rd_en_s0_o;
     ref_tag_s0.ctx = rd_ctx;
     ref_tag_s0.z = ref_z_q[rd_ctx];
+    ref_tag_s0.segments = ref_segments_q[rd_ctx];
     ref_tag_s0.layer = ref_layer_q[rd_ctx];
     ref_tag_s0.iter = ref_iter_q[rd_ctx];
     ref_tag_s0.pos = ref_pos_q[rd_ctx];
@@ -316,7 +361,8 @@ module dlp_sched_chk
       sched_shift_valid_s1_o == ref_tag_q[1].valid);
   a_resume_lifting_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sched_shift_valid_s1_o |-> sched_shift_z_s1_o == ref_tag_q[1].z);
+      sched_shift_valid_s1_o |-> sched_shift_z_s1_o == ref_tag_q[1].z
+      && sched_shift_segments_s1_o == ref_tag_q[1].segments);
   a_resume_messages :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sched_llrmem_msg_rd_en_s2_o == (ref_tag_q[2].valid && ref_tag_q[2].first
@@ -343,12 +389,34 @@ module dlp_sched_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sched_llrmem_rec_wr_en_s5_o |-> sched_llrmem_rec_wr_ctx_s5_o == ref_tag_q[5].ctx
       && sched_llrmem_rec_wr_layer_s5_o == ref_tag_q[5].layer);
-  a_resume_result :
+  for (genvar ctx = 0; ctx < 2; ctx++) begin : g_result
+    for (genvar seg = 0; seg < SEGMENTS_MAX; seg++) begin : g_seg
+      a_resume_result :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          sched_llrmem_done_o[ctx] |-> ref_active_q[ctx]
+          && sched_llrmem_res_o[ctx].bank == ref_bank_q[ctx]
+          && sched_llrmem_res_o[ctx].seg[seg].iterations == ref_iterations_q[ctx][seg]
+          && sched_llrmem_res_o[ctx].seg[seg].early_term == ref_early_q[ctx][seg]);
+    end
+
+    a_term_segments :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sched_term_start_o[ctx] |-> sched_term_segments_o[ctx] == start_segments[ctx]);
+  end
+
+  a_segments_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sched_llrmem_done_o[PRIO_LO] |-> ref_active_q[PRIO_LO]
-      && sched_llrmem_res_o[PRIO_LO].bank == ref_bank_q[PRIO_LO]
-      && sched_llrmem_res_o[PRIO_LO].iterations == ref_iterations_q[PRIO_LO]
-      && sched_llrmem_res_o[PRIO_LO].early_term == ref_early_q[PRIO_LO]);
+      llrmem_sched_runnable_i[PRIO_LO] |-> llrmem_sched_segments_i[PRIO_LO] != '0
+      && int'(llrmem_sched_segments_i[PRIO_LO]) <= SEGMENTS_MAX);
+
+  // every write after a segment's freezing decision leaves its lanes alone, and a write is
+  // dropped only once every segment is frozen
+  a_frozen_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_llrmem_app_wr_en_s6_o |-> sched_llrmem_app_wr_frozen_s6_o == ref_frozen_now[wr_ctx_s6]);
+  a_frozen_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid_s6 && !sched_llrmem_app_wr_en_s6_o |-> &ref_frozen_now[wr_ctx_s6]);
   a_resume_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (sched_llrmem_start_o & ref_active_q) == '0);
 
@@ -388,48 +456,55 @@ bind dlp_sched dlp_sched_chk #(
     .SLOTS    (SLOTS),
     .V2C_DEPTH(V2C_DEPTH)
 ) u_sched_chk (
-    .clk_i                         (clk_i),
-    .rst_ni                        (rst_ni),
-    .sched_llrmem_app_rd_en_s0_o   (sched_llrmem_app_rd_en_s0_o),
-    .sched_llrmem_app_rd_bank_s0_o (sched_llrmem_app_rd_bank_s0_o),
-    .sched_llrmem_app_rd_col_s0_o  (sched_llrmem_app_rd_col_s0_o),
-    .sched_llrmem_app_wr_en_s6_o   (sched_llrmem_app_wr_en_s6_o),
-    .sched_llrmem_v2c_wr_en_s3_o   (sched_llrmem_v2c_wr_en_s3_o),
-    .sched_llrmem_rec_hold_s5_o    (sched_llrmem_rec_hold_s5_o),
-    .sched_llrmem_rec_hold_acc_s5_o(sched_llrmem_rec_hold_acc_s5_o),
-    .sched_cnu_wr_valid_s5_o       (sched_cnu_wr_valid_s5_o),
-    .wr_valid_s5                   (wr_valid_s5),
-    .wr_bank_s5                    (wr_bank_s5),
-    .wr_col_s5                     (wr_col_s5),
-    .wr_valid_s6                   (wr_valid_s6),
-    .sched_llrmem_start_o          (sched_llrmem_start_o),
-    .sched_llrmem_done_o           (sched_llrmem_done_o),
-    .issue_go                      (issue_go),
-    .issue_ctx                     (issue_ctx),
-    .in_layer_q                    (in_layer_q),
-    .issue_ctx_q                   (issue_ctx_q),
-    .slot_count_q                  (slot_count_q),
-    .llrmem_sched_runnable_i       (llrmem_sched_runnable_i),
-    .llrmem_sched_bank_i           (llrmem_sched_bank_i),
-    .llrmem_sched_task_i           (llrmem_sched_task_i),
-    .sched_llrmem_res_o            (sched_llrmem_res_o),
-    .term_sched_decide_valid_i     (term_sched_decide_valid_i),
-    .term_sched_decide_ctx_i       (term_sched_decide_ctx_i),
-    .term_sched_decide_stop_i      (term_sched_decide_stop_i),
-    .sched_shift_valid_s1_o        (sched_shift_valid_s1_o),
-    .sched_shift_z_s1_o            (sched_shift_z_s1_o),
-    .sched_llrmem_msg_rd_en_s2_o   (sched_llrmem_msg_rd_en_s2_o),
-    .sched_llrmem_msg_rd_ctx_s2_o  (sched_llrmem_msg_rd_ctx_s2_o),
-    .sched_llrmem_msg_rd_layer_s2_o(sched_llrmem_msg_rd_layer_s2_o),
-    .sched_cnu_rd_valid_s3_o       (sched_cnu_rd_valid_s3_o),
-    .sched_cnu_rd_first_s3_o       (sched_cnu_rd_first_s3_o),
-    .sched_cnu_rd_last_s3_o        (sched_cnu_rd_last_s3_o),
-    .sched_cnu_rd_pos_s3_o         (sched_cnu_rd_pos_s3_o),
-    .sched_cnu_rd_msg_zero_s3_o    (sched_cnu_rd_msg_zero_s3_o),
-    .sched_cnu_rd_offset_s3_o      (sched_cnu_rd_offset_s3_o),
-    .sched_term_rd_ctx_s3_o        (sched_term_rd_ctx_s3_o),
-    .sched_term_rd_parity_s3_o     (sched_term_rd_parity_s3_o),
-    .sched_llrmem_rec_wr_en_s5_o   (sched_llrmem_rec_wr_en_s5_o),
-    .sched_llrmem_rec_wr_ctx_s5_o  (sched_llrmem_rec_wr_ctx_s5_o),
-    .sched_llrmem_rec_wr_layer_s5_o(sched_llrmem_rec_wr_layer_s5_o)
+    .clk_i                          (clk_i),
+    .rst_ni                         (rst_ni),
+    .sched_llrmem_app_rd_en_s0_o    (sched_llrmem_app_rd_en_s0_o),
+    .sched_llrmem_app_rd_bank_s0_o  (sched_llrmem_app_rd_bank_s0_o),
+    .sched_llrmem_app_rd_col_s0_o   (sched_llrmem_app_rd_col_s0_o),
+    .sched_llrmem_app_wr_en_s6_o    (sched_llrmem_app_wr_en_s6_o),
+    .sched_llrmem_v2c_wr_en_s3_o    (sched_llrmem_v2c_wr_en_s3_o),
+    .sched_llrmem_rec_hold_s5_o     (sched_llrmem_rec_hold_s5_o),
+    .sched_llrmem_rec_hold_acc_s5_o (sched_llrmem_rec_hold_acc_s5_o),
+    .sched_cnu_wr_valid_s5_o        (sched_cnu_wr_valid_s5_o),
+    .wr_valid_s5                    (wr_valid_s5),
+    .wr_bank_s5                     (wr_bank_s5),
+    .wr_col_s5                      (wr_col_s5),
+    .wr_valid_s6                    (wr_valid_s6),
+    .wr_ctx_s6                      (wr_ctx_s6),
+    .sched_llrmem_start_o           (sched_llrmem_start_o),
+    .sched_llrmem_done_o            (sched_llrmem_done_o),
+    .issue_go                       (issue_go),
+    .issue_ctx                      (issue_ctx),
+    .in_layer_q                     (in_layer_q),
+    .issue_ctx_q                    (issue_ctx_q),
+    .slot_count_q                   (slot_count_q),
+    .llrmem_sched_runnable_i        (llrmem_sched_runnable_i),
+    .llrmem_sched_bank_i            (llrmem_sched_bank_i),
+    .llrmem_sched_task_i            (llrmem_sched_task_i),
+    .llrmem_sched_segments_i        (llrmem_sched_segments_i),
+    .llrmem_sched_caps_i            (llrmem_sched_caps_i),
+    .sched_llrmem_res_o             (sched_llrmem_res_o),
+    .sched_term_start_o             (sched_term_start_o),
+    .sched_term_segments_o          (sched_term_segments_o),
+    .sched_llrmem_app_wr_frozen_s6_o(sched_llrmem_app_wr_frozen_s6_o),
+    .term_sched_decide_valid_i      (term_sched_decide_valid_i),
+    .term_sched_decide_ctx_i        (term_sched_decide_ctx_i),
+    .term_sched_decide_stop_i       (term_sched_decide_stop_i),
+    .sched_shift_valid_s1_o         (sched_shift_valid_s1_o),
+    .sched_shift_z_s1_o             (sched_shift_z_s1_o),
+    .sched_shift_segments_s1_o      (sched_shift_segments_s1_o),
+    .sched_llrmem_msg_rd_en_s2_o    (sched_llrmem_msg_rd_en_s2_o),
+    .sched_llrmem_msg_rd_ctx_s2_o   (sched_llrmem_msg_rd_ctx_s2_o),
+    .sched_llrmem_msg_rd_layer_s2_o (sched_llrmem_msg_rd_layer_s2_o),
+    .sched_cnu_rd_valid_s3_o        (sched_cnu_rd_valid_s3_o),
+    .sched_cnu_rd_first_s3_o        (sched_cnu_rd_first_s3_o),
+    .sched_cnu_rd_last_s3_o         (sched_cnu_rd_last_s3_o),
+    .sched_cnu_rd_pos_s3_o          (sched_cnu_rd_pos_s3_o),
+    .sched_cnu_rd_msg_zero_s3_o     (sched_cnu_rd_msg_zero_s3_o),
+    .sched_cnu_rd_offset_s3_o       (sched_cnu_rd_offset_s3_o),
+    .sched_term_rd_ctx_s3_o         (sched_term_rd_ctx_s3_o),
+    .sched_term_rd_parity_s3_o      (sched_term_rd_parity_s3_o),
+    .sched_llrmem_rec_wr_en_s5_o    (sched_llrmem_rec_wr_en_s5_o),
+    .sched_llrmem_rec_wr_ctx_s5_o   (sched_llrmem_rec_wr_ctx_s5_o),
+    .sched_llrmem_rec_wr_layer_s5_o (sched_llrmem_rec_wr_layer_s5_o)
 );

@@ -12,6 +12,7 @@ rtl/core/dlp_llrmem_fwd.sv
 rtl/core/dlp_llrmem_rec.sv
 rtl/core/dlp_llrmem.sv
 rtl/core/dlp_sched_fetch.sv
+rtl/core/dlp_sched_seg.sv
 rtl/core/dlp_sched.sv
 rtl/core/dlp_term.sv
 rtl/core/dlp_core.sv

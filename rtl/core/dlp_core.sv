@@ -42,7 +42,6 @@ module dlp_core #(
   dlp_cb_task_t [         1:0]             llrmem_sched_task;
   logic         [         1:0]             sched_llrmem_start;
   logic         [         1:0]             sched_llrmem_done;
-  dlp_dec_res_t [         1:0]             sched_llrmem_res;
 
   // termination
   logic         [         1:0]             sched_term_start;
@@ -59,7 +58,6 @@ module dlp_core #(
   logic                                    sched_term_wr_iter_end_s6;
   logic                                    term_sched_decide_valid;
   logic                                    term_sched_decide_ctx;
-  logic                                    term_sched_decide_stop;
 
   // APP path
   logic                                    sched_llrmem_app_rd_en_s0;
@@ -124,6 +122,31 @@ module dlp_core #(
     end
   end
 
+  // pack hand-over and per-segment termination
+  logic          [             1:0][  SEGMENTS_W-1:0]             llrmem_sched_segments;
+  logic          [             1:0][SEGMENTS_MAX-1:0][ITER_W-1:0] llrmem_sched_caps;
+  dlp_pack_res_t [             1:0]                               sched_llrmem_res;
+  dlp_dec_res_t  [             1:0]                               sched_llrmem_res_seg0;
+  logic          [             1:0][  SEGMENTS_W-1:0]             sched_term_segments;
+  logic          [SEGMENTS_MAX-1:0]                               term_sched_decide_stop;
+  logic          [SEGMENTS_MAX-1:0]                               sched_llrmem_app_wr_frozen_s6;
+  logic          [  SEGMENTS_W-1:0]                               sched_shift_segments_s1;
+
+  // The bank memory loads one member per bank for now, so every bank offers a pack of one with
+  // its task's cap and takes segment 0's result.
+  always_comb begin
+    for (int prio = 0; prio < 2; prio++) begin
+      llrmem_sched_segments[prio] = SEGMENTS_W'(1);
+      llrmem_sched_caps[prio] = '0;
+      llrmem_sched_caps[prio][0] = llrmem_sched_task[prio].cap;
+      sched_llrmem_res_seg0[prio].bank = sched_llrmem_res[prio].bank;
+      sched_llrmem_res_seg0[prio].segment = '0;
+      sched_llrmem_res_seg0[prio].pack_last = 1'b1;
+      sched_llrmem_res_seg0[prio].iterations = sched_llrmem_res[prio].seg[0].iterations;
+      sched_llrmem_res_seg0[prio].early_term = sched_llrmem_res[prio].seg[0].early_term;
+    end
+  end
+
   dlp_llrmem #(
       .LANES    (LANES),
       .SLOTS    (SLOTS),
@@ -142,7 +165,7 @@ module dlp_core #(
       .llrmem_sched_task_o           (llrmem_sched_task),
       .sched_llrmem_start_i          (sched_llrmem_start),
       .sched_llrmem_done_i           (sched_llrmem_done),
-      .sched_llrmem_res_i            (sched_llrmem_res),
+      .sched_llrmem_res_i            (sched_llrmem_res_seg0),
       .core_out_done_valid_o         (core_out_done_valid_o),
       .core_out_done_ready_i         (core_out_done_ready_i),
       .core_out_done_o               (core_out_done_o),
@@ -190,63 +213,68 @@ module dlp_core #(
       .SLOTS    (SLOTS),
       .V2C_DEPTH(V2C_DEPTH)
   ) u_sched (
-      .clk_i                         (clk_i),
-      .rst_ni                        (rst_ni),
-      .llrmem_sched_runnable_i       (llrmem_sched_runnable),
-      .llrmem_sched_bank_i           (llrmem_sched_bank),
-      .llrmem_sched_task_i           (llrmem_sched_task),
-      .sched_llrmem_start_o          (sched_llrmem_start),
-      .sched_llrmem_done_o           (sched_llrmem_done),
-      .sched_llrmem_res_o            (sched_llrmem_res),
-      .sched_term_start_o            (sched_term_start),
-      .sched_term_z_o                (sched_term_z),
-      .sched_term_rd_valid_s3_o      (sched_term_rd_valid_s3),
-      .sched_term_rd_first_s3_o      (sched_term_rd_first_s3),
-      .sched_term_rd_last_s3_o       (sched_term_rd_last_s3),
-      .sched_term_rd_ctx_s3_o        (sched_term_rd_ctx_s3),
-      .sched_term_rd_parity_s3_o     (sched_term_rd_parity_s3),
-      .sched_term_wr_valid_s5_o      (sched_term_wr_valid_s5),
-      .sched_term_wr_valid_s6_o      (sched_term_wr_valid_s6),
-      .sched_term_wr_ctx_s6_o        (sched_term_wr_ctx_s6),
-      .sched_term_wr_parity_s6_o     (sched_term_wr_parity_s6),
-      .sched_term_wr_iter_end_s6_o   (sched_term_wr_iter_end_s6),
-      .term_sched_decide_valid_i     (term_sched_decide_valid),
-      .term_sched_decide_ctx_i       (term_sched_decide_ctx),
-      .term_sched_decide_stop_i      (term_sched_decide_stop),
-      .sched_llrmem_app_rd_en_s0_o   (sched_llrmem_app_rd_en_s0),
-      .sched_llrmem_app_rd_bank_s0_o (sched_llrmem_app_rd_bank_s0),
-      .sched_llrmem_app_rd_col_s0_o  (sched_llrmem_app_rd_col_s0),
-      .sched_llrmem_app_wr_en_s6_o   (sched_llrmem_app_wr_en_s6),
-      .sched_llrmem_app_wr_bank_s6_o (sched_llrmem_app_wr_bank_s6),
-      .sched_llrmem_app_wr_col_s6_o  (sched_llrmem_app_wr_col_s6),
-      .sched_shift_valid_s1_o        (sched_shift_valid_s1),
-      .sched_shift_z_s1_o            (sched_shift_z_s1),
-      .sched_shift_amount_s1_o       (sched_shift_amount_s1),
-      .sched_llrmem_msg_rd_en_s2_o   (sched_llrmem_msg_rd_en_s2),
-      .sched_llrmem_msg_rd_ctx_s2_o  (sched_llrmem_msg_rd_ctx_s2),
-      .sched_llrmem_msg_rd_layer_s2_o(sched_llrmem_msg_rd_layer_s2),
-      .sched_cnu_rd_valid_s3_o       (sched_cnu_rd_valid_s3),
-      .sched_cnu_rd_first_s3_o       (sched_cnu_rd_first_s3),
-      .sched_cnu_rd_last_s3_o        (sched_cnu_rd_last_s3),
-      .sched_cnu_rd_pos_s3_o         (sched_cnu_rd_pos_s3),
-      .sched_cnu_rd_msg_zero_s3_o    (sched_cnu_rd_msg_zero_s3),
-      .sched_cnu_rd_offset_s3_o      (sched_cnu_rd_offset_s3),
-      .sched_llrmem_v2c_wr_en_s3_o   (sched_llrmem_v2c_wr_en_s3),
-      .sched_llrmem_v2c_wr_idx_s3_o  (sched_llrmem_v2c_wr_idx_s3),
-      .sched_llrmem_v2c_rd_en_s4_o   (sched_llrmem_v2c_rd_en_s4),
-      .sched_llrmem_v2c_rd_idx_s4_o  (sched_llrmem_v2c_rd_idx_s4),
-      .sched_llrmem_rec_wr_en_s5_o   (sched_llrmem_rec_wr_en_s5),
-      .sched_llrmem_rec_wr_ctx_s5_o  (sched_llrmem_rec_wr_ctx_s5),
-      .sched_llrmem_rec_wr_layer_s5_o(sched_llrmem_rec_wr_layer_s5),
-      .sched_llrmem_rec_wr_slot_s5_o (sched_llrmem_rec_wr_slot_s5),
-      .sched_llrmem_rec_rd_en_s4_o   (sched_llrmem_rec_rd_en_s4),
-      .sched_llrmem_rec_rd_slot_s4_o (sched_llrmem_rec_rd_slot_s4),
-      .sched_llrmem_rec_sel_s5_o     (sched_llrmem_rec_sel_s5),
-      .sched_llrmem_rec_hold_s5_o    (sched_llrmem_rec_hold_s5),
-      .sched_llrmem_rec_hold_acc_s5_o(sched_llrmem_rec_hold_acc_s5),
-      .sched_cnu_wr_valid_s5_o       (sched_cnu_wr_valid_s5),
-      .sched_cnu_wr_pos_s5_o         (sched_cnu_wr_pos_s5),
-      .sched_cnu_wr_offset_s5_o      (sched_cnu_wr_offset_s5)
+      .clk_i                          (clk_i),
+      .rst_ni                         (rst_ni),
+      .llrmem_sched_runnable_i        (llrmem_sched_runnable),
+      .llrmem_sched_bank_i            (llrmem_sched_bank),
+      .llrmem_sched_task_i            (llrmem_sched_task),
+      .llrmem_sched_segments_i        (llrmem_sched_segments),
+      .llrmem_sched_caps_i            (llrmem_sched_caps),
+      .sched_llrmem_start_o           (sched_llrmem_start),
+      .sched_llrmem_done_o            (sched_llrmem_done),
+      .sched_llrmem_res_o             (sched_llrmem_res),
+      .sched_term_start_o             (sched_term_start),
+      .sched_term_z_o                 (sched_term_z),
+      .sched_term_segments_o          (sched_term_segments),
+      .sched_term_rd_valid_s3_o       (sched_term_rd_valid_s3),
+      .sched_term_rd_first_s3_o       (sched_term_rd_first_s3),
+      .sched_term_rd_last_s3_o        (sched_term_rd_last_s3),
+      .sched_term_rd_ctx_s3_o         (sched_term_rd_ctx_s3),
+      .sched_term_rd_parity_s3_o      (sched_term_rd_parity_s3),
+      .sched_term_wr_valid_s5_o       (sched_term_wr_valid_s5),
+      .sched_term_wr_valid_s6_o       (sched_term_wr_valid_s6),
+      .sched_term_wr_ctx_s6_o         (sched_term_wr_ctx_s6),
+      .sched_term_wr_parity_s6_o      (sched_term_wr_parity_s6),
+      .sched_term_wr_iter_end_s6_o    (sched_term_wr_iter_end_s6),
+      .term_sched_decide_valid_i      (term_sched_decide_valid),
+      .term_sched_decide_ctx_i        (term_sched_decide_ctx),
+      .term_sched_decide_stop_i       (term_sched_decide_stop),
+      .sched_llrmem_app_rd_en_s0_o    (sched_llrmem_app_rd_en_s0),
+      .sched_llrmem_app_rd_bank_s0_o  (sched_llrmem_app_rd_bank_s0),
+      .sched_llrmem_app_rd_col_s0_o   (sched_llrmem_app_rd_col_s0),
+      .sched_llrmem_app_wr_en_s6_o    (sched_llrmem_app_wr_en_s6),
+      .sched_llrmem_app_wr_bank_s6_o  (sched_llrmem_app_wr_bank_s6),
+      .sched_llrmem_app_wr_col_s6_o   (sched_llrmem_app_wr_col_s6),
+      .sched_llrmem_app_wr_frozen_s6_o(sched_llrmem_app_wr_frozen_s6),
+      .sched_shift_valid_s1_o         (sched_shift_valid_s1),
+      .sched_shift_z_s1_o             (sched_shift_z_s1),
+      .sched_shift_segments_s1_o      (sched_shift_segments_s1),
+      .sched_shift_amount_s1_o        (sched_shift_amount_s1),
+      .sched_llrmem_msg_rd_en_s2_o    (sched_llrmem_msg_rd_en_s2),
+      .sched_llrmem_msg_rd_ctx_s2_o   (sched_llrmem_msg_rd_ctx_s2),
+      .sched_llrmem_msg_rd_layer_s2_o (sched_llrmem_msg_rd_layer_s2),
+      .sched_cnu_rd_valid_s3_o        (sched_cnu_rd_valid_s3),
+      .sched_cnu_rd_first_s3_o        (sched_cnu_rd_first_s3),
+      .sched_cnu_rd_last_s3_o         (sched_cnu_rd_last_s3),
+      .sched_cnu_rd_pos_s3_o          (sched_cnu_rd_pos_s3),
+      .sched_cnu_rd_msg_zero_s3_o     (sched_cnu_rd_msg_zero_s3),
+      .sched_cnu_rd_offset_s3_o       (sched_cnu_rd_offset_s3),
+      .sched_llrmem_v2c_wr_en_s3_o    (sched_llrmem_v2c_wr_en_s3),
+      .sched_llrmem_v2c_wr_idx_s3_o   (sched_llrmem_v2c_wr_idx_s3),
+      .sched_llrmem_v2c_rd_en_s4_o    (sched_llrmem_v2c_rd_en_s4),
+      .sched_llrmem_v2c_rd_idx_s4_o   (sched_llrmem_v2c_rd_idx_s4),
+      .sched_llrmem_rec_wr_en_s5_o    (sched_llrmem_rec_wr_en_s5),
+      .sched_llrmem_rec_wr_ctx_s5_o   (sched_llrmem_rec_wr_ctx_s5),
+      .sched_llrmem_rec_wr_layer_s5_o (sched_llrmem_rec_wr_layer_s5),
+      .sched_llrmem_rec_wr_slot_s5_o  (sched_llrmem_rec_wr_slot_s5),
+      .sched_llrmem_rec_rd_en_s4_o    (sched_llrmem_rec_rd_en_s4),
+      .sched_llrmem_rec_rd_slot_s4_o  (sched_llrmem_rec_rd_slot_s4),
+      .sched_llrmem_rec_sel_s5_o      (sched_llrmem_rec_sel_s5),
+      .sched_llrmem_rec_hold_s5_o     (sched_llrmem_rec_hold_s5),
+      .sched_llrmem_rec_hold_acc_s5_o (sched_llrmem_rec_hold_acc_s5),
+      .sched_cnu_wr_valid_s5_o        (sched_cnu_wr_valid_s5),
+      .sched_cnu_wr_pos_s5_o          (sched_cnu_wr_pos_s5),
+      .sched_cnu_wr_offset_s5_o       (sched_cnu_wr_offset_s5)
   );
 
   dlp_shift #(
@@ -258,7 +286,7 @@ module dlp_core #(
       .rst_ni       (rst_ni),
       .in_valid_i   (sched_shift_valid_s1),
       .in_z_i       (sched_shift_z_s1),
-      .in_segments_i(SEGMENTS_W'(1)),
+      .in_segments_i(sched_shift_segments_s1),
       .in_amount_i  (sched_shift_amount_s1),
       .in_inverse_i (1'b0),
       .in_data_i    (llrmem_shift_app_s1),
@@ -298,6 +326,7 @@ module dlp_core #(
       .rst_ni                     (rst_ni),
       .sched_term_start_i         (sched_term_start),
       .sched_term_z_i             (sched_term_z),
+      .sched_term_segments_i      (sched_term_segments),
       .sched_term_rd_valid_s3_i   (sched_term_rd_valid_s3),
       .sched_term_rd_first_s3_i   (sched_term_rd_first_s3),
       .sched_term_rd_last_s3_i    (sched_term_rd_last_s3),

@@ -11,42 +11,47 @@ module dlp_sched
     input logic rst_ni,
 
     // banks, index = prio
-    input  logic         [1:0]             llrmem_sched_runnable_i,
-    input  logic         [1:0][BANK_W-1:0] llrmem_sched_bank_i,
-    input  dlp_cb_task_t [1:0]             llrmem_sched_task_i,
-    output logic         [1:0]             sched_llrmem_start_o,
-    output logic         [1:0]             sched_llrmem_done_o,
-    output dlp_dec_res_t [1:0]             sched_llrmem_res_o,
+    input  logic          [1:0]                               llrmem_sched_runnable_i,
+    input  logic          [1:0][      BANK_W-1:0]             llrmem_sched_bank_i,
+    input  dlp_cb_task_t  [1:0]                               llrmem_sched_task_i,
+    input  logic          [1:0][  SEGMENTS_W-1:0]             llrmem_sched_segments_i,
+    input  logic          [1:0][SEGMENTS_MAX-1:0][ITER_W-1:0] llrmem_sched_caps_i,
+    output logic          [1:0]                               sched_llrmem_start_o,
+    output logic          [1:0]                               sched_llrmem_done_o,
+    output dlp_pack_res_t [1:0]                               sched_llrmem_res_o,
 
     // termination
-    output logic [1:0]          sched_term_start_o,
-    output logic [1:0][Z_W-1:0] sched_term_z_o,
-    output logic                sched_term_rd_valid_s3_o,
-    output logic                sched_term_rd_first_s3_o,
-    output logic                sched_term_rd_last_s3_o,
-    output logic                sched_term_rd_ctx_s3_o,
-    output logic                sched_term_rd_parity_s3_o,
-    output logic                sched_term_wr_valid_s5_o,
-    output logic                sched_term_wr_valid_s6_o,
-    output logic                sched_term_wr_ctx_s6_o,
-    output logic                sched_term_wr_parity_s6_o,
-    output logic                sched_term_wr_iter_end_s6_o,
-    input  logic                term_sched_decide_valid_i,
-    input  logic                term_sched_decide_ctx_i,
-    input  logic                term_sched_decide_stop_i,
+    output logic [             1:0]                 sched_term_start_o,
+    output logic [             1:0][       Z_W-1:0] sched_term_z_o,
+    output logic [             1:0][SEGMENTS_W-1:0] sched_term_segments_o,
+    output logic                                    sched_term_rd_valid_s3_o,
+    output logic                                    sched_term_rd_first_s3_o,
+    output logic                                    sched_term_rd_last_s3_o,
+    output logic                                    sched_term_rd_ctx_s3_o,
+    output logic                                    sched_term_rd_parity_s3_o,
+    output logic                                    sched_term_wr_valid_s5_o,
+    output logic                                    sched_term_wr_valid_s6_o,
+    output logic                                    sched_term_wr_ctx_s6_o,
+    output logic                                    sched_term_wr_parity_s6_o,
+    output logic                                    sched_term_wr_iter_end_s6_o,
+    input  logic                                    term_sched_decide_valid_i,
+    input  logic                                    term_sched_decide_ctx_i,
+    input  logic [SEGMENTS_MAX-1:0]                 term_sched_decide_stop_i,
 
     // APP read and write
-    output logic              sched_llrmem_app_rd_en_s0_o,
-    output logic [BANK_W-1:0] sched_llrmem_app_rd_bank_s0_o,
-    output logic [ COL_W-1:0] sched_llrmem_app_rd_col_s0_o,
-    output logic              sched_llrmem_app_wr_en_s6_o,
-    output logic [BANK_W-1:0] sched_llrmem_app_wr_bank_s6_o,
-    output logic [ COL_W-1:0] sched_llrmem_app_wr_col_s6_o,
+    output logic                    sched_llrmem_app_rd_en_s0_o,
+    output logic [      BANK_W-1:0] sched_llrmem_app_rd_bank_s0_o,
+    output logic [       COL_W-1:0] sched_llrmem_app_rd_col_s0_o,
+    output logic                    sched_llrmem_app_wr_en_s6_o,
+    output logic [      BANK_W-1:0] sched_llrmem_app_wr_bank_s6_o,
+    output logic [       COL_W-1:0] sched_llrmem_app_wr_col_s6_o,
+    output logic [SEGMENTS_MAX-1:0] sched_llrmem_app_wr_frozen_s6_o,
 
     // rotation
-    output logic           sched_shift_valid_s1_o,
-    output logic [Z_W-1:0] sched_shift_z_s1_o,
-    output logic [Z_W-1:0] sched_shift_amount_s1_o,
+    output logic                  sched_shift_valid_s1_o,
+    output logic [       Z_W-1:0] sched_shift_z_s1_o,
+    output logic [SEGMENTS_W-1:0] sched_shift_segments_s1_o,
+    output logic [       Z_W-1:0] sched_shift_amount_s1_o,
 
     // message store
     output logic               sched_llrmem_msg_rd_en_s2_o,
@@ -102,9 +107,6 @@ module dlp_sched
     logic                  bg;
     logic [Z_W-1:0]        z;
     logic [OFFSET_W-1:0]   offset;
-    logic [ITER_W-1:0]     cap;
-    logic [ITER_W-1:0]     iterations;
-    logic                  early_term;
     logic [SLOT_CNT_W-1:0] layers;
   } ctx_t;
 
@@ -122,16 +124,17 @@ module dlp_sched
   } slot_t;
 
   typedef struct packed {
-    logic                ctx;
-    logic [Z_W-1:0]      z;
-    logic [Z_W-1:0]      delta;
-    logic [DEG_W-1:0]    pos;
-    logic [LAYER_W-1:0]  layer;
-    logic [ITER_W-1:0]   iter;
-    logic                first;
-    logic                last;
-    logic [SLOT_W-1:0]   slot;
-    logic [OFFSET_W-1:0] offset;
+    logic                  ctx;
+    logic [Z_W-1:0]        z;
+    logic [SEGMENTS_W-1:0] segments;
+    logic [Z_W-1:0]        delta;
+    logic [DEG_W-1:0]      pos;
+    logic [LAYER_W-1:0]    layer;
+    logic [ITER_W-1:0]     iter;
+    logic                  first;
+    logic                  last;
+    logic [SLOT_W-1:0]     slot;
+    logic [OFFSET_W-1:0]   offset;
   } rd_tag_t;
 
   typedef struct packed {
@@ -233,44 +236,76 @@ module dlp_sched
   end
 
   // write stages, declared ahead of the issue check that looks at them
-  logic                     wr_valid_s3;
-  logic                     wr_valid_s4;
-  logic                     wr_valid_s5;
-  logic                     wr_valid_s6;
-  wr_tag_t                  wr_tag_s3;
-  wr_out_tag_t              wr_tag_s4;
-  wr_out_tag_t              wr_tag_s5;
-  logic        [ IDX_W-1:0] wr_idx_s5;
-  logic        [BANK_W-1:0] wr_bank_s5;
-  logic        [ COL_W-1:0] wr_col_s5;
-  logic                     wr_ctx_s6;
-  logic        [BANK_W-1:0] wr_bank_s6;
-  logic        [ COL_W-1:0] wr_col_s6;
-  logic                     wr_parity_s6;
-  logic                     wr_iter_end_s6;
-  logic                     wr_last_s6;
+  logic                                        wr_valid_s3;
+  logic                                        wr_valid_s4;
+  logic                                        wr_valid_s5;
+  logic                                        wr_valid_s6;
+  wr_tag_t                                     wr_tag_s3;
+  wr_out_tag_t                                 wr_tag_s4;
+  wr_out_tag_t                                 wr_tag_s5;
+  logic         [ IDX_W-1:0]                   wr_idx_s5;
+  logic         [BANK_W-1:0]                   wr_bank_s5;
+  logic         [ COL_W-1:0]                   wr_col_s5;
+  logic                                        wr_ctx_s6;
+  logic         [BANK_W-1:0]                   wr_bank_s6;
+  logic         [ COL_W-1:0]                   wr_col_s6;
+  logic                                        wr_parity_s6;
+  logic                                        wr_iter_end_s6;
+  logic                                        wr_last_s6;
+
+  // segments of each context, bank H always holds one
+  logic         [       1:0]                   seg_decide;
+  logic         [       1:0][  SEGMENTS_W-1:0] seg_start_segments;
+  logic         [       1:0][  SEGMENTS_W-1:0] seg_segments;
+  logic         [       1:0]                   seg_start_frozen;
+  logic         [       1:0][SEGMENTS_MAX-1:0] seg_frozen;
+  logic         [       1:0]                   seg_frozen_all;
+  dlp_seg_res_t [       1:0][SEGMENTS_MAX-1:0] seg_res;
+
+  always_comb begin
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      seg_decide[ctx] = term_sched_decide_valid_i && term_sched_decide_ctx_i == 1'(ctx) &&
+          !ctx_q[ctx].finish;
+      seg_start_segments[ctx] = ctx == int'(PRIO_HI) ? SEGMENTS_W'(1) :
+          llrmem_sched_segments_i[ctx];
+    end
+  end
+
+  for (genvar ctx = 0; ctx < 2; ctx++) begin : gen_seg
+    dlp_sched_seg u_seg (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .ctx_start_i     (fetch_start[ctx]),
+        .start_segments_i(seg_start_segments[ctx]),
+        .start_caps_i    (llrmem_sched_caps_i[ctx]),
+        .start_cap_i     (start_cap[ctx]),
+        .decide_i        (seg_decide[ctx]),
+        .decide_stop_i   (term_sched_decide_stop_i),
+        .segments_o      (seg_segments[ctx]),
+        .start_frozen_o  (seg_start_frozen[ctx]),
+        .frozen_o        (seg_frozen[ctx]),
+        .frozen_all_o    (seg_frozen_all[ctx]),
+        .res_o           (seg_res[ctx])
+    );
+  end
 
   // context start and completion
-  logic        [       1:0] ctx_done;
-  logic        [       1:0] squash_now;
+  logic [1:0] ctx_done;
+  logic [1:0] squash_now;
 
   always_comb begin
     for (int ctx = 0; ctx < 2; ctx++) begin
       fetch_start[ctx] = llrmem_sched_runnable_i[ctx] && !ctx_q[ctx].active;
       ctx_done[ctx] = ctx_q[ctx].active && ctx_q[ctx].finish && ctx_q[ctx].layers == '0;
       fetch_flush[ctx] = ctx_done[ctx];
-      squash_now[ctx] = ctx_q[ctx].squash || (term_sched_decide_valid_i &&
-                                              term_sched_decide_ctx_i == 1'(ctx) &&
-                                              term_sched_decide_stop_i);
+      squash_now[ctx] = ctx_q[ctx].squash || (seg_decide[ctx] && seg_frozen_all[ctx]);
       sched_llrmem_start_o[ctx] = fetch_start[ctx];
       sched_llrmem_done_o[ctx] = ctx_done[ctx];
       sched_llrmem_res_o[ctx].bank = ctx_q[ctx].bank;
-      sched_llrmem_res_o[ctx].iterations = ctx_q[ctx].iterations;
-      sched_llrmem_res_o[ctx].early_term = ctx_q[ctx].early_term;
-      sched_llrmem_res_o[ctx].segment = '0;
-      sched_llrmem_res_o[ctx].pack_last = 1'b1;
+      sched_llrmem_res_o[ctx].seg = seg_res[ctx];
       sched_term_start_o[ctx] = fetch_start[ctx];
       sched_term_z_o[ctx] = llrmem_sched_task_i[ctx].z;
+      sched_term_segments_o[ctx] = seg_start_segments[ctx];
     end
   end
 
@@ -355,6 +390,7 @@ module dlp_sched
   always_comb begin
     rd_tag_s0.ctx = issue_ctx;
     rd_tag_s0.z = ctx_q[issue_ctx].z;
+    rd_tag_s0.segments = seg_segments[issue_ctx];
     rd_tag_s0.delta = head_delta[issue_ctx];
     rd_tag_s0.pos = head_pos[issue_ctx];
     rd_tag_s0.layer = head_layer[issue_ctx];
@@ -411,6 +447,7 @@ module dlp_sched
 
   assign sched_shift_valid_s1_o = rd_valid_s1;
   assign sched_shift_z_s1_o = rd_tag_s1.z;
+  assign sched_shift_segments_s1_o = rd_tag_s1.segments;
   assign sched_shift_amount_s1_o = rd_tag_s1.delta;
 
   // the first iteration reads no stored messages
@@ -676,10 +713,11 @@ module dlp_sched
   assign sched_cnu_wr_offset_s5_o = wr_tag_s5.offset;
   assign sched_term_wr_valid_s5_o = wr_valid_s5;
 
-  // APP write, dropped once the context has decided to stop
+  // APP write, dropped once the context has decided to stop and masked per frozen segment
   assign sched_llrmem_app_wr_en_s6_o = wr_valid_s6 && !squash_now[wr_ctx_s6];
   assign sched_llrmem_app_wr_bank_s6_o = wr_bank_s6;
   assign sched_llrmem_app_wr_col_s6_o = wr_col_s6;
+  assign sched_llrmem_app_wr_frozen_s6_o = seg_frozen[wr_ctx_s6];
 
   assign sched_term_wr_valid_s6_o = wr_valid_s6;
   assign sched_term_wr_ctx_s6_o = wr_ctx_s6;
@@ -696,33 +734,22 @@ module dlp_sched
       for (int ctx = 0; ctx < 2; ctx++) begin
         if (fetch_start[ctx]) begin
           ctx_q[ctx].active <= 1'b1;
-          ctx_q[ctx].stop <= start_cap[ctx] == '0;
-          ctx_q[ctx].finish <= start_cap[ctx] == '0;
+          ctx_q[ctx].stop <= seg_start_frozen[ctx];
+          ctx_q[ctx].finish <= seg_start_frozen[ctx];
           ctx_q[ctx].squash <= 1'b0;
           ctx_q[ctx].bank <= llrmem_sched_bank_i[ctx];
           ctx_q[ctx].bg <= llrmem_sched_task_i[ctx].bg;
           ctx_q[ctx].z <= llrmem_sched_task_i[ctx].z;
           ctx_q[ctx].offset <= llrmem_sched_task_i[ctx].offset;
-          ctx_q[ctx].cap <= start_cap[ctx];
-          ctx_q[ctx].iterations <= '0;
-          ctx_q[ctx].early_term <= 1'b0;
           ctx_q[ctx].layers <= '0;
         end else begin
           if (ctx_done[ctx]) begin
             ctx_q[ctx].active <= 1'b0;
           end
-          if (term_sched_decide_valid_i && term_sched_decide_ctx_i == 1'(ctx) &&
-              !ctx_q[ctx].finish) begin
-            ctx_q[ctx].iterations <= ctx_q[ctx].iterations + ITER_W'(1);
-            if (term_sched_decide_stop_i) begin
-              ctx_q[ctx].early_term <= 1'b1;
-              ctx_q[ctx].stop <= 1'b1;
-              ctx_q[ctx].finish <= 1'b1;
-              ctx_q[ctx].squash <= 1'b1;
-            end else if (ctx_q[ctx].iterations + ITER_W'(1) == ctx_q[ctx].cap) begin
-              ctx_q[ctx].stop   <= 1'b1;
-              ctx_q[ctx].finish <= 1'b1;
-            end
+          if (seg_decide[ctx] && seg_frozen_all[ctx]) begin
+            ctx_q[ctx].stop   <= 1'b1;
+            ctx_q[ctx].finish <= 1'b1;
+            ctx_q[ctx].squash <= 1'b1;
           end
           ctx_q[ctx].layers <= ctx_q[ctx].layers +
               SLOT_CNT_W'(issue_go && head_first[issue_ctx] && issue_ctx == 1'(ctx)) -
