@@ -81,10 +81,16 @@ module dlp_sched_tb #(
     int iterations;
     int early_term;
     int values[];
+    bit flags[];
+    int members;
     logic [LANES-1:0] words[];
 
     function int cols();
       return bg != 0 ? 52 : 68;
+    endfunction
+
+    function bit filler(int entry);
+      return flags.size() != 0 ? flags[entry] : entry >= fill_lo && entry < fill_hi;
     endfunction
 
     function void load(string folder, string case_name);
@@ -178,7 +184,7 @@ module dlp_sched_tb #(
       int entry = beat * FE_LANES + lane;
       if (entry < block.count) begin
         beat_data.data[lane]   = LLR_W'(block.values[entry]);
-        beat_data.filler[lane] = entry >= block.fill_lo && entry < block.fill_hi;
+        beat_data.filler[lane] = block.filler(entry);
       end
     end
     beat_valid = 1'b1;
@@ -283,6 +289,7 @@ module dlp_sched_tb #(
     last_words[prio] = new[block.cols()];
     for (int col = 0; col < block.cols(); col++) begin
       last_words[prio][col] = readout[col];
+      if (block.members != 0) continue;
       if ((readout[col] & mask) !== block.words[col] || (readout[col] & ~mask) != '0) begin
         errors++;
         $display("FAIL %s: column %0d differs from the model: %h expected %h", block.name, col,
@@ -535,6 +542,254 @@ module dlp_sched_tb #(
     $display("  %0d high-ring tasks taken while a normal-ring task waited", task_overtaken);
   endtask
 
+  // Packs. The bench loads a pack as one block of G Z lanes, member i in lanes i Z to i Z + Z - 1,
+  // and shows the sequencer its members, their caps and the task of Z through the core's
+  // hand-over nets, which the bank memory drives with one member today.
+  code_block pack_member[SEGMENTS_MAX];
+  int pack_count;
+  int pack_z;
+  logic pack_active;
+  int pack_decisions;
+  int pack_frozen_writes;
+  logic [BANK_W-1:0] pack_bank;
+  logic pack_snapped[SEGMENTS_MAX];
+  logic [LANES-1:0] pack_snapshot[SEGMENTS_MAX][COLS_MAX];
+  logic pack_res_seen;
+  dlp_pack_res_t pack_res;
+  dlp_cb_task_t [1:0] pack_task;
+  logic [1:0][SEGMENTS_W-1:0] pack_segments;
+  logic [1:0][SEGMENTS_MAX-1:0][ITER_W-1:0] pack_caps;
+
+  function automatic logic [LANES-1:0][APP_W-1:0] app_word(logic [BANK_W-1:0] bank, int col);
+    case (bank)
+      BANK_A:  return u_core.u_llrmem.u_app.gen_bank[0].u_app.gen_model.mem_q[col];
+      BANK_B:  return u_core.u_llrmem.u_app.gen_bank[1].u_app.gen_model.mem_q[col];
+      default: return u_core.u_llrmem.u_app.gen_bank[2].u_app.gen_model.mem_q[col];
+    endcase
+  endfunction
+
+  // hard decisions of a member's lanes, at lanes 0 to Z - 1
+  function automatic void pack_snap(int seg);
+    logic [LANES-1:0][APP_W-1:0] word;
+    for (int col = 0; col < pack_member[0].cols(); col++) begin
+      word = app_word(pack_bank, col);
+      pack_snapshot[seg][col] = '0;
+      for (int lane = 0; lane < pack_z; lane++) begin
+        pack_snapshot[seg][col][lane] = word[seg*pack_z+lane][APP_W-1];
+      end
+    end
+    pack_snapped[seg] = 1'b1;
+  endfunction
+
+  // Every APP write of the pass must spare exactly the members frozen by the decisions so far,
+  // this cycle's included. A member's lanes are taken from the bank as its result when it
+  // freezes, because the bank memory does not mask the writes of frozen members yet, and the
+  // readout is compared only for the members that freeze at the last decision.
+  always @(negedge clk) begin
+    if (rst_n && pack_active) begin
+      if (u_core.term_sched_decide_valid && u_core.term_sched_decide_ctx == 1'(PRIO_LO)) begin
+        pack_decisions++;
+        for (int seg = 0; seg < pack_count; seg++) begin
+          if (pack_member[seg].iterations == pack_decisions) pack_snap(seg);
+        end
+      end
+      if (u_core.u_sched.wr_valid_s6 && u_core.u_sched.wr_ctx_s6 == 1'(PRIO_LO)) begin
+        pack_bank = u_core.sched_llrmem_app_wr_bank_s6;
+        for (int seg = 0; seg < pack_count; seg++) begin
+          if (pack_member[seg].iterations == 0 && !pack_snapped[seg]) pack_snap(seg);
+        end
+        checks++;
+        if (u_core.sched_llrmem_app_wr_en_s6) begin
+          for (int seg = 0; seg < pack_count; seg++) begin
+            if (u_core.sched_llrmem_app_wr_frozen_s6[seg] !=
+                (pack_decisions >= pack_member[seg].iterations)) begin
+              errors++;
+              $display("FAIL %s: write after %0d decisions has member %0d frozen %0d",
+                       pack_member[seg].name, pack_decisions, seg,
+                       u_core.sched_llrmem_app_wr_frozen_s6[seg]);
+            end
+          end
+          if ((u_core.sched_llrmem_app_wr_frozen_s6 & ((SEGMENTS_MAX'(1) << pack_count) - 1)) != '0)
+            pack_frozen_writes++;
+        end else begin
+          for (int seg = 0; seg < pack_count; seg++) begin
+            if (pack_decisions < pack_member[seg].iterations) begin
+              errors++;
+              $display("FAIL %s: write dropped after %0d decisions with member %0d open",
+                       pack_member[seg].name, pack_decisions, seg);
+            end
+          end
+        end
+      end
+      if (u_core.sched_llrmem_done[PRIO_LO]) begin
+        pack_bank = u_core.sched_llrmem_res[PRIO_LO].bank;
+        for (int seg = 0; seg < pack_count; seg++) begin
+          if (!pack_snapped[seg] && pack_member[seg].iterations == 0) pack_snap(seg);
+        end
+        pack_res = u_core.sched_llrmem_res[PRIO_LO];
+        pack_res_seen = 1'b1;
+      end
+    end
+  end
+
+  function automatic dlp_cb_task_t pack_offer(code_block block, int z);
+    dlp_cb_task_t offer;
+    offer = '0;
+    offer.bg = 1'(block.bg);
+    offer.z = Z_W'(z);
+    offer.ils = z_to_ils(Z_W'(z));
+    offer.cap = ITER_W'(block.cap);
+    offer.max_it = ITER_W'(block.max_it);
+    offer.offset = OFFSET_W'(block.offset);
+    return offer;
+  endfunction
+
+  task automatic run_pack(string hi_name, int iteration, int layer, string names[$]);
+    code_block whole;
+    code_block hi;
+    int lo_before;
+    int hi_before;
+    int last;
+    int span;
+    lo_before  = finished[PRIO_LO];
+    hi_before  = finished[PRIO_HI];
+    pack_count = names.size();
+    foreach (names[seg]) pack_member[seg] = get_block(folder, names[seg]);
+    pack_z = pack_member[0].z;
+    span = pack_count * pack_z;
+
+    // the members side by side in one block
+    whole = new();
+    whole.name = {"pack of ", names[0]};
+    whole.bg = pack_member[0].bg;
+    whole.z = span;
+    whole.cap = pack_member[0].cap;
+    whole.max_it = pack_member[0].max_it;
+    whole.offset = pack_member[0].offset;
+    whole.iterations = pack_member[0].iterations;
+    whole.early_term = pack_member[0].early_term;
+    whole.members = pack_count;
+    whole.count = (whole.cols() - 2) * span;
+    whole.fill_lo = 0;
+    whole.fill_hi = 0;
+    whole.values = new[whole.count];
+    whole.flags = new[whole.count];
+    for (int col = 0; col < whole.cols() - 2; col++) begin
+      for (int seg = 0; seg < pack_count; seg++) begin
+        for (int lane = 0; lane < pack_z; lane++) begin
+          whole.values[col*span+seg*pack_z+lane] = pack_member[seg].values[col*pack_z+lane];
+          whole.flags[col*span+seg*pack_z+lane]  = pack_member[seg].filler(col * pack_z + lane);
+        end
+      end
+    end
+
+    pack_segments = '0;
+    pack_segments[PRIO_LO] = SEGMENTS_W'(pack_count);
+    pack_segments[PRIO_HI] = SEGMENTS_W'(1);
+    pack_caps = '0;
+    for (int seg = 0; seg < pack_count; seg++) begin
+      pack_caps[PRIO_LO][seg] = ITER_W'(pack_member[seg].cap);
+    end
+    pack_task = '0;
+    pack_task[PRIO_LO] = pack_offer(pack_member[0], pack_z);
+    if (hi_name != "-") begin
+      hi = get_block(folder, hi_name);
+      pack_task[PRIO_HI] = pack_offer(hi, hi.z);
+      pack_caps[PRIO_HI][0] = ITER_W'(hi.cap);
+    end
+    force u_core.llrmem_sched_segments = pack_segments;
+    force u_core.llrmem_sched_caps = pack_caps;
+    force u_core.llrmem_sched_task = pack_task;
+
+    pack_decisions = 0;
+    pack_frozen_writes = 0;
+    pack_res_seen = 1'b0;
+    foreach (pack_snapped[seg]) pack_snapped[seg] = 1'b0;
+    pack_active = 1'b1;
+    hi_reads_while_lo = 0;
+    if (hi_name == "-") begin
+      load_block(whole, PRIO_LO);
+      wait_finished(PRIO_LO, lo_before + 1);
+    end else begin
+      hold_last = 1'b1;
+      load_block(whole, PRIO_LO);
+      fork
+        load_block(hi, PRIO_HI);
+        begin
+          while (!(u_core.u_sched.issue_go && u_core.u_sched.issue_ctx == 1'b0 &&
+                   u_core.u_sched.head_first[0] &&
+                   int'(u_core.u_sched.head_iter[0]) == iteration &&
+                   int'(u_core.u_sched.head_layer[0]) == layer) &&
+                 finished[PRIO_LO] == lo_before) begin
+            @(negedge clk);
+          end
+          hold_last = 1'b0;
+        end
+      join
+      wait_finished(PRIO_LO, lo_before + 1);
+      wait_finished(PRIO_HI, hi_before + 1);
+      checks++;
+      if (hi_reads_while_lo == 0) begin
+        errors++;
+        $display("FAIL %s: the high-ring decode did not overlap the pack", whole.name);
+      end
+    end
+    pack_active = 1'b0;
+    release u_core.llrmem_sched_segments;
+    release u_core.llrmem_sched_caps;
+    release u_core.llrmem_sched_task;
+
+    // each member against its own decode in the model
+    last = 0;
+    for (int seg = 0; seg < pack_count; seg++) begin
+      if (pack_member[seg].iterations > last) last = pack_member[seg].iterations;
+    end
+    checks++;
+    if (!pack_res_seen) begin
+      errors++;
+      $display("FAIL %s: no pack result", whole.name);
+    end
+    for (int seg = 0; seg < SEGMENTS_MAX; seg++) begin
+      int iterations;
+      int early_term;
+      iterations = seg < pack_count ? pack_member[seg].iterations : 0;
+      early_term = seg < pack_count ? pack_member[seg].early_term : 0;
+      checks++;
+      if (int'(pack_res.seg[seg].iterations) != iterations ||
+          int'(pack_res.seg[seg].early_term) != early_term) begin
+        errors++;
+        $display("FAIL %s member %0d: iterations %0d early_term %0d, expected %0d %0d", whole.name,
+                 seg, pack_res.seg[seg].iterations, pack_res.seg[seg].early_term, iterations,
+                 early_term);
+      end
+    end
+    for (int seg = 0; seg < pack_count; seg++) begin
+      logic [LANES-1:0] mask;
+      mask = (LANES'(1) << pack_z) - LANES'(1);
+      checks++;
+      if (!pack_snapped[seg]) begin
+        errors++;
+        $display("FAIL %s: member %0d never froze", pack_member[seg].name, seg);
+        continue;
+      end
+      for (int col = 0; col < whole.cols(); col++) begin
+        if (pack_snapshot[seg][col] !== pack_member[seg].words[col] ||
+            (pack_member[seg].iterations == last &&
+             ((last_words[PRIO_LO][col] >> (seg * pack_z)) & mask) !==
+             pack_member[seg].words[col])) begin
+          errors++;
+          $display("FAIL %s: column %0d differs from the model", pack_member[seg].name, col);
+          break;
+        end
+      end
+    end
+    $display(
+        "pack of %0d members of BG%0d z %0d, %0d decisions, %0d writes sparing frozen members%s",
+        pack_count, pack_member[0].bg + 1, pack_z, pack_decisions, pack_frozen_writes,
+        hi_name == "-" ? "" : $sformatf(", %s loaded at iteration %0d layer %0d", hi_name,
+                                        iteration, layer));
+  endtask
+
   // reset during a decode with a high-ring block half loaded, then a task in the first
   // cycle after the reset
   task automatic run_reset(string lo_name, string hi_name, int delay);
@@ -576,6 +831,7 @@ module dlp_sched_tb #(
     string name_b;
     int arg_a;
     int arg_b;
+    int arg_c;
 
     cycle = 0;
     errors = 0;
@@ -601,6 +857,7 @@ module dlp_sched_tb #(
     stall_v2c = 0;
     stall_slots = 0;
     done_delay_max = 0;
+    pack_active = 1'b0;
 
     // reset from time zero without a falling edge, so the first clock edges reset the flops
     rst_n = 1'b0;
@@ -644,6 +901,15 @@ module dlp_sched_tb #(
       end else if (kind == "reset") begin
         code = $fscanf(fd, "%s %s %d", name_a, name_b, arg_a);
         if (!efficiency_only) run_reset(name_a, name_b, arg_a);
+      end else if (kind == "pack") begin
+        string names[$];
+        names.delete();
+        code = $fscanf(fd, "%s %d %d %d", name_b, arg_a, arg_b, arg_c);
+        repeat (arg_c) begin
+          code = $fscanf(fd, "%s", name_a);
+          names.push_back(name_a);
+        end
+        if (!efficiency_only) run_pack(name_b, arg_a, arg_b, names);
       end else if (kind == "preempt") begin
         code = $fscanf(fd, "%d %d %s %s", arg_a, arg_b, name_a, name_b);
         if (!efficiency_only) run_preempt(arg_a, arg_b, name_a, name_b);

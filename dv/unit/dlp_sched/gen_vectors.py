@@ -173,6 +173,46 @@ def main():
         case = add(Case("frozen_check_bg2", 2, z, 4, 4, 15, 0, None, None, rng, llrs))
         runs.append(f"single 0 {case.name}")
 
+        # Packs of members that share base graph, Z and offset, each with its own cap and noise,
+        # so they freeze at different iterations; member 0 holds the largest cap. G Z is a
+        # lifting size, because the bench loads the pack as one block of that size.
+        rows1 = tables.base_graph(1).rows
+        rows2 = tables.base_graph(2).rows
+        if args.lanes >= 384:
+            packs = [("pack_caps", 2, 48, [6, 6, 5, 4, 3, 2, 1, 0], [-1.5] * 8, 2),
+                     ("pack_early", 1, 96, [8, 8, 8, 8], [4.0, 1.2, 0.6, -1.0], 2),
+                     ("pack_mixed", 2, 36, [7, 3, 7, 0, 5, 7, 2, 7],
+                      [-1.0, -1.0, 3.0, 0.0, 0.8, 1.5, 0.3, 0.5], 1)]
+        else:
+            packs = [("pack_caps", 2, 8, [6, 6, 5, 4, 3, 2, 1, 0], [-1.5] * 8, 2),
+                     ("pack_early", 1, 16, [8, 8, 8, 8], [4.0, 1.2, 0.6, -1.0], 2),
+                     ("pack_mixed", 2, 8, [7, 3, 7, 0, 5, 7, 2, 7],
+                      [-1.0, -1.0, 3.0, 0.0, 0.8, 1.5, 0.3, 0.5], 1)]
+        pack_members = {}
+        for name, bg, z, caps, snrs, offset in packs:
+            members = []
+            for index, (cap, snr) in enumerate(zip(caps, snrs)):
+                fillers = int(rng.integers(0, frontend.sys_cols(bg) * z // 8 + 1)) if index % 2 else 0
+                case = add(Case(f"{name}_{index}", bg, z, cap, caps[0], offset, fillers, None, snr,
+                                rng))
+                members.append(case)
+            pack_members[name] = members
+            print(name, "iterations", [case.result.iterations for case in members],
+                  "early_term", [int(case.result.early_term) for case in members])
+            runs.append(f"pack - 0 0 {len(members)} {' '.join(case.name for case in members)}")
+
+        # preempted in the last layer of the capped iteration of members 1 and 6, in the middle of a
+        # pass, and in the last layer of an iteration in which a member stops early
+        mixed = pack_members["pack_mixed"]
+        names = " ".join(case.name for case in mixed)
+        runs.append(f"pack {hi.name} {mixed[1].cap - 1} {rows2 - 1} {len(mixed)} {names}")
+        runs.append(f"pack {hi.name} {mixed[6].cap - 1} {rows2 - 1} {len(mixed)} {names}")
+        runs.append(f"pack {hi2.name} 1 {rows2 // 2} {len(mixed)} {names}")
+        early = pack_members["pack_early"]
+        names = " ".join(case.name for case in early)
+        runs.append(f"pack {hi.name} {early[1].result.iterations - 1} {rows1 - 1} {len(early)} "
+                    f"{names}")
+
     (folder / "runs.txt").write_text("\n".join(runs) + "\n")
     print(f"{len(runs)} runs written to {folder}")
 
