@@ -764,7 +764,7 @@ Sizes
 
 The job-queue proofs cover the normal ring with a ring size of 4 and a job table of four entries, so the entries map one to one onto the slots. The ring fetches ahead with up to two bursts of one to four slots outstanding, and the beats of the oldest burst arrive first, one per cycle at most. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task acceptance within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
 
-The sequencer proofs use the reduced base graphs. Base graph 1 has three layers of 4, 4 and 3 circulants over six columns and base graph 2 two layers of 3 over four columns, with read and write orders that differ so that layers wait on each other's writes. Z is 2 to 15 and every lifting set is allowed. ``dlp_pkg::bg_rows`` holds the product row counts, so the runner writes a copy of ``dlp_pkg`` into the build folder whose ``bg_rows`` takes the counts from the reduced ``dlp_bg_pkg``. ``sched_resume`` and ``sched_start`` run with 2 layer slots, 8 V2C entries and a fetch depth of 4, and ``sched_start_product`` and ``sched_start_reach`` at the product sizes of 8 slots, 64 entries and a fetch depth of 8. The term unit is replaced by its decision timing, one cycle after the last write of an iteration, with a free stop. Bank H is loaded only while the high context is idle, and the normal context decodes bank A or B. ``a_high_load_idle`` and ``a_banks`` in ``dlp_sched_chk`` check these two assumptions in simulation.
+The sequencer proofs use the reduced base graphs. Base graph 1 has three layers of 4, 4 and 3 circulants over six columns and base graph 2 two layers of 3 over four columns, with read and write orders that differ so that layers wait on each other's writes. Z is 2 to 15 and every lifting set is allowed. ``dlp_pkg::bg_rows`` holds the product row counts, so the runner writes a copy of ``dlp_pkg`` into the build folder whose ``bg_rows`` takes the counts from the reduced ``dlp_bg_pkg``. ``sched_resume`` and ``sched_start`` run with 2 layer slots, 8 V2C entries and a fetch depth of 4, and ``sched_start_product`` and ``sched_start_reach`` at the product sizes of 8 slots, 64 entries and a fetch depth of 8. The term unit is replaced by its decision timing, one cycle after the last write of an iteration, with a free stop for each segment. The member count and the member caps of each context are free, except that segment 0's cap is the task's cap. Bank H is loaded only while the high context is idle, and the normal context decodes bank A or B. ``a_high_load_idle``, ``a_banks`` and ``a_caps_task`` in ``dlp_sched_chk`` check these assumptions in simulation.
 
 Properties
 ~~~~~~~~~~
@@ -802,9 +802,9 @@ Properties
      - Unbounded, k-induction depth 6 with Yices
      - ``a_dispatch_one_engine``, ``a_dispatch_in_flight``, ``a_dispatch_order``, ``a_dispatch_fence``, ``a_dispatch_tasks``
    * - ``sched_resume``
-     - The reads of each context follow its own schedule walk whatever the other context does in between: the same layer, position, iteration, column and bank at the read, the lifting size, message read, check-node position and offset and record write down the pipeline, and no new layer after the context has stopped. At its end a context reports the bank, iterations and early termination of its own decisions.
+     - The reads of each context follow its own schedule walk whatever the other context does in between: the same layer, position, iteration, column and bank at the read, the lifting size, message read, check-node position and offset and record write down the pipeline, and no new layer after the context has stopped. Every APP write spares exactly the segments that the decisions so far have frozen, this cycle's included, and is dropped only when all are frozen. At its end a context reports the bank and, for each segment, the iterations and early termination of its own decisions.
      - Unbounded, k-induction depth 6 with Yices
-     - ``a_resume_*``, 14 assertions
+     - ``a_resume_*``, 12 assertions in the harness
    * - ``sched_start``
      - A high-ring block starts in the cycle it is loaded and issues its first read within one layer plus 40 cycles, which is 44 cycles for the reduced graphs.
      - Unbounded with 2 layer slots, k-induction depth 6 with Bitwuzla
@@ -876,6 +876,9 @@ Planted faults
    * - ``sched_resume``
      - A high-ring start restarts the schedule walk of the normal ring
      - ``a_resume_read_col``
+   * - ``sched_resume``
+     - A high-ring start reloads the segment caps and flags of the normal ring
+     - ``a_resume_lifting``
    * - ``sched_start``
      - The normal ring goes first at a layer boundary
      - ``a_high_start``

@@ -195,9 +195,12 @@ module dlp_sched_fv
   m_lo_bank :
   assume property (@(posedge clk_i) lo_bank_i == BANK_A || lo_bank_i == BANK_B);
 
+  // the cap of segment 0 is that of the task
   for (genvar ctx = 0; ctx < 2; ctx++) begin : gen_task
     m_task_z :
     assume property (@(posedge clk_i) task_i[ctx].z >= Z_W'(Z_MIN) && task_i[ctx].z <= Z_W'(Z_MAX));
+    m_task_cap :
+    assume property (@(posedge clk_i) caps_i[ctx][0] == task_i[ctx].cap);
   end
 
 `ifdef FV_SCHED_REF
@@ -508,7 +511,8 @@ module dlp_sched_fv
             && u_sched.gen_seg[ctx].u_seg.seg_q[seg].iterations == ref_iterations_q[ctx][seg]
             && u_sched.gen_seg[ctx].u_seg.seg_q[seg].early_term == ref_early_q[ctx][seg]
             && ref_seg_cap_q[ctx][seg] <= ref_cap_q[ctx]
-            && (ref_frozen_q[ctx][seg] || (ref_iterations_q[ctx][seg] < ref_seg_cap_q[ctx][seg]
+            && (ref_frozen_q[ctx][seg] || (!ref_early_q[ctx][seg]
+            && ref_iterations_q[ctx][seg] < ref_seg_cap_q[ctx][seg]
             && u_sched.gen_seg[ctx].u_seg.seg_q[seg].left
             == ref_seg_cap_q[ctx][seg] - ref_iterations_q[ctx][seg]));
       end

@@ -436,6 +436,12 @@ module dlp_sched_chk
   a_high_load_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       llrmem_sched_runnable_i[PRIO_HI] |-> !hi_busy_q);
+  for (genvar ctx = 0; ctx < 2; ctx++) begin : g_caps
+    a_caps_task :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        llrmem_sched_runnable_i[ctx] |-> llrmem_sched_caps_i[ctx][0] == llrmem_sched_task_i[ctx].cap);
+  end
+
   a_banks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       llrmem_sched_bank_i[PRIO_HI] == BANK_H && llrmem_sched_bank_i[PRIO_LO] != BANK_H);

@@ -37,7 +37,7 @@ module dlp_term #(
   localparam int unsigned SPAN_W = Z_W + $clog2(SEGMENTS_MAX);
 
   // Each context keeps a segment index and an in-use flag per lane, set at its start, rather
-  // than one mask per segment, because that halves the flops and the decode is two gates.
+  // than one mask per segment, because that halves the flops for a small decode per lane.
   logic [1:0][LANES-1:0][SEG_IDX_W-1:0] lane_seg_q;
   logic [1:0][LANES-1:0] lane_used_q;
   logic [1:0][SEGMENTS_MAX-1:0] seg_used_q;
