@@ -12,6 +12,7 @@ rtl/core/dlp_llrmem_load.sv
 rtl/core/dlp_llrmem_app.sv
 rtl/core/dlp_llrmem_fwd.sv
 rtl/core/dlp_llrmem_rec.sv
+rtl/core/dlp_llrmem_pack.sv
 rtl/core/dlp_llrmem.sv
 rtl/core/dlp_sched_fetch.sv
 rtl/core/dlp_sched.sv
@@ -89,6 +90,7 @@ rtl/checkers/dlp_harq_order_chk.sv
 rtl/checkers/dlp_front_stage_chk.sv
 rtl/checkers/dlp_jobq_chk.sv
 rtl/checkers/dlp_llrmem_chk.sv
+rtl/checkers/dlp_llrmem_app_chk.sv
 rtl/checkers/dlp_llrmem_rec_chk.sv
 rtl/checkers/dlp_out_chk.sv
 rtl/checkers/dlp_rrec_chk.sv

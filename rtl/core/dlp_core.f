@@ -10,6 +10,7 @@ rtl/core/dlp_llrmem_load.sv
 rtl/core/dlp_llrmem_app.sv
 rtl/core/dlp_llrmem_fwd.sv
 rtl/core/dlp_llrmem_rec.sv
+rtl/core/dlp_llrmem_pack.sv
 rtl/core/dlp_llrmem.sv
 rtl/core/dlp_sched_fetch.sv
 rtl/core/dlp_sched.sv
@@ -19,6 +20,7 @@ rtl/checkers/dlp_hs_chk.sv
 rtl/checkers/dlp_shift_chk.sv
 rtl/checkers/dlp_cnu_chk.sv
 rtl/checkers/dlp_llrmem_chk.sv
+rtl/checkers/dlp_llrmem_app_chk.sv
 rtl/checkers/dlp_llrmem_rec_chk.sv
 rtl/checkers/dlp_sched_chk.sv
 rtl/checkers/dlp_core_chk.sv

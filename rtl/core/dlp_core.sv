@@ -37,85 +37,109 @@ module dlp_core #(
   typedef logic [LANES-1:0][APP_W-1:0] word_t;
 
   // bank hand-over
-  logic         [         1:0]             llrmem_sched_runnable;
-  logic         [         1:0][BANK_W-1:0] llrmem_sched_bank;
-  dlp_cb_task_t [         1:0]             llrmem_sched_task;
-  logic         [         1:0]             sched_llrmem_start;
-  logic         [         1:0]             sched_llrmem_done;
-  dlp_dec_res_t [         1:0]             sched_llrmem_res;
+  logic          [             1:0]                               llrmem_sched_runnable;
+  logic          [             1:0][      BANK_W-1:0]             llrmem_sched_bank;
+  dlp_cb_task_t  [             1:0]                               llrmem_sched_task;
+  logic          [             1:0][  SEGMENTS_W-1:0]             llrmem_sched_segments;
+  logic          [             1:0][SEGMENTS_MAX-1:0][ITER_W-1:0] llrmem_sched_caps;
+  logic          [             1:0]                               sched_llrmem_start;
+  logic          [             1:0]                               sched_llrmem_done;
+  dlp_pack_res_t [             1:0]                               sched_llrmem_res;
+  dlp_dec_res_t  [             1:0]                               sched_llrmem_single_res;
+  logic          [SEGMENTS_MAX-1:0]                               sched_llrmem_app_wr_frozen_s6;
+  logic          [   SEG_IDX_W-1:0]                               out_core_rd_segment;
+  logic                                                           regs_core_pack_en;
+
+  // The sequencer decodes one segment for now, so its result becomes segment 0 of a pack, no
+  // lane is frozen, the readout takes segment 0 and packing stays off.
+  always_comb begin
+    for (int prio = 0; prio < 2; prio++) begin
+      sched_llrmem_res[prio] = '0;
+      sched_llrmem_res[prio].bank = sched_llrmem_single_res[prio].bank;
+      sched_llrmem_res[prio].seg[0].iterations = sched_llrmem_single_res[prio].iterations;
+      sched_llrmem_res[prio].seg[0].early_term = sched_llrmem_single_res[prio].early_term;
+    end
+  end
+
+  assign sched_llrmem_app_wr_frozen_s6 = '0;
+  assign out_core_rd_segment = '0;
+  assign regs_core_pack_en = 1'b0;
+
+  logic unused_pack;
+  assign unused_pack = ^{llrmem_sched_segments, llrmem_sched_caps, sched_llrmem_single_res};
 
   // termination
-  logic         [         1:0]             sched_term_start;
-  logic         [         1:0][   Z_W-1:0] sched_term_z;
-  logic                                    sched_term_rd_valid_s3;
-  logic                                    sched_term_rd_first_s3;
-  logic                                    sched_term_rd_last_s3;
-  logic                                    sched_term_rd_ctx_s3;
-  logic                                    sched_term_rd_parity_s3;
-  logic                                    sched_term_wr_valid_s5;
-  logic                                    sched_term_wr_valid_s6;
-  logic                                    sched_term_wr_ctx_s6;
-  logic                                    sched_term_wr_parity_s6;
-  logic                                    sched_term_wr_iter_end_s6;
-  logic                                    term_sched_decide_valid;
-  logic                                    term_sched_decide_ctx;
-  logic                                    term_sched_decide_stop;
+  logic         [         1:0]          sched_term_start;
+  logic         [         1:0][Z_W-1:0] sched_term_z;
+  logic                                 sched_term_rd_valid_s3;
+  logic                                 sched_term_rd_first_s3;
+  logic                                 sched_term_rd_last_s3;
+  logic                                 sched_term_rd_ctx_s3;
+  logic                                 sched_term_rd_parity_s3;
+  logic                                 sched_term_wr_valid_s5;
+  logic                                 sched_term_wr_valid_s6;
+  logic                                 sched_term_wr_ctx_s6;
+  logic                                 sched_term_wr_parity_s6;
+  logic                                 sched_term_wr_iter_end_s6;
+  logic                                 term_sched_decide_valid;
+  logic                                 term_sched_decide_ctx;
+  logic                                 term_sched_decide_stop;
 
   // APP path
-  logic                                    sched_llrmem_app_rd_en_s0;
-  logic         [  BANK_W-1:0]             sched_llrmem_app_rd_bank_s0;
-  logic         [   COL_W-1:0]             sched_llrmem_app_rd_col_s0;
-  logic                                    sched_llrmem_app_wr_en_s6;
-  logic         [  BANK_W-1:0]             sched_llrmem_app_wr_bank_s6;
-  logic         [   COL_W-1:0]             sched_llrmem_app_wr_col_s6;
-  word_t                                   llrmem_shift_app_s1;
-  logic                                    sched_shift_valid_s1;
-  logic         [     Z_W-1:0]             sched_shift_z_s1;
-  logic         [     Z_W-1:0]             sched_shift_amount_s1;
-  logic                                    shift_cnu_valid_s3;
-  word_t                                   shift_cnu_app_s3;
-  logic         [   LANES-1:0]             shift_sign_s3;
+  logic                                 sched_llrmem_app_rd_en_s0;
+  logic         [  BANK_W-1:0]          sched_llrmem_app_rd_bank_s0;
+  logic         [   COL_W-1:0]          sched_llrmem_app_rd_col_s0;
+  logic                                 sched_llrmem_app_wr_en_s6;
+  logic         [  BANK_W-1:0]          sched_llrmem_app_wr_bank_s6;
+  logic         [   COL_W-1:0]          sched_llrmem_app_wr_col_s6;
+  word_t                                llrmem_shift_app_s1;
+  logic                                 sched_shift_valid_s1;
+  logic         [     Z_W-1:0]          sched_shift_z_s1;
+  logic         [     Z_W-1:0]          sched_shift_amount_s1;
+  logic                                 shift_cnu_valid_s3;
+  word_t                                shift_cnu_app_s3;
+  logic         [   LANES-1:0]          shift_sign_s3;
 
   // message store and check-node reads
-  logic                                    sched_llrmem_msg_rd_en_s2;
-  logic                                    sched_llrmem_msg_rd_ctx_s2;
-  logic         [ LAYER_W-1:0]             sched_llrmem_msg_rd_layer_s2;
-  dlp_c2v_rec_t [   LANES-1:0]             llrmem_cnu_rec_s3;
-  logic                                    sched_cnu_rd_valid_s3;
-  logic                                    sched_cnu_rd_first_s3;
-  logic                                    sched_cnu_rd_last_s3;
-  logic         [   DEG_W-1:0]             sched_cnu_rd_pos_s3;
-  logic                                    sched_cnu_rd_msg_zero_s3;
-  logic         [OFFSET_W-1:0]             sched_cnu_rd_offset_s3;
-  word_t                                   cnu_llrmem_v2c_s3;
+  logic                                 sched_llrmem_msg_rd_en_s2;
+  logic                                 sched_llrmem_msg_rd_ctx_s2;
+  logic         [ LAYER_W-1:0]          sched_llrmem_msg_rd_layer_s2;
+  dlp_c2v_rec_t [   LANES-1:0]          llrmem_cnu_rec_s3;
+  logic                                 sched_cnu_rd_valid_s3;
+  logic                                 sched_cnu_rd_first_s3;
+  logic                                 sched_cnu_rd_last_s3;
+  logic         [   DEG_W-1:0]          sched_cnu_rd_pos_s3;
+  logic                                 sched_cnu_rd_msg_zero_s3;
+  logic         [OFFSET_W-1:0]          sched_cnu_rd_offset_s3;
+  word_t                                cnu_llrmem_v2c_s3;
 
   // V2C buffer
-  logic                                    sched_llrmem_v2c_wr_en_s3;
-  logic         [   IDX_W-1:0]             sched_llrmem_v2c_wr_idx_s3;
-  logic                                    sched_llrmem_v2c_rd_en_s4;
-  logic         [   IDX_W-1:0]             sched_llrmem_v2c_rd_idx_s4;
-  word_t                                   llrmem_cnu_v2c_s5;
-  logic         [   LANES-1:0]             llrmem_term_sign_s5;
+  logic                                 sched_llrmem_v2c_wr_en_s3;
+  logic         [   IDX_W-1:0]          sched_llrmem_v2c_wr_idx_s3;
+  logic                                 sched_llrmem_v2c_rd_en_s4;
+  logic         [   IDX_W-1:0]          sched_llrmem_v2c_rd_idx_s4;
+  word_t                                llrmem_cnu_v2c_s5;
+  logic         [   LANES-1:0]          llrmem_term_sign_s5;
 
   // records and check-node writes
-  logic                                    cnu_rec_valid_s5;
-  dlp_c2v_rec_t [   LANES-1:0]             cnu_llrmem_rec_s5;
-  logic                                    sched_llrmem_rec_wr_en_s5;
-  logic                                    sched_llrmem_rec_wr_ctx_s5;
-  logic         [ LAYER_W-1:0]             sched_llrmem_rec_wr_layer_s5;
-  logic         [  SLOT_W-1:0]             sched_llrmem_rec_wr_slot_s5;
-  logic                                    sched_llrmem_rec_rd_en_s4;
-  logic         [  SLOT_W-1:0]             sched_llrmem_rec_rd_slot_s4;
-  logic         [         1:0]             sched_llrmem_rec_sel_s5;
-  logic                                    sched_llrmem_rec_hold_s5;
-  logic                                    sched_llrmem_rec_hold_acc_s5;
-  dlp_c2v_rec_t [   LANES-1:0]             llrmem_cnu_rec_s5;
-  logic                                    sched_cnu_wr_valid_s5;
-  logic         [   DEG_W-1:0]             sched_cnu_wr_pos_s5;
-  logic         [OFFSET_W-1:0]             sched_cnu_wr_offset_s5;
-  logic                                    cnu_wr_valid_s6;
-  word_t                                   cnu_llrmem_app_s6;
-  logic         [   LANES-1:0]             cnu_term_sign_s6;
+  logic                                 cnu_rec_valid_s5;
+  dlp_c2v_rec_t [   LANES-1:0]          cnu_llrmem_rec_s5;
+  logic                                 sched_llrmem_rec_wr_en_s5;
+  logic                                 sched_llrmem_rec_wr_ctx_s5;
+  logic         [ LAYER_W-1:0]          sched_llrmem_rec_wr_layer_s5;
+  logic         [  SLOT_W-1:0]          sched_llrmem_rec_wr_slot_s5;
+  logic                                 sched_llrmem_rec_rd_en_s4;
+  logic         [  SLOT_W-1:0]          sched_llrmem_rec_rd_slot_s4;
+  logic         [         1:0]          sched_llrmem_rec_sel_s5;
+  logic                                 sched_llrmem_rec_hold_s5;
+  logic                                 sched_llrmem_rec_hold_acc_s5;
+  dlp_c2v_rec_t [   LANES-1:0]          llrmem_cnu_rec_s5;
+  logic                                 sched_cnu_wr_valid_s5;
+  logic         [   DEG_W-1:0]          sched_cnu_wr_pos_s5;
+  logic         [OFFSET_W-1:0]          sched_cnu_wr_offset_s5;
+  logic                                 cnu_wr_valid_s6;
+  word_t                                cnu_llrmem_app_s6;
+  logic         [   LANES-1:0]          cnu_term_sign_s6;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -129,61 +153,66 @@ module dlp_core #(
       .SLOTS    (SLOTS),
       .V2C_DEPTH(V2C_DEPTH)
   ) u_llrmem (
-      .clk_i                         (clk_i),
-      .rst_ni                        (rst_ni),
-      .rrec_core_task_valid_i        (rrec_core_task_valid_i),
-      .rrec_core_task_ready_o        (rrec_core_task_ready_o),
-      .rrec_core_task_i              (rrec_core_task_i),
-      .rrec_core_beat_valid_i        (rrec_core_beat_valid_i),
-      .rrec_core_beat_ready_o        (rrec_core_beat_ready_o),
-      .rrec_core_beat_i              (rrec_core_beat_i),
-      .llrmem_sched_runnable_o       (llrmem_sched_runnable),
-      .llrmem_sched_bank_o           (llrmem_sched_bank),
-      .llrmem_sched_task_o           (llrmem_sched_task),
-      .sched_llrmem_start_i          (sched_llrmem_start),
-      .sched_llrmem_done_i           (sched_llrmem_done),
-      .sched_llrmem_res_i            (sched_llrmem_res),
-      .core_out_done_valid_o         (core_out_done_valid_o),
-      .core_out_done_ready_i         (core_out_done_ready_i),
-      .core_out_done_o               (core_out_done_o),
-      .out_core_rd_valid_i           (out_core_rd_valid_i),
-      .out_core_rd_bank_i            (out_core_rd_bank_i),
-      .out_core_rd_col_i             (out_core_rd_col_i),
-      .core_out_rd_valid_o           (core_out_rd_valid_o),
-      .core_out_rd_data_o            (core_out_rd_data_o),
-      .out_core_release_valid_i      (out_core_release_valid_i),
-      .out_core_release_bank_i       (out_core_release_bank_i),
-      .sched_llrmem_app_rd_en_s0_i   (sched_llrmem_app_rd_en_s0),
-      .sched_llrmem_app_rd_bank_s0_i (sched_llrmem_app_rd_bank_s0),
-      .sched_llrmem_app_rd_col_s0_i  (sched_llrmem_app_rd_col_s0),
-      .llrmem_shift_app_s1_o         (llrmem_shift_app_s1),
-      .sched_llrmem_app_wr_en_s6_i   (sched_llrmem_app_wr_en_s6),
-      .sched_llrmem_app_wr_bank_s6_i (sched_llrmem_app_wr_bank_s6),
-      .sched_llrmem_app_wr_col_s6_i  (sched_llrmem_app_wr_col_s6),
-      .cnu_llrmem_app_s6_i           (cnu_llrmem_app_s6),
-      .sched_llrmem_msg_rd_en_s2_i   (sched_llrmem_msg_rd_en_s2),
-      .sched_llrmem_msg_rd_ctx_s2_i  (sched_llrmem_msg_rd_ctx_s2),
-      .sched_llrmem_msg_rd_layer_s2_i(sched_llrmem_msg_rd_layer_s2),
-      .llrmem_cnu_rec_s3_o           (llrmem_cnu_rec_s3),
-      .sched_llrmem_v2c_wr_en_s3_i   (sched_llrmem_v2c_wr_en_s3),
-      .sched_llrmem_v2c_wr_idx_s3_i  (sched_llrmem_v2c_wr_idx_s3),
-      .cnu_llrmem_v2c_s3_i           (cnu_llrmem_v2c_s3),
-      .shift_llrmem_sign_s3_i        (shift_sign_s3),
-      .sched_llrmem_v2c_rd_en_s4_i   (sched_llrmem_v2c_rd_en_s4),
-      .sched_llrmem_v2c_rd_idx_s4_i  (sched_llrmem_v2c_rd_idx_s4),
-      .llrmem_cnu_v2c_s5_o           (llrmem_cnu_v2c_s5),
-      .llrmem_term_sign_s5_o         (llrmem_term_sign_s5),
-      .sched_llrmem_rec_wr_en_s5_i   (sched_llrmem_rec_wr_en_s5),
-      .sched_llrmem_rec_wr_ctx_s5_i  (sched_llrmem_rec_wr_ctx_s5),
-      .sched_llrmem_rec_wr_layer_s5_i(sched_llrmem_rec_wr_layer_s5),
-      .sched_llrmem_rec_wr_slot_s5_i (sched_llrmem_rec_wr_slot_s5),
-      .cnu_llrmem_rec_s5_i           (cnu_llrmem_rec_s5),
-      .sched_llrmem_rec_rd_en_s4_i   (sched_llrmem_rec_rd_en_s4),
-      .sched_llrmem_rec_rd_slot_s4_i (sched_llrmem_rec_rd_slot_s4),
-      .sched_llrmem_rec_sel_s5_i     (sched_llrmem_rec_sel_s5),
-      .sched_llrmem_rec_hold_s5_i    (sched_llrmem_rec_hold_s5),
-      .sched_llrmem_rec_hold_acc_s5_i(sched_llrmem_rec_hold_acc_s5),
-      .llrmem_cnu_rec_s5_o           (llrmem_cnu_rec_s5)
+      .clk_i                          (clk_i),
+      .rst_ni                         (rst_ni),
+      .rrec_core_task_valid_i         (rrec_core_task_valid_i),
+      .rrec_core_task_ready_o         (rrec_core_task_ready_o),
+      .rrec_core_task_i               (rrec_core_task_i),
+      .rrec_core_beat_valid_i         (rrec_core_beat_valid_i),
+      .rrec_core_beat_ready_o         (rrec_core_beat_ready_o),
+      .rrec_core_beat_i               (rrec_core_beat_i),
+      .regs_core_pack_en_i            (regs_core_pack_en),
+      .llrmem_sched_runnable_o        (llrmem_sched_runnable),
+      .llrmem_sched_bank_o            (llrmem_sched_bank),
+      .llrmem_sched_task_o            (llrmem_sched_task),
+      .llrmem_sched_segments_o        (llrmem_sched_segments),
+      .llrmem_sched_caps_o            (llrmem_sched_caps),
+      .sched_llrmem_start_i           (sched_llrmem_start),
+      .sched_llrmem_done_i            (sched_llrmem_done),
+      .sched_llrmem_res_i             (sched_llrmem_res),
+      .core_out_done_valid_o          (core_out_done_valid_o),
+      .core_out_done_ready_i          (core_out_done_ready_i),
+      .core_out_done_o                (core_out_done_o),
+      .out_core_rd_valid_i            (out_core_rd_valid_i),
+      .out_core_rd_bank_i             (out_core_rd_bank_i),
+      .out_core_rd_col_i              (out_core_rd_col_i),
+      .out_core_rd_segment_i          (out_core_rd_segment),
+      .core_out_rd_valid_o            (core_out_rd_valid_o),
+      .core_out_rd_data_o             (core_out_rd_data_o),
+      .out_core_release_valid_i       (out_core_release_valid_i),
+      .out_core_release_bank_i        (out_core_release_bank_i),
+      .sched_llrmem_app_rd_en_s0_i    (sched_llrmem_app_rd_en_s0),
+      .sched_llrmem_app_rd_bank_s0_i  (sched_llrmem_app_rd_bank_s0),
+      .sched_llrmem_app_rd_col_s0_i   (sched_llrmem_app_rd_col_s0),
+      .llrmem_shift_app_s1_o          (llrmem_shift_app_s1),
+      .sched_llrmem_app_wr_en_s6_i    (sched_llrmem_app_wr_en_s6),
+      .sched_llrmem_app_wr_bank_s6_i  (sched_llrmem_app_wr_bank_s6),
+      .sched_llrmem_app_wr_col_s6_i   (sched_llrmem_app_wr_col_s6),
+      .sched_llrmem_app_wr_frozen_s6_i(sched_llrmem_app_wr_frozen_s6),
+      .cnu_llrmem_app_s6_i            (cnu_llrmem_app_s6),
+      .sched_llrmem_msg_rd_en_s2_i    (sched_llrmem_msg_rd_en_s2),
+      .sched_llrmem_msg_rd_ctx_s2_i   (sched_llrmem_msg_rd_ctx_s2),
+      .sched_llrmem_msg_rd_layer_s2_i (sched_llrmem_msg_rd_layer_s2),
+      .llrmem_cnu_rec_s3_o            (llrmem_cnu_rec_s3),
+      .sched_llrmem_v2c_wr_en_s3_i    (sched_llrmem_v2c_wr_en_s3),
+      .sched_llrmem_v2c_wr_idx_s3_i   (sched_llrmem_v2c_wr_idx_s3),
+      .cnu_llrmem_v2c_s3_i            (cnu_llrmem_v2c_s3),
+      .shift_llrmem_sign_s3_i         (shift_sign_s3),
+      .sched_llrmem_v2c_rd_en_s4_i    (sched_llrmem_v2c_rd_en_s4),
+      .sched_llrmem_v2c_rd_idx_s4_i   (sched_llrmem_v2c_rd_idx_s4),
+      .llrmem_cnu_v2c_s5_o            (llrmem_cnu_v2c_s5),
+      .llrmem_term_sign_s5_o          (llrmem_term_sign_s5),
+      .sched_llrmem_rec_wr_en_s5_i    (sched_llrmem_rec_wr_en_s5),
+      .sched_llrmem_rec_wr_ctx_s5_i   (sched_llrmem_rec_wr_ctx_s5),
+      .sched_llrmem_rec_wr_layer_s5_i (sched_llrmem_rec_wr_layer_s5),
+      .sched_llrmem_rec_wr_slot_s5_i  (sched_llrmem_rec_wr_slot_s5),
+      .cnu_llrmem_rec_s5_i            (cnu_llrmem_rec_s5),
+      .sched_llrmem_rec_rd_en_s4_i    (sched_llrmem_rec_rd_en_s4),
+      .sched_llrmem_rec_rd_slot_s4_i  (sched_llrmem_rec_rd_slot_s4),
+      .sched_llrmem_rec_sel_s5_i      (sched_llrmem_rec_sel_s5),
+      .sched_llrmem_rec_hold_s5_i     (sched_llrmem_rec_hold_s5),
+      .sched_llrmem_rec_hold_acc_s5_i (sched_llrmem_rec_hold_acc_s5),
+      .llrmem_cnu_rec_s5_o            (llrmem_cnu_rec_s5)
   );
 
   dlp_sched #(
@@ -197,7 +226,7 @@ module dlp_core #(
       .llrmem_sched_task_i           (llrmem_sched_task),
       .sched_llrmem_start_o          (sched_llrmem_start),
       .sched_llrmem_done_o           (sched_llrmem_done),
-      .sched_llrmem_res_o            (sched_llrmem_res),
+      .sched_llrmem_res_o            (sched_llrmem_single_res),
       .sched_term_start_o            (sched_term_start),
       .sched_term_z_o                (sched_term_z),
       .sched_term_rd_valid_s3_o      (sched_term_rd_valid_s3),

@@ -19,26 +19,69 @@ module dlp_llrmem_app #(
     output logic [ dlp_pkg::COL_W-1:0]                     app_rd_col_s1_o,
     output logic [          LANES-1:0][dlp_pkg::APP_W-1:0] app_rd_data_s1_o,
 
+    // lifting size of each bank, taken when its first member opens it
+    input logic [dlp_pkg::BANKS-1:0]                   bank_open_i,
+    input logic [dlp_pkg::BANKS-1:0][dlp_pkg::Z_W-1:0] bank_open_z_i,
+
     // decode write
-    input logic                                           sched_llrmem_app_wr_en_s6_i,
-    input logic [dlp_pkg::BANK_W-1:0]                     sched_llrmem_app_wr_bank_s6_i,
-    input logic [ dlp_pkg::COL_W-1:0]                     sched_llrmem_app_wr_col_s6_i,
-    input logic [          LANES-1:0][dlp_pkg::APP_W-1:0] cnu_llrmem_app_s6_i,
+    input logic                                                 sched_llrmem_app_wr_en_s6_i,
+    input logic [      dlp_pkg::BANK_W-1:0]                     sched_llrmem_app_wr_bank_s6_i,
+    input logic [       dlp_pkg::COL_W-1:0]                     sched_llrmem_app_wr_col_s6_i,
+    input logic [dlp_pkg::SEGMENTS_MAX-1:0]                     sched_llrmem_app_wr_frozen_s6_i,
+    input logic [                LANES-1:0][dlp_pkg::APP_W-1:0] cnu_llrmem_app_s6_i,
 
     // readout
-    input  logic                                         out_core_rd_valid_i,
-    input  logic [dlp_pkg::BANK_W-1:0]                   out_core_rd_bank_i,
-    input  logic [ dlp_pkg::COL_W-1:0]                   out_core_rd_col_i,
-    input  logic [ dlp_pkg::BANKS-1:0][dlp_pkg::Z_W-1:0] bank_z_i,
-    output logic                                         core_out_rd_valid_o,
-    output logic [          LANES-1:0]                   core_out_rd_data_o
+    input  logic                          out_core_rd_valid_i,
+    input  logic [   dlp_pkg::BANK_W-1:0] out_core_rd_bank_i,
+    input  logic [    dlp_pkg::COL_W-1:0] out_core_rd_col_i,
+    input  logic [dlp_pkg::SEG_IDX_W-1:0] out_core_rd_segment_i,
+    output logic                          core_out_rd_valid_o,
+    output logic [             LANES-1:0] core_out_rd_data_o
 );
 
   import dlp_pkg::*;
 
   localparam int unsigned WORD_W = LANES * APP_W;
+  localparam int unsigned BOUND_W = Z_W + SEG_IDX_W;
 
   typedef logic [LANES-1:0][APP_W-1:0] word_t;
+
+  // segment bounds i Z of every bank, set with its Z
+  logic [BANKS-1:0][         Z_W-1:0]              bank_z_q;
+  logic [BANKS-1:0][SEGMENTS_MAX-1:0][BOUND_W-1:0] bank_bound_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_z_q     <= '0;
+      bank_bound_q <= '0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (bank_open_i[bank]) begin
+          bank_z_q[bank] <= bank_open_z_i[bank];
+          for (int segment = 0; segment < SEGMENTS_MAX; segment++) begin
+            bank_bound_q[bank][segment] <= BOUND_W'(segment) * BOUND_W'(bank_open_z_i[bank]);
+          end
+        end
+      end
+    end
+  end
+
+  // lanes of the frozen segments of the written bank, by the segment whose bound they pass last
+  logic [SEGMENTS_MAX-1:0][BOUND_W-1:0] wr_bound_s6;
+  logic [       LANES-1:0]              wr_frozen_lane_s6;
+
+  assign wr_bound_s6 = bank_bound_q[sched_llrmem_app_wr_bank_s6_i];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      wr_frozen_lane_s6[lane] = sched_llrmem_app_wr_frozen_s6_i[0];
+      for (int segment = 1; segment < SEGMENTS_MAX; segment++) begin
+        if (BOUND_W'(lane) >= wr_bound_s6[segment]) begin
+          wr_frozen_lane_s6[lane] = sched_llrmem_app_wr_frozen_s6_i[segment];
+        end
+      end
+    end
+  end
 
   // bank port selects
   logic  [BANKS-1:0]            bank_rd_en;
@@ -79,8 +122,8 @@ module dlp_llrmem_app #(
       for (int lane = 0; lane < LANES; lane++) begin
         bank_wr_data[bank][lane] = bank_wr_decode[bank] ? cnu_llrmem_app_s6_i[lane] :
             load_wr_data_i[bank_prio[bank]][lane%FE_LANES];
-        bank_wr_mask[bank][lane] = {
-            APP_W{bank_wr_decode[bank] || load_wr_mask_i[bank_prio[bank]][lane]}};
+        bank_wr_mask[bank][lane] = {APP_W{bank_wr_decode[bank] ? !wr_frozen_lane_s6[lane] :
+            load_wr_mask_i[bank_prio[bank]][lane]}};
       end
     end
   end
@@ -125,19 +168,26 @@ module dlp_llrmem_app #(
     end
   end
 
-  // readout, hard decisions two cycles after the request
-  logic              ro_valid_s1;
-  logic [BANK_W-1:0] ro_bank_s1;
-  logic              ro_valid_s2;
-  logic [ LANES-1:0] ro_hard_s2;
-  logic [ LANES-1:0] ro_hard_s1;
-  logic [   Z_W-1:0] ro_z_s1;
+  // readout, hard decisions of one segment at lanes 0 to Z - 1, two cycles after the request
+  logic               ro_valid_s1;
+  logic [ BANK_W-1:0] ro_bank_s1;
+  logic [BOUND_W-1:0] ro_base_s1;
+  logic               ro_valid_s2;
+  logic [  LANES-1:0] ro_hard_s2;
+  logic [  LANES-1:0] ro_sign_s1;
+  logic [  LANES-1:0] ro_segment_s1;
+  logic [  LANES-1:0] ro_hard_s1;
+  logic [    Z_W-1:0] ro_z_s1;
 
-  assign ro_z_s1 = bank_z_i[ro_bank_s1];
+  assign ro_z_s1 = bank_z_q[ro_bank_s1];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      ro_hard_s1[lane] = bank_rd_data[ro_bank_s1][lane][APP_W-1] && lane < int'(ro_z_s1);
+      ro_sign_s1[lane] = bank_rd_data[ro_bank_s1][lane][APP_W-1];
+    end
+    ro_segment_s1 = ro_sign_s1 >> ro_base_s1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      ro_hard_s1[lane] = ro_segment_s1[lane] && lane < int'(ro_z_s1);
     end
   end
 
@@ -145,12 +195,14 @@ module dlp_llrmem_app #(
     if (!rst_ni) begin
       ro_valid_s1 <= 1'b0;
       ro_bank_s1  <= '0;
+      ro_base_s1  <= '0;
       ro_valid_s2 <= 1'b0;
     end else begin
       ro_valid_s1 <= out_core_rd_valid_i;
       ro_valid_s2 <= ro_valid_s1;
       if (out_core_rd_valid_i) begin
         ro_bank_s1 <= out_core_rd_bank_i;
+        ro_base_s1 <= bank_bound_q[out_core_rd_bank_i][out_core_rd_segment_i];
       end
     end
   end

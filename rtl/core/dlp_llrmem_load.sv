@@ -4,16 +4,17 @@ module dlp_llrmem_load #(
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                   [               1:0] rrec_core_task_valid_i,
-    output logic                   [               1:0] rrec_core_task_ready_o,
-    input  dlp_pkg::dlp_cb_task_t  [               1:0] rrec_core_task_i,
-    input  logic                                        rrec_core_beat_valid_i,
-    output logic                                        rrec_core_beat_ready_o,
-    input  dlp_pkg::dlp_fin_beat_t                      rrec_core_beat_i,
-    input  logic                   [dlp_pkg::BANKS-1:0] bank_free_i,
+    input  logic                   [1:0]                      rrec_core_task_valid_i,
+    output logic                   [1:0]                      rrec_core_task_ready_o,
+    input  dlp_pkg::dlp_cb_task_t  [1:0]                      rrec_core_task_i,
+    input  logic                                              rrec_core_beat_valid_i,
+    output logic                                              rrec_core_beat_ready_o,
+    input  dlp_pkg::dlp_fin_beat_t                            rrec_core_beat_i,
+    input  logic                   [1:0]                      task_ok_i,
+    input  logic                   [1:0][dlp_pkg::BANK_W-1:0] task_bank_i,
+    input  logic                   [1:0][   dlp_pkg::Z_W-1:0] task_base_i,
 
     output logic [                1:0]                      task_take_o,
-    output logic [                1:0][dlp_pkg::BANK_W-1:0] task_bank_o,
     output logic                                            load_done_o,
     output logic [dlp_pkg::BANK_W-1:0]                      load_done_bank_o,
     output logic [                1:0]                      load_busy_o,
@@ -37,11 +38,12 @@ module dlp_llrmem_load #(
     logic [COL_W-1:0]  cols;
     logic [COL_W-1:0]  col;
     logic [Z_W-1:0]    fill;
+    logic [Z_W-1:0]    base;
+    logic [Z_W-1:0]    start;
   } load_state_t;
 
-  load_state_t                     load_q         [2];
+  load_state_t                     load_q        [2];
   logic        [BEAT_OFFSET_W-1:0] beat_offset_q;
-  logic        [       BANK_W-1:0] lo_load_bank_q;
 
   always_comb begin
     for (int prio = 0; prio < 2; prio++) begin
@@ -62,25 +64,14 @@ module dlp_llrmem_load #(
     end
   end
 
-  // each ring takes its own offer once its load bank is free
-  assign task_bank_o[PRIO_LO] = lo_load_bank_q;
-  assign task_bank_o[PRIO_HI] = BANK_H;
-
+  // each ring takes its own offer once its bank can take it
   always_comb begin
     for (int prio = 0; prio < 2; prio++) begin
-      rrec_core_task_ready_o[prio] = live_q && !load_busy_o[prio] && bank_free_i[task_bank_o[prio]];
+      rrec_core_task_ready_o[prio] = live_q && !load_busy_o[prio] && task_ok_i[prio];
     end
   end
 
   assign task_take_o = rrec_core_task_valid_i & rrec_core_task_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lo_load_bank_q <= BANK_A;
-    end else if (task_take_o[PRIO_LO]) begin
-      lo_load_bank_q <= lo_load_bank_q ^ BANK_B;
-    end
-  end
 
   // beat packing
   logic                                       beat_prio;
@@ -101,6 +92,9 @@ module dlp_llrmem_load #(
 
   assign beat_prio = rrec_core_beat_i.prio;
   assign beat_state = load_q[beat_prio];
+
+  logic unused_base;
+  assign unused_base = ^beat_state.base;
   assign beat_active = rrec_core_beat_valid_i && beat_state.busy && beat_state.col >= COL_W'(2) &&
       beat_state.col < beat_state.cols;
 
@@ -126,12 +120,13 @@ module dlp_llrmem_load #(
     end
   end
 
-  // Lane L of the word takes beat entry L - fill + offset, which stays inside the beat for every
-  // lane that takes an entry. One rotation of the beat by fill - offset within its 64 lanes
-  // therefore places every entry at lane L mod 64, and no shift spans the whole word.
+  // Lane L of the word takes beat entry L - start + offset, where start is the member's lane base
+  // plus fill. That entry stays inside the beat for every lane that takes one, so one rotation of
+  // the beat by start - offset within its 64 lanes places every entry at lane L mod 64, and no
+  // shift spans the whole word.
   logic [Z_W:0] beat_end;
 
-  assign beat_rotate = BEAT_OFFSET_W'(beat_state.fill) - beat_offset_q;
+  assign beat_rotate = BEAT_OFFSET_W'(beat_state.start) - beat_offset_q;
 
   always_comb begin
     beat_rotated = beat_conv;
@@ -145,15 +140,16 @@ module dlp_llrmem_load #(
   end
 
   // Every beat is written at once with only its own lanes enabled, so no partial word is held
-  // here. Lanes at or above z keep what the bank held before, and no reader uses them.
+  // here. Lanes outside the member's segment keep what the bank held before.
   always_comb begin
-    beat_end = {1'b0, beat_state.fill} + (Z_W + 1)'(beat_take);
+    beat_end = {1'b0, beat_state.start} + (Z_W + 1)'(beat_take);
     for (int lane = 0; lane < LANES; lane++) begin
-      beat_mask[lane] = lane >= int'(beat_state.fill) && lane < int'(beat_end);
+      beat_mask[lane] = lane >= int'(beat_state.start) && lane < int'(beat_end);
     end
   end
 
-  // loader writes, columns 0 and 1 are punctured and load as zero
+  // Columns 0 and 1 are punctured and load as zero. The whole word is written, because the
+  // earlier members of a forming pack hold zero there as well and nothing has decoded the bank.
   logic [1:0] load_zero;
 
   always_comb begin
@@ -184,19 +180,23 @@ module dlp_llrmem_load #(
       for (int prio = 0; prio < 2; prio++) begin
         if (task_take_o[prio]) begin
           load_q[prio].busy <= 1'b1;
-          load_q[prio].bank <= task_bank_o[prio];
+          load_q[prio].bank <= task_bank_i[prio];
           load_q[prio].z <= rrec_core_task_i[prio].z;
           load_q[prio].cols <= bg_cols(rrec_core_task_i[prio].bg);
           load_q[prio].col <= '0;
           load_q[prio].fill <= '0;
+          load_q[prio].base <= task_base_i[prio];
+          load_q[prio].start <= task_base_i[prio];
         end else if (load_zero[prio]) begin
           load_q[prio].col <= load_q[prio].col + COL_W'(1);
         end else if (beat_active && beat_prio == 1'(prio)) begin
           if (word_full) begin
-            load_q[prio].col  <= load_q[prio].col + COL_W'(1);
-            load_q[prio].fill <= '0;
+            load_q[prio].col   <= load_q[prio].col + COL_W'(1);
+            load_q[prio].fill  <= '0;
+            load_q[prio].start <= load_q[prio].base;
           end else begin
-            load_q[prio].fill <= load_q[prio].fill + Z_W'(beat_take);
+            load_q[prio].fill  <= load_q[prio].fill + Z_W'(beat_take);
+            load_q[prio].start <= load_q[prio].start + Z_W'(beat_take);
           end
           if (beat_accept && rrec_core_beat_i.last) begin
             load_q[prio].busy <= 1'b0;
