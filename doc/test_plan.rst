@@ -756,6 +756,8 @@ Each proof reads the RTL of the tree together with a harness module that drives 
      - Reduced base graphs and their schedules, written by hand in the layout of the generated packages
    * - ``formal/dlp_enc_fv.sv``, ``formal/dlp_enc_parity_fv.sv``, ``formal/dlp_enc_copy_fv.sv``, ``formal/dlp_enc.sby``
      - Harnesses and tasks of ``dlp_enc`` with its data stages cut, of ``dlp_enc_parity`` and of ``dlp_enc_copy``
+   * - ``formal/dlp_llrmem_app_fv.sv``, ``formal/dlp_llrmem.sby``
+     - Harness and task of ``dlp_llrmem_app`` with its APP banks cut to free outputs
    * - ``formal/known_failing.txt``
      - Properties that fail and are reported without failing ``make formal``
 
@@ -765,6 +767,8 @@ Sizes
 The job-queue proofs cover the normal ring with a ring size of 4 and a job table of four entries, so the entries map one to one onto the slots. The ring fetches ahead with up to two bursts of one to four slots outstanding, and the beats of the oldest burst arrive first, one per cycle at most. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task acceptance within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
 
 The sequencer proofs use the reduced base graphs. Base graph 1 has three layers of 4, 4 and 3 circulants over six columns and base graph 2 two layers of 3 over four columns, with read and write orders that differ so that layers wait on each other's writes. Z is 2 to 15 and every lifting set is allowed. ``dlp_pkg::bg_rows`` holds the product row counts, so the runner writes a copy of ``dlp_pkg`` into the build folder whose ``bg_rows`` takes the counts from the reduced ``dlp_bg_pkg``. ``sched_resume`` and ``sched_start`` run with 2 layer slots, 8 V2C entries and a fetch depth of 4, and ``sched_start_product`` and ``sched_start_reach`` at the product sizes of 8 slots, 64 entries and a fetch depth of 8. The term unit is replaced by its decision timing, one cycle after the last write of an iteration, with a free stop. Bank H is loaded only while the high context is idle, and the normal context decodes bank A or B. ``a_high_load_idle`` and ``a_banks`` in ``dlp_sched_chk`` check these two assumptions in simulation.
+
+The APP-bank proof runs at the product width of 384 lanes. Any bank can open with any Z from 1 to 384 in any cycle, and the loads, the decode writes with their frozen flags and the readout are free, except that a decode write names one of the three banks.
 
 Properties
 ~~~~~~~~~~
@@ -821,8 +825,12 @@ Properties
      - The parity program counter is below the program length at every fetch, every op reads a shift-table entry of its own base graph, and a core op with a = 1 always has shift 0.
      - Unbounded, k-induction depth 4 with Yices
      - ``a_program_pc``, ``a_table_entry``, ``a_core_shift``
+   * - ``llrmem_frozen``
+     - A decode write enables no lane of a frozen segment of the written bank, that is no lane from i Z to i Z + Z - 1 for a frozen segment i, with the Z that the bank was opened with.
+     - Unbounded, k-induction depth 2 with Yices
+     - ``a_frozen_lanes_kept`` in ``dlp_llrmem_app_chk``
 
-The k-induction proofs hold invariants that tie the design's positions, job table, dispatcher, abort table, fetch streams, context registers and layer slots to the harness bookkeeping. These are proved with the property, none of them is assumed, and they have no twins.
+The k-induction proofs hold invariants that tie the design's positions, job table, dispatcher, abort table, fetch streams, context registers, layer slots and segment bounds to the harness bookkeeping. These are proved with the property and none of them is assumed. Only the segment bounds have a twin, ``a_bound`` in ``dlp_llrmem_app_chk``.
 
 ``jobq_progress`` also ties the harness's queue of open decode tasks to the job table: the tasks open under each sequence bit are those that its decode has issued and not finished, and the older decode's tasks come first. On top of this it holds a ranking, the number of cycles the oldest job can still take when every response comes at its bound. The ranking is computed from the job's flags, the dispatcher state, the setup stand-in, the pending task offer and the wait counters of the harness. It drops by at least one in every cycle and is 29 for a job whose descriptor has just been requested, so the oldest job's age plus the ranking stays within 30 from every reachable state, not only within a depth.
 
@@ -888,6 +896,9 @@ Planted faults
    * - ``enc_parity``
      - A loaded code block starts its parity program at the last counter value
      - ``a_program_pc``
+   * - ``llrmem_frozen``
+     - The lanes of segment 7 follow the frozen flag of segment 6
+     - ``a_frozen_lanes_kept``
 
 Not proved
 ~~~~~~~~~~

@@ -85,6 +85,10 @@ FAULTS = [
      "issue_ctx   = ctx_can_start[PRIO_HI] ? 1'b1 : 1'b0;",
      "issue_ctx   = ctx_can_start[PRIO_LO] ? 1'b0 : 1'b1;",
      "the normal ring goes first at a layer boundary"),
+    ("llrmem_frozen", "rtl/core/dlp_llrmem_app.sv",
+     "for (int segment = 1; segment < SEGMENTS_MAX; segment++) begin",
+     "for (int segment = 1; segment < SEGMENTS_MAX - 1; segment++) begin",
+     "the lanes of segment 7 follow the frozen flag of segment 6"),
 ]
 
 
@@ -118,7 +122,7 @@ def main():
         for sby in (copy / "formal").glob("*.sby"):
             config = sby.read_text()
             for define in ("-D FV_JOBQ_INV ", "-D FV_SCHED_INV ", "-D FV_ENC_INV ",
-                           "-D FV_PAR_INV "):
+                           "-D FV_PAR_INV ", "-D FV_LLRMEM_INV "):
                 config = config.replace(define, "")
             depth = BOUNDED_DEPTH_OF.get(prop, BOUNDED_DEPTH)
             for tag in re.findall(r"^(\S+): mode prove$", config, re.MULTILINE):
