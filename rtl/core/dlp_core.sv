@@ -119,10 +119,6 @@ module dlp_core #(
   word_t                                   cnu_llrmem_app_s6;
   logic         [   LANES-1:0]             cnu_term_sign_s6;
 
-  // Both stay open until dlp_llrmem loads packs, so every readout is of segment 0.
-  logic                                    unused_pack;
-  assign unused_pack = ^{regs_core_pack_en_i, out_core_rd_segment_i};
-
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       shift_sign_s3[lane] = shift_cnu_app_s3[lane][APP_W-1];
@@ -134,87 +130,76 @@ module dlp_core #(
   logic          [             1:0][  SEGMENTS_W-1:0]             llrmem_sched_segments;
   logic          [             1:0][SEGMENTS_MAX-1:0][ITER_W-1:0] llrmem_sched_caps;
   dlp_pack_res_t [             1:0]                               sched_llrmem_res;
-  dlp_dec_res_t  [             1:0]                               sched_llrmem_res_seg0;
   logic          [             1:0][  SEGMENTS_W-1:0]             sched_term_segments;
   logic          [SEGMENTS_MAX-1:0]                               term_sched_decide_stop;
   logic          [SEGMENTS_MAX-1:0]                               sched_llrmem_app_wr_frozen_s6;
   logic          [  SEGMENTS_W-1:0]                               sched_shift_segments_s1;
-
-  // The bank memory loads one member per bank for now, so every bank offers a pack of one with
-  // its task's cap and takes segment 0's result.
-  always_comb begin
-    for (int prio = 0; prio < 2; prio++) begin
-      llrmem_sched_segments[prio] = SEGMENTS_W'(1);
-      llrmem_sched_caps[prio] = '0;
-      llrmem_sched_caps[prio][0] = llrmem_sched_task[prio].cap;
-      sched_llrmem_res_seg0[prio].bank = sched_llrmem_res[prio].bank;
-      sched_llrmem_res_seg0[prio].segment = '0;
-      sched_llrmem_res_seg0[prio].pack_last = 1'b1;
-      sched_llrmem_res_seg0[prio].iterations = sched_llrmem_res[prio].seg[0].iterations;
-      sched_llrmem_res_seg0[prio].early_term = sched_llrmem_res[prio].seg[0].early_term;
-    end
-  end
 
   dlp_llrmem #(
       .LANES    (LANES),
       .SLOTS    (SLOTS),
       .V2C_DEPTH(V2C_DEPTH)
   ) u_llrmem (
-      .clk_i                         (clk_i),
-      .rst_ni                        (rst_ni),
-      .rrec_core_task_valid_i        (rrec_core_task_valid_i),
-      .rrec_core_task_ready_o        (rrec_core_task_ready_o),
-      .rrec_core_task_i              (rrec_core_task_i),
-      .rrec_core_beat_valid_i        (rrec_core_beat_valid_i),
-      .rrec_core_beat_ready_o        (rrec_core_beat_ready_o),
-      .rrec_core_beat_i              (rrec_core_beat_i),
-      .llrmem_sched_runnable_o       (llrmem_sched_runnable),
-      .llrmem_sched_bank_o           (llrmem_sched_bank),
-      .llrmem_sched_task_o           (llrmem_sched_task),
-      .sched_llrmem_start_i          (sched_llrmem_start),
-      .sched_llrmem_done_i           (sched_llrmem_done),
-      .sched_llrmem_res_i            (sched_llrmem_res_seg0),
-      .core_out_done_valid_o         (core_out_done_valid_o),
-      .core_out_done_ready_i         (core_out_done_ready_i),
-      .core_out_done_o               (core_out_done_o),
-      .out_core_rd_valid_i           (out_core_rd_valid_i),
-      .out_core_rd_bank_i            (out_core_rd_bank_i),
-      .out_core_rd_col_i             (out_core_rd_col_i),
-      .core_out_rd_valid_o           (core_out_rd_valid_o),
-      .core_out_rd_data_o            (core_out_rd_data_o),
-      .out_core_release_valid_i      (out_core_release_valid_i),
-      .out_core_release_bank_i       (out_core_release_bank_i),
-      .sched_llrmem_app_rd_en_s0_i   (sched_llrmem_app_rd_en_s0),
-      .sched_llrmem_app_rd_bank_s0_i (sched_llrmem_app_rd_bank_s0),
-      .sched_llrmem_app_rd_col_s0_i  (sched_llrmem_app_rd_col_s0),
-      .llrmem_shift_app_s1_o         (llrmem_shift_app_s1),
-      .sched_llrmem_app_wr_en_s6_i   (sched_llrmem_app_wr_en_s6),
-      .sched_llrmem_app_wr_bank_s6_i (sched_llrmem_app_wr_bank_s6),
-      .sched_llrmem_app_wr_col_s6_i  (sched_llrmem_app_wr_col_s6),
-      .cnu_llrmem_app_s6_i           (cnu_llrmem_app_s6),
-      .sched_llrmem_msg_rd_en_s2_i   (sched_llrmem_msg_rd_en_s2),
-      .sched_llrmem_msg_rd_ctx_s2_i  (sched_llrmem_msg_rd_ctx_s2),
-      .sched_llrmem_msg_rd_layer_s2_i(sched_llrmem_msg_rd_layer_s2),
-      .llrmem_cnu_rec_s3_o           (llrmem_cnu_rec_s3),
-      .sched_llrmem_v2c_wr_en_s3_i   (sched_llrmem_v2c_wr_en_s3),
-      .sched_llrmem_v2c_wr_idx_s3_i  (sched_llrmem_v2c_wr_idx_s3),
-      .cnu_llrmem_v2c_s3_i           (cnu_llrmem_v2c_s3),
-      .shift_llrmem_sign_s3_i        (shift_sign_s3),
-      .sched_llrmem_v2c_rd_en_s4_i   (sched_llrmem_v2c_rd_en_s4),
-      .sched_llrmem_v2c_rd_idx_s4_i  (sched_llrmem_v2c_rd_idx_s4),
-      .llrmem_cnu_v2c_s5_o           (llrmem_cnu_v2c_s5),
-      .llrmem_term_sign_s5_o         (llrmem_term_sign_s5),
-      .sched_llrmem_rec_wr_en_s5_i   (sched_llrmem_rec_wr_en_s5),
-      .sched_llrmem_rec_wr_ctx_s5_i  (sched_llrmem_rec_wr_ctx_s5),
-      .sched_llrmem_rec_wr_layer_s5_i(sched_llrmem_rec_wr_layer_s5),
-      .sched_llrmem_rec_wr_slot_s5_i (sched_llrmem_rec_wr_slot_s5),
-      .cnu_llrmem_rec_s5_i           (cnu_llrmem_rec_s5),
-      .sched_llrmem_rec_rd_en_s4_i   (sched_llrmem_rec_rd_en_s4),
-      .sched_llrmem_rec_rd_slot_s4_i (sched_llrmem_rec_rd_slot_s4),
-      .sched_llrmem_rec_sel_s5_i     (sched_llrmem_rec_sel_s5),
-      .sched_llrmem_rec_hold_s5_i    (sched_llrmem_rec_hold_s5),
-      .sched_llrmem_rec_hold_acc_s5_i(sched_llrmem_rec_hold_acc_s5),
-      .llrmem_cnu_rec_s5_o           (llrmem_cnu_rec_s5)
+      .clk_i                          (clk_i),
+      .rst_ni                         (rst_ni),
+      .rrec_core_task_valid_i         (rrec_core_task_valid_i),
+      .rrec_core_task_ready_o         (rrec_core_task_ready_o),
+      .rrec_core_task_i               (rrec_core_task_i),
+      .rrec_core_beat_valid_i         (rrec_core_beat_valid_i),
+      .rrec_core_beat_ready_o         (rrec_core_beat_ready_o),
+      .rrec_core_beat_i               (rrec_core_beat_i),
+      .regs_core_pack_en_i            (regs_core_pack_en_i),
+      .llrmem_sched_runnable_o        (llrmem_sched_runnable),
+      .llrmem_sched_bank_o            (llrmem_sched_bank),
+      .llrmem_sched_task_o            (llrmem_sched_task),
+      .llrmem_sched_segments_o        (llrmem_sched_segments),
+      .llrmem_sched_caps_o            (llrmem_sched_caps),
+      .sched_llrmem_start_i           (sched_llrmem_start),
+      .sched_llrmem_done_i            (sched_llrmem_done),
+      .sched_llrmem_res_i             (sched_llrmem_res),
+      .core_out_done_valid_o          (core_out_done_valid_o),
+      .core_out_done_ready_i          (core_out_done_ready_i),
+      .core_out_done_o                (core_out_done_o),
+      .out_core_rd_valid_i            (out_core_rd_valid_i),
+      .out_core_rd_bank_i             (out_core_rd_bank_i),
+      .out_core_rd_col_i              (out_core_rd_col_i),
+      .out_core_rd_segment_i          (out_core_rd_segment_i),
+      .core_out_rd_valid_o            (core_out_rd_valid_o),
+      .core_out_rd_data_o             (core_out_rd_data_o),
+      .out_core_release_valid_i       (out_core_release_valid_i),
+      .out_core_release_bank_i        (out_core_release_bank_i),
+      .sched_llrmem_app_rd_en_s0_i    (sched_llrmem_app_rd_en_s0),
+      .sched_llrmem_app_rd_bank_s0_i  (sched_llrmem_app_rd_bank_s0),
+      .sched_llrmem_app_rd_col_s0_i   (sched_llrmem_app_rd_col_s0),
+      .llrmem_shift_app_s1_o          (llrmem_shift_app_s1),
+      .sched_llrmem_app_wr_en_s6_i    (sched_llrmem_app_wr_en_s6),
+      .sched_llrmem_app_wr_bank_s6_i  (sched_llrmem_app_wr_bank_s6),
+      .sched_llrmem_app_wr_col_s6_i   (sched_llrmem_app_wr_col_s6),
+      .sched_llrmem_app_wr_frozen_s6_i(sched_llrmem_app_wr_frozen_s6),
+      .cnu_llrmem_app_s6_i            (cnu_llrmem_app_s6),
+      .sched_llrmem_msg_rd_en_s2_i    (sched_llrmem_msg_rd_en_s2),
+      .sched_llrmem_msg_rd_ctx_s2_i   (sched_llrmem_msg_rd_ctx_s2),
+      .sched_llrmem_msg_rd_layer_s2_i (sched_llrmem_msg_rd_layer_s2),
+      .llrmem_cnu_rec_s3_o            (llrmem_cnu_rec_s3),
+      .sched_llrmem_v2c_wr_en_s3_i    (sched_llrmem_v2c_wr_en_s3),
+      .sched_llrmem_v2c_wr_idx_s3_i   (sched_llrmem_v2c_wr_idx_s3),
+      .cnu_llrmem_v2c_s3_i            (cnu_llrmem_v2c_s3),
+      .shift_llrmem_sign_s3_i         (shift_sign_s3),
+      .sched_llrmem_v2c_rd_en_s4_i    (sched_llrmem_v2c_rd_en_s4),
+      .sched_llrmem_v2c_rd_idx_s4_i   (sched_llrmem_v2c_rd_idx_s4),
+      .llrmem_cnu_v2c_s5_o            (llrmem_cnu_v2c_s5),
+      .llrmem_term_sign_s5_o          (llrmem_term_sign_s5),
+      .sched_llrmem_rec_wr_en_s5_i    (sched_llrmem_rec_wr_en_s5),
+      .sched_llrmem_rec_wr_ctx_s5_i   (sched_llrmem_rec_wr_ctx_s5),
+      .sched_llrmem_rec_wr_layer_s5_i (sched_llrmem_rec_wr_layer_s5),
+      .sched_llrmem_rec_wr_slot_s5_i  (sched_llrmem_rec_wr_slot_s5),
+      .cnu_llrmem_rec_s5_i            (cnu_llrmem_rec_s5),
+      .sched_llrmem_rec_rd_en_s4_i    (sched_llrmem_rec_rd_en_s4),
+      .sched_llrmem_rec_rd_slot_s4_i  (sched_llrmem_rec_rd_slot_s4),
+      .sched_llrmem_rec_sel_s5_i      (sched_llrmem_rec_sel_s5),
+      .sched_llrmem_rec_hold_s5_i     (sched_llrmem_rec_hold_s5),
+      .sched_llrmem_rec_hold_acc_s5_i (sched_llrmem_rec_hold_acc_s5),
+      .llrmem_cnu_rec_s5_o            (llrmem_cnu_rec_s5)
   );
 
   dlp_sched #(
