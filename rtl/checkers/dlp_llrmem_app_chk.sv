@@ -42,8 +42,8 @@ module dlp_llrmem_app_chk
 
   assign wr_z = int'(z_q[sched_llrmem_app_wr_bank_s6_i]);
 
-  always_comb begin
-    for (int lane = 0; lane < LANE_COUNT; lane++) begin
+  for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : gen_lane
+    always_comb begin
       frozen_lanes[lane]  = 1'b0;
       written_lanes[lane] = 1'b0;
       for (int segment = 0; segment < SEGMENTS_MAX; segment++) begin
