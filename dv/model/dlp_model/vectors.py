@@ -403,7 +403,9 @@ def build(scenario, seed):
             result = abort_queued_job(d, slot_addr, ring == "hi", image, mem_latency, cpi.get(d.bg, 0))
             uncertain = True
         else:
-            result = run_job(d, slot_addr, ring == "hi", image, offsets, mem_latency, cpi.get(d.bg, 0), faults)
+            # a job rung after an OMS_OFFSET write names the offsets it was dispatched with
+            job_offsets = tuple(job.get("oms_offset", offsets))
+            result = run_job(d, slot_addr, ring == "hi", image, job_offsets, mem_latency, cpi.get(d.bg, 0), faults)
             uncertain = abort_candidate(index, job, ring)
         if index in running_hits:
             result.record.aborted, result.record.tb_crc_pass = 1, 0
