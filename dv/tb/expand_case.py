@@ -24,6 +24,8 @@ from dlp_model.vectors import job_descriptor, number
 # transport blocks of several code blocks that split evenly (38.212 5.2.2)
 MULTI_CB = {1: [9000, 25176, 16848], 2: [8976, 4584]}
 QM = [1, 2, 4, 6, 8]
+# lifting sizes that pack, drawn by a random case with a "small_z" share
+SMALL_Z = [(2, 48), (2, 48), (2, 16), (1, 32), (1, 96), (2, 144), (1, 192)]
 # AR stall windows that the runner reads
 AR_STALLS = 32
 
@@ -35,14 +37,26 @@ def draw_tbs(rng, bg):
     return 8 * rng.randint(1, top // 8)
 
 
-def fresh_job(rng, index, ring):
+def small_z_block(rng):
+    """Base graph, Z and a single-block transport block from a few packable lifting sizes."""
+    bg, z = rng.choice(SMALL_Z)
+    k = z * (22 if bg == 1 else 10)
+    sizes = [tbs for tbs in range(8, k, 8) if 2 * z < tbs + crc.tb_crc_length(tbs) <= k]
+    return bg, z, rng.choice(sizes[len(sizes) // 3:])
+
+
+def fresh_job(rng, index, ring, small_z=0.0):
     bg = rng.choice([1, 2])
     tbs = draw_tbs(rng, bg)
     seg = codec.segment_params(tbs, bg)
     extra = {}
 
-    # a lifting size above the smallest one leaves more fillers
-    if rng.random() < 0.3:
+    # a lifting size that packs, or one above the smallest, which leaves more fillers
+    if small_z and rng.random() < small_z:
+        bg, z, tbs = small_z_block(rng)
+        seg = codec.segment_params(tbs, bg, z)
+        extra["z"] = z
+    elif rng.random() < 0.3:
         larger = [z for z in range(seg.z + 1, 385) if legal_z(z)]
         if larger:
             seg = codec.segment_params(tbs, bg, rng.choice(larger[:12]))
@@ -103,7 +117,7 @@ def expand(case, seed):
             job["tb_id"] = base.setdefault("tb_id", f"tb{jobs.index(base)}")
             job["doorbell_at"] = max(base["doorbell_at"], rng.randint(0, span))
         else:
-            job = fresh_job(rng, index, ring)
+            job = fresh_job(rng, index, ring, spec.get("small_z", 0.0))
             job.update(addresses(index))
             job["doorbell_at"] = rng.randint(0, span) if rng.random() < 0.7 else 0
         set_budget(rng, job, latency)

@@ -99,14 +99,29 @@ TOP_TESTS := \
 	fe_read_ahead \
 	abort_before_arrival \
 	desc_check_qm6 \
-	pending_intake
+	pending_intake \
+	pack_sizes \
+	pack_early_term \
+	pack_close \
+	pack_preempt \
+	pack_abort \
+	pack_read_error \
+	pack_ctrl_toggle \
+	pack_reset \
+	pack_off_same_image \
+	random_small_z \
+	random_small_z_memory
 
 TB_TESTS += $(TOP_TESTS)
 
 # further seeds that make test and make coverage run, as <test>:<seed>
 TB_SEEDS += \
 	random_abort:2 \
-	random_abort:4
+	random_abort:4 \
+	random_small_z:2 \
+	random_small_z:3 \
+	random_small_z_memory:2 \
+	random_small_z_memory:3
 
 TB_SOURCES := $(shell cat $(TB_DIR)/tb.f)
 TB_RTL := $(shell grep -E '\.s?v$$' $(TB_LIST) 2>/dev/null)
