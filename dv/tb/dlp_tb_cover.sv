@@ -18,6 +18,7 @@ module dlp_tb_cover
   localparam logic [11:0] OFFSET_ERR_STATUS = 12'h048;
   localparam logic [11:0] OFFSET_ERR_HEAD0 = 12'h04C;
   localparam logic [11:0] OFFSET_RING_SIZE = 12'h004;
+  localparam logic [11:0] OFFSET_PACK_CTRL = 12'h034;
 
   typedef enum int {
     AXI_AR_STALL,
@@ -71,6 +72,16 @@ module dlp_tb_cover
     CHECK_NCB,
     CHECK_E
   } check_e;
+
+  typedef enum int {
+    CLOSE_NONE,
+    CLOSE_FULL,
+    CLOSE_SHAPE,
+    CLOSE_CAP,
+    CLOSE_OFFSET,
+    CLOSE_PACKING_OFF,
+    CLOSE_IDLE_START
+  } close_e;
 
   typedef struct {
     logic [3:0] id;
@@ -188,6 +199,13 @@ module dlp_tb_cover
   assign ctx_task = tb_top.u_dut.u_core.llrmem_sched_task;
   assign decide_valid = tb_top.u_dut.u_core.term_sched_decide_valid;
   assign decide_ctx = tb_top.u_dut.u_core.term_sched_decide_ctx;
+
+  // APP writes of the sequencer
+  logic              ctx_wr_en;
+  logic [BANK_W-1:0] ctx_wr_bank;
+
+  assign ctx_wr_en   = tb_top.u_dut.u_core.sched_llrmem_app_wr_en_s6;
+  assign ctx_wr_bank = tb_top.u_dut.u_core.sched_llrmem_app_wr_bank_s6;
 
   // first read of every layer, as the termination unit sees it
   logic layer_read_valid;
@@ -425,6 +443,29 @@ module dlp_tb_cover
     }
   endgroup
 
+  covergroup cg_pack_size with function sample (int unsigned members);
+    cp_members: coverpoint members {bins members[] = {[1 : SEGMENTS_MAX]};}
+  endgroup
+
+  covergroup cg_pack_close with function sample (close_e reason);
+    cp_reason: coverpoint reason {
+      bins full = {CLOSE_FULL};
+      bins z_or_bg = {CLOSE_SHAPE};
+      bins larger_cap = {CLOSE_CAP};
+      bins offset = {CLOSE_OFFSET};
+      bins packing_off = {CLOSE_PACKING_OFF};
+      bins idle_start = {CLOSE_IDLE_START};
+    }
+  endgroup
+
+  covergroup cg_pack_preempt with function sample (bit member_last_layer);
+    cp_when: coverpoint member_last_layer {bins pack = {0}; bins member_capped_last_layer = {1};}
+  endgroup
+
+  covergroup cg_pack_frozen with function sample (int unsigned frozen);
+    cp_frozen: coverpoint frozen {bins frozen[] = {[0 : SEGMENTS_MAX - 1]};}
+  endgroup
+
   cg_code                 cov_code = new();
   cg_rate                 cov_rate = new();
   cg_corner               cov_corner = new();
@@ -440,6 +481,10 @@ module dlp_tb_cover
   cg_axi                  cov_axi = new();
   cg_reg                  cov_reg = new();
   cg_errlog               cov_errlog = new();
+  cg_pack_size            cov_pack_size = new();
+  cg_pack_close           cov_pack_close = new();
+  cg_pack_preempt         cov_pack_preempt = new();
+  cg_pack_frozen          cov_pack_frozen = new();
 
   // transfers in flight and what they carried
   burst_t                 rd_q                 [    IDS]                   [$];
@@ -472,6 +517,23 @@ module dlp_tb_cover
   int unsigned            lo_rows;
   bit                     lo_bg;
 
+  // forming normal-ring pack as the join rule builds it from the load port
+  logic         [1:0]              load_valid;
+  logic         [1:0]              load_ready;
+  dlp_cb_task_t [1:0]              load_task;
+  bit                              pack_enable;
+  bit                              offer_open;
+  bit                              forming;
+  bit                              forming_enable;
+  int unsigned                     forming_count;
+  dlp_cb_task_t                    forming_task;
+  bit                              lo_held;
+  int unsigned                     lo_members;
+  int unsigned                     lo_caps               [SEGMENTS_MAX];
+  bit                              lo_first_write;
+  int unsigned                     packs_seen            [SEGMENTS_MAX + 1];
+  int unsigned                     packs_formed          [SEGMENTS_MAX + 1];
+
   // hits of the corner cases and of the held copy, printed at the end
   int unsigned            corner_hits          [CORNERS]                   [2];
   int unsigned            copy_held            [      2];
@@ -483,6 +545,16 @@ module dlp_tb_cover
     irq_q = '0;
     lo_active = 1'b0;
     trace = $test$plusargs("TRACE_COVER");
+    pack_enable = PACK_ENABLE_RESET;
+    offer_open = 1'b0;
+    forming = 1'b0;
+    lo_held = 1'b0;
+    lo_members = 0;
+    lo_first_write = 1'b0;
+    for (int size = 0; size <= SEGMENTS_MAX; size++) begin
+      packs_seen[size]   = 0;
+      packs_formed[size] = 0;
+    end
     copy_held = '{0, 0};
     for (int corner = 0; corner < CORNERS; corner++) begin
       corner_hits[corner] = '{0, 0};
@@ -914,6 +986,14 @@ module dlp_tb_cover
     end else begin
       if (ctx_start[PRIO_HI] && lo_active && lo_iterations < lo_cap) begin
         cov_preempt.sample(lo_iterations + 1 == lo_cap ? 1 : 0);
+        if (lo_members > 1) begin
+          cov_pack_preempt.sample(1'b0);
+          for (int member = 1; member < int'(lo_members); member++) begin
+            if (lo_caps[member] == lo_iterations + 1 && lo_layers == lo_caps[member] * lo_rows) begin
+              cov_pack_preempt.sample(1'b1);
+            end
+          end
+        end
         // the normal decode has begun the last layer of its capped iteration and not decided it
         if (lo_iterations + 1 == lo_cap && lo_layers == lo_cap * lo_rows) begin
           sample_corner(lo_bg, CORNER_PREEMPT_LAST_LAYER);
@@ -966,6 +1046,7 @@ module dlp_tb_cover
     fetch_failed.delete();
     harq_written.delete();
     harq_bg.delete();
+    pack_enable = PACK_ENABLE_RESET;
   end
 
   // a normal-ring copy held by a high-ring copy in its wait or extension phase
@@ -994,6 +1075,125 @@ module dlp_tb_cover
     end
   end
 
+  // normal-ring packs: close reasons from the load port, sizes and frozen segments from the core
+  assign load_valid = tb_top.u_dut.u_core.rrec_core_task_valid_i;
+  assign load_ready = tb_top.u_dut.u_core.rrec_core_task_ready_o;
+  assign load_task  = tb_top.u_dut.u_core.rrec_core_task_i;
+
+  function automatic int unsigned members_max(input int unsigned z);
+    if (z <= 48) return 8;
+    if (z <= 54) return 7;
+    if (z <= 64) return 6;
+    if (z <= 76) return 5;
+    if (z <= 96) return 4;
+    if (z <= 128) return 3;
+    if (z <= 192) return 2;
+    return 1;
+  endfunction
+
+  // why a task offered to the load port does not join the forming pack
+  function automatic close_e close_reason(input dlp_cb_task_t offered);
+    if (!forming_enable) return CLOSE_PACKING_OFF;
+    if (!lo_held) return CLOSE_IDLE_START;
+    if (forming_count >= members_max(int'(forming_task.z))) return CLOSE_FULL;
+    if (offered.bg != forming_task.bg || offered.z != forming_task.z) return CLOSE_SHAPE;
+    if (offered.offset != forming_task.offset) return CLOSE_OFFSET;
+    if (offered.cap > forming_task.cap) return CLOSE_CAP;
+    return CLOSE_NONE;
+  endfunction
+
+  function automatic bit joins(input dlp_cb_task_t offered);
+    return forming && close_reason(offered) == CLOSE_NONE && offered.c == 1 && forming_task.c == 1
+        && int'(offered.z) <= PACK_Z_MAX;
+  endfunction
+
+`ifdef DLP_TB_PACK_CORE
+  logic [1:0][SEGMENTS_W-1:0] core_segments;
+  logic [1:0][SEGMENTS_MAX-1:0][ITER_W-1:0] core_caps;
+  logic [SEGMENTS_MAX-1:0] core_frozen;
+  assign core_segments = tb_top.u_dut.u_core.llrmem_sched_segments;
+  assign core_caps = tb_top.u_dut.u_core.llrmem_sched_caps;
+  assign core_frozen = tb_top.u_dut.u_core.sched_llrmem_app_wr_frozen_s6;
+`endif
+
+  always @(posedge clk) begin
+    close_e reason;
+    if (!rst_n) begin
+      offer_open = 1'b0;
+      forming = 1'b0;
+      lo_held = 1'b0;
+      lo_members = 0;
+      lo_first_write = 1'b0;
+    end else begin
+      if (load_valid[PRIO_LO] && !offer_open) begin
+        offer_open = 1'b1;
+        reason = forming ? close_reason(load_task[PRIO_LO]) : CLOSE_NONE;
+        if (reason != CLOSE_NONE) begin
+          cov_pack_close.sample(reason);
+          if (trace) begin
+            $display("TB_INFO cover %0t lo task slot %0d does not join, %s", $time,
+                     load_task[PRIO_LO].slot, reason.name());
+          end
+        end
+      end
+      if (load_valid[PRIO_LO] && load_ready[PRIO_LO]) begin
+        offer_open = 1'b0;
+        if (joins(load_task[PRIO_LO])) begin
+          forming_count++;
+        end else begin
+          if (forming) begin
+            packs_formed[forming_count]++;
+          end
+          forming = 1'b1;
+          forming_enable = pack_enable;
+          forming_count = 1;
+          forming_task = load_task[PRIO_LO];
+        end
+      end
+      if (ctx_done[PRIO_LO]) begin
+        lo_held = 1'b0;
+        lo_members = 0;
+      end
+      if (ctx_start[PRIO_LO]) begin
+        lo_held = 1'b1;
+        lo_first_write = 1'b1;
+        lo_members = 1;
+        if (forming) begin
+          packs_formed[forming_count]++;
+        end
+        if (trace) begin
+          $display("TB_INFO cover %0t lo pack start at run cycle %0d, %0d members by the join rule",
+                   $time, tb_cycle - tb_top.run_start, forming_count);
+        end
+        forming = 1'b0;
+`ifdef DLP_TB_PACK_CORE
+        lo_members = int'(core_segments[PRIO_LO]);
+        for (int member = 0; member < SEGMENTS_MAX; member++) begin
+          lo_caps[member] = int'(core_caps[PRIO_LO][member]);
+        end
+        if (lo_members >= 1 && lo_members <= SEGMENTS_MAX) begin
+          cov_pack_size.sample(lo_members);
+          packs_seen[lo_members]++;
+        end
+`endif
+      end
+      if (decide_valid && decide_ctx == 1'(PRIO_LO)) begin
+        lo_first_write = 1'b1;
+      end
+`ifdef DLP_TB_PACK_CORE
+      if (ctx_wr_en && ctx_wr_bank != BANK_H && lo_first_write) begin
+        logic [SEGMENTS_MAX-1:0] members;
+        members = '0;
+        for (int member = 0; member < int'(lo_members) && member < SEGMENTS_MAX; member++) begin
+          members[member] = 1'b1;
+        end
+        lo_first_write = 1'b0;
+        cov_pack_frozen.sample($countones(core_frozen & members));
+      end
+`endif
+    end
+  end
+
   final begin
     for (int corner = 0; corner < CORNERS; corner++) begin
       for (int bg = 0; bg < 2; bg++) begin
@@ -1001,6 +1201,12 @@ module dlp_tb_cover
           $display("TB_INFO cover %s bg%0d hit %0d times", CORNER_NAME[corner], bg + 1,
                    corner_hits[corner][bg]);
         end
+      end
+    end
+    for (int size = 1; size <= SEGMENTS_MAX; size++) begin
+      if (packs_seen[size] + packs_formed[size] != 0) begin
+        $display("TB_INFO cover normal-ring packs of %0d: %0d started, %0d formed by the join rule",
+                 size, packs_seen[size], packs_formed[size]);
       end
     end
     if (copy_held[0] + copy_held[1] != 0) begin
@@ -1025,6 +1231,9 @@ module dlp_tb_cover
       end
       if (!pwrite && paddr == OFFSET_ERR_STATUS && prdata[8]) begin
         cov_reg.sample(REG_ERR_OVERFLOW);
+      end
+      if (pwrite && !pslverr && paddr == OFFSET_PACK_CTRL) begin
+        pack_enable = pwdata[0];
       end
       if (pwrite && !pslverr) begin
         for (int ring = 0; ring < RINGS; ring++) begin

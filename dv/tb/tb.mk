@@ -129,6 +129,11 @@ TB_RTL := $(shell grep -E '\.s?v$$' $(TB_LIST) 2>/dev/null)
 TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(TB_JOBS) -Wno-fatal \
 	--x-assign unique --x-initial unique
 
+# the pack cover points read the segment nets of dlp_core once the core has them
+TB_PACK_CORE := $(shell grep -q 'llrmem_sched_segments' rtl/core/dlp_core.sv 2>/dev/null \
+	&& grep -q 'sched_llrmem_app_wr_frozen_s6' rtl/core/dlp_core.sv && echo +define+DLP_TB_PACK_CORE)
+TB_FLAGS += $(TB_PACK_CORE)
+
 .PHONY: tb-build tb-vectors-% tb-test-%
 
 tb-build: $(TB_BIN)
