@@ -83,6 +83,16 @@ module dlp_tb_cover
     CLOSE_IDLE_START
   } close_e;
 
+  localparam string CLOSE_NAME[CLOSE_IDLE_START+1] = '{
+      "none",
+      "full",
+      "z_or_bg",
+      "larger_cap",
+      "offset",
+      "packing_off",
+      "idle_start"
+  };
+
   typedef struct {
     logic [3:0] id;
     logic [31:0] addr;
@@ -487,25 +497,25 @@ module dlp_tb_cover
   cg_pack_frozen          cov_pack_frozen = new();
 
   // transfers in flight and what they carried
-  burst_t                 rd_q                 [    IDS]                   [$];
-  burst_t                 wr_q                 [      $];
-  int unsigned            rd_beat              [    IDS];
+  burst_t                 rd_q                     [                 IDS]          [$];
+  burst_t                 wr_q                     [                   $];
+  int unsigned            rd_beat                  [                 IDS];
   int unsigned            wr_beat;
   longint unsigned        rd_order;
-  bit                     rd_waiting           [longint unsigned];
+  bit                     rd_waiting               [longint unsigned];
   logic            [ 3:0] r_last_id;
   bit                     r_open;
-  dlp_desc_t              desc_at              [logic              [31:0]];
-  bit                     fetch_failed         [logic              [31:0]];
-  int unsigned            harq_written         [logic              [31:0]];
-  bit                     harq_bg              [logic              [31:0]];
-  bit                     started              [logic              [31:0]];
-  int unsigned            enc_open             [  RINGS];
+  dlp_desc_t              desc_at                  [logic                  [31:0]];
+  bit                     fetch_failed             [logic                  [31:0]];
+  int unsigned            harq_written             [logic                  [31:0]];
+  bit                     harq_bg                  [logic                  [31:0]];
+  bit                     started                  [logic                  [31:0]];
+  int unsigned            enc_open                 [               RINGS];
 
   // ring registers as written over APB
-  logic            [31:0] ring_base            [  RINGS];
-  int unsigned            ring_size            [  RINGS];
-  int unsigned            pending              [  RINGS];
+  logic            [31:0] ring_base                [               RINGS];
+  int unsigned            ring_size                [               RINGS];
+  int unsigned            pending                  [               RINGS];
   bit                     released;
   logic            [ 2:0] irq_q;
 
@@ -518,25 +528,28 @@ module dlp_tb_cover
   bit                     lo_bg;
 
   // forming normal-ring pack as the join rule builds it from the load port
-  logic         [1:0]              load_valid;
-  logic         [1:0]              load_ready;
-  dlp_cb_task_t [1:0]              load_task;
-  bit                              pack_enable;
-  bit                              offer_open;
-  bit                              forming;
-  bit                              forming_enable;
-  int unsigned                     forming_count;
-  dlp_cb_task_t                    forming_task;
-  bit                              lo_held;
-  int unsigned                     lo_members;
-  int unsigned                     lo_caps               [SEGMENTS_MAX];
-  bit                              lo_first_write;
-  int unsigned                     packs_seen            [SEGMENTS_MAX + 1];
-  int unsigned                     packs_formed          [SEGMENTS_MAX + 1];
+  logic            [ 1:0] load_valid;
+  logic            [ 1:0] load_ready;
+  dlp_cb_task_t    [ 1:0] load_task;
+  bit                     pack_enable;
+  bit                     offer_open;
+  bit                     forming;
+  bit                     forming_enable;
+  int unsigned            forming_count;
+  dlp_cb_task_t           forming_task;
+  bit                     lo_held;
+  int unsigned            lo_members;
+  int unsigned            lo_caps                  [        SEGMENTS_MAX];
+  bit                     lo_first_write;
+  int unsigned            packs_seen               [    SEGMENTS_MAX + 1];
+  int unsigned            packs_formed             [    SEGMENTS_MAX + 1];
+  int unsigned            close_hits               [CLOSE_IDLE_START + 1];
+  int unsigned            frozen_hits              [    SEGMENTS_MAX + 1];
+  int unsigned            pack_preempt_hits        [                   2];
 
   // hits of the corner cases and of the held copy, printed at the end
-  int unsigned            corner_hits          [CORNERS]                   [2];
-  int unsigned            copy_held            [      2];
+  int unsigned            corner_hits              [             CORNERS]          [2];
+  int unsigned            copy_held                [                   2];
   bit                     trace;
 
   initial begin
@@ -555,6 +568,9 @@ module dlp_tb_cover
       packs_seen[size]   = 0;
       packs_formed[size] = 0;
     end
+    close_hits = '{default: 0};
+    frozen_hits = '{default: 0};
+    pack_preempt_hits = '{0, 0};
     copy_held = '{0, 0};
     for (int corner = 0; corner < CORNERS; corner++) begin
       corner_hits[corner] = '{0, 0};
@@ -988,9 +1004,11 @@ module dlp_tb_cover
         cov_preempt.sample(lo_iterations + 1 == lo_cap ? 1 : 0);
         if (lo_members > 1) begin
           cov_pack_preempt.sample(1'b0);
+          pack_preempt_hits[0]++;
           for (int member = 1; member < int'(lo_members); member++) begin
             if (lo_caps[member] == lo_iterations + 1 && lo_layers == lo_caps[member] * lo_rows) begin
               cov_pack_preempt.sample(1'b1);
+              pack_preempt_hits[1]++;
             end
           end
         end
@@ -1103,8 +1121,8 @@ module dlp_tb_cover
   endfunction
 
   function automatic bit joins(input dlp_cb_task_t offered);
-    return forming && close_reason(offered) == CLOSE_NONE && offered.c == 1 && forming_task.c == 1
-        && int'(offered.z) <= PACK_Z_MAX;
+    return forming && close_reason(offered) == CLOSE_NONE && offered.c == 1 &&
+        forming_task.c == 1 && int'(offered.z) <= PACK_Z_MAX;
   endfunction
 
 `ifdef DLP_TB_PACK_CORE
@@ -1130,6 +1148,7 @@ module dlp_tb_cover
         reason = forming ? close_reason(load_task[PRIO_LO]) : CLOSE_NONE;
         if (reason != CLOSE_NONE) begin
           cov_pack_close.sample(reason);
+          close_hits[reason]++;
           if (trace) begin
             $display("TB_INFO cover %0t lo task slot %0d does not join, %s", $time,
                      load_task[PRIO_LO].slot, reason.name());
@@ -1182,13 +1201,16 @@ module dlp_tb_cover
       end
 `ifdef DLP_TB_PACK_CORE
       if (ctx_wr_en && ctx_wr_bank != BANK_H && lo_first_write) begin
-        logic [SEGMENTS_MAX-1:0] members;
+        logic        [SEGMENTS_MAX-1:0] members;
+        int unsigned                    frozen;
         members = '0;
         for (int member = 0; member < int'(lo_members) && member < SEGMENTS_MAX; member++) begin
           members[member] = 1'b1;
         end
         lo_first_write = 1'b0;
-        cov_pack_frozen.sample($countones(core_frozen & members));
+        frozen = $countones(core_frozen & members);
+        cov_pack_frozen.sample(frozen);
+        frozen_hits[frozen]++;
       end
 `endif
     end
@@ -1208,6 +1230,22 @@ module dlp_tb_cover
         $display("TB_INFO cover normal-ring packs of %0d: %0d started, %0d formed by the join rule",
                  size, packs_seen[size], packs_formed[size]);
       end
+    end
+    for (int reason = CLOSE_FULL; reason <= CLOSE_IDLE_START; reason++) begin
+      if (close_hits[reason] != 0) begin
+        $display("TB_INFO cover lo task not joining, %s: %0d", CLOSE_NAME[reason],
+                 close_hits[reason]);
+      end
+    end
+    for (int frozen = 1; frozen < SEGMENTS_MAX; frozen++) begin
+      if (frozen_hits[frozen] != 0) begin
+        $display("TB_INFO cover %0d frozen segments at an iteration's first write: %0d", frozen,
+                 frozen_hits[frozen]);
+      end
+    end
+    if (pack_preempt_hits[0] != 0) begin
+      $display("TB_INFO cover packs preempted %0d times, %0d in a member's capped last layer",
+               pack_preempt_hits[0], pack_preempt_hits[1]);
     end
     if (copy_held[0] + copy_held[1] != 0) begin
       $display(
