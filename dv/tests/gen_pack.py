@@ -258,19 +258,21 @@ def pack_read_error():
 
 
 def pack_ctrl_toggle():
+    # a round's first member opens its pack about 360 cycles after the doorbell, once the lone decode has
+    # started, and the other members join it over the next few hundred cycles
     made = Jobs()
     jobs, writes = [], []
-    at = 0
-    toggles = [[(200, 0), (1000, 1)], [(-100, 0), (1500, 1)], [(700, 0), (800, 1)],
-               [(300, 0), (400, 1), (500, 0), (600, 1)]]
+    at = 1000
+    toggles = [[(250, 0), (450, 1)], [(500, 0), (1500, 1)], [(300, 0), (340, 1), (380, 0), (420, 1)],
+               [(-100, 0), (2000, 1)]]
     for episode in toggles:
         jobs.append(made.holder(2, 48, at, 10))
         for number in range(6):
             jobs.append(made.decode(2, 48, at, cap=4, snr=(3.0, -1.0)[number % 2], harq=number % 3))
         for offset, value in episode:
-            writes.append({"at": at + offset + 200, "cmds": [f"W {REG_PACK_CTRL:03X} {value:08X}"]})
+            writes.append({"at": at + offset, "cmds": [f"W {REG_PACK_CTRL:03X} {value:08X}"]})
         at += 6000
-    save("pack_ctrl_toggle", scenario(jobs, apb_at=writes))
+    save("pack_ctrl_toggle", scenario(jobs, tb=FIXED_LATENCY, apb_at=writes))
 
 
 def pack_reset():
