@@ -1163,6 +1163,12 @@ module dlp_tb_cover
           if (forming) begin
             packs_formed[forming_count]++;
           end
+
+          // a pack opened on an idle core starts once loaded, so nothing joins it
+          if (!lo_held) begin
+            cov_pack_close.sample(CLOSE_IDLE_START);
+            close_hits[CLOSE_IDLE_START]++;
+          end
           forming = 1'b1;
           forming_enable = pack_enable;
           forming_count = 1;
@@ -1233,8 +1239,7 @@ module dlp_tb_cover
     end
     for (int reason = CLOSE_FULL; reason <= CLOSE_IDLE_START; reason++) begin
       if (close_hits[reason] != 0) begin
-        $display("TB_INFO cover lo task not joining, %s: %0d", CLOSE_NAME[reason],
-                 close_hits[reason]);
+        $display("TB_INFO cover pack close reason %s: %0d", CLOSE_NAME[reason], close_hits[reason]);
       end
     end
     for (int frozen = 1; frozen < SEGMENTS_MAX; frozen++) begin
