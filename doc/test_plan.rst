@@ -598,6 +598,60 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - task intake while a waiting task enters the soft buffer
      - passes, seeds 1 to 3, 99,967 cycles at seed 1
 
+Packed decode
+~~~~~~~~~~~~~
+
+The scenarios of the packed-decode tests are written by ``dv/tests/gen_pack.py``. Most of them ring a noisy decode first, which the core starts alone on an idle core, and its pack members with it. The members load while that decode runs and form a pack in the other normal bank. The model decodes every job alone, so each member's output, HARQ-out buffer, code-block record and job record are compared with those of the same job decoded unpacked, and the scoreboard's budget check applies to every member. A pack of one decodes as an unpacked job, so the tests also pass on a design without packing, in which every normal bank holds one job. Members are single code blocks with E = 3 K' unless stated, so clean inputs terminate early after 2 to 6 iterations and inputs at -1 dB or below run to their cap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 24 16
+
+   * - Test
+     - Scenario and what it checks
+     - Covers
+     - Status
+   * - ``pack_sizes``
+     - For Z = 2, 48, 96, 144 and 192 of base graph 1 and Z = 3, 48, 96, 144 and 192 of base graph 2, a lone decode and G = min(8, floor(384 / Z)) members with cap 6, a third of them writing their HARQ buffer and a third combining a zeroed one. Base graph 2 carries no transport block at Z = 2, because K' is at least 24 and K is 20, so Z = 3 stands in for it. Results byte-exact
+     - packs of one and full packs at every pack size class, both base graphs
+     - passes, seed 1, 89,152 cycles without packing. With packing 67,846 cycles, with four packs of eight, two of four and four of two behind the ten lone decodes
+   * - ``pack_off_same_image``
+     - The jobs of ``pack_sizes`` with ``PACK_CTRL`` written 0 before the first doorbell. The model's expectations are those of ``pack_sizes``, so both tests leave the same memory image
+     - results independent of ``PACK_CTRL``
+     - passes, seed 1, 89,231 cycles without packing and 89,286 with it, where every pack holds one job
+   * - ``pack_early_term``
+     - Three packs of eight. In the first (base graph 2, Z = 48) segment 0 has cap 8 and the other members caps 1 to 7 with noisy inputs, so one more segment freezes after every iteration. In the second (base graph 1, Z = 32) every cap is 8 and the inputs range from -1 to 8 dB, so the members terminate early after different iterations or run to the cap. In the third (base graph 2, Z = 16) ``max_it`` is 8 and the budgets give caps of 0 to 6, so most members report ``budget_hit``
+     - per-segment freeze on early termination and on the cap, cap 0 in a pack
+     - passes, seed 1, 35,375 cycles without packing. With packing 23,516 cycles and three packs of eight, with 1 to 7 frozen segments at the first write of an iteration
+   * - ``pack_close``
+     - Behind a decode of base graph 1 at Z = 384, which never packs: nine members at Z = 48 and five at Z = 96, so that the last one finds its pack full; members at Z = 48 and then 40 of base graph 2; members of base graph 2 and then 1 at Z = 48; members with caps 3, 3, 5 and 2, of which the third opens a new pack with its larger cap and the fourth joins it; and two members rung 1,300 cycles after the first two, with ``OMS_OFFSET_BG2`` written from 2 to 3 at cycle 1,200 in between, so the later two decode with offset 3. Memory answers in exactly 100 cycles
+     - every close reason of the join rule, the offset sampled at dispatch
+     - passes, seed 1, 51,816 cycles without packing. With packing 50,610 cycles, with packs of 8, 4 and eight of 2, each close reason but the cleared ``PACK_EN`` reached
+   * - ``pack_preempt``
+     - 13 episodes on an idle instance with the memory answering in exactly 100 cycles. A lone decode and four members with caps 3, 2, 3 and 1 (base graph 2, Z = 48), and the short high-ring decode of ``preempt_last_layer``. Its doorbell moves by five cycles per episode over 60 cycles, from the layers before the last layer of the pack's second iteration, the capped iteration of the second member, to the first layers of the third. Results byte-exact
+     - preemption of a pack in the last layer of a member's capped iteration
+     - passes, seed 1, 54,425 cycles without packing, where four episodes started the high-ring decode in the last layer of the second iteration. With packing 53,420 cycles and thirteen packs of four
+   * - ``pack_abort``
+     - Four rounds of a lone decode and four members (base graph 2, Z = 96) with the memory answering in exactly 100 cycles. An abort hits the third member while the lone decode runs, so before its pack starts, and the second, first and fourth member of the later rounds after their pack has started. The aborted member may complete with or without ``aborted``, and the other members are compared byte for byte
+     - abort of a member before and after its pack starts
+     - passes, seed 1, 22,933 cycles without packing. With packing 21,459 cycles and four packs of four
+   * - ``pack_read_error``
+     - A pack of four (base graph 2, Z = 96) and one of eight (base graph 1, Z = 48), every member writing its HARQ buffer. SLVERR answers the last beat of one member's LLR area and the last beat of the random HARQ-in buffer that another member combines. Records, the suppressed write-backs and the error log are the model's
+     - read errors charged to one member of a pack
+     - passes, seed 1, 23,145 cycles without packing. With packing 14,636 cycles, with a pack of four and one of eight
+   * - ``pack_ctrl_toggle``
+     - Four rounds of a lone decode and six members (base graph 2, Z = 48) with the memory answering in exactly 100 cycles. The first member opens its pack about 360 cycles after the doorbell, once the lone decode has started. ``PACK_CTRL`` is written 0 before that opening and 1 after it, so the first member decodes alone and the others form the next pack. It is written 0 after the opening, so the others still join, then four times around the opening, and last 0 before the doorbell and 1 2,000 cycles after it. Results byte-exact
+     - ``PACK_CTRL`` written with jobs in flight
+     - passes, seed 1, 31,460 cycles without packing. With packing 24,238 cycles, where three tasks found their pack opened with ``PACK_EN`` clear
+   * - ``pack_reset``
+     - A lone decode and eight members with caps 8 and 1 to 7 (base graph 2, Z = 48), with a reset at cycle 3,400, in the pack's pass, then an access in the first cycle after reset and the whole program again
+     - reset in mid-pass
+     - passes, seed 1, 15,001 cycles without packing. With packing 9,507 cycles, with one pack of eight before the reset and one after it
+   * - ``random_small_z``, ``random_small_z_memory``
+     - ``random_jobs`` and ``random_memory`` with 12 to 18 jobs over 12,000 cycles, a fifth of them on the high ring, and 70 % of the new decodes single-block at a lifting size that packs (base graph 1 at Z = 32, 96 and 192, base graph 2 at Z = 16, 48 and 144). Retransmissions keep the lifting size of their first transmission. No job may complete after its budget
+     - packing in random traffic with the budget check
+     - passes, seed 1, 13,205 and 13,409 cycles without packing. With packing 13,100 and 11,600 cycles, with one pack of two and one of three
+
 Measured latency
 ----------------
 
@@ -641,6 +695,8 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover points are covergroups in ``dv/tb/dlp_tb_cover.sv``, which is bound into ``tb_top``. It decodes descriptors from the R beats of AXI ID 0 and job records from the W beats of AXI ID 0, and reads the AXI and APB ports, the code-block tasks, code-block completions and encode jobs of ``dlp_top`` the context starts, layer starts and iteration decisions inside ``dlp_core``, and the phases of the copy stage inside ``dlp_enc``. The parameters of a job are sampled when its record is written, provided that a code block of the decode was handed to the front end or the encode was handed to the encoder. Every bin must be hit.
+
+The pack points also read the task port of the core's load side, and the segment counts, member caps and frozen-segment mask inside ``dlp_core``. ``dv/tb/tb.mk`` defines ``DLP_TB_PACK_CORE`` for the build when ``dlp_core`` declares ``llrmem_sched_segments`` and ``sched_llrmem_app_wr_frozen_s6``. Without these nets ``cg_pack_size``, ``cg_pack_preempt`` and ``cg_pack_frozen`` are never sampled, so their bins show as missed. At the end of a run the testbench prints how many packs of each size the core started and how many the join rule formed from the load port.
 
 .. list-table::
    :header-rows: 1
@@ -694,6 +750,18 @@ The cover points are covergroups in ``dv/tb/dlp_tb_cover.sv``, which is bound in
    * - ``cg_enc_flow``
      - A high-ring encode handed to the encoder while a normal-ring encode is in it, a code block of a decode handed to the front end while an encode of the same ring is in the encoder, for each ring, and a normal-ring copy held by a high-ring copy in its wait phase and in its extension phase. The copy phases are those of the formal cover ``enc_copy_wait_reach``, read from ``dlp_enc_copy`` through the bind
      - ``enc_preempt_storm``, ``enc_dec_mixed``, ``enc_copy_wait``
+   * - ``cg_pack_size``
+     - Every normal-ring pack size from 1 to 8, read from ``llrmem_sched_segments`` at the normal context's start
+     - ``pack_sizes``, ``pack_early_term``
+   * - ``cg_pack_close``
+     - A normal-ring task offered to the load port that does not join the forming pack, for each reason in this order: the pack was opened with ``PACK_EN`` clear (taken from the APB writes of ``PACK_CTRL``), the pack is full, base graph or Z differ, the offset differs, and the cap is larger than segment 0's. A pack opened while the core holds no normal-ring decode, which starts alone once it is loaded, counts as closed by an idle core. The forming pack is rebuilt by the join rule from the task handshakes of the load port and the normal context's starts
+     - ``pack_close``, ``pack_ctrl_toggle``, ``pack_off_same_image``
+   * - ``cg_pack_preempt``
+     - A high-ring start while the normal context holds a pack of two or more, and one in the last layer of the capped iteration of a member other than segment 0, with the member caps read from ``llrmem_sched_caps`` at the start
+     - ``pack_preempt``
+   * - ``cg_pack_frozen``
+     - 0 to 7 frozen segments at the first APP write of a normal-ring iteration, counted in ``sched_llrmem_app_wr_frozen_s6`` over the pack's members. This counts the segments frozen by the decisions of the iterations before
+     - ``pack_early_term``
 
 Results
 ~~~~~~~
