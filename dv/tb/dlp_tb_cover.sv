@@ -80,7 +80,8 @@ module dlp_tb_cover
     CLOSE_CAP,
     CLOSE_OFFSET,
     CLOSE_PACKING_OFF,
-    CLOSE_IDLE_START
+    CLOSE_IDLE_START,
+    CLOSE_ALONE
   } close_e;
 
   localparam string CLOSE_NAME[CLOSE_IDLE_START+1] = '{
@@ -1109,8 +1110,13 @@ module dlp_tb_cover
     return 1;
   endfunction
 
+  function automatic bit packable(input dlp_cb_task_t candidate);
+    return candidate.c == 1 && int'(candidate.z) <= PACK_Z_MAX;
+  endfunction
+
   // why a task offered to the load port does not join the forming pack
   function automatic close_e close_reason(input dlp_cb_task_t offered);
+    if (!packable(offered) || !packable(forming_task)) return CLOSE_ALONE;
     if (!forming_enable) return CLOSE_PACKING_OFF;
     if (!lo_held) return CLOSE_IDLE_START;
     if (forming_count >= members_max(int'(forming_task.z))) return CLOSE_FULL;
@@ -1121,8 +1127,7 @@ module dlp_tb_cover
   endfunction
 
   function automatic bit joins(input dlp_cb_task_t offered);
-    return forming && close_reason(offered) == CLOSE_NONE && offered.c == 1 &&
-        forming_task.c == 1 && int'(offered.z) <= PACK_Z_MAX;
+    return forming && close_reason(offered) == CLOSE_NONE;
   endfunction
 
 `ifdef DLP_TB_PACK_CORE
@@ -1146,7 +1151,7 @@ module dlp_tb_cover
       if (load_valid[PRIO_LO] && !offer_open) begin
         offer_open = 1'b1;
         reason = forming ? close_reason(load_task[PRIO_LO]) : CLOSE_NONE;
-        if (reason != CLOSE_NONE) begin
+        if (reason != CLOSE_NONE && reason != CLOSE_ALONE) begin
           cov_pack_close.sample(reason);
           close_hits[reason]++;
           if (trace) begin
@@ -1165,7 +1170,7 @@ module dlp_tb_cover
           end
 
           // a pack opened on an idle core starts once loaded, so nothing joins it
-          if (!lo_held) begin
+          if (!lo_held && packable(load_task[PRIO_LO])) begin
             cov_pack_close.sample(CLOSE_IDLE_START);
             close_hits[CLOSE_IDLE_START]++;
           end
