@@ -622,11 +622,11 @@ The scenarios of the packed-decode tests are written by ``dv/tests/gen_pack.py``
    * - ``pack_early_term``
      - Three packs of eight. In the first (base graph 2, Z = 48) segment 0 has cap 8 and the other members caps 1 to 7 with noisy inputs, so one more segment freezes after every iteration. In the second (base graph 1, Z = 32) every cap is 8 and the inputs range from -1 to 8 dB, so the members terminate early after different iterations or run to the cap. In the third (base graph 2, Z = 16) ``max_it`` is 8 and the budgets give caps of 0 to 6, so most members report ``budget_hit``
      - per-segment freeze on early termination and on the cap, cap 0 in a pack
-     - passes, seed 1, 35,375 cycles without packing. With packing 23,516 cycles and three packs of eight, with 1 to 7 frozen segments at the first write of an iteration
+     - passes, seeds 1 and 2, 35,375 cycles at seed 1 without packing. With packing 23,516 cycles and three packs of eight, with 1 to 7 frozen segments at the first write of an iteration
    * - ``pack_close``
      - Behind a decode of base graph 1 at Z = 384, which never packs: nine members at Z = 48 and five at Z = 96, so that the last one finds its pack full; members at Z = 48 and then 40 of base graph 2; members of base graph 2 and then 1 at Z = 48; members with caps 3, 3, 5 and 2, of which the third opens a new pack with its larger cap and the fourth joins it; and two members rung 1,300 cycles after the first two, with ``OMS_OFFSET_BG2`` written from 2 to 3 at cycle 1,200 in between, so the later two decode with offset 3. Memory answers in exactly 100 cycles
      - every close reason of the join rule, the offset sampled at dispatch
-     - passes, seed 1, 51,816 cycles without packing. With packing 50,610 cycles, with packs of 8, 4 and eight of 2, each close reason but the cleared ``PACK_EN`` reached
+     - passes, seeds 1 and 2, 51,816 cycles at seed 1 without packing. With packing 50,610 cycles, with packs of 8, 4 and eight of 2, and the reasons full, Z or base graph, larger cap and offset reached
    * - ``pack_preempt``
      - 13 episodes on an idle instance with the memory answering in exactly 100 cycles. A lone decode and four members with caps 3, 2, 3 and 1 (base graph 2, Z = 48), and the short high-ring decode of ``preempt_last_layer``. Its doorbell moves by five cycles per episode over 60 cycles, from the layers before the last layer of the pack's second iteration, the capped iteration of the second member, to the first layers of the third. Results byte-exact
      - preemption of a pack in the last layer of a member's capped iteration
@@ -634,11 +634,11 @@ The scenarios of the packed-decode tests are written by ``dv/tests/gen_pack.py``
    * - ``pack_abort``
      - Four rounds of a lone decode and four members (base graph 2, Z = 96) with the memory answering in exactly 100 cycles. An abort hits the third member while the lone decode runs, so before its pack starts, and the second, first and fourth member of the later rounds after their pack has started. The aborted member may complete with or without ``aborted``, and the other members are compared byte for byte
      - abort of a member before and after its pack starts
-     - passes, seed 1, 22,933 cycles without packing. With packing 21,459 cycles and four packs of four
+     - passes, seeds 1 and 3, 22,933 cycles at seed 1 without packing. With packing 21,459 cycles and four packs of four
    * - ``pack_read_error``
      - A pack of four (base graph 2, Z = 96) and one of eight (base graph 1, Z = 48), every member writing its HARQ buffer. SLVERR answers the last beat of one member's LLR area and the last beat of the random HARQ-in buffer that another member combines. Records, the suppressed write-backs and the error log are the model's
      - read errors charged to one member of a pack
-     - passes, seed 1, 23,145 cycles without packing. With packing 14,636 cycles, with a pack of four and one of eight
+     - passes, seeds 1 and 3, 23,145 cycles at seed 1 without packing. With packing 14,636 cycles, with a pack of four and one of eight
    * - ``pack_ctrl_toggle``
      - Four rounds of a lone decode and six members (base graph 2, Z = 48) with the memory answering in exactly 100 cycles. The first member opens its pack about 360 cycles after the doorbell, once the lone decode has started. ``PACK_CTRL`` is written 0 before that opening and 1 after it, so the first member decodes alone and the others form the next pack. It is written 0 after the opening, so the others still join, then four times around the opening, and last 0 before the doorbell and 1 2,000 cycles after it. Results byte-exact
      - ``PACK_CTRL`` written with jobs in flight
@@ -650,7 +650,7 @@ The scenarios of the packed-decode tests are written by ``dv/tests/gen_pack.py``
    * - ``random_small_z``, ``random_small_z_memory``
      - ``random_jobs`` and ``random_memory`` with 12 to 18 jobs over 12,000 cycles, a fifth of them on the high ring, and 70 % of the new decodes single-block at a lifting size that packs (base graph 1 at Z = 32, 96 and 192, base graph 2 at Z = 16, 48 and 144). Retransmissions keep the lifting size of their first transmission. No job may complete after its budget
      - packing in random traffic with the budget check
-     - passes, seed 1, 13,205 and 13,409 cycles without packing. With packing 13,100 and 11,600 cycles, with one pack of two and one of three
+     - passes, seeds 1 to 3, 13,205 and 13,409 cycles at seed 1 without packing. With packing, seeds 1 to 3 pass, and the six runs started five packs of two and one of three
 
 Measured latency
 ----------------
@@ -754,8 +754,8 @@ The pack points also read the task port of the core's load side, and the segment
      - Every normal-ring pack size from 1 to 8, read from ``llrmem_sched_segments`` at the normal context's start
      - ``pack_sizes``, ``pack_early_term``
    * - ``cg_pack_close``
-     - A normal-ring task offered to the load port that does not join the forming pack, for each reason in this order: the pack was opened with ``PACK_EN`` clear (taken from the APB writes of ``PACK_CTRL``), the pack is full, base graph or Z differ, the offset differs, and the cap is larger than segment 0's. A pack opened while the core holds no normal-ring decode, which starts alone once it is loaded, counts as closed by an idle core. The forming pack is rebuilt by the join rule from the task handshakes of the load port and the normal context's starts
-     - ``pack_close``, ``pack_ctrl_toggle``, ``pack_off_same_image``
+     - A normal-ring task offered to the load port that does not join the forming pack, for each reason in this order: the pack was opened with ``PACK_EN`` clear (taken from the APB writes of ``PACK_CTRL``), the pack is full, base graph or Z differ, the offset differs, and the cap is larger than segment 0's. A pack opened while the core holds no normal-ring decode, which starts alone once it is loaded, counts as closed by an idle core. A task or segment 0 with C > 1 or Z above 192 never packs and gives no reason. The forming pack is rebuilt by the join rule from the task handshakes of the load port and the normal context's starts
+     - ``pack_close``, ``pack_ctrl_toggle``, ``pack_sizes``
    * - ``cg_pack_preempt``
      - A high-ring start while the normal context holds a pack of two or more, and one in the last layer of the capped iteration of a member other than segment 0, with the member caps read from ``llrmem_sched_caps`` at the start
      - ``pack_preempt``
