@@ -25,9 +25,9 @@ FIXED_LATENCY = {"lat_min": 100, "lat_max": 100, "reorder": 0}
 REG_OMS_OFFSET_BG2 = 0x024
 REG_PACK_CTRL = 0x034
 
-# lifting sizes of pack_sizes; base graph 2 carries no transport block at Z = 2 (K = 20 is below the
-# smallest K' of 24), so it starts at Z = 3
-SIZES = {1: (2, 48, 96, 144, 192), 2: (3, 48, 96, 144, 192)}
+# lifting sizes of pack_sizes, with Z = 52, 64, 72 and 104 for packs of 7, 6, 5 and 3. Base graph 2
+# carries no transport block at Z = 2 (K = 20 is below the smallest K' of 24), so it starts at Z = 3.
+SIZES = {1: (2, 48, 64, 72, 96, 144, 192), 2: (3, 48, 52, 96, 104, 144, 192)}
 
 # at a memory latency of exactly 100 cycles, the pack of pack_preempt starts 1,652 cycles after the
 # episode's doorbell and takes the decision of its second iteration 440 cycles later. The high-ring decode
