@@ -612,13 +612,13 @@ The scenarios of the packed-decode tests are written by ``dv/tests/gen_pack.py``
      - Covers
      - Status
    * - ``pack_sizes``
-     - For Z = 2, 48, 96, 144 and 192 of base graph 1 and Z = 3, 48, 96, 144 and 192 of base graph 2, a lone decode and G = min(8, floor(384 / Z)) members with cap 6, a third of them writing their HARQ buffer and a third combining a zeroed one. Base graph 2 carries no transport block at Z = 2, because K' is at least 24 and K is 20, so Z = 3 stands in for it. Results byte-exact
-     - packs of one and full packs at every pack size class, both base graphs
-     - passes, seed 1, 89,152 cycles without packing. With packing 67,846 cycles, with four packs of eight, two of four and four of two behind the ten lone decodes
+     - For Z = 2, 48, 64, 72, 96, 144 and 192 of base graph 1 and Z = 3, 48, 52, 96, 104, 144 and 192 of base graph 2, a lone decode and G = min(8, floor(384 / Z)) members with cap 6, a third of them writing their HARQ buffer and a third combining a zeroed one. Base graph 2 carries no transport block at Z = 2, because K' is at least 24 and K is 20, so Z = 3 stands in for it. Results byte-exact
+     - packs of one and full packs of every size from 2 to 8, both base graphs
+     - passes, seed 1, 129,949 cycles without packing. With packing 95,846 cycles, with one or more full packs of every size from 2 to 8 behind the 14 lone decodes
    * - ``pack_off_same_image``
      - The jobs of ``pack_sizes`` with ``PACK_CTRL`` written 0 before the first doorbell. The model's expectations are those of ``pack_sizes``, so both tests leave the same memory image
      - results independent of ``PACK_CTRL``
-     - passes, seed 1, 89,231 cycles without packing and 89,286 with it, where every pack holds one job
+     - passes, seed 1, 130,028 cycles without packing and 130,016 with it, where every pack holds one job
    * - ``pack_early_term``
      - Three packs of eight. In the first (base graph 2, Z = 48) segment 0 has cap 8 and the other members caps 1 to 7 with noisy inputs, so one more segment freezes after every iteration. In the second (base graph 1, Z = 32) every cap is 8 and the inputs range from -1 to 8 dB, so the members terminate early after different iterations or run to the cap. In the third (base graph 2, Z = 16) ``max_it`` is 8 and the budgets give caps of 0 to 6, so most members report ``budget_hit``
      - per-segment freeze on early termination and on the cap, cap 0 in a pack
