@@ -22,14 +22,7 @@ module dlp_tb_pack_mon
   assign done = tb_top.u_dut.u_core.sched_llrmem_done;
   assign start_task = tb_top.u_dut.u_core.llrmem_sched_task;
 
-  // a core without packs has no member count, and every decode is then one code block
-`ifdef DLP_TB_NO_PACK_SEGMENTS
-  localparam bit SEGMENTS_SEEN = 1'b0;
-  assign segments = {SEGMENTS_W'(1), SEGMENTS_W'(1)};
-`else
-  localparam bit SEGMENTS_SEEN = 1'b1;
   assign segments = tb_top.u_dut.u_core.llrmem_sched_segments;
-`endif
 
   initial begin
     logging = $test$plusargs("PACK_LOG=1");
@@ -37,9 +30,6 @@ module dlp_tb_pack_mon
     busy = 0;
     decodes = '{0, 0};
     members = '{0, 0};
-    if (logging && !SEGMENTS_SEEN) begin
-      tb_info("pack: segments not observable, the core has no llrmem_sched_segments");
-    end
   end
 
   // busy while a decode of either ring has started and not finished, preempted included

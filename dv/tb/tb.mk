@@ -100,14 +100,29 @@ TOP_TESTS := \
 	abort_before_arrival \
 	desc_check_qm6 \
 	pending_intake \
-	example_hi_small_z
+	example_hi_small_z \
+	pack_sizes \
+	pack_early_term \
+	pack_close \
+	pack_preempt \
+	pack_abort \
+	pack_read_error \
+	pack_ctrl_toggle \
+	pack_reset \
+	pack_off_same_image \
+	random_small_z \
+	random_small_z_memory
 
 TB_TESTS += $(TOP_TESTS)
 
 # further seeds that make test and make coverage run, as <test>:<seed>
 TB_SEEDS += \
 	random_abort:2 \
-	random_abort:4
+	random_abort:4 \
+	random_small_z:2 \
+	random_small_z:3 \
+	random_small_z_memory:2 \
+	random_small_z_memory:3
 
 TB_SOURCES := $(shell cat $(TB_DIR)/tb.f)
 TB_RTL := $(shell grep -E '\.s?v$$' $(TB_LIST) 2>/dev/null)
@@ -115,9 +130,6 @@ TB_RTL := $(shell grep -E '\.s?v$$' $(TB_LIST) 2>/dev/null)
 TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(TB_JOBS) -Wno-fatal \
 	--x-assign unique --x-initial unique
 
-# the pack monitor takes every decode as one code block on a core without the pack's member count
-TB_PACK_SEGMENTS := $(shell grep -lw 'llrmem_sched_segments' $(TB_RTL) 2>/dev/null)
-TB_FLAGS += $(if $(TB_PACK_SEGMENTS),,+define+DLP_TB_NO_PACK_SEGMENTS)
 
 .PHONY: tb-build tb-vectors-% tb-test-%
 
