@@ -123,7 +123,7 @@ All registers are 32 bits wide, at word-aligned offsets in a 4 KB APB window. ``
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x0001_0000
+     - 0x0001_0001
      - Major version in bits 31:16, minor in 15:0
    * - 0x008
      - ``CONFIG``

@@ -47,7 +47,7 @@ module dlp_regs
 );
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h444C_5043;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0001;
   localparam logic [APB_DATA_W-1:0] CONFIG_VALUE = 32'h0120_0180;
 
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;

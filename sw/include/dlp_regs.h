@@ -21,7 +21,7 @@
 #define DLP_ERR_POP         0x054u
 
 #define DLP_ID_VALUE        0x444C5043u
-#define DLP_VERSION_VALUE   0x00010000u
+#define DLP_VERSION_VALUE   0x00010001u
 
 /* ring registers */
 #define DLP_Q_HI            0x100u
