@@ -106,6 +106,7 @@ module dlp_regs_jobq_fv
       .regs_jobq_abort_tag_o(regs_jobq_abort_tag),
       .regs_jobq_oms_offset_o(regs_jobq_oms_offset),
       .regs_jobq_mem_latency_o(regs_jobq_mem_latency),
+      .regs_core_pack_en_o    (),
       .jobq_regs_fetch_idx_i(jobq_regs_fetch_idx),
       .jobq_regs_done_idx_i(jobq_regs_done_idx),
       .jobq_regs_done_adv_i(jobq_regs_done_adv),

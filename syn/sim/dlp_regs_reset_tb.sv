@@ -29,6 +29,7 @@ module dlp_regs_reset_tb
   logic           [     TAG_W-1:0]                 abort_tag;
   logic           [           1:0][  OFFSET_W-1:0] oms_offset;
   logic           [ LATENCY_W-1:0]                 mem_latency;
+  logic                                            pack_en;
   logic           [           1:0][RING_IDX_W-1:0] fetch_idx;
   logic           [           1:0][RING_IDX_W-1:0] done_idx;
   logic           [           1:0]                 done_adv;
@@ -64,6 +65,7 @@ module dlp_regs_reset_tb
       .regs_jobq_abort_tag_o  (abort_tag),
       .regs_jobq_oms_offset_o (oms_offset),
       .regs_jobq_mem_latency_o(mem_latency),
+      .regs_core_pack_en_o    (pack_en),
       .jobq_regs_fetch_idx_i  (fetch_idx),
       .jobq_regs_done_idx_i   (done_idx),
       .jobq_regs_done_adv_i   (done_adv),
@@ -122,6 +124,7 @@ module dlp_regs_reset_tb
       check_known("regs_jobq_abort_tag_o", $isunknown(abort_tag));
       check_known("regs_jobq_oms_offset_o", $isunknown(oms_offset));
       check_known("regs_jobq_mem_latency_o", $isunknown(mem_latency));
+      check_known("regs_core_pack_en_o", $isunknown(pack_en));
     end
     if (failures != 0) begin
       $fatal(1, "dlp_regs reset: %0d unknown outputs", failures);
