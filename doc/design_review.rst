@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and who worked concrete cases through the plan. A second reading of the plan against the requirements followed. Every fault that was shown with a failing case is listed below with its fix and the test or run that covers it. The status column gives the result of that test or run in the current tree under ``make test`` at seed 1, or of ``make efficiency``.
+The architecture was reviewed before design work by reviewers who had no part in it and who worked concrete cases through the plan. A second reading of the plan against the requirements followed. Every fault that was shown with a failing case is listed below with its fix and the test or run that covers it. The status column gives the result of that test or run in the current tree under ``make test`` at seed 1, or of ``make efficiency`` and ``make pack-rate``.
 
 .. list-table::
    :header-rows: 1
@@ -230,10 +230,10 @@ A reading of the abort rules against the job queue found the following.
      - top-level ``abort_past_p``, ``random_abort`` and ``random_abort_apart``, the port replay in every top-level test, the proof ``jobq_abort_window`` with its checker twin, mutant rows m75 to m79
      - ``abort_past_p`` passes at seeds 1 and 2 and ``random_abort_apart`` at seeds 1 to 8. ``random_abort`` passes at seeds 1 and 3 and fails at seeds 2 and 4 on code 7 events that the model's entry list does not predict
 
-Packed decode, job path
------------------------
+Packed decode
+-------------
 
-The plan for packed decode of small lifting sizes was read against the requirements and the specification before its job path was designed. The budget argument and a normal-ring job table of 18 entries held in every case tried. Read tags, HARQ ordering by range, the field checker, descriptor fetch ahead and the normal-ring reads ahead are built. The packs themselves are not, so the throughput targets of row 31 and the test of row 32 wait for them.
+The plan for packed decode of small lifting sizes was read against the requirements and the specification before its job path was designed. The budget argument and a normal-ring job table of 18 entries held in every case tried. The table has 32 entries.
 
 .. list-table::
    :header-rows: 1
@@ -261,14 +261,14 @@ The plan for packed decode of small lifting sizes was read against the requireme
      - Normal-ring clients hold 28 read slots and a running phase needs 26, so at most two are left for prefetch, which gives 5.7 jobs per pass of 1,794 cycles against the eight a pack needs. Raising the limit lets unconsumed prefetch data fill the slots, and the example high-ring job then takes about 3,560 cycles.
      - serious
      - Normal-ring prefetch of up to two code blocks ahead into a 128-beat staging buffer, reads issued only with room reserved there, and a running phase that reserves slots only for the bursts it has not issued.
-     - top-level ``fe_read_ahead`` (eight small-Z normal-ring decodes at a 200-cycle memory beside the example high-ring job), the staging-buffer checker ``dlp_front_stage_chk``, and the packing throughput targets once packs are built
-     - ``fe_read_ahead`` passes, the example job takes 2,293 cycles beside the stream. The throughput targets are not measured
+     - top-level ``fe_read_ahead`` (eight small-Z normal-ring decodes at a 200-cycle memory beside the example high-ring job) and ``example_hi_small_z`` (the example job six times beside packs of base graph 2, Z = 48), the staging-buffer checker ``dlp_front_stage_chk``, and the packing throughput targets of ``make pack-rate``
+     - passes. ``make pack-rate`` gives 8.00 times (base graph 2, Z = 48) and 4.00 times (base graph 1, Z = 96) the code blocks per cycle of packing off, against 6 and 3.5
    * - 32
      - J0 is dispatched with an offset of 2, software writes 3, and J1 joins the pack as segment 1 and decodes with 2, so its bits and iterations differ from the model.
      - moderate
      - A job joins a pack only when the offset sampled at its dispatch equals that of segment 0.
-     - top-level test that writes the offset register between jobs of a forming pack
-     - not built
+     - top-level ``pack_close``, which writes ``OMS_OFFSET_BG2`` between two jobs of a forming pack, with the cover point of the offset close reason
+     - passes
    * - 33
      - A rejected descriptor fetched ahead behind a held encode is checked thousands of cycles after r + 32, and two arrivals one cycle apart through one 29-cycle checker give the second r + 61.
      - moderate

@@ -42,16 +42,22 @@ module dlp_llrmem_app_chk
 
   assign wr_z = int'(z_q[sched_llrmem_app_wr_bank_s6_i]);
 
-  for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : gen_lane
-    always_comb begin
-      frozen_lanes[lane]  = 1'b0;
-      written_lanes[lane] = 1'b0;
+  // two blocks, to stay within the elaboration's unroll limit
+  always_comb begin
+    for (int lane = 0; lane < LANE_COUNT; lane++) begin
+      frozen_lanes[lane] = 1'b0;
       for (int segment = 0; segment < SEGMENTS_MAX; segment++) begin
         if (sched_llrmem_app_wr_frozen_s6_i[segment] && lane >= segment * wr_z &&
             lane < (segment + 1) * wr_z) begin
           frozen_lanes[lane] = 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANE_COUNT; lane++) begin
+      written_lanes[lane] = 1'b0;
       for (int bank = 0; bank < BANKS; bank++) begin
         if (bank_wr_en[bank] && sched_llrmem_app_wr_bank_s6_i == BANK_W'(bank) &&
             bank_wr_mask[bank][lane] != '0) begin

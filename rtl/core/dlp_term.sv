@@ -46,11 +46,13 @@ module dlp_term #(
 
   // segment bounds k z by shifts and adds, k = 1 to 8
   logic [1:0][SEGMENTS_MAX:1][SPAN_W-1:0] bound;
+  logic [1:0][LANES-1:0][SEGMENTS_MAX:1] above;
   logic [1:0][LANES-1:0][SEG_IDX_W-1:0] start_lane_seg;
   logic [1:0][LANES-1:0] start_lane_used;
 
-  always_comb begin
-    for (int ctx = 0; ctx < 2; ctx++) begin
+  // one block per context, to stay within the elaboration's unroll limit
+  for (genvar ctx = 0; ctx < 2; ctx++) begin : g_start
+    always_comb begin
       logic [SPAN_W-1:0] z;
       z = SPAN_W'(sched_term_z_i[ctx]);
       bound[ctx][1] = z;
@@ -61,25 +63,22 @@ module dlp_term #(
       bound[ctx][6] = (z << 2) + (z << 1);
       bound[ctx][7] = (z << 3) - z;
       bound[ctx][8] = z << 3;
-    end
-  end
 
-  // thermometer of the bounds at or below each lane, then its count
-  for (genvar ctx = 0; ctx < 2; ctx++) begin : g_start_ctx
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_start_lane
-      logic [SEGMENTS_MAX:1] above;
-
-      for (genvar k = 1; k <= SEGMENTS_MAX; k++) begin : g_bound
-        assign above[k] = SPAN_W'(lane) >= bound[ctx][k];
+      // thermometer of the bounds at or below each lane, then its count
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int k = 1; k <= SEGMENTS_MAX; k++) begin
+          above[ctx][lane][k] = SPAN_W'(lane) >= bound[ctx][k];
+        end
+        start_lane_seg[ctx][lane][2] = above[ctx][lane][4];
+        start_lane_seg[ctx][lane][1] = above[ctx][lane][2] && !above[ctx][lane][4] ||
+            above[ctx][lane][6];
+        start_lane_seg[ctx][lane][0] = above[ctx][lane][1] && !above[ctx][lane][2] ||
+            above[ctx][lane][3] && !above[ctx][lane][4] ||
+            above[ctx][lane][5] && !above[ctx][lane][6] || above[ctx][lane][7];
+        start_lane_used[ctx][lane] = sched_term_segments_i[ctx] != '0 &&
+            int'(sched_term_segments_i[ctx]) <= SEGMENTS_MAX &&
+            !above[ctx][lane][sched_term_segments_i[ctx]];
       end
-
-      assign start_lane_seg[ctx][lane][2] = above[4];
-      assign start_lane_seg[ctx][lane][1] = above[2] && !above[4] || above[6];
-      assign start_lane_seg[ctx][lane][0] = above[1] && !above[2] || above[3] && !above[4] ||
-          above[5] && !above[6] || above[7];
-      assign start_lane_used[ctx][lane] = sched_term_segments_i[ctx] != '0 &&
-          int'(sched_term_segments_i[ctx]) <= SEGMENTS_MAX &&
-          !above[sched_term_segments_i[ctx]];
     end
   end
 
@@ -105,12 +104,14 @@ module dlp_term #(
   logic [SEGMENTS_MAX-1:0][LANES-1:0] rd_seg_mask;
   logic [SEGMENTS_MAX-1:0][LANES-1:0] wr_seg_mask;
 
-  for (genvar seg = 0; seg < SEGMENTS_MAX; seg++) begin : g_seg_mask
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      assign rd_seg_mask[seg][lane] = lane_used_q[sched_term_rd_ctx_s3_i][lane] &&
-          lane_seg_q[sched_term_rd_ctx_s3_i][lane] == SEG_IDX_W'(seg);
-      assign wr_seg_mask[seg][lane] = lane_used_q[sched_term_wr_ctx_s6_i][lane] &&
-          lane_seg_q[sched_term_wr_ctx_s6_i][lane] == SEG_IDX_W'(seg);
+  always_comb begin
+    for (int seg = 0; seg < SEGMENTS_MAX; seg++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        rd_seg_mask[seg][lane] = lane_used_q[sched_term_rd_ctx_s3_i][lane] &&
+            lane_seg_q[sched_term_rd_ctx_s3_i][lane] == SEG_IDX_W'(seg);
+        wr_seg_mask[seg][lane] = lane_used_q[sched_term_wr_ctx_s6_i][lane] &&
+            lane_seg_q[sched_term_wr_ctx_s6_i][lane] == SEG_IDX_W'(seg);
+      end
     end
   end
 

@@ -26,6 +26,7 @@ The ports, registers and descriptors are specified in `doc/interface.rst` and th
 - Rate recovery at 64 LLRs per cycle: de-interleaving for Qm 1, 2, 4, 6 and 8, bit de-selection from k0 for rv 0 to 3 with full or limited Ncb, filler skipping and saturating repetition.
 - HARQ combining in 8-bit saturating storage, prefetched while the previous code block decodes, with the write-back suppressed after a read error. A HARQ read waits only for the older write-backs of its ring whose ranges overlap it.
 - Normal-ring reads of up to two code blocks ahead into a 128-beat staging buffer, so that short code blocks do not wait for a memory round trip each.
+- Packed decode of small code blocks: up to eight normal-ring decode jobs with C = 1, one base graph and Z <= 192 share one pass across the 384 lanes, each on its own lane segment with its own cap, early termination and records, bit-identical to the job decoded alone. `PACK_CTRL` turns it off.
 - Layered offset min-sum decoding with a generated schedule per base graph, a two-stage cyclic shifter for every legal Z, compressed check-to-variable messages, early termination on a zero syndrome and a programmable offset per base graph.
 - A static iteration cap per decode and a static cost per encode, both taken from the cycle budget, so results never depend on memory timing.
 - Preemption of a normal decode by a high-priority one at the next layer boundary, with separate APP banks and a separate half of the message store, bit-identical to the unpreempted decode.
@@ -73,9 +74,9 @@ Each figure was taken by the target of its row. A row without a tree gives the f
 | High-ring start, last LLR into bank H to first check-node update | one layer plus 40 cycles (59) | 15 cycles at worst over the preemption runs | `make test TEST=unit-dlp_sched` |
 | High-ring start under a saturated normal ring | 59 cycles | never exceeded, `a_high_ring_start` holds in every top-level run | `make test TEST=example_hi_loaded` |
 | Example job under a saturated normal ring (BG1, Z = 384, 20 iterations, memory latency up to 200 cycles) | 3,200-cycle budget | 2,438 cycles from doorbell to completion at seed 1 | `make test TEST=example_hi_loaded` |
-| Packed decode, BG2, Z = 48 (A = 360, QPSK, E = 1,200, HARQ combining, 8 iterations, 200-cycle memory) | at least 6 times the code blocks per cycle of `PACK_CTRL` = 0 | not measured, because packing is not built. One code block per decode gives 0.000581 code blocks per cycle (1,720 cycles each) with the core busy 99.9 % of the cycles | `make pack-rate` at tree 33193d1 |
-| Packed decode, BG1, Z = 96 (A = 2,048, QPSK, E = 3,000, HARQ combining, 8 iterations, 200-cycle memory) | at least 3.5 times the code blocks per cycle of `PACK_CTRL` = 0 | not measured, because packing is not built. One code block per decode gives 0.000360 code blocks per cycle (2,776 cycles each) with the core busy 100.0 % of the cycles | `make pack-rate` at tree 33193d1 |
-| Example job beside a normal-ring stream of BG2, Z = 48 jobs with HARQ (memory latency 192 cycles) | 3,200-cycle budget | 2,429 cycles at worst over six doorbells at seed 1, with one code block per decode | `make test TEST=example_hi_small_z` at tree 33193d1 |
+| Packed decode, BG2, Z = 48 (A = 360, QPSK, E = 1,200, HARQ combining, 8 iterations, memory answering in 192 cycles with `MEM_LATENCY` = 200) | at least 6 times the code blocks per cycle of `PACK_CTRL` = 0 | 8.00 times (0.004651 against 0.000581 code blocks per cycle), mean pack size 8.00, core busy 99.9 % of the cycles | `make pack-rate` at tree TREE_PACK |
+| Packed decode, BG1, Z = 96 (A = 2,048, QPSK, E = 3,000, HARQ combining, 8 iterations, memory answering in 192 cycles with `MEM_LATENCY` = 200) | at least 3.5 times the code blocks per cycle of `PACK_CTRL` = 0 | 4.00 times (0.001441 against 0.000360 code blocks per cycle), mean pack size 4.00, core busy 100.0 % of the cycles | `make pack-rate` at tree TREE_PACK |
+| Example job beside a normal-ring stream of BG2, Z = 48 jobs with HARQ and packing on (memory latency 192 cycles) | 3,200-cycle budget | 2,427 cycles at worst over six doorbells at seed 1, each preempting a pack of eight | `make test TEST=example_hi_small_z` at tree TREE_PACK |
 | Jobs past their budget in the random regressions | none | none in `random_jobs` and `random_memory` at seeds 1 to 8 | `make test TEST=random_jobs SEED=<n>` |
 | Rate recovery with 200-cycle memory | 64 LLRs per cycle | 63.5 (BG1 Z = 384 Qm 8, normal ring) and 63.8 (BG2 Z = 384 Qm 2, high ring) | `make test TEST=unit-dlp_rrec` |
 | Decode front end beside a normal-ring encode, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.0 (0.891 beats per cycle at seed 1), against 64.0 without the encoder | `make test TEST=enc_fe_rate` |
@@ -141,7 +142,7 @@ The area of every unit in `make synth` is given in `syn/README.md` under Area by
 
 ## Release 1.0
 
-Release 1.0 is tree 2144b43. `VERSION` reads 0x0001_0000 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`) there and in this tree. The tree after it adds the job path for short code blocks: descriptor fetch ahead with the pipelined field check, read bursts tagged with their job and code block, HARQ ordering by range and the normal-ring reads ahead. Its descriptor fetches are bursts of up to eight slots, and a failed fetch burst is logged once, as `doc/interface.rst` specifies. Packed decode, which these serve, is not built yet, and `VERSION` changes when it is. The release criteria of the requirements are not all met: most units are not laid out whole, and the test command takes longer than the half hour aimed at on two cores. These and the other open points are listed below.
+Release 1.0 is tree 2144b43, where `VERSION` reads 0x0001_0000. This tree reads 0x0001_0001 (`DLP_VERSION_VALUE` in `sw/include/dlp_regs.h`) and adds packed decode with the job path that keeps the packs full: descriptor fetch ahead in bursts of up to eight slots with the pipelined field check, a normal-ring job table of 32 entries, read bursts tagged with their job and code block, HARQ ordering by range, the normal-ring reads ahead, the `PACK_CTRL` register and the packing term of the static cap. A failed fetch burst is logged once, as `doc/interface.rst` specifies. The release criteria of the requirements are not all met: most units are not laid out whole, and the test command takes longer than the half hour aimed at on two cores. These and the other open points are listed below.
 
 ## Known issues
 
@@ -166,7 +167,6 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | The error-log replay allows two outcomes near the budget | A record's `cycles` may be taken up to four cycles before its AW, so the port replay accepts a completion within a cycle or two of its budget either way, at most eight times per run. |
 | Bounded parts of the proofs | `sched_start` is unbounded only with two layer slots, eight V2C entries and a fetch depth of four, and is the bounded check `sched_start_product` of depth 60 at the product sizes. `jobq_progress` has no simulation twin, because its bound assumes memory responses within a bound that a simulation does not keep. |
 | Repeated code | Checkers, `dlp_top`, the testbench and the proof harnesses restate unit port lists, records share fields, and each proved job-queue property is written in its harness and again as its SVA twin. Queue pointers and vector loaders repeat where their signals or file formats differ, and the bit order of the AXI byte lanes is written in both `dlp_enc_wr` and `dlp_out_queue`, because a shared function would move lines that the mutant table names by number. |
-| Packed decode is not built | Several small-Z code blocks across the 384 lanes is the first item of the later work. The job path for it is built, and the segmented mode of `dlp_shift` is built and tested on its unit bench with the core driving one segment, but packs, the `PACK_CTRL` register and the per-segment state of the core are not, so the packing throughput targets are not measured. |
 | A high-ring descriptor fetch can wait for one normal-ring fetch | A normal-ring fetch that is already in the job queue's command register and waits for a read slot of its ring is accepted before a high-ring fetch can be issued. Moving it aside needs a change in `dlp_axi`. |
 | The front-end rate beside an encode fell slightly with the reads ahead | `enc_fe_rate` measures 0.891 beats per cycle at seed 1 against 0.896 before, because beats of the next code block now arrive within the current read phase and leave a gap in the next. The decodes complete in the same cycles within one. |
 | Two tests reach their window by timing alone | `harq_order_intake` (m90) and `pending_intake` (m143) sweep a doorbell over a window found from the port trace or against the mutated copy. If the design's timing moves, they can stop reaching the window and still pass, and only `make mutants` shows it. |
