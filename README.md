@@ -73,8 +73,8 @@ Each figure was taken by the target of its row. A row without a tree gives the f
 | High-ring start under a saturated normal ring | 59 cycles | never exceeded, `a_high_ring_start` holds in every top-level run | `make test TEST=example_hi_loaded` |
 | Example job under a saturated normal ring (BG1, Z = 384, 20 iterations, memory latency up to 200 cycles) | 3,200-cycle budget | 2,438 cycles from doorbell to completion at seed 1 | `make test TEST=example_hi_loaded` |
 | Jobs past their budget in the random regressions | none | none in `random_jobs` and `random_memory` at seeds 1 to 8 | `make test TEST=random_jobs SEED=<n>` |
-| Rate recovery with 200-cycle memory | 64 LLRs per cycle | 63.5 (BG1 Z = 384 Qm 8, normal ring) and 63.8 (BG2 Z = 384 Qm 2, high ring) | `make test TEST=unit-dlp_rrec` |
-| Decode front end beside a normal-ring encode, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.0 (0.891 beats per cycle at seed 1), against 64.0 without the encoder | `make test TEST=enc_fe_rate` |
+| Rate recovery with 200-cycle memory | 64 LLRs per cycle | 63.8 (BG1 Z = 384 Qm 8, normal ring) and 63.8 (BG2 Z = 384 Qm 2, high ring) | `make test TEST=unit-dlp_rrec` |
+| Decode front end beside a normal-ring encode, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.2 (0.894 beats per cycle at seed 1), against 64.0 without the encoder | `make test TEST=enc_fe_rate` |
 | Encode of the example job per code block (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 264, parity 380, copy 66, output 208 cycles | intake 123 to 129, parity 315 to 321, copy 72, output 201 (61.1 bits per cycle), and 1,777 cycles from job to done | `make test TEST=unit-dlp_enc` |
 | Encode per code block at small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200) | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
 | Line and branch coverage, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,049 of 4,081), 98.4 % of branches (1,683 of 1,711), 307 of 307 cover points | `make coverage` |
@@ -149,7 +149,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw, the selector copy, the runs and the report, against 183 to 344 lines for each of the other check scripts. |
 | Most units are not laid out whole | Only `dlp_regs`, `dlp_cnu_lane`, `dlp_term`, `dlp_harq`, the 1-bit `dlp_shift`, eight parts of larger units and `dlp_cnu` at 32 lanes meet every check (Place and route). Each unit that fits one run but is not laid out needs the shared machine alone for about three hours with 15 to 18 GB. The units that packed decode will change wait for it, and `syn/README.md` lists every unit and part with its state and reason. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget uses only that sum. |
-| The decode front end slows beside an encode of its ring | It takes 57.0 instead of 64 LLRs per cycle, because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it, which covers down to 0.8 beats per cycle. |
+| The decode front end slows beside an encode of its ring | It takes 57.2 instead of 64 LLRs per cycle, because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it, which covers down to 0.8 beats per cycle. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check, and `enc_z_sweep` runs it as a rejected descriptor. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. Arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded in `dv/coverage/exclusions.txt`. |
 | Mutant row m141 survives | Its fault in the staging buffer of the reads ahead changes nothing at the ports of the instance by argument, but `formal/mutant_equiv.py` in `dlp_front` under the read port's burst contract did not close its induction, which stopped on tasks with E = 0 or a combining Ncb of 0 that the descriptor check never passes. No test kills it, and it is listed in `dv/known_failing.txt`. |
@@ -164,7 +164,6 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Repeated code | Checkers, `dlp_top`, the testbench and the proof harnesses restate unit port lists, records share fields, and each proved job-queue property is written in its harness and again as its SVA twin. Queue pointers and vector loaders repeat where their signals or file formats differ, and the bit order of the AXI byte lanes is written in both `dlp_enc_wr` and `dlp_out_queue`, because a shared function would move lines that the mutant table names by number. |
 | Packed decode is not built | Several small-Z code blocks across the 384 lanes is the first item of the later work. The job path for it is built, and the segmented mode of `dlp_shift` is built and tested on its unit bench with the core driving one segment, but packs, the `PACK_CTRL` register and the per-segment state of the core are not, so the packing throughput targets are not measured. |
 | A high-ring descriptor fetch can wait for one normal-ring fetch | A normal-ring fetch that is already in the job queue's command register and waits for a read slot of its ring is accepted before a high-ring fetch can be issued. Moving it aside needs a change in `dlp_axi`. |
-| The front-end rate beside an encode fell slightly with the reads ahead | `enc_fe_rate` measures 0.891 beats per cycle at seed 1 against 0.896 before, because beats of the next code block now arrive within the current read phase and leave a gap in the next. The decodes complete in the same cycles within one. |
+| The front-end rate beside an encode fell slightly with the reads ahead | `enc_fe_rate` measures 0.894 beats per cycle at seed 1 (1,598 beats in 1,788 cycles) against 0.896 before. The rate is taken over the read phases of the decodes, and the reads ahead add up to 127 beats of the next code block to each phase. The first 24 bursts of a phase return back to back, and later ones at the pace at which the read port frees their slots, eight beats in nine cycles beside the encoder, because the port hands over one beat per cycle to all its clients. The phases of a three-block decode then hold 50, 34 and 18 bursts instead of 34 each, and 64 encoder beats fall inside them instead of 40. A copy of this tree that issues normal-ring reads only for the code block in the soft buffer measures 0.929, and the decodes of both complete in the same cycles. |
 | Two tests reach their window by timing alone | `harq_order_intake` (m90) and `pending_intake` (m143) sweep a doorbell over a window found from the port trace or against the mutated copy. If the design's timing moves, they can stop reaching the window and still pass, and only `make mutants` shows it. |
 | The codeword-buffer writes are captured on the falling edge | The register stage in front of the register files of `dlp_enc_cwbuf` gives the paths from the encoder stages half a cycle. The part alone meets every check, but `make synth` has not been run since, so these paths have not been timed in the whole instance. |
-| Rate recovery of a large normal-ring code block fell slightly with the reads ahead | `unit-dlp_rrec` measures 63.5 LLRs per cycle for BG1, Z = 384, Qm = 8 on the normal ring against 63.8 before, with a 200-cycle memory. The high ring is unchanged at 63.8. The cause has not been traced. |
