@@ -27,6 +27,44 @@ always_comb begin
   end
 end
 
+// The job queue sends no normal-ring task with E = 0, which dlp_jobq_check refuses, and no
+// combining one with Ncb = 0, which dlp_jobq_setup replaces by N. dlp_jobq_check also refuses
+// Ncb above N, whose largest value 66 x 384 keeps the HARQ row count within its field.
+localparam int unsigned NCB_LIMIT = (dlp_pkg::COLS_MAX - 2) * dlp_pkg::LANES;
+
+function automatic logic ncb_fits(input dlp_pkg::dlp_cb_task_t cb);
+  return !cb.harq_combine || ((cb.ncb != '0) && (32'(cb.ncb) <= NCB_LIMIT));
+endfunction
+
+always_comb begin
+  if (rst_ni && gold.jobq_rrec_task_valid_i[0]) begin
+    assume (gold.jobq_rrec_task_i[0].e != '0);
+    assume (ncb_fits(gold.jobq_rrec_task_i[0]));
+  end
+end
+
+// tasks held by the normal ring keep the fields the job queue sends
+always_comb begin
+  if (rst_ni) begin
+    for (int k = 0; k < 2; k++) begin
+      if (k < int'(gold.u_rrec.g_prio[0].u_ctx.pend_cnt_q)) begin
+        assert (gold.u_rrec.g_prio[0].u_ctx.pend_q[k].e != '0);
+        assert (ncb_fits(gold.u_rrec.g_prio[0].u_ctx.pend_q[k]));
+      end
+    end
+    if (gold.u_rrec.g_prio[0].u_ctx.phase_q != 2'd0) begin
+      assert (gold.u_rrec.g_prio[0].u_ctx.task_q.e != '0);
+      assert (ncb_fits(gold.u_rrec.g_prio[0].u_ctx.task_q));
+    end
+    if (gold.u_rrec.g_prio[0].g_ahead.u_issue.state_q != 3'd0) begin
+      assert (gold.u_rrec.g_prio[0].g_ahead.u_issue.e_q != '0);
+    end
+    if (gold.u_rrec.g_prio[0].g_ahead.u_issue.state_q == 3'd1) begin
+      assert (gold.u_rrec.g_prio[0].g_ahead.u_issue.rows_q != '0);
+    end
+  end
+end
+
 // a burst never runs past its length
 always_comb begin
   if (rst_ni && gold.u_stage.g_rec[1].rec_cnt_q == '0) begin
@@ -58,6 +96,7 @@ always_comb begin
     assert (gold.u_rrec.g_prio[0].g_ahead.u_issue.state_q inside {3'd0, 3'd4});
     assert (gold.u_rrec.g_prio[0].u_fetch.u_rdgen.beats_left_q == '0);
     assert (gold.u_harq.g_prio[0].u_rdgen.beats_left_q == '0);
+    assert (gold.u_stage.shadow_cnt_q == '0);
   end
 end
 
