@@ -152,7 +152,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | The decode front end slows beside an encode of its ring | It takes 57.2 instead of 64 LLRs per cycle, because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it, which covers down to 0.8 beats per cycle. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check, and `enc_z_sweep` runs it as a rejected descriptor. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. Arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded in `dv/coverage/exclusions.txt`. |
-| Mutant row m141 survives | Its fault in the staging buffer of the reads ahead changes nothing at the ports of the instance by argument, but `formal/mutant_equiv.py` in `dlp_front` under the read port's burst contract did not close its induction, which stopped on tasks with E = 0 or a combining Ncb of 0 that the descriptor check never passes. No test kills it, and it is listed in `dv/known_failing.txt`. |
+| Mutant row m141 survives | Its fault in the staging buffer of the reads ahead changes nothing at the ports of the instance by argument, but `formal/mutant_equiv.py` in `dlp_front` under the read port's burst contract did not close its induction, also with an assumption on the task fields that the descriptor check and the job setup guarantee. No test kills it, and it is listed in `dv/known_failing.txt`. |
 | Mutant proofs rest on input assumptions, and eqy proves none | Of the 140 rows, 128 are killed, 11 are proved equivalent by `formal/mutant_equiv.py` and none is waived. m45, m64, m65, m74 and m145 assume properties of their inputs. eqy had not closed the induction of m49, m57 or m70 at ten times that script's time, so it proves no row (test plan, Equivalence proofs). |
 | `make synth` was run on tree e485ae2 | Its figures do not cover an RTL change after tree 11a7beb, and `make synth-flat` was last run on tree 7aaf786, before the area cuts. |
 | The netlist checks run at 24 lanes | The 384-lane netlist (1,143,744 cells) did not compile in Icarus within 11 GiB and does not fit one Verilator run in 8 GiB. At 24 lanes the encoder, front end, job and bus units are those of the 384-lane instance, and `make netlist-reset NETLIST_LANES=384` runs the full netlist where memory allows. |
