@@ -85,7 +85,7 @@ end
 always_comb begin
   if (rst_ni) begin
     assert (2'(gold.u_stage.stream_id_q - gold.u_stage.run_id_q)
-            == 2'(gold.u_rrec.g_prio[0].u_ctx.pend_cnt_q + 2'(gold.u_rrec.g_prio[0].u_ctx.clear_q)));
+            == 2'(gold.u_rrec.g_prio[0].u_ctx.pend_cnt_q));
   end
 end
 
@@ -144,7 +144,7 @@ function automatic logic [31:0] harq_beats(input dlp_pkg::dlp_cb_task_t cb);
   return cb.harq_combine ? 32'(((dlp_pkg::NCB_W + 1)'(cb.ncb) + (dlp_pkg::NCB_W + 1)'(63)) >> 6) : '0;
 endfunction
 
-assign block_id = gold.u_stage.run_id_q + 2'(gold.u_rrec.g_prio[0].u_ctx.clear_q);
+assign block_id = gold.u_stage.run_id_q;
 assign same_block = gold.u_stage.stream_id_q == block_id;
 assign llr_queued = 32'(gold.u_rrec.g_prio[0].u_fetch.u_rdgen.beats_left_q)
     + (gold.u_rrec.g_prio[0].u_fetch.u_rdgen.u_queue.head_valid_q

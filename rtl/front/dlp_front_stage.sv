@@ -67,11 +67,6 @@ module dlp_front_stage
   // reads of the code block in the soft buffer go straight to it
   assign running = (stream_id_q == run_id_q) && loading_i;
 
-  // The run id steps a cycle after a code block enters the soft buffer, so a burst loaded in
-  // that cycle for the entering code block is direct as well.
-  logic direct;
-  assign direct = running || (run_start_i && (stream_id_q == run_id_q + 1'b1));
-
   // Each command loaded ahead holds a burst's worth of room until its grant, when its own length
   // is allocated, because the burst length is known only at the head of the command queue.
   logic [COUNT_W-1:0] used_q;
@@ -83,7 +78,7 @@ module dlp_front_stage
   logic room;
 
   assign room = (32'(used_q) + (32'(pending_q) << 3) + BURST_BEATS_MAX) <= DEPTH;
-  assign issue_en_o = (direct || room) && (&rec_room);
+  assign issue_en_o = (running || room) && (&rec_room);
 
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
@@ -103,13 +98,13 @@ module dlp_front_stage
         shifted = grant_i[kind] ? {1'b0, shadow_q[kind][1]} : shadow_q[kind];
         count   = shadow_cnt_q[kind] - 2'(grant_i[kind]);
         if (load_i[kind]) begin
-          shifted[count[0]] = !direct;
+          shifted[count[0]] = !running;
           count = count + 1'b1;
         end
         shadow_q[kind] <= shifted;
         shadow_cnt_q[kind] <= count;
       end
-      pending_q <= pending_q + 3'(load_i[0] && !direct) + 3'(load_i[1] && !direct)
+      pending_q <= pending_q + 3'(load_i[0] && !running) + 3'(load_i[1] && !running)
           - 3'(grant_staged[0]) - 3'(grant_staged[1]);
     end
   end

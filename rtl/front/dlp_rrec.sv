@@ -71,6 +71,7 @@ module dlp_rrec
   dlp_cb_task_t [1:0] ctx_offer_task;
   logic [1:0] ctx_offer_accept;
   logic [1:0] ctx_loading;
+  logic [1:0] ctx_load_start;
   logic [1:0] ctx_clear;
   logic [1:0][3:0] ctx_qm;
   logic [1:0][E_W-1:0] ctx_columns;
@@ -150,7 +151,9 @@ module dlp_rrec
   assign issue_en[PRIO_LO] = fetch_issue_en[PRIO_LO] && stage_rrec_issue_en_i;
   assign issue_en[PRIO_HI] = fetch_issue_en[PRIO_HI];
 
-  assign rrec_stage_run_start_o = ctx_clear[PRIO_LO];
+  // the staging buffer steps to the code block as it enters the soft buffer, so that a burst
+  // issued in its clear cycle goes straight to it
+  assign rrec_stage_run_start_o = ctx_load_start[PRIO_LO];
   assign rrec_stage_loading_o = ctx_loading[PRIO_LO];
   assign rrec_stage_llr_load_o = fetch_issue_load[PRIO_LO];
 
@@ -172,6 +175,7 @@ module dlp_rrec
         .offer_task_o      (ctx_offer_task[prio]),
         .offer_accept_i    (ctx_offer_accept[prio]),
         .loading_o         (ctx_loading[prio]),
+        .load_start_o      (ctx_load_start[prio]),
         .clear_o           (ctx_clear[prio]),
         .qm_o              (ctx_qm[prio]),
         .columns_o         (ctx_columns[prio]),
@@ -246,7 +250,7 @@ module dlp_rrec
       assign issue_tag[prio] = ctx_rd_tag[prio];
 
       logic unused_busy;
-      assign unused_busy = fetch_issue_busy[prio];
+      assign unused_busy = fetch_issue_busy[prio] ^ ctx_load_start[prio];
     end
 
     dlp_rrec_fetch u_fetch (
@@ -281,9 +285,10 @@ module dlp_rrec
         .beat_last_o     (fetch_ctb_last[prio])
     );
 
-    // HARQ base rows are written as they arrive
-    assign axi_harq_rd_beat_ready_o[prio] = ctx_loading[prio];
-    assign base_valid[prio] = axi_harq_rd_beat_valid_i[prio];
+    // HARQ base rows are written as they arrive, but not in the clear cycle, which the staged beats
+    // of the normal ring can already show
+    assign axi_harq_rd_beat_ready_o[prio] = ctx_loading[prio] && !ctx_clear[prio];
+    assign base_valid[prio] = axi_harq_rd_beat_valid_i[prio] && axi_harq_rd_beat_ready_o[prio];
 
     always_comb begin
       for (int lane = 0; lane < FE_LANES; lane++) begin

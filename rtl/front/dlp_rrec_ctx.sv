@@ -23,6 +23,7 @@ module dlp_rrec_ctx
     output logic         loading_o,
 
     // code parameters, stable from the end of setup to the end of finalize
+    output logic                         load_start_o,
     output logic                         clear_o,
     output logic [       3:0]            qm_o,
     output logic [   E_W-1:0]            columns_o,
@@ -358,6 +359,7 @@ module dlp_rrec_ctx
 
   assign task_o = task_q;
   assign loading_o = (phase_q == PH_LOAD);
+  assign load_start_o = start_load;
   assign clear_o = clear_q;
   assign qm_o = task_q.qm;
   assign columns_o = columns_q;
