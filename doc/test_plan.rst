@@ -1758,7 +1758,7 @@ Of the 15 rows drawn on the reads ahead, 12 are killed by ``unit-dlp_rrec``. m14
 
 m141 survives and is listed in ``dv/known_failing.txt``. Its running flag differs only while the ids of the ring's youngest task and of the code block in the soft buffer are equal outside the load phase. That happens only after the youngest code block has left its load phase, and every read of it has then been loaded, as long as each burst ends exactly after its command's length and the load takes all the LLRs of the code block. At the ports of ``dlp_front`` the row is not equivalent, since a read port that ends a burst after more beats than its command can complete the load while commands are still to be loaded.
 
-``python3 formal/mutant_equiv.py m141`` compares ``dlp_front`` under the burst contract of ``formal/mutants/m141.sv``: a normal-ring client of ``dlp_front_stage`` sees a beat only while it has a burst recorded, and the last flag comes exactly after its command's beats. ``dlp_axi_rd`` fills a client's slots only from that client's ARs and sets the last flag where ``drain_beat`` equals ``slot_len_q`` of the slot at the head of the client's queue. No assertion of ``dlp_axi_chk`` checks the client-side last flag, and ``a_beat_has_record`` checks the first half of the contract in every run. The base case passes at depth 2, and the induction did not close in 15 runs of about two minutes each. The file holds invariants on the id difference, the issue, context and fetch states, the beats of each code block from the read generators through the stage's records and staged counts to the fetch, and the last beat through ``dlp_rrec_ctb``, ``dlp_rrec_seg`` and ``dlp_rrec_acc``. The last runs fail only on tasks that the job queue never sends. A task with E = 0 leaves its fetch with one raw beat and no beat to send, and ``dlp_jobq_check`` refuses E = 0. A combining task with Ncb = 0 can end its load while its base reads still wait for the HARQ order table, and ``dlp_jobq_setup`` replaces Ncb = 0 by N. The file now assumes E > 0, and 0 < Ncb <= 66 x 384 for a combining task, at the normal-ring task port of ``dlp_front``, which ``dlp_jobq_check`` and ``dlp_jobq_setup`` guarantee, and holds invariants that the held tasks keep these fields and that no read command waits once the youngest code block has left its load phase. With them the base case passes, and Yices neither closed the induction nor found a counterexample to it within the 1800 s limit.
+``python3 formal/mutant_equiv.py m141`` compares ``dlp_front`` under the burst contract of ``formal/mutants/m141.sv``: a normal-ring client of ``dlp_front_stage`` sees a beat only while it has a burst recorded, and the last flag comes exactly after its command's beats. ``dlp_axi_rd`` fills a client's slots only from that client's ARs and sets the last flag where ``drain_beat`` equals ``slot_len_q`` of the slot at the head of the client's queue. No assertion of ``dlp_axi_chk`` checks the client-side last flag, and ``a_beat_has_record`` checks the first half of the contract in every run. The base case passes at depth 2, and the induction did not close in 15 runs of about two minutes each. The file holds invariants on the id difference, the issue, context and fetch states, the beats of each code block from the read generators through the stage's records and staged counts to the fetch, and the last beat through ``dlp_rrec_ctb``, ``dlp_rrec_seg`` and ``dlp_rrec_acc``. The last runs fail only on tasks that the job queue never sends. A task with E = 0 leaves its fetch with one raw beat and no beat to send, and ``dlp_jobq_check`` refuses E = 0. A combining task with Ncb = 0 can end its load while its base reads still wait for the HARQ order table, and ``dlp_jobq_setup`` replaces Ncb = 0 by N. The file now assumes E > 0, and 0 < Ncb <= 66 x 384 for a combining task, at the normal-ring task port of ``dlp_front``, which ``dlp_jobq_check`` and ``dlp_jobq_setup`` guarantee, and holds invariants that the held tasks keep these fields and that no read command waits once the youngest code block has left its load phase. With them the base case passes, and neither Yices nor Bitwuzla closed or refuted the induction within the 1800 s limit.
 
 
 Table history
