@@ -1906,6 +1906,12 @@ The rows were added in the commits below. Each commit left the test column of it
    * - m138 to m152
      - ``d557b63``
      - ``draw --at`` on 15 lines of the normal-ring reads ahead in ``dlp_front_stage``, ``dlp_rrec_issue``, ``dlp_rrec_ctx`` and ``dlp_rrec``. The script numbered the first of them m108, which had just left, and it was renumbered m152 before the table was committed
+   * - m153 to m167
+     - ``081f711``
+     - ``draw --at`` on 16 of the lines that packed decode and the job index added or changed in ``rtl/core``, ``rtl/job``, ``rtl/out`` and ``rtl/front``, taken in the order of ``shuf`` with the table's random source until eight control and eight datapath lines were found. The line of ``dlp_term`` among them has no fault that elaborates, so 15 rows were added
+   * - m168
+     - ``cee5db6``
+     - ``draw --at`` on the line of ``dlp_term`` that took over m163's assignment when the lane loops were rewritten
 
 No id has been drawn a second time or given to another fault. Apart from line moves, which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
 
@@ -2026,6 +2032,12 @@ No id has been drawn a second time or given to another fault. Apart from line mo
      - not restored
      - none
      - killed by ``unit-dlp_rrec``
+   * - m163
+     - ``081f711``
+     - ``cedda37``
+     - not restored, m168 carries the same fault on the line that replaced it
+     - none
+     - no result recorded
 
 m02 left although its line was still there. The edit ``641f727`` had moved it down by four lines, and ``prune`` found its text ``if (task_offer) begin`` twice in ``dlp_jobq_ring.sv``. m17 and m25 left in the same commit because ``641f727`` had rewritten their lines, the strobe compare ``4'hF`` as ``'1`` and ``rec_order_q`` as its ``valid`` field. No run of m02, m04, m17 or m25 was recorded before they left, so it is not known whether a test caught them. m80, m81 and m82 carry the same faults on those statements as they read today, m80 in ``dlp_jobq_disp.sv``, which has held the dispatch since the encode jobs were added (``a9207fc``).
 
