@@ -137,6 +137,7 @@ A layout meets the target when every net is routed and it has no DRC or antenna 
 | `dlp_enc_rm`, with 16 `fakeregfile_128x64` | 2144b43 | `make pnr UNIT=dlp_enc_rm` | +142.7 ps | +7.3 ps | 0 and 0 of 2,904 | 0 | 0 | 19,686 | 15,858 um2, 42.5 % | 1 h 9 min | 8.7 GiB | met |
 | `dlp_enc_wr`, BEAT_DEPTH=16, with 13 `fakeregfile_32x46` | 2144b43 | `make pnr UNIT=dlp_enc_wr` | +1,347.0 ps | +10.0 ps | 0 and 0 of 4,587 | 0 | 0 | 21,405 | 10,427 um2, 41.4 % | 1 h 6 min | 8.7 GiB | met |
 | `dlp_cnu_LANES32`, LANES=32, 20 % core | eccd95d | `make pnr UNIT=dlp_cnu_LANES32` | +3.5 ps | +17.8 ps | 0 and 0 of 3,900 | 0 | 0 | 33,319 | 17,304 um2, 23.5 % | 1 h 7 min | 13.2 GiB | met |
+| `dlp_enc_parity`, with its 1-bit `dlp_shift` | 090113f | `make pnr UNIT=dlp_enc_parity` | +1,348.1 ps | +20.3 ps | 0 and 0 of 2,952 | 0 | 0 | 31,454 | 9,416 um2, 40.4 % | 1 h 24 min | 10.7 GiB | met |
 
 The area of every unit in `make synth` is given in `syn/README.md` under Area by unit.
 
@@ -152,9 +153,10 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 |---|---|
 | The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 54.8 minutes on two cores of the shared machine (tree 8bb90d4), with coverage and the tests taking 22.4 minutes and the mutant stage 28.5 minutes after them, and 26.3 minutes on eight cores (tree b4de5c7). It has not been timed on an idle machine. The test plan lists every run under CI runs. |
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw, the selector copy, the runs and the report, against 183 to 344 lines for each of the other check scripts. |
-| Most units are not laid out whole | Only `dlp_regs`, `dlp_cnu_lane`, `dlp_term`, `dlp_harq`, the 1-bit `dlp_shift`, eight parts of larger units and `dlp_cnu` at 32 lanes meet every check (Place and route). Each unit that fits one run but is not laid out needs the shared machine alone for about three hours with 15 to 18 GB. The units that packed decode will change wait for it, and `syn/README.md` lists every unit and part with its state and reason. |
+| Most units are not laid out whole | Only `dlp_regs`, `dlp_cnu_lane`, `dlp_harq`, the 1-bit `dlp_shift`, nine parts of larger units and `dlp_cnu` at 32 lanes meet every check (Place and route). Each unit that fits one run but is not laid out needs the shared machine alone for about three hours with 15 to 18 GB. |
+| The units that packed decode changed are not laid out again | `dlp_term` (per-segment reduction), `dlp_sched`, `dlp_llrmem` with its new `dlp_llrmem_pack`, `dlp_out`, `dlp_jobq` (32-entry table), `dlp_axi` (per-job write counters) and `dlp_regs` (`PACK_CTRL`) have not been laid out or synthesized since. The layout of `dlp_term` on tree 081f711 was killed in detailed routing at 50 % (10.6 GB) when the shared machine ran out of memory, and `make synth` has not timed the new paths (frozen-lane write mask, segment readout shift, per-lane segment masks). |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget uses only that sum. |
-| The decode front end slows beside an encode of its ring | It takes 57.2 instead of 64 LLRs per cycle, because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it, which covers down to 0.8 beats per cycle. |
+| The decode front end slows beside an encode of its ring | It takes 57.2 instead of 64 LLRs per cycle, because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it, which covers down to 0.8 beats per cycle. The figure was 0.896 beats per cycle before the normal-ring reads ahead and is 0.894 now, so it has fallen. The reads ahead add the next code block's beats to each read phase, and with the encoder's beats on the channel only the first 24 bursts of a phase return back to back. A copy that reads only for the code block being loaded gives 0.929. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check, and `enc_z_sweep` runs it as a rejected descriptor. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. Arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded in `dv/coverage/exclusions.txt`. |
 | Mutant row m141 survives | Its fault in the staging buffer of the reads ahead changes nothing at the ports of the instance by argument, but `formal/mutant_equiv.py` in `dlp_front` under the read port's burst contract did not close its induction, also with an assumption on the task fields that the descriptor check and the job setup guarantee. No test kills it, and it is listed in `dv/known_failing.txt`. |
@@ -165,7 +167,9 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Code 7 entries can be lost | A ring drops at most one abort per cycle, so when both rings drop aborts in consecutive cycles the log loses code 7 events as for any source that raises events faster than the log takes them. Software then sees fewer drop entries than dropped aborts. |
 | `abort_past_p` was not shown to reach the window of the old held-abort rule | On the design before the fetch ahead, no sequence found at the ports made the old rule claim a job past P, because a ring then fetched one descriptor at a time, and the old rule was not tried against the fetch ahead. The rule is proved by `jobq_abort_window` and checked by its twin in every simulation. |
 | The error-log replay allows two outcomes near the budget | A record's `cycles` may be taken up to four cycles before its AW, so the port replay accepts a completion within a cycle or two of its budget either way, at most eight times per run. |
-| Bounded parts of the proofs | `sched_start` is unbounded only with two layer slots, eight V2C entries and a fetch depth of four, and is the bounded check `sched_start_product` of depth 60 at the product sizes. `jobq_progress` has no simulation twin, because its bound assumes memory responses within a bound that a simulation does not keep. |
+| Bounded parts of the proofs | `sched_start` is unbounded only with two layer slots, eight V2C entries and a fetch depth of four, and is the bounded check `sched_start_product` of depth 60 at the product sizes. `jobq_progress` has no simulation twin, because its bound assumes memory responses within a bound that a simulation does not keep. The job-queue proofs run at a table of four entries, and `jobq_order`, `jobq_once` and `jobq_dispatch` also at eight. No proof runs at the normal ring's 32 entries, and `jobq_abort` and `jobq_progress` did not finish at eight within four and six minutes. |
+| `dlp_jobq_ring` is longer than the file guideline | It has about 690 lines, against about 600 lines of logic per file, since the job index and the 32-entry table were added. |
+| Two mutant rows name one fault | m76 and m83 carry the same fault on the same line of `dlp_jobq_abort`, as they have since before packed decode. |
 | Repeated code | Checkers, `dlp_top`, the testbench and the proof harnesses restate unit port lists, records share fields, and each proved job-queue property is written in its harness and again as its SVA twin. Queue pointers and vector loaders repeat where their signals or file formats differ, and the bit order of the AXI byte lanes is written in both `dlp_enc_wr` and `dlp_out_queue`, because a shared function would move lines that the mutant table names by number. |
 | A high-ring descriptor fetch can wait for one normal-ring fetch | A normal-ring fetch that is already in the job queue's command register and waits for a read slot of its ring is accepted before a high-ring fetch can be issued. Moving it aside needs a change in `dlp_axi`. |
 | The front-end rate beside an encode fell slightly with the reads ahead | `enc_fe_rate` measures 0.894 beats per cycle at seed 1 (1,598 beats in 1,788 cycles) against 0.896 before. The rate is taken over the read phases of the decodes, and the reads ahead add up to 127 beats of the next code block to each phase. The first 24 bursts of a phase return back to back, and later ones at the pace at which the read port frees their slots, eight beats in nine cycles beside the encoder, because the port hands over one beat per cycle to all its clients. The phases of a three-block decode then hold 50, 34 and 18 bursts instead of 34 each, and 64 encoder beats fall inside them instead of 40. A copy of this tree that issues normal-ring reads only for the code block in the soft buffer measures 0.929, and the decodes of both complete in the same cycles. |

@@ -354,6 +354,7 @@ The parts were laid out one at a time, smallest first, with `PNR_CORES=2 PNR_TIM
 | `dlp_enc_rm`, 4 cores and 3 h | 2144b43 | 19,686 | +142.7 ps, 0 | +7.3 ps, 0 | none of 2,904 | 0 and 0 | 16,931 um2 and 15,858 um2 | 42.5 % | 16 `fakeregfile_128x64` | 1 h 9 min | 8.7 GiB |
 | `dlp_enc_wr`, `BEAT_DEPTH` 16, 4 cores and 3 h | 2144b43 | 21,405 | +1,347.0 ps, 0 | +10.0 ps, 0 | none of 4,587 | 0 and 0 | 11,291 um2 and 10,427 um2 | 41.4 % | 13 `fakeregfile_32x46` | 1 h 6 min | 8.7 GiB |
 | `dlp_cnu_LANES32`, 20 % core, 4 cores and 3 h | eccd95d | 33,319 | +3.5 ps, 0 | +17.8 ps, 0 | none of 3,900 | 0 and 0 | 18,414 um2 and 17,304 um2 | 23.5 % | none | 1 h 7 min | 13.2 GiB |
+| `dlp_enc_parity`, 4 cores and 3 h | 090113f | 31,454 | +1,348.1 ps, 0 | +20.3 ps, 0 | none of 2,952 | 0 and 0 | core 9,416 um2 | 40.4 % | none | 1 h 24 min | 10.7 GiB |
 
 At the other corners `dlp_rrec_ctx` had +1,097.9 ps for setup at BC and +27.9 ps for hold at WC, `dlp_rrec_seg` +733.8 ps and +32.1 ps, `dlp_llrmem_load` +641.5 ps and +43.6 ps, and `dlp_enc_copy` +1,675.2 ps and +48.2 ps. The worst setup endpoints at WC are outputs, `harq_rd_start_o` in the context, `in_ready_o` in the segmentation, whose next endpoints have more than +380 ps, and the bits of the lane mask `load_wr_mask_o` in the load port, between +11.7 ps and +18.0 ps for the worst five.
 
@@ -436,10 +437,11 @@ The cells below are those of the `make synth` unit runs on tree e9de66e for the 
 |---|---|---|
 | `dlp_axi` | 49,166 and 19 `fakeregfile_128x64` | fits one run, not run in the time available |
 | `dlp_jobq` | 44,823 | fits one run, not run in the time available |
-| `dlp_sched` | 41,956 | fits one run, not run in the time available |
+| `dlp_sched` | 41,956 before packed decode | fits one run, not run in the time available |
+| `dlp_term` | 9,722 before packed decode | laid out on tree f853a27 before packed decode. The run on tree 081f711 with the per-segment reduction was killed in detailed routing when the shared machine ran out of memory |
 | `dlp_out` with its 1-bit shifter | 56,142 (39,977 and 16,165) and 26 `fakeregfile_32x46` | fits one run, not run in the time available |
 | `dlp_rrec_ctb` | 49,708 | fits one run, not run in the time available |
-| `dlp_enc` | 501,392 | above one run, and laid out by stage (see Sub-blocks and reduced sizes). The intake, the codeword buffers, the copy stage, the rate-matching stage and the writer meet every check, and the parity stage was not run in the time available |
+| `dlp_enc` | 501,392 | above one run, and laid out by stage (see Sub-blocks and reduced sizes). The intake, the parity stage, the codeword buffers, the copy stage, the rate-matching stage and the writer meet every check |
 | `dlp_llrmem` | 144,546 and 820 register files after its cuts | above one run, and laid out by function. The load port meets every check, and the APP banks, the forwarding and the record module at 96 lanes were not run in the time available |
 | `dlp_cnu` | 326,192 (384 lanes of 849 and 176 of its own) | above one run, and laid out as its lane (`dlp_cnu_lane`) and as the array of lanes with its broadcast logic at 32 lanes (`dlp_cnu_LANES32`), both of which meet every check |
 | `dlp_shift_WIDTH10` | 149,404 | above one run, and one module without sub-blocks to split along. Its ten bit planes share one control path, and each has the structure of `dlp_shift_WIDTH1`. The run at 64 lanes (`dlp_shift_WIDTH10_LANES64`) was not run in the time available |
