@@ -25,22 +25,24 @@ module dlp_sched_tb #(
   end
 
   // device under test
-  logic          [       1:0] task_valid;
-  logic          [       1:0] task_ready;
-  dlp_cb_task_t  [       1:0] task_data;
-  logic                       beat_valid;
-  logic                       beat_ready;
-  dlp_fin_beat_t              beat_data;
-  logic          [       1:0] done_valid;
-  logic          [       1:0] done_ready;
-  dlp_dec_done_t [       1:0] done_data;
-  logic                       rd_valid;
-  logic          [BANK_W-1:0] rd_bank;
-  logic          [ COL_W-1:0] rd_col;
-  logic                       rd_data_valid;
-  logic          [ LANES-1:0] rd_data;
-  logic                       release_valid;
-  logic          [BANK_W-1:0] release_bank;
+  logic                          pack_en;
+  logic          [          1:0] task_valid;
+  logic          [          1:0] task_ready;
+  dlp_cb_task_t  [          1:0] task_data;
+  logic                          beat_valid;
+  logic                          beat_ready;
+  dlp_fin_beat_t                 beat_data;
+  logic          [          1:0] done_valid;
+  logic          [          1:0] done_ready;
+  dlp_dec_done_t [          1:0] done_data;
+  logic                          rd_valid;
+  logic          [   BANK_W-1:0] rd_bank;
+  logic          [    COL_W-1:0] rd_col;
+  logic          [SEG_IDX_W-1:0] rd_segment;
+  logic                          rd_data_valid;
+  logic          [    LANES-1:0] rd_data;
+  logic                          release_valid;
+  logic          [   BANK_W-1:0] release_bank;
 
   dlp_core #(
       .LANES    (LANES),
@@ -49,6 +51,7 @@ module dlp_sched_tb #(
   ) u_core (
       .clk_i                   (clk),
       .rst_ni                  (rst_n),
+      .regs_core_pack_en_i     (pack_en),
       .rrec_core_task_valid_i  (task_valid),
       .rrec_core_task_ready_o  (task_ready),
       .rrec_core_task_i        (task_data),
@@ -61,6 +64,7 @@ module dlp_sched_tb #(
       .out_core_rd_valid_i     (rd_valid),
       .out_core_rd_bank_i      (rd_bank),
       .out_core_rd_col_i       (rd_col),
+      .out_core_rd_segment_i   (rd_segment),
       .core_out_rd_valid_o     (rd_data_valid),
       .core_out_rd_data_o      (rd_data),
       .out_core_release_valid_i(release_valid),
@@ -81,8 +85,6 @@ module dlp_sched_tb #(
     int iterations;
     int early_term;
     int values[];
-    bit flags[];
-    int members;
     logic [LANES-1:0] words[];
 
     function int cols();
@@ -90,7 +92,7 @@ module dlp_sched_tb #(
     endfunction
 
     function bit filler(int entry);
-      return flags.size() != 0 ? flags[entry] : entry >= fill_lo && entry < fill_hi;
+      return entry >= fill_lo && entry < fill_hi;
     endfunction
 
     function void load(string folder, string case_name);
@@ -119,6 +121,8 @@ module dlp_sched_tb #(
 
   code_block blocks[string];
   code_block by_tag[256];
+  int segment_of_tag[256];
+  logic last_of_tag[256];
   logic [LANES-1:0] unpreempted[string][];
   int errors;
   int checks;
@@ -162,6 +166,7 @@ module dlp_sched_tb #(
     offer = '0;
     offer.prio = 1'(prio);
     offer.cb_index = CB_W'(tag);
+    offer.c = CB_W'(1);
     offer.bg = 1'(block.bg);
     offer.z = Z_W'(block.z);
     offer.ils = z_to_ils(Z_W'(block.z));
@@ -205,13 +210,15 @@ module dlp_sched_tb #(
   int   next_tag;
   int   expect_tag [2][$];
 
-  task automatic load_block(code_block block, int prio);
+  task automatic load_block(code_block block, int prio, int segment = 0, logic last = 1'b1);
     int beats;
     int tag;
     beats = (block.count + FE_LANES - 1) / FE_LANES;
     tag = next_tag;
     next_tag = next_tag % 255 + 1;
     by_tag[tag] = block;
+    segment_of_tag[tag] = segment;
+    last_of_tag[tag] = last;
     send_task(block, prio, tag);
     expect_tag[prio].push_back(tag);
     for (int beat = 0; beat < beats; beat++) begin
@@ -262,19 +269,31 @@ module dlp_sched_tb #(
     readout_count = 0;
     for (int col = 0; col < block.cols(); col++) begin
       @(negedge clk);
-      rd_valid = 1'b1;
-      rd_bank  = done.res.bank;
-      rd_col   = COL_W'(col);
+      rd_valid   = 1'b1;
+      rd_bank    = done.res.bank;
+      rd_col     = COL_W'(col);
+      rd_segment = done.res.segment;
     end
     @(negedge clk);
     rd_valid = 1'b0;
     repeat (3) @(negedge clk);
-    release_valid = 1'b1;
-    release_bank  = done.res.bank;
-    @(negedge clk);
-    release_valid = 1'b0;
+
+    // a pack's bank is released after its last member's readout
+    if (done.res.pack_last) begin
+      release_valid = 1'b1;
+      release_bank  = done.res.bank;
+      @(negedge clk);
+      release_valid = 1'b0;
+    end
 
     checks++;
+    if (int'(done.res.segment) != segment_of_tag[done.task_info.cb_index] ||
+        done.res.pack_last != last_of_tag[done.task_info.cb_index]) begin
+      errors++;
+      $display("FAIL %s prio %0d: segment %0d pack_last %0d, expected %0d %0d", block.name, prio,
+               done.res.segment, done.res.pack_last, segment_of_tag[done.task_info.cb_index],
+               last_of_tag[done.task_info.cb_index]);
+    end
     if (int'(done.res.iterations) != block.iterations ||
         int'(done.res.early_term) != block.early_term) begin
       errors++;
@@ -289,7 +308,6 @@ module dlp_sched_tb #(
     last_words[prio] = new[block.cols()];
     for (int col = 0; col < block.cols(); col++) begin
       last_words[prio][col] = readout[col];
-      if (block.members != 0) continue;
       if ((readout[col] & mask) !== block.words[col] || (readout[col] & ~mask) != '0) begin
         errors++;
         $display("FAIL %s: column %0d differs from the model: %h expected %h", block.name, col,
@@ -542,62 +560,47 @@ module dlp_sched_tb #(
     $display("  %0d high-ring tasks taken while a normal-ring task waited", task_overtaken);
   endtask
 
-  // Packs. The bench loads a pack as one block of G Z lanes, member i in lanes i Z to i Z + Z - 1,
-  // and shows the sequencer its members, their caps and the task of Z through the core's
-  // hand-over nets, which the bank memory drives with one member today.
+  // Packs. A lone decode is loaded first and the members while it runs, so that they join one
+  // pack in the other normal bank, which starts when the lone decode ends.
   code_block pack_member[SEGMENTS_MAX];
   int pack_count;
-  int pack_z;
   logic pack_active;
+  int pack_starts;
+  logic pack_started;
   int pack_decisions;
   int pack_frozen_writes;
-  logic [BANK_W-1:0] pack_bank;
-  logic pack_snapped[SEGMENTS_MAX];
-  logic [LANES-1:0] pack_snapshot[SEGMENTS_MAX][COLS_MAX];
   logic pack_res_seen;
   dlp_pack_res_t pack_res;
-  dlp_cb_task_t [1:0] pack_task;
-  logic [1:0][SEGMENTS_W-1:0] pack_segments;
-  logic [1:0][SEGMENTS_MAX-1:0][ITER_W-1:0] pack_caps;
 
-  function automatic logic [LANES-1:0][APP_W-1:0] app_word(logic [BANK_W-1:0] bank, int col);
-    case (bank)
-      BANK_A:  return u_core.u_llrmem.u_app.gen_bank[0].u_app.gen_model.mem_q[col];
-      BANK_B:  return u_core.u_llrmem.u_app.gen_bank[1].u_app.gen_model.mem_q[col];
-      default: return u_core.u_llrmem.u_app.gen_bank[2].u_app.gen_model.mem_q[col];
-    endcase
-  endfunction
-
-  // hard decisions of a member's lanes, at lanes 0 to Z - 1
-  function automatic void pack_snap(int seg);
-    logic [LANES-1:0][APP_W-1:0] word;
-    for (int col = 0; col < pack_member[0].cols(); col++) begin
-      word = app_word(pack_bank, col);
-      pack_snapshot[seg][col] = '0;
-      for (int lane = 0; lane < pack_z; lane++) begin
-        pack_snapshot[seg][col][lane] = word[seg*pack_z+lane][APP_W-1];
+  // pack start, then every APP write of the pass must spare exactly the members frozen by the
+  // decisions so far, this cycle's included
+  always @(negedge clk) begin
+    if (rst_n && pack_active && u_core.sched_llrmem_start[PRIO_LO]) begin
+      pack_starts++;
+      if (pack_starts == 2) begin
+        pack_started = 1'b1;
+        checks++;
+        if (int'(u_core.llrmem_sched_segments[PRIO_LO]) != pack_count) begin
+          errors++;
+          $display("FAIL %s: pack started with %0d members, expected %0d", pack_member[0].name,
+                   u_core.llrmem_sched_segments[PRIO_LO], pack_count);
+        end
+        for (int seg = 0; seg < SEGMENTS_MAX; seg++) begin
+          int cap;
+          cap = seg < pack_count ? pack_member[seg].cap : 0;
+          if (int'(u_core.llrmem_sched_caps[PRIO_LO][seg]) != cap) begin
+            errors++;
+            $display("FAIL %s: member %0d starts with cap %0d, expected %0d", pack_member[0].name,
+                     seg, u_core.llrmem_sched_caps[PRIO_LO][seg], cap);
+          end
+        end
       end
     end
-    pack_snapped[seg] = 1'b1;
-  endfunction
-
-  // Every APP write of the pass must spare exactly the members frozen by the decisions so far,
-  // this cycle's included. A member's lanes are taken from the bank as its result when it
-  // freezes, because the bank memory does not mask the writes of frozen members yet, and the
-  // readout is compared only for the members that freeze at the last decision.
-  always @(negedge clk) begin
-    if (rst_n && pack_active) begin
+    if (rst_n && pack_started) begin
       if (u_core.term_sched_decide_valid && u_core.term_sched_decide_ctx == 1'(PRIO_LO)) begin
         pack_decisions++;
-        for (int seg = 0; seg < pack_count; seg++) begin
-          if (pack_member[seg].iterations == pack_decisions) pack_snap(seg);
-        end
       end
       if (u_core.u_sched.wr_valid_s6 && u_core.u_sched.wr_ctx_s6 == 1'(PRIO_LO)) begin
-        pack_bank = u_core.sched_llrmem_app_wr_bank_s6;
-        for (int seg = 0; seg < pack_count; seg++) begin
-          if (pack_member[seg].iterations == 0 && !pack_snapped[seg]) pack_snap(seg);
-        end
         checks++;
         if (u_core.sched_llrmem_app_wr_en_s6) begin
           for (int seg = 0; seg < pack_count; seg++) begin
@@ -622,132 +625,75 @@ module dlp_sched_tb #(
         end
       end
       if (u_core.sched_llrmem_done[PRIO_LO]) begin
-        pack_bank = u_core.sched_llrmem_res[PRIO_LO].bank;
-        for (int seg = 0; seg < pack_count; seg++) begin
-          if (!pack_snapped[seg] && pack_member[seg].iterations == 0) pack_snap(seg);
-        end
         pack_res = u_core.sched_llrmem_res[PRIO_LO];
         pack_res_seen = 1'b1;
+        pack_started = 1'b0;
       end
     end
   end
 
-  function automatic dlp_cb_task_t pack_offer(code_block block, int z);
-    dlp_cb_task_t offer;
-    offer = '0;
-    offer.bg = 1'(block.bg);
-    offer.z = Z_W'(z);
-    offer.ils = z_to_ils(Z_W'(z));
-    offer.cap = ITER_W'(block.cap);
-    offer.max_it = ITER_W'(block.max_it);
-    offer.offset = OFFSET_W'(block.offset);
-    return offer;
-  endfunction
-
-  task automatic run_pack(string hi_name, int iteration, int layer, string names[$]);
-    code_block whole;
+  // Each member's result and readout are checked against its own decode in the model as it is
+  // taken, like those of an unpacked decode.
+  task automatic run_pack(string lone_name, string hi_name, int iteration, int layer,
+                          string names[$]);
+    code_block lone;
     code_block hi;
     int lo_before;
     int hi_before;
-    int last;
-    int span;
+    int lo_after;
     lo_before  = finished[PRIO_LO];
     hi_before  = finished[PRIO_HI];
+    lone       = get_block(folder, lone_name);
     pack_count = names.size();
     foreach (names[seg]) pack_member[seg] = get_block(folder, names[seg]);
-    pack_z = pack_member[0].z;
-    span = pack_count * pack_z;
+    lo_after = lo_before + 1 + pack_count;
 
-    // the members side by side in one block
-    whole = new();
-    whole.name = {"pack of ", names[0]};
-    whole.bg = pack_member[0].bg;
-    whole.z = span;
-    whole.cap = pack_member[0].cap;
-    whole.max_it = pack_member[0].max_it;
-    whole.offset = pack_member[0].offset;
-    whole.iterations = pack_member[0].iterations;
-    whole.early_term = pack_member[0].early_term;
-    whole.members = pack_count;
-    whole.count = (whole.cols() - 2) * span;
-    whole.fill_lo = 0;
-    whole.fill_hi = 0;
-    whole.values = new[whole.count];
-    whole.flags = new[whole.count];
-    for (int col = 0; col < whole.cols() - 2; col++) begin
-      for (int seg = 0; seg < pack_count; seg++) begin
-        for (int lane = 0; lane < pack_z; lane++) begin
-          whole.values[col*span+seg*pack_z+lane] = pack_member[seg].values[col*pack_z+lane];
-          whole.flags[col*span+seg*pack_z+lane]  = pack_member[seg].filler(col * pack_z + lane);
-        end
-      end
-    end
-
-    pack_segments = '0;
-    pack_segments[PRIO_LO] = SEGMENTS_W'(pack_count);
-    pack_segments[PRIO_HI] = SEGMENTS_W'(1);
-    pack_caps = '0;
-    for (int seg = 0; seg < pack_count; seg++) begin
-      pack_caps[PRIO_LO][seg] = ITER_W'(pack_member[seg].cap);
-    end
-    pack_task = '0;
-    pack_task[PRIO_LO] = pack_offer(pack_member[0], pack_z);
-    if (hi_name != "-") begin
-      hi = get_block(folder, hi_name);
-      pack_task[PRIO_HI] = pack_offer(hi, hi.z);
-      pack_caps[PRIO_HI][0] = ITER_W'(hi.cap);
-    end
-    force u_core.llrmem_sched_segments = pack_segments;
-    force u_core.llrmem_sched_caps = pack_caps;
-    force u_core.llrmem_sched_task = pack_task;
-
+    pack_starts = 0;
+    pack_started = 1'b0;
     pack_decisions = 0;
     pack_frozen_writes = 0;
     pack_res_seen = 1'b0;
-    foreach (pack_snapped[seg]) pack_snapped[seg] = 1'b0;
     pack_active = 1'b1;
     hi_reads_while_lo = 0;
-    if (hi_name == "-") begin
-      load_block(whole, PRIO_LO);
-      wait_finished(PRIO_LO, lo_before + 1);
-    end else begin
-      hold_last = 1'b1;
-      load_block(whole, PRIO_LO);
+    pack_en = 1'b1;
+    hold_last = hi_name != "-";
+    load_block(lone, PRIO_LO);
+    for (int seg = 0; seg < pack_count; seg++) begin
+      load_block(pack_member[seg], PRIO_LO, seg, seg == pack_count - 1);
+    end
+    if (hi_name != "-") begin
+      hi = get_block(folder, hi_name);
       fork
         load_block(hi, PRIO_HI);
         begin
-          while (!(u_core.u_sched.issue_go && u_core.u_sched.issue_ctx == 1'b0 &&
+          while (!(pack_started && u_core.u_sched.issue_go && u_core.u_sched.issue_ctx == 1'b0 &&
                    u_core.u_sched.head_first[0] &&
                    int'(u_core.u_sched.head_iter[0]) == iteration &&
                    int'(u_core.u_sched.head_layer[0]) == layer) &&
-                 finished[PRIO_LO] == lo_before) begin
+                 finished[PRIO_LO] < lo_after) begin
             @(negedge clk);
           end
           hold_last = 1'b0;
         end
       join
-      wait_finished(PRIO_LO, lo_before + 1);
+    end
+    wait_finished(PRIO_LO, lo_after);
+    if (hi_name != "-") begin
       wait_finished(PRIO_HI, hi_before + 1);
       checks++;
       if (hi_reads_while_lo == 0) begin
         errors++;
-        $display("FAIL %s: the high-ring decode did not overlap the pack", whole.name);
+        $display("FAIL %s: the high-ring decode did not overlap the pack", pack_member[0].name);
       end
     end
     pack_active = 1'b0;
-    release u_core.llrmem_sched_segments;
-    release u_core.llrmem_sched_caps;
-    release u_core.llrmem_sched_task;
+    pack_en = 1'b0;
 
-    // each member against its own decode in the model
-    last = 0;
-    for (int seg = 0; seg < pack_count; seg++) begin
-      if (pack_member[seg].iterations > last) last = pack_member[seg].iterations;
-    end
+    // the sequencer's result of each member
     checks++;
     if (!pack_res_seen) begin
       errors++;
-      $display("FAIL %s: no pack result", whole.name);
+      $display("FAIL %s: no pack result", pack_member[0].name);
     end
     for (int seg = 0; seg < SEGMENTS_MAX; seg++) begin
       int iterations;
@@ -758,36 +704,19 @@ module dlp_sched_tb #(
       if (int'(pack_res.seg[seg].iterations) != iterations ||
           int'(pack_res.seg[seg].early_term) != early_term) begin
         errors++;
-        $display("FAIL %s member %0d: iterations %0d early_term %0d, expected %0d %0d", whole.name,
-                 seg, pack_res.seg[seg].iterations, pack_res.seg[seg].early_term, iterations,
-                 early_term);
+        $display("FAIL %s member %0d: iterations %0d early_term %0d, expected %0d %0d",
+                 pack_member[0].name, seg, pack_res.seg[seg].iterations,
+                 pack_res.seg[seg].early_term, iterations, early_term);
       end
     end
-    for (int seg = 0; seg < pack_count; seg++) begin
-      logic [LANES-1:0] mask;
-      mask = (LANES'(1) << pack_z) - LANES'(1);
-      checks++;
-      if (!pack_snapped[seg]) begin
-        errors++;
-        $display("FAIL %s: member %0d never froze", pack_member[seg].name, seg);
-        continue;
-      end
-      for (int col = 0; col < whole.cols(); col++) begin
-        if (pack_snapshot[seg][col] !== pack_member[seg].words[col] ||
-            (pack_member[seg].iterations == last &&
-             ((last_words[PRIO_LO][col] >> (seg * pack_z)) & mask) !==
-             pack_member[seg].words[col])) begin
-          errors++;
-          $display("FAIL %s: column %0d differs from the model", pack_member[seg].name, col);
-          break;
-        end
-      end
+    begin
+      string preempted;
+      preempted = hi_name == "-" ? "" :
+          $sformatf(", %s loaded at iteration %0d layer %0d", hi_name, iteration, layer);
+      $display("pack of %0d members of BG%0d z %0d behind %s, %0d decisions, %0d writes %s%s",
+               pack_count, pack_member[0].bg + 1, pack_member[0].z, lone_name, pack_decisions,
+               pack_frozen_writes, "sparing frozen members", preempted);
     end
-    $display(
-        "pack of %0d members of BG%0d z %0d, %0d decisions, %0d writes sparing frozen members%s",
-        pack_count, pack_member[0].bg + 1, pack_z, pack_decisions, pack_frozen_writes,
-        hi_name == "-" ? "" : $sformatf(", %s loaded at iteration %0d layer %0d", hi_name,
-                                        iteration, layer));
   endtask
 
   // reset during a decode with a high-ring block half loaded, then a task in the first
@@ -858,6 +787,9 @@ module dlp_sched_tb #(
     stall_slots = 0;
     done_delay_max = 0;
     pack_active = 1'b0;
+    pack_started = 1'b0;
+    pack_en = 1'b0;
+    rd_segment = '0;
 
     // reset from time zero without a falling edge, so the first clock edges reset the flops
     rst_n = 1'b0;
@@ -903,13 +835,14 @@ module dlp_sched_tb #(
         if (!efficiency_only) run_reset(name_a, name_b, arg_a);
       end else if (kind == "pack") begin
         string names[$];
+        string lone_name;
         names.delete();
-        code = $fscanf(fd, "%s %d %d %d", name_b, arg_a, arg_b, arg_c);
+        code = $fscanf(fd, "%s %s %d %d %d", lone_name, name_b, arg_a, arg_b, arg_c);
         repeat (arg_c) begin
           code = $fscanf(fd, "%s", name_a);
           names.push_back(name_a);
         end
-        if (!efficiency_only) run_pack(name_b, arg_a, arg_b, names);
+        if (!efficiency_only) run_pack(lone_name, name_b, arg_a, arg_b, names);
       end else if (kind == "preempt") begin
         code = $fscanf(fd, "%d %d %s %s", arg_a, arg_b, name_a, name_b);
         if (!efficiency_only) run_preempt(arg_a, arg_b, name_a, name_b);

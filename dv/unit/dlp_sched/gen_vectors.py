@@ -174,8 +174,10 @@ def main():
         runs.append(f"single 0 {case.name}")
 
         # Packs of members that share base graph, Z and offset, each with its own cap and noise,
-        # so they freeze at different iterations; member 0 holds the largest cap. G Z is a
-        # lifting size, because the bench loads the pack as one block of that size.
+        # so they freeze at different iterations; member 0 holds the largest cap. The members
+        # load behind the largest measured decode of base graph 1, which runs to its cap, so
+        # that they form one pack while it decodes.
+        lone = f"measure_bg1_z{max(z for z in MEASURE_Z if z <= args.lanes)}"
         rows1 = tables.base_graph(1).rows
         rows2 = tables.base_graph(2).rows
         if args.lanes >= 384:
@@ -199,19 +201,20 @@ def main():
             pack_members[name] = members
             print(name, "iterations", [case.result.iterations for case in members],
                   "early_term", [int(case.result.early_term) for case in members])
-            runs.append(f"pack - 0 0 {len(members)} {' '.join(case.name for case in members)}")
+            runs.append(f"pack {lone} - 0 0 {len(members)} "
+                        f"{' '.join(case.name for case in members)}")
 
         # preempted in the last layer of the capped iteration of members 1 and 6, in the middle of a
         # pass, and in the last layer of an iteration in which a member stops early
         mixed = pack_members["pack_mixed"]
         names = " ".join(case.name for case in mixed)
-        runs.append(f"pack {hi.name} {mixed[1].cap - 1} {rows2 - 1} {len(mixed)} {names}")
-        runs.append(f"pack {hi.name} {mixed[6].cap - 1} {rows2 - 1} {len(mixed)} {names}")
-        runs.append(f"pack {hi2.name} 1 {rows2 // 2} {len(mixed)} {names}")
+        runs.append(f"pack {lone} {hi.name} {mixed[1].cap - 1} {rows2 - 1} {len(mixed)} {names}")
+        runs.append(f"pack {lone} {hi.name} {mixed[6].cap - 1} {rows2 - 1} {len(mixed)} {names}")
+        runs.append(f"pack {lone} {hi2.name} 1 {rows2 // 2} {len(mixed)} {names}")
         early = pack_members["pack_early"]
         names = " ".join(case.name for case in early)
-        runs.append(f"pack {hi.name} {early[1].result.iterations - 1} {rows1 - 1} {len(early)} "
-                    f"{names}")
+        runs.append(f"pack {lone} {hi.name} {early[1].result.iterations - 1} {rows1 - 1} "
+                    f"{len(early)} {names}")
 
     (folder / "runs.txt").write_text("\n".join(runs) + "\n")
     print(f"{len(runs)} runs written to {folder}")
