@@ -659,6 +659,10 @@ The scenarios of the packed-decode tests are written by ``dv/tests/gen_pack.py``
      - ``random_jobs`` and ``random_memory`` with 12 to 18 jobs over 12,000 cycles, a fifth of them on the high ring, and 70 % of the new decodes single-block at a lifting size that packs (base graph 1 at Z = 32, 96 and 192, base graph 2 at Z = 16, 48 and 144). Retransmissions keep the lifting size of their first transmission. No job may complete after its budget
      - packing in random traffic with the budget check
      - passes, seeds 1 to 3, 13,205 and 13,409 cycles at seed 1 without packing. With packing, seeds 1 to 3 pass, and the six runs started five packs of two and one of three
+   * - ``unit-dlp_sched``, packs
+     - Three packs whose members load behind a lone decode of base graph 1 (Z = 384, ten iterations), so that they join one pack in the other normal bank by the join rule of ``dlp_llrmem``. Eight members of base graph 2 at Z = 48 have caps 6, 6 and 5 to 0 at -1.5 dB, four of base graph 1 at Z = 96 have cap 8 from 4 to -1 dB, and eight of base graph 2 at Z = 36 have caps 7, 3, 7, 0, 5, 7, 2 and 7 with mixed noise. The last pack is also preempted by a high-ring decode in the last layer of the capped iteration of members 1 and 6 and in mid-pass, and the second in the last layer of the iteration in which member 1 stops early. The member count and caps at the start, the frozen segments of every APP write and the per-segment result are checked, and after the pass every member's code-block item (segment, ``pack_last``, iterations, early termination) and its whole readout are compared with its own decode in the model, as for an unpacked decode. The reduced build runs the same packs at Z = 8 and 16 behind a decode at Z = 36
+     - per-segment freeze, APP write mask of frozen segments and segment readout of the core
+     - not yet run on this tree, because the bench's builds did not finish on the loaded machine
 
 Measured latency
 ----------------
