@@ -1183,6 +1183,8 @@ Every flop of the mutated copy is asserted to equal its twin in the original, ex
 
 A row whose module is not equivalent on its own is proved in a larger scope. m73 is proved in ``dlp_rrec``, whose context logic gives the run start that clears ``block_beat_q``. The abort tag of m70 is an output of ``dlp_regs`` that only ``dlp_jobq`` reads, so m70 is proved in ``formal/mutants/dlp_regs_jobq_fv.sv``, which connects the two modules as ``dlp_top`` does and leaves the other ports of ``dlp_jobq`` free. m74 is proved in ``dlp_rrec_acc`` with two assumptions on its inputs. ``dlp_rrec`` takes the buffer size and the HARQ read data from its own inputs, so it would need the same assumptions. The read clear of each ring's ``dlp_harq_order`` is read by the high ring's context and by the normal ring's ``dlp_rrec_issue``, which issues that ring's reads ahead of its context. m103 is therefore proved in ``formal/mutants/dlp_rrec_order_fv.sv``, which joins both rings' contexts, the normal ring's read issue and both order tables as ``dlp_rrec`` and ``dlp_front`` join them and leaves the last write responses free. In ``dlp_harq_order`` alone, a run at depth 5 fails in the cycle after the handshake of a task without HARQ combining, in which the compare flop of the mutated copy is set and its read clear is low. m145 is proved in ``dlp_front_stage`` with one assumption on its inputs: the read port shows the LLR client a beat only within a burst granted to it. ``dlp_axi_rd`` fills a client's slots only from that client's own ARs, and ``a_beat_has_record`` checks the same in every run. Without the assumption the induction does not close, because a beat at a client with no burst recorded meets the stale record at the head of the empty record queue.
 
+m165 changes the room of a pack whose first member has Z > 192, for which ``pack_room`` finds no count of two or more. A joining job must have the Z of the first member and Z <= ``PACK_Z_MAX``, so ``task_fits`` is low there and the room is never read. ``formal/mutants/m165.sv`` asserts that ``PACK_Z_MAX`` is at most half the lanes and that neither copy joins a job to such a pack. The proof holds for the shipped 384 lanes only. At fewer lanes ``pack_room`` also returns 1 for packable Z, and the row is then equivalent only while the member count of an open pack is never zero.
+
 The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the shared eight-core machine at a load average of about 22.
 
 .. list-table::
@@ -1233,6 +1235,11 @@ The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the s
      - none
      - The read port shows the LLR client a beat only while a burst granted to it has not ended. The miter counts these bursts from the grants and the handshakes of last beats and asserts that the count equals that of the client's record queue
      - proved, Yices, 8 s
+   * - m165
+     - ``dlp_llrmem_pack``
+     - none
+     - none
+     - proved, Yices, 3 s at a load average of about 4
 
 The proofs are checked against rows that tests kill. m59 in ``dlp_enc_wr`` and m60 in ``dlp_regs`` end with an induction that does not close, and the script exits with 1 for both.
 
