@@ -185,6 +185,30 @@ A unit port faces another unit of the instance, which usually drives the port fr
 
 Two runs of the flow on the sources before the circular buffers moved into register files took 33 and 45 minutes on a shared machine and gave 524,429 cells and 82,370 um2. The run at tree d6d3748 took 1 h 12 min on a machine running several other flows. The timing run after the flow took another 16 minutes and 2.8 GiB on the `dlp_enc` netlist.
 
+### Units changed by packed decode
+
+The units whose RTL changed with packed decode and with the job path for small jobs were run at tree 5addd6a, one at a time, on the shared machine beside one layout run. Every run used the default keep list, so `dlp_out` keeps its 1-bit shifter. `dlp_llrmem` was run with its function modules kept as for the function table under Decoder memories by function, with `dlp_llrmem_pack` added to the list. That module is instantiated in `dlp_llrmem` itself, beside the load port. Cells and area include the register files, each counted as one cell, and the flip-flops are the `DFF` cells of the synthesis report.
+
+| Unit | Cells | Area | Flip-flops | Worst slack | Failing endpoints | Flow run time | Peak memory | Make command | Tree |
+|---|---|---|---|---|---|---|---|---|---|
+| `dlp_regs` | 7,243 | 950 um2 | 1,046 | no path from port to port, +1,126.0 ps from port to flop, +2,023.0 ps from flop to flop | none | 57 s | 0.3 GiB | `make synth-unit UNIT=dlp_regs` | 5addd6a |
+| `dlp_term` | 38,882 | 4,697 um2 | 3,546 | no path from port to port, +1,498.0 ps from port to flop, +2,411.0 ps from flop to flop | none | 11 min 10 s | 5.3 GiB | `make synth-unit UNIT=dlp_term` | 5addd6a |
+| `dlp_axi` | 54,566 with 19 `fakeregfile_128x64` | 12,585 um2 | 8,461 | +396.7 ps from port to port, +1,600.0 ps from flop to flop | none | 3 min 8 s | 0.4 GiB | `make synth-unit UNIT=dlp_axi` | 5addd6a |
+| `dlp_out` with its 1-bit shifter | 57,201 (41,016 and 16,185) with 26 `fakeregfile_32x46` | 9,311 um2 (7,417 um2 and 1,894 um2) | 5,025 (3,848 and 1,177) | +1,043.0 ps from port to port, +1,760.0 ps from flop to flop | none | 4 min 12 s | 0.7 GiB | `make synth-unit UNIT=dlp_out` | 5addd6a |
+| `dlp_sched` | 43,080 | 5,224 um2 | 4,365 | +818.8 ps from port to port, +1,661.0 ps from flop to flop | none | 4 min 6 s | 0.4 GiB | `make synth-unit UNIT=dlp_sched` | 5addd6a |
+| `dlp_jobq` | 97,948 with 10 `fakeregfile_32x46` | 13,876 um2 | 13,555 | +809.6 ps from port to port, +1,497.0 ps from flop to flop | none | 7 min 16 s | 0.6 GiB | `make synth-unit UNIT=dlp_jobq` | 5addd6a |
+| `dlp_llrmem` with its function modules kept | 121,937 with 420 `fakeregfile_128x64`, 66 `fakeregfile_64x64` and 341 `fakeregfile_32x46` | 178,366 um2, of which 158,817 um2 register files | 21,055 | +635.1 ps from port to port, +1,630.0 ps from flop to flop | none | 13 min 21 s | 3.0 GiB | `DLP_KEEP_UNITS="dlp_llrmem dlp_llrmem_load dlp_llrmem_app dlp_llrmem_fwd dlp_llrmem_rec dlp_llrmem_pack" make synth-unit UNIT=dlp_llrmem` | 5addd6a |
+
+No run has an endpoint below 150 ps. The run time and peak memory are those of the flow up to the netlist, and the whole target with its timing run took between 1 min 9 s (`dlp_regs`) and 16 min 8 s (`dlp_llrmem`). The flow of `dlp_term` held more memory than that of `dlp_llrmem`. The summary of `report.py` gives the area of the register files rounded to three digits, as the design hierarchy section of the synthesis report prints it, so the areas above are taken from the area line of each module and from the macro libraries.
+
+Against the cells under Area by unit (tree e485ae2), `dlp_jobq` grew the most, by 52,642 cells to more than twice its size, and from 6,169 um2 to 13,876 um2. Its job table now holds 32 jobs for the normal ring and 8 for the high ring, in 3,328 and 832 flip-flops, against 4 jobs a ring before. Each ring keeps the descriptors fetched ahead in a RAM of its own. The 32 descriptors of the normal ring take the 10 register files, and the 8 of the high ring (2,768 bits) stay in flops below the macro limit. `dlp_term` grew fourfold, from 9,722 cells and 1,376 um2. It keeps the segment index and the used flag of every lane for both contexts in 2,688 flip-flops and compares them into a lane mask per segment for the read and for the write of each layer. `dlp_axi` grew by 5,465 cells (11.1 %). Its per-job write counters take 280 flip-flops against 28 for the four counters before, and the address store of its 32 read slots grew from 1,024 to 1,664 bits in flops, because it now holds the tag of every burst for the tagged read errors. `dlp_sched` grew by 1,124 cells (2.7 %), `dlp_out` by 933 (2.3 %) with its shifter 20 cells above before, and `dlp_regs` by 54 (0.8 %) with `PACK_CTRL`.
+
+Against the second step of the function table (tree c4a447b), the standard cells of `dlp_llrmem` grew by 19,205 to 121,110 and its flip-flops by 409 to 21,055. Most of it is in the APP banks (`dlp_llrmem_app`), with 42,257 cells and 529 flip-flops against 24,839 and 400, which now hold the segment bounds of every bank, the frozen-lane write mask and the segment readout shift. `dlp_llrmem_pack` has 813 cells and 149 flip-flops, the load port grew by 245 cells to 13,011, and `dlp_llrmem` itself by 729 cells to 5,630 and by 7 `fakeregfile_32x46`, which hold the tasks of the members of a pack. Forwarding and the record module map to the same cells as before. The standard cells take 19,549 um2 and the register files 158,817 um2. The figure of `dlp_llrmem` under Area by unit (122,415 cells) is that of the unit in one module, and is not comparable with these.
+
+The worst paths of `dlp_term` run through the per-segment reduction. The write context (`sched_term_wr_ctx_s6_i`) selects the lane segments of one context and reaches the stop decision (`term_sched_decide_stop_o`) through the lane masks at +1,498.0 ps, and Z (`sched_term_z_i`) reaches the lane flags (`lane_used_q`) through the segment bounds at +1,509.0 ps. From flop to flop, the read signs of stage 6 (`sign_read_s6`) reach the stop decision at +2,411.0 ps. In `dlp_sched` the two worst paths from port to port end in the segment logic of `dlp_sched_seg`. `term_sched_decide_ctx_i` reaches the write enable of the APP banks (`sched_llrmem_app_wr_en_s6_o`), which is squashed once every segment of the context is frozen, at +818.8 ps, and the frozen flags of the write (`sched_llrmem_app_wr_frozen_s6_o`) at +961.3 ps. In `dlp_jobq` the worst path runs from `axi_jobq_wr_resp_valid_i` through the order of the record writes (`rec_order_q`) into the completion of the normal ring (`jobq_regs_done_adv_o`), at +809.6 ps, and most of its delay is the buffer chain that carries the record response into the ring. The ring size reaches the fetch position at +859.1 ps and the job table (`job_q`) at +882.7 ps, and from flop to flop the done position reaches the fetch position at +1,497.0 ps. The worst path of `dlp_axi` runs through the read arbitration, from the command valid of one read client to the command ready of another (+396.7 ps). Its per-job write counters (`pending_lo_q`, `pending_hi_q`) have at least +1,046.0 ps from `m_axi_awready_i` and +1,795.0 ps from flop to flop.
+
+In `dlp_llrmem` the worst paths start at the load beat (`rrec_core_beat_i`). One ends at `rrec_core_beat_ready_o` (+635.1 ps, against +532.9 ps at tree c4a447b), and the others pass the lane-mask compares of the load port and the write-mask select of the APP banks into the `wmask_in` pins of bank 0 (+802.5 ps). The frozen-lane write mask has at least +1,406.0 ps from `sched_llrmem_app_wr_frozen_s6_i` to the same pins, the segment readout shift +2,368.0 ps from its base register (`ro_base_s1`) into the readout register, and the paths into and out of `dlp_llrmem_pack` at least +1,108.0 ps and +1,581.0 ps. These figures come from `report_checks` with `-from` and `-to` on the netlist of the run, after the fanout split of `sta.tcl`.
+
 ### Encoder stages
 
 The cells of each encoder stage are counted in one unit run in which the stage modules keep their own hierarchy:
