@@ -604,7 +604,7 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
    * - ``example_hi_small_z``
      - The example job with HARQ combining rung six times at irregular points while 48 normal-ring decodes of base graph 2 at Z = 48 (A = 360, QPSK, E = 1,200, HARQ combining and write-back, eight iterations each) are rung at once with packing on, the memory answering in 192 cycles. Every high-ring job must complete within its 3,200-cycle budget from its doorbell. Results byte-exact
      - end-to-end latency target beside packs of small Z
-     - passes, seed 1, with one code block per decode, 91,624 cycles
+     - passes, seed 1, with one code block per decode, 22,346 cycles
 
 Packed decode
 ~~~~~~~~~~~~~
@@ -667,7 +667,7 @@ The scenarios of the packed-decode tests are written by ``dv/tests/gen_pack.py``
 Measured latency
 ----------------
 
-The scoreboard reports, for every high-ring job, the cycles from its doorbell (or its predecessor's completion) to the write response of its record. The figures below were measured at seed 1.
+The scoreboard reports, for every high-ring job, the cycles from its doorbell (or its predecessor's completion) to the write response of its record. The figures below were measured at seed 1, those of the three example tests on tree 5addd6a.
 
 .. list-table::
    :header-rows: 1
@@ -678,15 +678,15 @@ The scoreboard reports, for every high-ring job, the cycles from its doorbell (o
      - Target
    * - ``example_hi``
      - Example job alone, latency 100 to 192 cycles
-     - 2,141 and 2,371
+     - 2,120 and 2,273
      - 3,200
    * - ``example_hi_loaded``
      - Example job with HARQ combining while BG1, Z = 384 jobs of twenty iterations decode, latency 192 cycles
-     - 2,438
+     - 2,436
      - 3,200
    * - ``example_hi_small_z``
      - Worst of six example jobs beside a stream of BG2, Z = 48 decodes with HARQ, latency 192 cycles, one code block per decode
-     - 2,429
+     - 2,427
      - 3,200
    * - ``preempt_storm``
      - Worst of twelve example jobs preempting BG1, Z = 384 decodes

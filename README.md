@@ -69,17 +69,17 @@ Each figure was taken by the target of its row. A row without a tree gives the f
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Decode efficiency, BG1 | at most 1.15 cycles per circulant (363 per iteration) | 345 cycles per iteration (1.092 per circulant) at each of the 51 lifting sizes | `make efficiency` |
-| Decode efficiency, BG2 | at most 1.15 cycles per circulant (226 per iteration) | 213 cycles per iteration (1.081 per circulant) at each of the 51 lifting sizes | `make efficiency` |
+| Decode efficiency, BG1 | at most 1.15 cycles per circulant (363 per iteration) | 345 cycles per iteration (1.092 per circulant) at each of the 51 lifting sizes | `make efficiency` at tree 5addd6a |
+| Decode efficiency, BG2 | at most 1.15 cycles per circulant (226 per iteration) | 213 cycles per iteration (1.081 per circulant) at each of the 51 lifting sizes | `make efficiency` at tree 5addd6a |
 | High-ring start, last LLR into bank H to first check-node update | one layer plus 40 cycles (59) | 15 cycles at worst over the preemption runs | `make test TEST=unit-dlp_sched` |
-| High-ring start under a saturated normal ring | 59 cycles | never exceeded, `a_high_ring_start` holds in every top-level run | `make test TEST=example_hi_loaded` |
-| Example job under a saturated normal ring (BG1, Z = 384, 20 iterations, memory latency up to 200 cycles) | 3,200-cycle budget | 2,438 cycles from doorbell to completion at seed 1 | `make test TEST=example_hi_loaded` |
-| Packed decode, BG2, Z = 48 (A = 360, QPSK, E = 1,200, HARQ combining, 8 iterations, memory answering in 192 cycles with `MEM_LATENCY` = 200) | at least 6 times the code blocks per cycle of `PACK_CTRL` = 0 | 8.00 times (0.004651 against 0.000581 code blocks per cycle), mean pack size 8.00, core busy 99.9 % of the cycles | `make pack-rate` at tree TREE_PACK |
-| Packed decode, BG1, Z = 96 (A = 2,048, QPSK, E = 3,000, HARQ combining, 8 iterations, memory answering in 192 cycles with `MEM_LATENCY` = 200) | at least 3.5 times the code blocks per cycle of `PACK_CTRL` = 0 | 4.00 times (0.001441 against 0.000360 code blocks per cycle), mean pack size 4.00, core busy 100.0 % of the cycles | `make pack-rate` at tree TREE_PACK |
-| Example job beside a normal-ring stream of BG2, Z = 48 jobs with HARQ and packing on (memory latency 192 cycles) | 3,200-cycle budget | 2,427 cycles at worst over six doorbells at seed 1, each preempting a pack of eight | `make test TEST=example_hi_small_z` at tree TREE_PACK |
+| High-ring start under a saturated normal ring | 59 cycles | never exceeded, `a_high_ring_start` held throughout the run at seed 1 | `make test TEST=example_hi_loaded` at tree 5addd6a |
+| Example job under a saturated normal ring (BG1, Z = 384, 20 iterations, memory latency up to 200 cycles) | 3,200-cycle budget | 2,436 cycles from doorbell to completion at seed 1 | `make test TEST=example_hi_loaded` at tree 5addd6a |
+| Packed decode, BG2, Z = 48 (A = 360, QPSK, E = 1,200, HARQ combining, 8 iterations, memory answering in 192 cycles with `MEM_LATENCY` = 200) | at least 6 times the code blocks per cycle of `PACK_CTRL` = 0 | 8.00 times (0.004651 against 0.000581 code blocks per cycle), mean pack size 8.00, core busy 99.9 % of the cycles | `make pack-rate` at tree 5addd6a |
+| Packed decode, BG1, Z = 96 (A = 2,048, QPSK, E = 3,000, HARQ combining, 8 iterations, memory answering in 192 cycles with `MEM_LATENCY` = 200) | at least 3.5 times the code blocks per cycle of `PACK_CTRL` = 0 | 4.00 times (0.001441 against 0.000360 code blocks per cycle), mean pack size 4.00, core busy 100.0 % of the cycles | `make pack-rate` at tree 5addd6a |
+| Example job beside a normal-ring stream of BG2, Z = 48 jobs with HARQ and packing on (memory latency 192 cycles) | 3,200-cycle budget | 2,427 cycles at worst over six doorbells at seed 1, each preempting a pack of eight | `make test TEST=example_hi_small_z` at tree 5addd6a |
 | Jobs past their budget in the random regressions | none | none in `random_jobs` and `random_memory` at seeds 1 to 8 | `make test TEST=random_jobs SEED=<n>` |
 | Rate recovery with 200-cycle memory | 64 LLRs per cycle | 63.8 (BG1 Z = 384 Qm 8, normal ring) and 63.8 (BG2 Z = 384 Qm 2, high ring) | `make test TEST=unit-dlp_rrec` |
-| Decode front end beside a normal-ring encode, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.2 (0.894 beats per cycle at seed 1), against 64.0 without the encoder | `make test TEST=enc_fe_rate` |
+| Decode front end beside a normal-ring encode, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.2 beside the encoder (0.894 beats per cycle, 1,598 beats in 1,788 cycles at seed 1), which misses the 64 of the target and is listed under Known issues. The same scenario without the encoder gave 64.0 when last recorded, on a tree that was not recorded | `make test TEST=enc_fe_rate` at tree 5addd6a |
 | Encode of the example job per code block (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 264, parity 380, copy 66, output 208 cycles | intake 123 to 129, parity 315 to 321, copy 72, output 201 (61.1 bits per cycle), and 1,777 cycles from job to done | `make test TEST=unit-dlp_enc` |
 | Encode per code block at small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200) | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
 | Line and branch coverage, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,049 of 4,081), 98.4 % of branches (1,683 of 1,711), 307 of 307 cover points | `make coverage` |
@@ -172,6 +172,6 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Two mutant rows name one fault | m76 and m83 carry the same fault on the same line of `dlp_jobq_abort`, as they have since before packed decode. |
 | Repeated code | Checkers, `dlp_top`, the testbench and the proof harnesses restate unit port lists, records share fields, and each proved job-queue property is written in its harness and again as its SVA twin. Queue pointers and vector loaders repeat where their signals or file formats differ, and the bit order of the AXI byte lanes is written in both `dlp_enc_wr` and `dlp_out_queue`, because a shared function would move lines that the mutant table names by number. |
 | A high-ring descriptor fetch can wait for one normal-ring fetch | A normal-ring fetch that is already in the job queue's command register and waits for a read slot of its ring is accepted before a high-ring fetch can be issued. Moving it aside needs a change in `dlp_axi`. |
-| The front-end rate beside an encode fell slightly with the reads ahead | `enc_fe_rate` measures 0.894 beats per cycle at seed 1 (1,598 beats in 1,788 cycles) against 0.896 before. The rate is taken over the read phases of the decodes, and the reads ahead add up to 127 beats of the next code block to each phase. The first 24 bursts of a phase return back to back, and later ones at the pace at which the read port frees their slots, eight beats in nine cycles beside the encoder, because the port hands over one beat per cycle to all its clients. The phases of a three-block decode then hold 50, 34 and 18 bursts instead of 34 each, and 64 encoder beats fall inside them instead of 40. A copy of this tree that issues normal-ring reads only for the code block in the soft buffer measures 0.929, and the decodes of both complete in the same cycles. |
+| The front-end rate beside an encode fell slightly with the reads ahead | `enc_fe_rate` measures 0.894 beats per cycle at seed 1 on tree 5addd6a (1,598 beats in 1,788 cycles) against 0.896 before. The rate is taken over the read phases of the decodes, and the reads ahead add up to 127 beats of the next code block to each phase. The first 24 bursts of a phase return back to back, and later ones at the pace at which the read port frees their slots, eight beats in nine cycles beside the encoder, because the port hands over one beat per cycle to all its clients. The phases of a three-block decode then hold 50, 34 and 18 bursts instead of 34 each, and 64 encoder beats fall inside them instead of 40. A copy of this tree that issues normal-ring reads only for the code block in the soft buffer measures 0.929, and the decodes of both complete in the same cycles. |
 | Two tests reach their window by timing alone | `harq_order_intake` (m90) and `pending_intake` (m143) sweep a doorbell over a window found from the port trace or against the mutated copy. If the design's timing moves, they can stop reaching the window and still pass, and only `make mutants` shows it. |
 | The codeword-buffer writes are captured on the falling edge | The register stage in front of the register files of `dlp_enc_cwbuf` gives the paths from the encoder stages half a cycle. The part alone meets every check, but `make synth` has not been run since, so these paths have not been timed in the whole instance. |
