@@ -437,7 +437,9 @@ def build(scenario, seed):
             if write.kind == "job_record" and index in queued_hits:
                 write_mask = write_mask & np.frombuffer(job_record_mask(overrun), dtype=np.uint8)
             elif write.kind == "job_record":
-                unknown = overrun | ({"tb_crc_pass", "aborted", "budget_hit", "cap"} if uncertain else set())
+                # an abort before a failing read leaves axi_error clear, since the job then never issues it
+                candidate_bits = {"tb_crc_pass", "aborted", "budget_hit", "cap", "axi_error"}
+                unknown = overrun | (candidate_bits if uncertain else set())
                 if index in running_hits:
                     unknown = overrun | {"budget_hit"}
                 write_mask = write_mask & np.frombuffer(job_record_mask(unknown), dtype=np.uint8)
