@@ -163,6 +163,10 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - none
      - none
      - Episodes of jobs, aborts, failed descriptor fetches and the memory-model knobs drawn from the seed by ``dv/tb/expand_case.py``
+   * - ``pack_random``
+     - none
+     - none
+     - Episodes of pack members behind a running decode, high-ring decodes, normal-ring encodes, ``PACK_CTRL`` writes, an abort, a read error and the memory-model knobs drawn from the seed by ``dv/tb/expand_case.py``
 
 The APB programs are text files of one command per line. ``W <offset> <data>`` writes, ``WS <offset> <data> <strb>`` writes with a strobe, ``R <offset> <data> <mask>`` reads and compares under the mask, and each of them can end in ``OK`` or ``ERR`` to require PSLVERR low or high. ``PIN <hi> <lo> <err>`` compares the interrupt outputs with 0, 1 or ``-`` (not compared). ``AT <cycle>`` waits until that cycle after reset, ``WAITDONE <ring> <count>`` polls the ring's completion index, ``WAITPEND <ring> <count>`` polls until at most that many entries are pending, and ``END`` ends the program. ``MEM <address> <data>`` writes a descriptor into a freed slot. ``ABORTREC <ring> <tag> <offset> <reference> <target>`` writes an abort at the given offset from the cycle at which the target job's record AW is due, taken as the doorbell-to-record-AW time of the reference job added to the target's doorbell, and ``ABORTSPAN <ring> <low> <high>`` fails unless the aborts placed this way hit every offset in that range, measured against the record AW that each target job actually issued. The testbench prints every such abort with its measured offset and its outcome. The model writes the main program, and a scenario adds the prologue and epilogue. Register values in those are taken from the interface specification. ``+TRACE_APB=1`` logs every command.
 
@@ -659,6 +663,10 @@ The scenarios of the packed-decode tests are written by ``dv/tests/gen_pack.py``
      - ``random_jobs`` and ``random_memory`` with 12 to 18 jobs over 12,000 cycles, a fifth of them on the high ring, and 70 % of the new decodes single-block at a lifting size that packs (base graph 1 at Z = 32, 96 and 192, base graph 2 at Z = 16, 48 and 144). Retransmissions keep the lifting size of their first transmission. No job may complete after its budget
      - packing in random traffic with the budget check
      - passes, seeds 1 to 3, 13,205 and 13,409 cycles at seed 1 without packing. With packing, seeds 1 to 3 pass, and the six runs started five packs of two and one of three
+   * - ``random_pack_mix``
+     - Two or three episodes over 12,000 cycles, each a noisy decode rung first (at the members' base graph and Z, at another, or at base graph 1 and Z = 384) with a cap of 6 to 12, and then 2 to G + 1 single-block members rung over 900 cycles, mostly at one base graph and Z drawn from Z = 16 to 192 of base graph 1 and 8 to 144 of base graph 2. The first member's cap of 2 to 10 bounds the others, a tenth of which get a larger cap and open the next pack. Members draw Qm, rv, E, Ncb, noise from -2 to 5 dB, HARQ write and combining, and a fence bit in one of 20. Once an earlier member of the episode writes its HARQ buffer, three in ten members are retransmissions that combine and write back that buffer in place, so that their HARQ reads wait for write-backs of the forming pack. Half the episodes add a normal-ring encode, one to four high-ring decodes fall anywhere, and ``PACK_CTRL`` is written 0 or 1 one to four times. An abort and a one-beat LLR read error may each hit a member that no retransmission reads, and half the seeds draw the memory timing of ``random_memory``. No job may complete after its budget
+     - packing with every join condition, HARQ order and ``PACK_CTRL`` varied together, under the budget check
+     - passes, seeds 1 to 40, 18,360 cycles at seed 1. The 40 runs started 69 packs of two to seven members, 20 of them preempted
    * - ``unit-dlp_sched``, packs
      - Three packs whose members load behind a lone decode of base graph 1 (Z = 384, ten iterations), so that they join one pack in the other normal bank by the join rule of ``dlp_llrmem``. Eight members of base graph 2 at Z = 48 have caps 6, 6 and 5 to 0 at -1.5 dB, four of base graph 1 at Z = 96 have cap 8 from 4 to -1 dB, and eight of base graph 2 at Z = 36 have caps 7, 3, 7, 0, 5, 7, 2 and 7 with mixed noise. The last pack is also preempted by a high-ring decode in the last layer of the capped iteration of members 1 and 6 and in mid-pass, and the second in the last layer of the iteration in which member 1 stops early. The member count and caps at the start, the frozen segments of every APP write and the per-segment result are checked, and after the pass every member's code-block item (segment, ``pack_last``, iterations, early termination) and its whole readout are compared with its own decode in the model, as for an unpacked decode. The reduced build runs the same packs at Z = 8 and 16 behind a decode at Z = 36
      - per-segment freeze, APP write mask of frozen segments and segment readout of the core

@@ -7,6 +7,7 @@ A case with a "random" object gets its jobs, and optionally its memory-model kno
 from the seed, so one case file gives a different regression job mix per seed, and one with an
 "abort_random" object gets episodes of jobs and aborts with reused tags. A case with
 a "sweep" object gets one job per lifting size and base graph, or the seed's share of them.
+A case with a "pack_random" object gets episodes of jobs that pack behind a running decode.
 A decode with "llr_from" also gets a line in loopback.txt, from which the testbench writes
 its LLRs out of the encoder's output.
 """
@@ -312,6 +313,152 @@ def expand_aborts(case, seed):
     return case
 
 
+# lifting sizes of random_pack_mix, covering pack sizes 2 to 8 on both base graphs
+PACK_Z = {1: [16, 32, 52, 64, 72, 96, 128, 192], 2: [8, 24, 36, 48, 56, 80, 104, 144]}
+
+
+def pack_limit(z):
+    return min(8, 384 // z)
+
+
+def pack_member(rng, bg, z, ring="lo"):
+    """A single-block decode at base graph bg and lifting size z with drawn rate, rv, Ncb and HARQ."""
+    k = z * (22 if bg == 1 else 10)
+    sizes = [size for size in range(8, k, 8) if 2 * z < size + crc.tb_crc_length(size) <= k]
+    tbs = rng.choice(sizes[len(sizes) // 4:])
+    seg = codec.segment_params(tbs, bg, z)
+    qm = rng.choice(QM)
+    n = (66 if bg == 1 else 50) * z
+    e = max(qm, int(seg.kp / rng.uniform(0.3, 0.92)) // qm * qm)
+    job = {"ring": ring, "bg": bg, "z": z, "tbs": tbs, "e": e, "qm": qm, "rv": rng.randint(0, 3),
+           "max_it": rng.randint(1, 12), "snr_db": round(rng.uniform(-2.0, 5.0), 1),
+           "harq_combine": 0, "harq_write": int(rng.random() < 0.5)}
+    if rng.random() < 0.3:
+        job["ncb"] = rng.randint(k - 2 * z, n)
+    if rng.random() < 0.2:
+        job["harq_combine"] = 1
+        job["harq_init"] = rng.choice(["random", "zero"])
+    return job
+
+
+def set_cap(rng, job, cap, latency):
+    """The cost at the cap plus less than half an iteration, so that the job gets exactly that cap."""
+    cpi = cycles_per_iteration(job["bg"])
+    job["budget"] = job_cost(job_descriptor(job), cap, job["ring"] == "hi", latency, cpi) + rng.randint(0, cpi // 2)
+
+
+def expand_pack_mix(case, seed):
+    """Episodes of normal-ring decodes that pack behind a decode already running, with high-ring decodes,
+    normal-ring encodes and PACK_CTRL writes at drawn times, and optionally drawn memory timing.
+
+    Each episode rings a noisy lone decode and then up to one more member than a pack holds, mostly at
+    one base graph and Z. Some members are retransmissions of an earlier member's HARQ buffer, so that
+    their HARQ reads wait for write-backs inside the forming pack. Results never depend on PACK_CTRL, so
+    the model's image holds for any write time.
+    """
+    spec = case.pop("pack_random")
+    rng = random.Random(f"{case.get('name', '')}:{seed}")
+    latency = int(case.get("mem_latency", 200))
+    span = spec.get("doorbell_span", 12000)
+    tags = {ring: rng.sample(range(1, 256), 100) for ring in ("hi", "lo")}
+    jobs = []
+
+    def place(job):
+        job["tag"] = tags[job["ring"]].pop()
+        job.update(addresses(len(jobs)))
+        jobs.append(job)
+        return job
+
+    # episodes
+    episodes = rng.randint(*spec.get("episodes", [2, 3]))
+    for number in range(episodes):
+        start = number * span // episodes + rng.randint(0, 600)
+        bg = rng.choice([1, 2])
+        z = rng.choice(PACK_Z[bg])
+        holder_bg, holder_z = rng.choice([(bg, z), (bg, z), (1, 384), (3 - bg, rng.choice(PACK_Z[3 - bg]))])
+        holder = pack_member(rng, holder_bg, holder_z)
+        holder.update({"max_it": rng.randint(6, 12), "snr_db": -5.0, "doorbell_at": start})
+        set_cap(rng, holder, holder["max_it"], latency)
+        place(holder)
+
+        # member 0's cap bounds the pack, and a member with a larger cap opens the next one
+        top = rng.randint(2, 10)
+
+        members = []
+        for _ in range(rng.randint(2, pack_limit(z) + 1)):
+            at = start + rng.choice([0, 0, rng.randint(1, 40), rng.randint(40, 900)])
+            earlier = [m for m in members if m["harq_write"]]
+            if earlier and rng.random() < spec.get("retransmit", 0.3):
+                base = rng.choice(earlier)
+                job = {key: value for key, value in base.items() if key not in ("tag", "budget", "fence")}
+                job.update({"rv": rng.randint(0, 3), "harq_combine": 1, "harq_write": 1, "harq_init": "keep",
+                            "snr_db": round(rng.uniform(-2.0, 2.0), 1), "max_it": rng.randint(1, 12)})
+                job["tb_id"] = base.setdefault("tb_id", f"tb{jobs.index(base)}")
+                place(job)
+                # the retransmission combines and writes back in place
+                job["harq_in"] = job["harq_out"] = base["harq_out"]
+                job["doorbell_at"] = max(base["doorbell_at"], at)
+            else:
+                member_z = z if rng.random() < 0.85 else rng.choice(PACK_Z[bg])
+                job = place(pack_member(rng, bg, member_z))
+                job["doorbell_at"] = at
+            if rng.random() < spec.get("fence", 0.05):
+                job["fence"] = 1
+            if not members:
+                cap = top
+            elif rng.random() < spec.get("larger_cap", 0.1):
+                cap = rng.randint(top + 1, 12)
+            else:
+                cap = rng.randint(0, top)
+            job["max_it"] = rng.choice([cap, rng.randint(max(cap, 1), 12)])
+            set_cap(rng, job, cap, latency)
+            members.append(job)
+
+        # a normal-ring encode between the members, which runs beside the pack in its own engine
+        if rng.random() < spec.get("encode", 0.5):
+            encode = fresh_encode(rng, len(jobs), "lo", tags["lo"][-1:])
+            tags["lo"].pop()
+            encode["doorbell_at"] = start + rng.randint(0, 900)
+            encode["budget"] = encode_cost(job_descriptor(encode), False, latency) + rng.randint(0, 300)
+            jobs.append(encode)
+
+    # high-ring decodes at any point of the packs' passes
+    for _ in range(rng.randint(*spec.get("high", [1, 4]))):
+        bg = rng.choice([1, 2])
+        job = pack_member(rng, bg, rng.choice(PACK_Z[bg] + [384]), ring="hi")
+        job["doorbell_at"] = rng.randint(0, span + 2000)
+        set_budget(rng, job, latency)
+        place(job)
+
+    jobs.sort(key=lambda job: job["doorbell_at"])
+    case["jobs"] = jobs
+    case["oms_offset"] = [rng.randint(0, 4), rng.randint(0, 4)]
+
+    # PACK_CTRL writes at drawn times
+    writes = [{"at": rng.randint(0, span + 2000), "cmds": [f"W 034 {int(rng.random() < 0.6):08X}"]}
+              for _ in range(rng.randint(*spec.get("ctrl_writes", [1, 4])))]
+    writes.sort(key=lambda write: write["at"])
+    case["apb_at"] = writes
+
+    # an abort and a read error of a member that no retransmission reads from
+    single = [job for job in jobs if job["ring"] == "lo" and job.get("op", "dec") == "dec" and not job.get("tb_id")]
+    case["aborts"] = []
+    if single and rng.random() < spec.get("abort", 0.4):
+        victim = rng.choice(single)
+        case["aborts"].append({"ring": "lo", "tag": victim["tag"], "at": victim["doorbell_at"] + rng.randint(0, 4000)})
+    if single and rng.random() < spec.get("read_error", 0.3):
+        victim = rng.choice(single)
+        start = (int(victim["llr"], 16) + 64 * rng.randint(0, max(0, victim["e"] // 64 - 1))) // 64 * 64
+        case["slverr"] = [{"channel": "read", "start": f"0x{start:08X}", "end": f"0x{start + 64:08X}"}]
+    if rng.random() < spec.get("memory", 0.5):
+        case["tb"] = {"write_at_b": rng.randint(0, 1),
+                      "lat_min": rng.randint(1, latency // 2), "lat_max": rng.randint(latency // 2, latency - 8),
+                      "ar_ready": rng.randint(50, 100), "aw_ready": rng.randint(50, 100),
+                      "w_ready": rng.randint(50, 100), "r_gap": rng.randint(0, 30),
+                      "r_interleave": rng.randint(0, 1)}
+    return case
+
+
 def sweep_tbs(bg, z, fraction):
     """Largest single-block transport block with K' at most fraction K, or None."""
     k = z * (22 if bg == 1 else 10)
@@ -393,6 +540,8 @@ def main():
         case = expand(case, seed)
     if "abort_random" in case:
         case = expand_aborts(case, seed)
+    if "pack_random" in case:
+        case = expand_pack_mix(case, seed)
     if "sweep" in case:
         case = expand_sweep(case, seed)
     out.mkdir(parents=True, exist_ok=True)

@@ -111,7 +111,8 @@ TOP_TESTS := \
 	pack_reset \
 	pack_off_same_image \
 	random_small_z \
-	random_small_z_memory
+	random_small_z_memory \
+	random_pack_mix
 
 TB_TESTS += $(TOP_TESTS)
 
@@ -122,7 +123,8 @@ TB_SEEDS += \
 	random_small_z:2 \
 	random_small_z:3 \
 	random_small_z_memory:2 \
-	random_small_z_memory:3
+	random_small_z_memory:3 \
+	random_pack_mix:2
 
 TB_SOURCES := $(shell cat $(TB_DIR)/tb.f)
 TB_RTL := $(shell grep -E '\.s?v$$' $(TB_LIST) 2>/dev/null)

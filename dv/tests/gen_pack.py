@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Write the scenarios of the packed-decode tests: pack_sizes, pack_early_term, pack_close, pack_preempt,
-pack_abort, pack_read_error, pack_ctrl_toggle, pack_reset and pack_off_same_image.
+pack_abort, pack_read_error, pack_ctrl_toggle, pack_reset, pack_off_same_image and random_pack_mix.
 
 usage: gen_pack.py [case ...]    (all of them when none is named)
 
@@ -282,6 +282,15 @@ def pack_reset():
     save("pack_reset", scenario(jobs, tb={"reset_at": 3400}))
 
 
+def random_pack_mix():
+    # the jobs are drawn per seed by dv/tb/expand_case.py from these shares and ranges
+    knobs = {"episodes": [2, 3], "doorbell_span": 12000, "retransmit": 0.3, "fence": 0.05, "larger_cap": 0.1,
+             "encode": 0.5, "high": [1, 4], "ctrl_writes": [1, 4], "abort": 0.4, "read_error": 0.3, "memory": 0.5}
+    rings = {"hi": RINGS["hi"], "lo": {"base": RINGS["lo"]["base"], "size": 64}}
+    case = {"mem_latency": 200, "oms_offset": [2, 2], "rings": rings, "pack_random": knobs, "jobs": [], "aborts": []}
+    write("random_pack_mix", case, (), GENERATOR)
+
+
 CASES = {
     "pack_sizes": pack_sizes,
     "pack_early_term": pack_early_term,
@@ -292,6 +301,7 @@ CASES = {
     "pack_ctrl_toggle": pack_ctrl_toggle,
     "pack_reset": pack_reset,
     "pack_off_same_image": pack_off_same_image,
+    "random_pack_mix": random_pack_mix,
 }
 
 
