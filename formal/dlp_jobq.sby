@@ -22,7 +22,9 @@ rank: mode prove
 rank: depth 4
 cover: mode cover
 cover: depth 44
-timeout 240
+# the proofs of the deeper table take up to 110 s on an idle core and ran past 240 s with
+# the other CI stages on the same cores
+timeout 900
 
 [engines]
 kind: smtbmc yices
