@@ -1334,7 +1334,7 @@ Results
      - ``dlp_axi_resp.sv``
      - if condition
      - ``example_hi``
-     - killed, watchdog
+     - known failure (``dv/known_failing.txt``). Killed by the watchdog before its line came to count the normal ring's writes per job. ``example_hi`` has only a high-ring job, so the row survives it since
    * - m16
      - ``dlp_llrmem.sv``
      - procedural
@@ -1344,7 +1344,7 @@ Results
      - ``dlp_term.sv``
      - if condition
      - ``z_sweep``
-     - killed, output compare
+     - known failure (``dv/known_failing.txt``). Killed by the output compare before the per-segment reduction of ``dlp_term``, and survives ``z_sweep`` since
    * - m19
      - ``dlp_jobq_check.sv``
      - case label
@@ -1354,7 +1354,7 @@ Results
      - ``dlp_jobq_ring.sv``
      - procedural
      - ``err_abort``
-     - killed, assertion ``a_abort_resolved``
+     - known failure (``dv/known_failing.txt``). Killed by assertion ``a_abort_resolved`` before ``err_abort`` came to fail with no row selected, and not judged since
    * - m21
      - ``dlp_jobq_ring.sv``
      - procedural
@@ -1409,7 +1409,7 @@ Results
      - ``dlp_axi_rd.sv``
      - continuous
      - ``err_axi_read``
-     - killed, error log compare, before the fetch ahead. ``err_axi_read`` fails with no row selected since then (``dv/known_failing.txt``), so the row does not run
+     - killed, error log compare, before the fetch ahead. Killed again in the ``make mutants-ci`` run on tree ``b4de5c7``, which left only m141 unsettled, with the failing check not recorded
    * - m33
      - ``dlp_jobq_ring.sv``
      - continuous
@@ -1517,17 +1517,17 @@ Results
      - killed, watchdog
    * - m56
      - ``dlp_enc_rm_setup.sv``
-     - if
+     - if condition
      - ``unit-dlp_enc``
      - killed, bench compare
    * - m57
      - ``dlp_enc_cwbuf.sv``
-     - if
+     - if condition
      - ``equivalent``
      - proved equivalent in ``dlp_enc_cwbuf``, 124 s
    * - m58
      - ``dlp_jobq_ring.sv``
-     - if
+     - if condition
      - ``example_hi``
      - killed, assertion ``a_order_record``
    * - m59
@@ -1670,16 +1670,141 @@ Results
      - if condition
      - ``axi_error_harq``
      - killed, error log compare
+   * - m89
+     - ``dlp_harq_order.sv``
+     - procedural
+     - ``harq_rv_sweep``
+     - killed, failing check not recorded
    * - m90
      - ``dlp_harq_order.sv``
      - procedural
      - ``harq_order_intake``
      - killed, assertion ``a_read_not_held``
+   * - m91
+     - ``dlp_harq_order.sv``
+     - procedural
+     - ``unit-dlp_rrec``
+     - killed, failing check not recorded
+   * - m92
+     - ``dlp_harq.sv``
+     - if condition
+     - ``unit-dlp_rrec``
+     - killed, failing check not recorded
+   * - m93
+     - ``dlp_harq_order.sv``
+     - if condition
+     - ``unit-dlp_rrec``
+     - killed, failing check not recorded
+   * - m94
+     - ``dlp_harq.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, failing check not recorded
+   * - m95
+     - ``dlp_harq_order.sv``
+     - procedural
+     - ``unit-dlp_rrec``
+     - killed, failing check not recorded
+   * - m96
+     - ``dlp_harq_order.sv``
+     - if condition
+     - ``unit-dlp_rrec``
+     - killed, failing check not recorded
+   * - m97
+     - ``dlp_rrec_ctx.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, failing check not recorded
+   * - m98
+     - ``dlp_harq_order.sv``
+     - if condition
+     - ``unit-dlp_rrec``
+     - killed, failing check not recorded
+   * - m99
+     - ``dlp_harq.sv``
+     - procedural
+     - ``unit-dlp_rrec``
+     - killed, failing check not recorded
+   * - m101
+     - ``dlp_harq_order.sv``
+     - if condition
+     - ``unit-dlp_rrec``
+     - killed, failing check not recorded
+   * - m102
+     - ``dlp_harq_order.sv``
+     - if condition
+     - ``unit-dlp_rrec``
+     - killed, failing check not recorded
    * - m103
      - ``dlp_harq_order.sv``
      - procedural
      - ``equivalent``
      - proved equivalent in both rings of ``dlp_rrec_ctx`` joined to ``dlp_harq_order`` and the read issue, 5 s
+   * - m104
+     - ``dlp_harq_order.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, failing check not recorded
+   * - m105
+     - ``dlp_harq_order.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, failing check not recorded
+   * - m106
+     - ``dlp_harq.sv``
+     - continuous
+     - ``unit-dlp_rrec``
+     - killed, failing check not recorded
+   * - m107
+     - ``dlp_harq_order.sv``
+     - procedural
+     - ``unit-dlp_rrec``
+     - killed, failing check not recorded
+   * - m109
+     - ``dlp_shift.sv``
+     - procedural
+     - ``unit-dlp_shift``
+     - killed, failing check not recorded
+   * - m110
+     - ``dlp_shift.sv``
+     - procedural
+     - ``unit-dlp_shift``
+     - killed, failing check not recorded
+   * - m111
+     - ``dlp_shift.sv``
+     - procedural
+     - ``unit-dlp_shift``
+     - killed, failing check not recorded
+   * - m112
+     - ``dlp_shift.sv``
+     - procedural
+     - ``unit-dlp_shift``
+     - killed, failing check not recorded
+   * - m113
+     - ``dlp_shift.sv``
+     - procedural
+     - ``unit-dlp_shift``
+     - killed, failing check not recorded
+   * - m114
+     - ``dlp_shift.sv``
+     - if condition
+     - ``unit-dlp_shift``
+     - killed, failing check not recorded
+   * - m115
+     - ``dlp_shift.sv``
+     - procedural
+     - ``unit-dlp_shift``
+     - killed, failing check not recorded
+   * - m116
+     - ``dlp_shift.sv``
+     - if condition
+     - ``unit-dlp_shift``
+     - killed, failing check not recorded
+   * - m117
+     - ``dlp_shift.sv``
+     - if condition
+     - ``unit-dlp_shift``
+     - killed, failing check not recorded
    * - m118
      - ``dlp_jobq_check.sv``
      - procedural
@@ -1855,9 +1980,84 @@ Results
      - continuous
      - ``unit-dlp_rrec``
      - killed, assertion ``a_record_room``
+   * - m153
+     - ``dlp_sched.sv``
+     - if condition
+     - ``example_hi``
+     - killed, failing check not recorded
+   * - m154
+     - ``dlp_llrmem_pack.sv``
+     - procedural
+     - ``pack_close``
+     - killed, failing check not recorded
+   * - m155
+     - ``dlp_sched.sv``
+     - procedural
+     - ``example_hi``
+     - killed, failing check not recorded
+   * - m156
+     - ``dlp_jobq_disp.sv``
+     - procedural
+     - none
+     - known failure, survives with no test or proof found (``dv/known_failing.txt``)
+   * - m157
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - none
+     - known failure, survives with no test or proof found (``dv/known_failing.txt``)
+   * - m158
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - none
+     - known failure, survives with no test or proof found (``dv/known_failing.txt``)
+   * - m159
+     - ``dlp_jobq_ring.sv``
+     - if condition
+     - ``axi_error_write``
+     - killed, failing check not recorded
+   * - m160
+     - ``dlp_llrmem.sv``
+     - continuous
+     - ``pack_early_term``
+     - killed, failing check not recorded
+   * - m161
+     - ``dlp_llrmem.sv``
+     - continuous
+     - ``example_hi``
+     - killed, failing check not recorded
+   * - m162
+     - ``dlp_llrmem.sv``
+     - procedural
+     - ``pack_early_term``
+     - killed, failing check not recorded
+   * - m164
+     - ``dlp_llrmem_load.sv``
+     - procedural
+     - ``example_hi``
+     - killed, failing check not recorded
+   * - m165
+     - ``dlp_llrmem_pack.sv``
+     - procedural
+     - ``equivalent``
+     - proved equivalent in ``dlp_llrmem_pack`` at the shipped 384 lanes, 3 s
+   * - m166
+     - ``dlp_llrmem_load.sv``
+     - procedural
+     - ``example_hi``
+     - killed, failing check not recorded
+   * - m167
+     - ``dlp_axi_resp.sv``
+     - continuous
+     - ``example_hi``
+     - killed, failing check not recorded
+   * - m168
+     - ``dlp_term.sv``
+     - procedural
+     - ``example_hi``
+     - killed, failing check not recorded
 
 
-The mutant table holds 140 rows. 128 name the test that kills them, 11 are proved equivalent and m141 survives. m32 is counted with the killed rows, although it has not run since the fetch ahead.
+The mutant table holds 155 rows. 136 are killed by their named tests, 12 are proved equivalent and none is waived. The other seven are known failures listed in ``dv/known_failing.txt``. m15 and m18 survive their named tests, m141, m156, m157 and m158 survive with no test or proof found, and m20 is not judged while ``err_abort`` fails with no row selected. For m89 to m117, other than m90 and m103, and for m153 on, the runs recorded the killing test but not the check that failed.
 
 Of the 78 rows before the fetch ahead, 69 were killed, nine were proved equivalent, and none survived or was waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
 
