@@ -157,7 +157,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Most units are not laid out whole | Only `dlp_regs`, `dlp_cnu_lane`, `dlp_harq`, the 1-bit `dlp_shift`, nine parts of larger units and `dlp_cnu` at 32 lanes meet every check (Place and route). Each unit that fits one run but is not laid out needs the shared machine alone for about three hours with 15 to 18 GB. |
 | The units that packed decode changed are not laid out again | `dlp_term` (per-segment reduction), `dlp_sched`, `dlp_llrmem` with its new `dlp_llrmem_pack`, `dlp_out`, `dlp_jobq` (32-entry table), `dlp_axi` (per-job write counters) and `dlp_regs` (`PACK_CTRL`) have not been laid out or synthesized since. The layout of `dlp_term` on tree 081f711 was killed in detailed routing at 50 % (10.6 GB) when the shared machine ran out of memory, and `make synth` has not timed the new paths (frozen-lane write mask, segment readout shift, per-lane segment masks). |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget uses only that sum. |
-| The decode front end slows beside an encode of its ring | It takes 57.2 instead of 64 LLRs per cycle, because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it, which covers down to 0.8 beats per cycle. The figure was 0.896 beats per cycle before the normal-ring reads ahead and is 0.894 now, so it has fallen. The reads ahead add the next code block's beats to each read phase, and with the encoder's beats on the channel only the first 24 bursts of a phase return back to back. A copy that reads only for the code block being loaded gives 0.929. |
+| The decode front end slows beside an encode of its ring | It takes 57.2 instead of 64 LLRs per cycle, because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it, which covers down to 0.8 beats per cycle. The rate fell slightly with the normal-ring reads ahead, from 0.896 beats per cycle to the 0.894 that `enc_fe_rate` measures at seed 1 on tree 5addd6a (1,598 beats in 1,788 cycles). It is taken over the read phases of the decodes, and the reads ahead add up to 127 beats of the next code block to each phase. With the encoder's beats on the channel, only the first 24 bursts of a phase return back to back. Later ones come at the pace at which the read port frees their slots, eight beats in nine cycles, because the port hands over one beat per cycle to all its clients. The phases of a three-block decode then hold 50, 34 and 18 bursts instead of 34 each, and 64 encoder beats fall inside them instead of 40. A copy of this tree that issues normal-ring reads only for the code block in the soft buffer measures 0.929, and the decodes of both complete in the same cycles. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check, and `enc_z_sweep` runs it as a rejected descriptor. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. Arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded in `dv/coverage/exclusions.txt`. |
 | Mutant row m141 survives | Its fault in the staging buffer of the reads ahead changes nothing at the ports of the instance by argument, but `formal/mutant_equiv.py` in `dlp_front` under the read port's burst contract did not close its induction, also with an assumption on the task fields that the descriptor check and the job setup guarantee. No test kills it, and it is listed in `dv/known_failing.txt`. |
@@ -173,6 +173,5 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Two mutant rows name one fault | m76 and m83 carry the same fault on the same line of `dlp_jobq_abort`, as they have since before packed decode. |
 | Repeated code | Checkers, `dlp_top`, the testbench and the proof harnesses restate unit port lists, records share fields, and each proved job-queue property is written in its harness and again as its SVA twin. Queue pointers and vector loaders repeat where their signals or file formats differ, and the bit order of the AXI byte lanes is written in both `dlp_enc_wr` and `dlp_out_queue`, because a shared function would move lines that the mutant table names by number. |
 | A high-ring descriptor fetch can wait for one normal-ring fetch | A normal-ring fetch that is already in the job queue's command register and waits for a read slot of its ring is accepted before a high-ring fetch can be issued. Moving it aside needs a change in `dlp_axi`. |
-| The front-end rate beside an encode fell slightly with the reads ahead | `enc_fe_rate` measures 0.894 beats per cycle at seed 1 on tree 5addd6a (1,598 beats in 1,788 cycles) against 0.896 before. The rate is taken over the read phases of the decodes, and the reads ahead add up to 127 beats of the next code block to each phase. The first 24 bursts of a phase return back to back, and later ones at the pace at which the read port frees their slots, eight beats in nine cycles beside the encoder, because the port hands over one beat per cycle to all its clients. The phases of a three-block decode then hold 50, 34 and 18 bursts instead of 34 each, and 64 encoder beats fall inside them instead of 40. A copy of this tree that issues normal-ring reads only for the code block in the soft buffer measures 0.929, and the decodes of both complete in the same cycles. |
 | Two tests reach their window by timing alone | `harq_order_intake` (m90) and `pending_intake` (m143) sweep a doorbell over a window found from the port trace or against the mutated copy. If the design's timing moves, they can stop reaching the window and still pass, and only `make mutants` shows it. |
 | The codeword-buffer writes are captured on the falling edge | The register stage in front of the register files of `dlp_enc_cwbuf` gives the paths from the encoder stages half a cycle. The part alone meets every check, but `make synth` has not been run since, so these paths have not been timed in the whole instance. |
