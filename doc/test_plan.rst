@@ -1334,7 +1334,7 @@ Results
      - ``dlp_axi_resp.sv``
      - if condition
      - ``example_hi``
-     - known failure (``dv/known_failing.txt``). Killed by the watchdog before its line came to count the normal ring's writes per job. ``example_hi`` has only a high-ring job, so the row survives it since
+     - known failure (``dv/known_failing.txt``). Killed by the watchdog before its line came to count the normal ring's writes per job. It survives ``example_hi`` since, because that test has only a high-ring job
    * - m16
      - ``dlp_llrmem.sv``
      - procedural
@@ -1409,7 +1409,7 @@ Results
      - ``dlp_axi_rd.sv``
      - continuous
      - ``err_axi_read``
-     - killed, error log compare, before the fetch ahead. Killed again in the ``make mutants-ci`` run on tree ``b4de5c7``, which left only m141 unsettled, with the failing check not recorded
+     - killed, error log compare, before the fetch ahead. The ``make mutants-ci`` run on tree ``b4de5c7`` counted it killed, without recording the failing check
    * - m33
      - ``dlp_jobq_ring.sv``
      - continuous
