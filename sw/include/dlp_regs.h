@@ -207,6 +207,7 @@ struct dlp_job_rec {
 #define DLP_CAP_SWAP_OVH            32u
 #define DLP_CAP_TAIL_OVH            48u
 #define DLP_CAP_INT_OVH             256u
+#define DLP_CAP_STAGE_BEATS         128u
 
 /* encode static cost constants, in cycles */
 #define DLP_ENC_PAR_OVH             64u
