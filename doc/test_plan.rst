@@ -667,6 +667,22 @@ The scenarios of the packed-decode tests are written by ``dv/tests/gen_pack.py``
      - Two or three episodes over 12,000 cycles, each a noisy decode rung first (at the members' base graph and Z, at another, or at base graph 1 and Z = 384) with a cap of 6 to 12, and then 2 to G + 1 single-block members rung over 900 cycles, mostly at one base graph and Z drawn from Z = 16 to 192 of base graph 1 and 8 to 144 of base graph 2. The first member's cap of 2 to 10 bounds the others, a tenth of which get a larger cap and open the next pack. Members draw Qm, rv, E, Ncb, noise from -2 to 5 dB, HARQ write and combining, and a fence bit in one of 20. Once an earlier member of the episode writes its HARQ buffer, three in ten members are retransmissions that combine and write back that buffer in place, so that their HARQ reads wait for write-backs of the forming pack. Half the episodes add a normal-ring encode, one to four high-ring decodes fall anywhere, and ``PACK_CTRL`` is written 0 or 1 one to four times. An abort and a one-beat LLR read error may each hit a member that no retransmission reads, and half the seeds draw the memory timing of ``random_memory``. No job may complete after its budget
      - packing with every join condition, HARQ order and ``PACK_CTRL`` varied together, under the budget check
      - passes, seeds 1 to 40, 18,360 cycles at seed 1. The 40 runs started 69 packs of two to seven members, 20 of them preempted
+   * - ``pack_mixed_caps``
+     - Four episodes of a lone decode and 10 to 15 members, at Z = 2 of base graph 1, at Z = 3 of base graph 2 (which carries no transport block at Z = 2) and at Z = 192 of both base graphs. Every member has ``max_it`` 8 and a budget that gives it a cap of 0 to 8, and its input lies between -2 and 8 dB, so that members terminate early after different iterations or stop at their own caps. The caps come in sequences such as 4, 2, 4, 0, 3, 6, 6, 1, in which a cap above that of member 0 closes the pack and opens the next one, and the smaller caps after it join the new pack. A third of the members write their HARQ buffer and a third combine a zeroed one. Results byte-exact
+     - the cap rule of the join, caps from the budget and early termination per member, at the smallest and the largest Z that packs
+     - passes, seeds 1 to 5, 57,268 cycles at seed 1, with packs of 5, 5, 3 and 2 at Z = 2, of 4, 6 and 4 at Z = 3, and of one and two at Z = 192. Nine packs were closed by a larger cap, seven were full and six started on an idle core. At Z = 192 of base graph 1 the last five members decoded alone. The first of them was closed by the larger cap of the next, and the others started on an idle core before the member behind them had loaded
+   * - ``pack_harq_chain_lat20``
+     - Three episodes of a lone decode and its members, with writes visible only at their B response and the memory answering in 16 to 20 cycles. Each episode carries transport blocks at 0 dB through rv 0, 2 and 3 as consecutive members, each retransmission combining the HARQ buffer that the member before it wrote and writing its own back. At base graph 2 and Z = 48 two such chains, one in place and one that moves to a new buffer at every step, are interleaved with two members that combine a random buffer of their own, all in one forming pack. At base graph 1 and Z = 96 a chain and one more member fill a pack of four, and at base graph 2 and Z = 192 the chain spans two packs of two. Results byte-exact, and the engine monitor fails a HARQ read that overlaps a HARQ write of its ring still waiting for its response
+     - HARQ order between members of one forming pack, short latency
+     - passes, seeds 1 to 5, 20,578 cycles at seed 1, with packs of 8, 4, 2 and 2. Every HARQ read of a retransmission was issued five cycles after the last write response of the write-back it combines
+   * - ``pack_harq_chain_lat200``
+     - The jobs of ``pack_harq_chain_lat20`` with the memory answering in 196 to 200 cycles and ``MEM_LATENCY`` at 208
+     - HARQ order between members of one forming pack, long latency
+     - passes, seeds 1 to 5, 21,516 cycles at seed 1. The first pack held seven members with both chains, and the eighth member decoded alone
+   * - ``job_table_full``
+     - Two rounds 34,000 cycles apart, each a lone decode and 63 members of base graph 2 rung on one doorbell, at Z = 96 and then at Z = 48, with the memory answering in 300 to 392 cycles and ``MEM_LATENCY`` at 400. The normal-ring table fills with 32 jobs about 400 cycles after the doorbell and then takes one slot per completion. The member at position 12 of the first round (20 of the second) has ``fence`` set, so the jobs behind it wait in the table. At 2,500 cycles into each round, aborts claim the job at position 20 (28), whose descriptor has arrived and which waits behind the fenced job, and the job at position 52 (44), which the full table still keeps in the ring, so its abort is held until its descriptor arrives. Both must complete with ``aborted`` and no data traffic. A high-ring decode (Z = 96, cap 6) is rung at 3,000 cycles into each round, while the normal-ring table is full. Every job must complete once, in ring order and within its budget. Results byte-exact
+     - normal-ring job table full, fetch ahead stopping and resuming, fence and aborts in the table and in the ring, a high-ring decode beside a full normal-ring table
+     - passes, seeds 1 to 5, 63,294 cycles at seed 1, with packs of up to four in the first round and of up to eight in the second. In its port trace 32 normal-ring jobs were fetched and not completed from cycle 399 and from cycle 34,415, and every later fetch was of one slot, issued four cycles after the write response of a job record. The aborted jobs' descriptors arrived at cycles 729 and 15,275 of the first round, against abort writes at 2,513 and 2,517, and the high-ring decodes completed in 2,317 and 2,191 of their 3,512 budget cycles. The job records of a ring were written one at a time, each AW five cycles after the write response of the record before it, so the table stayed full until the last slot of each round was fetched
    * - ``unit-dlp_sched``, packs
      - Three packs whose members load behind a lone decode of base graph 1 (Z = 384, ten iterations), so that they join one pack in the other normal bank by the join rule of ``dlp_llrmem``. Eight members of base graph 2 at Z = 48 have caps 6, 6 and 5 to 0 at -1.5 dB, four of base graph 1 at Z = 96 have cap 8 from 4 to -1 dB, and eight of base graph 2 at Z = 36 have caps 7, 3, 7, 0, 5, 7, 2 and 7 with mixed noise. The last pack is also preempted by a high-ring decode in the last layer of the capped iteration of members 1 and 6 and in mid-pass, and the second in the last layer of the iteration in which member 1 stops early. The member count and caps at the start, the frozen segments of every APP write and the per-segment result are checked, and after the pass every member's code-block item (segment, ``pack_last``, iterations, early termination) and its whole readout are compared with its own decode in the model, as for an unpacked decode. The reduced build runs the same packs at Z = 8 and 16 behind a decode at Z = 36
      - per-segment freeze, APP write mask of frozen segments and segment readout of the core

@@ -112,7 +112,11 @@ TOP_TESTS := \
 	pack_off_same_image \
 	random_small_z \
 	random_small_z_memory \
-	random_pack_mix
+	random_pack_mix \
+	pack_mixed_caps \
+	pack_harq_chain_lat20 \
+	pack_harq_chain_lat200 \
+	job_table_full
 
 TB_TESTS += $(TOP_TESTS)
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Write the scenarios of the packed-decode tests: pack_sizes, pack_early_term, pack_close, pack_preempt,
-pack_abort, pack_read_error, pack_ctrl_toggle, pack_reset, pack_off_same_image and random_pack_mix.
+pack_abort, pack_read_error, pack_ctrl_toggle, pack_reset, pack_off_same_image, random_pack_mix,
+pack_mixed_caps, pack_harq_chain_lat20, pack_harq_chain_lat200 and job_table_full.
 
 usage: gen_pack.py [case ...]    (all of them when none is named)
 
@@ -38,6 +39,19 @@ PREEMPT_DECISION = 2092
 PREEMPT_HI_START = 334
 PREEMPT_SWEEP = 6
 PREEMPT_STEP = 5
+
+# job_table_full: memory answers in 300 to 392 cycles under MEM_LATENCY = 400, and each round rings 63
+# decodes behind a lone one on one doorbell. Every job behind the fenced one waits for its start, so a job in
+# the table is aborted before it can start, and a job that the full table keeps in the ring is aborted long
+# before its descriptor is fetched. Rounds are given as Z, the fenced position and the two aborted ones. At
+# seed 1 the table filled 400 cycles into each round, the descriptors of positions 20 and 28 arrived within
+# 730 cycles, and the jobs ahead of the fenced ones completed after 9,000 cycles.
+TABLE_LATENCY = 400
+TABLE_MEMBERS = 63
+TABLE_ROUNDS = ((96, 12, 20, 52), (48, 20, 28, 44))
+TABLE_ROUND_SPACING = 34000
+TABLE_ABORT_AT = 2500
+TABLE_HIGH_AT = 3000
 
 
 def address(value):
@@ -291,6 +305,85 @@ def random_pack_mix():
     write("random_pack_mix", case, (), GENERATOR)
 
 
+def pack_mixed_caps():
+    made = Jobs()
+    jobs = []
+    at = 0
+    snrs = (-2.0, 0.0, 1.0, 2.0, 3.0, 5.0, 8.0, -1.0)
+    # caps come from the budget at max_it 8. A cap above member 0's opens the next pack, and the smaller caps
+    # after it join that one. Base graph 2 carries no transport block at Z = 2, so Z = 3 stands in for it.
+    episodes = [
+        (1, 2, (4, 2, 4, 0, 3, 6, 6, 1, 5, 2, 7, 7, 3, 8, 1)),
+        (2, 3, (5, 5, 1, 3, 7, 2, 7, 4, 6, 0, 8, 3, 8, 2)),
+        (1, 192, (3, 2, 5, 4, 6, 7, 7, 1, 2, 0, 8, 8)),
+        (2, 192, (4, 4, 6, 2, 5, 7, 1, 8, 3, 0)),
+    ]
+    for bg, z, caps in episodes:
+        jobs.append(made.holder(bg, z, at, 8 if bg == 1 else 10))
+        for number, cap in enumerate(caps):
+            jobs.append(made.decode(bg, z, at, cap=cap, max_it=8, snr=snrs[number % len(snrs)], harq=number % 3))
+        at += 16000
+    save("pack_mixed_caps", scenario(jobs, tb={"pack_log": 1}))
+
+
+def pack_harq_chain(latency):
+    made = Jobs()
+    jobs = []
+    at = 0
+    buffers = iter(range(0x98000000, 0x99000000, 0x10000))
+
+    def chain(bg, z, rvs, in_place=True):
+        # one transport block through rv 0, 2 and 3, each combining the buffer the one before wrote
+        first = made.decode(bg, z, at, cap=4, snr=0.0, harq=1, rv=rvs[0])
+        buffer = next(buffers)
+        first.update({"harq_out": address(buffer), "tb_id": f"t{first['tag']}"})
+        links = [first]
+        for rv in rvs[1:]:
+            target = buffer if in_place else next(buffers)
+            link = made.decode(bg, z, at, cap=4, snr=0.0, harq=2, rv=rv)
+            link.update({"harq_in": address(buffer), "harq_out": address(target), "harq_init": "keep",
+                         "tb_id": first["tb_id"]})
+            links.append(link)
+            buffer = target
+        return links
+
+    def other(bg, z):
+        return made.decode(bg, z, at, cap=4, snr=1.0, harq=2, harq_init="random")
+
+    # two chains on one buffer each, interleaved with unrelated members, in packs of eight
+    jobs.append(made.holder(2, 48, at, 10))
+    first, second = chain(2, 48, (0, 2, 3)), chain(2, 48, (0, 2, 3), in_place=False)
+    jobs += [first[0], first[1], second[0], first[2], other(2, 48), second[1], second[2], other(2, 48)]
+    at += 8000
+
+    # a chain that fills a pack of four with one member behind it, then one across a pack of two
+    jobs.append(made.holder(1, 96, at, 8))
+    jobs += chain(1, 96, (0, 2, 3)) + [other(1, 96)]
+    at += 8000
+    jobs.append(made.holder(2, 192, at, 10))
+    jobs += chain(2, 192, (0, 2, 3)) + [other(2, 192)]
+
+    tb = {"write_at_b": 1, "lat_min": max(latency - 4, 1), "lat_max": latency, "pack_log": 1}
+    save(f"pack_harq_chain_lat{latency}", scenario(jobs, mem_latency=latency + 8 if latency > 192 else 200, tb=tb))
+
+
+def job_table_full():
+    made = Jobs()
+    jobs, aborts = [], []
+    for number, (z, fence, fetched, queued) in enumerate(TABLE_ROUNDS):
+        at = number * TABLE_ROUND_SPACING
+        first = len(jobs)
+        jobs.append(made.holder(2, z, at, 10))
+        for member in range(TABLE_MEMBERS):
+            fields = {"fence": 1} if member + 1 == fence else {}
+            jobs.append(made.decode(2, z, at, cap=4, snr=(3.0, -1.0, 1.0)[member % 3], harq=member % 3, **fields))
+        aborts += [{"ring": "lo", "tag": jobs[first + position]["tag"], "at": at + TABLE_ABORT_AT, "expect": "queued"}
+                   for position in (fetched, queued)]
+        jobs.append(made.decode(2, 96, at + TABLE_HIGH_AT, ring="hi", cap=6, snr=2.0))
+    tb = {"lat_min": 300, "lat_max": TABLE_LATENCY - 8, "pack_log": 1}
+    save("job_table_full", scenario(jobs, mem_latency=TABLE_LATENCY, tb=tb, aborts=aborts))
+
+
 CASES = {
     "pack_sizes": pack_sizes,
     "pack_early_term": pack_early_term,
@@ -302,6 +395,10 @@ CASES = {
     "pack_reset": pack_reset,
     "pack_off_same_image": pack_off_same_image,
     "random_pack_mix": random_pack_mix,
+    "pack_mixed_caps": pack_mixed_caps,
+    "pack_harq_chain_lat20": lambda: pack_harq_chain(20),
+    "pack_harq_chain_lat200": lambda: pack_harq_chain(200),
+    "job_table_full": job_table_full,
 }
 
 
