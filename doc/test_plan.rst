@@ -220,6 +220,8 @@ A code 7 event can be lost to a later drop of its ring, which depends on the cyc
 
 A descriptor fetch is an AR of ARID 0 with one to eight beats, and its beats hold the slots from the AR address upwards, each arriving three cycles after its R beat. A beat outside the ring of the burst's first slot is a replay problem. A burst with any failing beat raises one code 1 event from source 0 or 5, three cycles after its last beat, with the burst's address, and each failing slot completes as a failed fetch. The model's list of expected entries cannot know how the fetches group the slots, so it bounds the address of such an entry by the slot's 512-byte block and the ring base, and makes the entry of a failing slot optional when a failing slot at most seven slots before it in the same block may share its burst. It orders a failed fetch after the failed fetches before it but not after the rejections of the slots fetched just before it, because a code 8 event is raised 32 cycles after its beat and a code 1 event only three cycles after the last beat of its burst.
 
+The replay also counts the jobs of each ring whose descriptor fetch has been issued, one per beat of an AR with ARID 0, and whose record has not had its write response, and fails when they exceed ``JOB_ENTRIES`` (32 for the normal ring and 8 for the high ring). A record response in the cycle of a fetch frees its entry first. It also fails a fetch issued while two earlier fetches of its ring (``FETCH_BURSTS``) still wait for their last beat.
+
 A late completion is decided from the record's ``cycles``, its AW and B cycles and the high-ring jobs' clocks, as in the scoreboard. When that leaves the outcome open by a cycle or two, the replay tries both, up to eight such completions per run, and accepts the log if one combination matches.
 
 When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid-cycle at that cycle, reloads the initial memory, releases reset and starts an ``ID`` read in the first cycle after the logic leaves reset. It then checks that both completion indices read zero and plays the whole APB program again, so the design must run every job correctly after the reset.

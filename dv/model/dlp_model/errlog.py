@@ -778,6 +778,8 @@ READ_DELAY = 2
 ABORT_TAKE = 2
 ABORT_HELD_MAX = 4
 NUMBER_WRAP = 1 << 16
+JOB_ENTRIES = {"hi": 8, "lo": 32}
+FETCH_BURSTS = 2
 GRANT_LEAD = 4
 CLOCK_SLACK = 1
 REG_ERR_HEAD0 = 0x04C
@@ -900,12 +902,17 @@ class PortReplay:
         w_queue = []
         read_failed = {}
         fetch_next, record_next, valid_next = self.fetch_next, self.record_next, self.valid_next
+        fetches, fetch_bursts, records = [], [], []
         for cycle, kind, words in self.events:
             if kind == "APB":
                 self.apb(cycle, int(words[0], 16), words[1] == "1", int(words[2], 16), int(words[3], 16),
                          words[4] == "1")
             elif kind == "AR":
                 ar_queue.setdefault(int(words[0]), []).append([int(words[1], 16), 0])
+                if int(words[0]) == ARID_DESC:
+                    burst = [cycle, self.ring_of_slot(int(words[1], 16)), int(words[2]) + 1, FOREVER]
+                    fetches.append(burst)
+                    fetch_bursts.append(burst)
             elif kind == "R":
                 axi_id, resp, last = int(words[0]), int(words[1]), words[2] == "1"
                 burst = ar_queue[axi_id][0]
@@ -913,6 +920,8 @@ class PortReplay:
                 burst[1] += 1
                 if last:
                     ar_queue[axi_id].pop(0)
+                    if axi_id == ARID_DESC:
+                        fetch_bursts.pop(0)[3] = cycle
                 if axi_id == ARID_DESC:
                     # a fetch burst holds one slot per beat, and one entry covers all of its failing beats
                     ring = self.ring_of_slot(addr)
@@ -978,6 +987,7 @@ class PortReplay:
                 job = command["job"]
                 if job is not None:
                     job.record_done = cycle
+                    records.append((cycle, job.ring))
                     tag = 0 if job.fetch_error else job.d.tag
                     if resp:
                         self.raise_event(cycle + 1, RING_OFFSET[job.ring] + SOURCE_RECORD,
@@ -988,7 +998,32 @@ class PortReplay:
                     ring, tag = self.owner(cycle, "write", axi_id, command["addr"])
                     self.raise_event(cycle + 1, SOURCE_WRITE,
                                      Event(AXI_WRITE, ring, CHANNEL_WRITE, tag, axi_id, command["addr"]))
+        self.check_fetches(fetches, records)
         self.resolve_aborts()
+
+    def check_fetches(self, fetches, records):
+        """Jobs fetched and not completed against the job table, and fetch bursts outstanding per ring.
+
+        An entry taken by a fetch issued in the cycle of a record's write response may be the one that
+        response frees, and a burst whose last beat comes in the cycle of the next fetch is over.
+        """
+        for ring in ("hi", "lo"):
+            steps = sorted([(cycle, 0, -1) for cycle, owner in records if owner == ring]
+                           + [(burst[0], 1, burst[2]) for burst in fetches if burst[1] == ring])
+            held = 0
+            for cycle, _, change in steps:
+                held += change
+                if held > JOB_ENTRIES[ring]:
+                    self.problems.append(f"cycle {cycle}: {held} jobs of the {ring} ring fetched and not completed, "
+                                         f"more than its {JOB_ENTRIES[ring]} entries")
+                    break
+            bursts = [burst for burst in fetches if burst[1] == ring]
+            for number, (issue, _, _, _) in enumerate(bursts):
+                outstanding = sum(1 for other in bursts[:number] if other[3] > issue)
+                if outstanding >= FETCH_BURSTS:
+                    self.problems.append(f"cycle {issue}: {ring} ring fetch issued with {outstanding} of its fetches "
+                                         f"outstanding")
+                    break
 
     def owner(self, cycle, direction, axi_id, addr):
         """Ring and tag of the oldest unfinished job whose transfers of that ID cover the address."""

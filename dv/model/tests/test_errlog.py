@@ -485,3 +485,35 @@ def test_fetch_entries_follow_the_burst_rule():
     reject = [i for i in items if i.code == errlog.DESCRIPTOR][0]
     assert {first.ident, second.ident} <= reject.after and second.after >= {first.ident}
     assert reject.ident not in third.after and second.ident in third.after
+
+
+def high_ring(*lines):
+    """A high ring of 16 slots rung with ten jobs, followed by the given fetches and records."""
+    out = ["RST 0 1", "APB 2 100 1 80000000 0000000f 0", "APB 6 104 1 00000010 0000000f 0",
+           "APB 10 108 1 0000000a 0000000f 0"]
+    for kind, cycle, first, count in lines:
+        if kind == "fetch":
+            out.append(f"AR {cycle} 0 {0x80000000 + 64 * first:08x} {count - 1}")
+            out += [f"R {cycle + 20 + beat} 0 0 {int(beat == count - 1)} {descriptor_beat(first + beat + 1)}"
+                    for beat in range(count)]
+        else:
+            slot = 0x80000000 + 64 * first
+            word = 1 << 31 | (first + 1) << 8 | 1
+            out += [f"AWV {cycle - 5} 0 {slot:08x}", f"AW {cycle - 5} 0 {slot:08x} 0",
+                    f"W {cycle - 4} 1 {word:016x}", f"B {cycle} 0 0"]
+    return sorted(out, key=lambda line: int(line.split()[1]))
+
+
+def test_replay_bounds_the_jobs_fetched_and_not_completed():
+    fetches = [("fetch", 30, 0, 8), ("fetch", 100, 8, 2)]
+    report = errlog.replay(high_ring(*fetches))
+    assert any("10 jobs of the hi ring" in problem for problem in report["problems"]), report
+    freed = errlog.replay(high_ring(*fetches, ("record", 100, 0, 1), ("record", 99, 1, 1)))
+    assert not any("jobs of the hi ring" in problem for problem in freed["problems"]), freed
+
+
+def test_replay_bounds_the_fetch_bursts_of_a_ring():
+    report = errlog.replay(high_ring(("fetch", 30, 0, 1), ("fetch", 31, 1, 1), ("fetch", 32, 2, 1)))
+    assert any("with 2 of its fetches outstanding" in problem for problem in report["problems"]), report
+    report = errlog.replay(high_ring(("fetch", 30, 0, 1), ("fetch", 31, 1, 1), ("fetch", 50, 2, 1)))
+    assert not any("fetches outstanding" in problem for problem in report["problems"]), report
