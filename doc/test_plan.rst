@@ -682,9 +682,9 @@ The scenarios of the packed-decode tests are written by ``dv/tests/gen_pack.py``
      - HARQ order between members of one forming pack, long latency
      - passes, seeds 1 to 5, 21,516 cycles at seed 1. The first pack held seven members with both chains, and the eighth member decoded alone
    * - ``job_table_full``
-     - Two rounds 34,000 cycles apart, each a lone decode and 63 members of base graph 2 rung on one doorbell, at Z = 96 and then at Z = 48, with the memory answering in 300 to 392 cycles and ``MEM_LATENCY`` at 400. The normal-ring table fills with 32 jobs about 400 cycles after the doorbell and then takes one slot per completion. The member at position 12 of the first round (20 of the second) has ``fence`` set, so the jobs behind it wait in the table. At 2,500 cycles into each round, aborts claim the job at position 20 (28), whose descriptor has arrived and which waits behind the fenced job, and the job at position 52 (44), which the full table still keeps in the ring, so its abort is held until its descriptor arrives. Both must complete with ``aborted`` and no data traffic. A high-ring decode (Z = 96, cap 6) is rung at 3,000 cycles into each round, while the normal-ring table is full. Every job must complete once, in ring order and within its budget. Results byte-exact
-     - normal-ring job table full, fetch ahead stopping and resuming, fence and aborts in the table and in the ring, a high-ring decode beside a full normal-ring table
-     - passes, seeds 1 to 5, 63,294 cycles at seed 1, with packs of up to four in the first round and of up to eight in the second. In its port trace 32 normal-ring jobs were fetched and not completed from cycle 399 and from cycle 34,415, and every later fetch was of one slot, issued four cycles after the write response of a job record. The aborted jobs' descriptors arrived at cycles 729 and 15,275 of the first round, against abort writes at 2,513 and 2,517, and the high-ring decodes completed in 2,317 and 2,191 of their 3,512 budget cycles. The job records of a ring were written one at a time, each AW five cycles after the write response of the record before it, so the table stayed full until the last slot of each round was fetched
+     - Two rounds 34,000 cycles apart, each a lone decode and 63 members of base graph 2 rung on one doorbell, at Z = 96 and then at Z = 48, with the memory answering in 300 to 392 cycles and ``MEM_LATENCY`` at 400. The normal-ring table fills with 32 jobs about 400 cycles after the doorbell and then takes one slot per completion. The member at position 12 of the first round (20 of the second) has ``fence`` set, so the jobs behind it wait in the table. At 2,500 cycles into each round, aborts claim the job at position 20 (28), whose descriptor has arrived and which waits behind the fenced job, and the job at position 52 (44), which the full table still keeps in the ring, so its abort is held until its descriptor arrives. Both must complete with ``aborted`` and no data traffic. The descriptor at position 6 (36) fails the check with ``max_it`` 0, the job at position 30 (9) has a budget of 100 cycles, below its cost at cap 0, and SLVERR answers the fetch of position 40, fetched alone after the table filled, and of position 5 of the second round, inside its first fetch burst. They complete with ``desc_error``, ``budget_hit`` and ``axi_error``, and the error log holds their code 8 and code 1 entries and a code 9 entry for each budget-hit job, whose record response comes after its 100 cycles. A high-ring decode (Z = 96, cap 6) is rung at 3,000 cycles into each round, while the normal-ring table is full. Every job must complete once and in ring order, and every job but the two budget-hit ones within its budget. Results byte-exact, and the port replay fails a ring that holds more fetched and uncompleted jobs than its table
+     - normal-ring job table full, fetch ahead stopping and resuming, fence, aborts, rejections and failed fetches in the table and in the ring, a high-ring decode beside a full normal-ring table
+     - passes, seeds 1 to 5, 63,500 cycles at seed 1, with packs of up to four in the first round and of up to eight in the second. In its port trace 32 normal-ring jobs were fetched and not completed from cycle 399 and from cycle 34,363, and every later fetch was of one slot, issued four cycles after the write response of a job record. The aborted jobs' descriptors arrived at cycles 729 and 15,159 of the first round, against abort writes at 2,513 and 2,517, and the high-ring decodes completed in 2,351 and 2,217 of their 3,512 budget cycles. The job records of a ring were written one at a time, each AW five cycles after the write response of the record before it, so the table stayed full until the last slot of each round was fetched
    * - ``unit-dlp_sched``, packs
      - Three packs whose members load behind a lone decode of base graph 1 (Z = 384, ten iterations), so that they join one pack in the other normal bank by the join rule of ``dlp_llrmem``. Eight members of base graph 2 at Z = 48 have caps 6, 6 and 5 to 0 at -1.5 dB, four of base graph 1 at Z = 96 have cap 8 from 4 to -1 dB, and eight of base graph 2 at Z = 36 have caps 7, 3, 7, 0, 5, 7, 2 and 7 with mixed noise. The last pack is also preempted by a high-ring decode in the last layer of the capped iteration of members 1 and 6 and in mid-pass, and the second in the last layer of the iteration in which member 1 stops early. The member count and caps at the start, the frozen segments of every APP write and the per-segment result are checked, and after the pass every member's code-block item (segment, ``pack_last``, iterations, early termination) and its whole readout are compared with its own decode in the model, as for an unpacked decode. The reduced build runs the same packs at Z = 8 and 16 behind a decode at Z = 36
      - per-segment freeze, APP write mask of frozen segments and segment readout of the core

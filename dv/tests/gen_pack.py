@@ -43,12 +43,16 @@ PREEMPT_STEP = 5
 # job_table_full: memory answers in 300 to 392 cycles under MEM_LATENCY = 400, and each round rings 63
 # decodes behind a lone one on one doorbell. Every job behind the fenced one waits for its start, so a job in
 # the table is aborted before it can start, and a job that the full table keeps in the ring is aborted long
-# before its descriptor is fetched. Rounds are given as Z, the fenced position and the two aborted ones. At
-# seed 1 the table filled 400 cycles into each round, the descriptors of positions 20 and 28 arrived within
-# 730 cycles, and the jobs ahead of the fenced ones completed after 9,000 cycles.
+# before its descriptor is fetched. At seed 1 the table filled 400 cycles into each round, the descriptors of
+# positions 20 and 28 arrived within 730 cycles, and the jobs ahead of the fenced ones completed after 9,000
+# cycles. Positions 40 and 5 fail their fetch, one fetched alone after the table filled and one in the first
+# burst.
 TABLE_LATENCY = 400
 TABLE_MEMBERS = 63
-TABLE_ROUNDS = ((96, 12, 20, 52), (48, 20, 28, 44))
+TABLE_ROUNDS = (
+    {"z": 96, "fence": 12, "abort_fetched": 20, "abort_ring": 52, "rejected": 6, "budget_hit": 30, "fetch_error": 40},
+    {"z": 48, "fence": 20, "abort_fetched": 28, "abort_ring": 44, "rejected": 36, "budget_hit": 9, "fetch_error": 5},
+)
 TABLE_ROUND_SPACING = 34000
 TABLE_ABORT_AT = 2500
 TABLE_HIGH_AT = 3000
@@ -369,19 +373,26 @@ def pack_harq_chain(latency):
 
 def job_table_full():
     made = Jobs()
-    jobs, aborts = [], []
-    for number, (z, fence, fetched, queued) in enumerate(TABLE_ROUNDS):
+    jobs, aborts, slverr = [], [], []
+    slots = 0
+    for number, plan in enumerate(TABLE_ROUNDS):
         at = number * TABLE_ROUND_SPACING
         first = len(jobs)
-        jobs.append(made.holder(2, z, at, 10))
+        jobs.append(made.holder(2, plan["z"], at, 10))
         for member in range(TABLE_MEMBERS):
-            fields = {"fence": 1} if member + 1 == fence else {}
-            jobs.append(made.decode(2, z, at, cap=4, snr=(3.0, -1.0, 1.0)[member % 3], harq=member % 3, **fields))
-        aborts += [{"ring": "lo", "tag": jobs[first + position]["tag"], "at": at + TABLE_ABORT_AT, "expect": "queued"}
-                   for position in (fetched, queued)]
+            fields = {"fence": 1} if member + 1 == plan["fence"] else {}
+            jobs.append(made.decode(2, plan["z"], at, cap=4, snr=(3.0, -1.0, 1.0)[member % 3], harq=member % 3,
+                                    **fields))
+        jobs[first + plan["rejected"]]["max_it"] = 0
+        jobs[first + plan["budget_hit"]]["budget"] = 100
+        slot = int(RINGS["lo"]["base"], 16) + 64 * (slots + plan["fetch_error"])
+        slverr.append({"channel": "read", "start": address(slot), "end": address(slot + 64)})
+        aborts += [{"ring": "lo", "tag": jobs[first + plan[key]]["tag"], "at": at + TABLE_ABORT_AT, "expect": "queued"}
+                   for key in ("abort_fetched", "abort_ring")]
+        slots += TABLE_MEMBERS + 1
         jobs.append(made.decode(2, 96, at + TABLE_HIGH_AT, ring="hi", cap=6, snr=2.0))
     tb = {"lat_min": 300, "lat_max": TABLE_LATENCY - 8, "pack_log": 1}
-    save("job_table_full", scenario(jobs, mem_latency=TABLE_LATENCY, tb=tb, aborts=aborts))
+    save("job_table_full", scenario(jobs, mem_latency=TABLE_LATENCY, tb=tb, aborts=aborts, slverr=slverr))
 
 
 CASES = {
