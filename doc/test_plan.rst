@@ -210,6 +210,8 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
      - scoreboard
    * - Every read of ``ERR_STATUS`` (entry count and overflow bit), ``ERR_HEAD0`` and ``ERR_HEAD1`` equals the error log replayed from the port trace, and the ``aborted`` bit of every job record equals the outcome of the aborts replayed from the same trace
      - replay of the port trace
+   * - No ring holds more jobs fetched and not completed than its ``JOB_ENTRIES`` or issues a fetch while two of its fetches wait for their last beat
+     - replay of the port trace
 
 Port replay
 ~~~~~~~~~~~
