@@ -229,6 +229,8 @@ Tests
 
 The status is that of the current tree under ``make test`` at seed 1, and every test was also run on the vectors of seed 2, the directed tests on those of seeds 3 to 5 and the random regressions at seeds 1 to 36. All of them pass except those listed in ``dv/known_failing.txt``. A failing test stays in the suite and is listed in ``dv/known_failing.txt`` with the checker that fires. Assertions are switched off over the first clock edge after time zero, because a reset net that starts low sees no falling edge and its flops keep their random value until that edge. They are on for the rest of the reset.
 
+The packed decode and the small-job path were also run at seeds that ``make test`` does not run: ``random_small_z``, ``random_small_z_memory`` and ``random_pack_mix`` at seeds 4 to 30, ``random_jobs`` and ``random_memory`` at seeds 9 to 20, and ``pack_sizes``, ``pack_early_term``, ``pack_close``, ``pack_preempt``, ``pack_abort``, ``pack_read_error``, ``pack_ctrl_toggle``, ``pack_reset``, ``pack_off_same_image`` and ``example_hi_small_z`` at seeds 2 to 8, 175 runs in all. ``random_small_z`` and ``random_small_z_memory`` at seeds 31 to 40 and ``random_pack_mix`` at seeds 41 to 60 followed, another 40 runs. Every run passed, and no job completed after its budget or set ``budget_overrun``. In these ``random_pack_mix`` runs the core started 78 packs of two to seven members and high-ring decodes preempted a pack 24 times, and the other two random tests started 31 packs of two or three. With the memory answering in exactly 100 cycles, ``pack_close``, ``pack_preempt``, ``pack_abort`` and ``pack_ctrl_toggle`` ran the same number of cycles at every seed, because the seed changes only their LLRs. ``make test`` also runs ``random_pack_mix`` at seed 26 (packs of three, four and seven, three of them preempted, a full pack, a larger cap and a claimed abort) and 48 (a preempted pack of six, ``PACK_CTRL`` cleared and an LLR read error), and ``random_small_z_memory`` at seed 29, which closes a full pack and preempts a pack under drawn memory timing.
+
 The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p``, ``harq_order_intake`` and ``pending_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait``, ``harq_order_intake`` and ``pending_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
 The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst`` and ``desc_fetch_burst_error`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival`` and ``desc_check_qm6`` are written by ``dv/tests/gen_fetch_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
@@ -662,11 +664,11 @@ The scenarios of the packed-decode tests are written by ``dv/tests/gen_pack.py``
    * - ``random_small_z``, ``random_small_z_memory``
      - ``random_jobs`` and ``random_memory`` with 12 to 18 jobs over 12,000 cycles, a fifth of them on the high ring, and 70 % of the new decodes single-block at a lifting size that packs (base graph 1 at Z = 32, 96 and 192, base graph 2 at Z = 16, 48 and 144). Retransmissions keep the lifting size of their first transmission. No job may complete after its budget
      - packing in random traffic with the budget check
-     - passes, seeds 1 to 3, 13,205 and 13,409 cycles at seed 1 without packing. With packing, seeds 1 to 3 pass, and the six runs started five packs of two and one of three
+     - passes, seeds 1 to 40, 13,205 and 13,409 cycles at seed 1 without packing. With packing, seeds 1 to 3 started five packs of two and one of three
    * - ``random_pack_mix``
      - Two or three episodes over 12,000 cycles, each a noisy decode rung first (at the members' base graph and Z, at another, or at base graph 1 and Z = 384) with a cap of 6 to 12, and then 2 to G + 1 single-block members rung over 900 cycles, mostly at one base graph and Z drawn from Z = 16 to 192 of base graph 1 and 8 to 144 of base graph 2. The first member's cap of 2 to 10 bounds the others, a tenth of which get a larger cap and open the next pack. Members draw Qm, rv, E, Ncb, noise from -2 to 5 dB, HARQ write and combining, and a fence bit in one of 20. Once an earlier member of the episode writes its HARQ buffer, three in ten members are retransmissions that combine and write back that buffer in place, so that their HARQ reads wait for write-backs of the forming pack. Half the episodes add a normal-ring encode, one to four high-ring decodes fall anywhere, and ``PACK_CTRL`` is written 0 or 1 one to four times. An abort and a one-beat LLR read error may each hit a member that no retransmission reads, and half the seeds draw the memory timing of ``random_memory``. No job may complete after its budget
      - packing with every join condition, HARQ order and ``PACK_CTRL`` varied together, under the budget check
-     - passes, seeds 1 to 40, 18,360 cycles at seed 1. The 40 runs started 69 packs of two to seven members, 20 of them preempted
+     - passes, seeds 1 to 60, 18,360 cycles at seed 1. The first 40 runs started 69 packs of two to seven members, 20 of them preempted
    * - ``unit-dlp_sched``, packs
      - Three packs whose members load behind a lone decode of base graph 1 (Z = 384, ten iterations), so that they join one pack in the other normal bank by the join rule of ``dlp_llrmem``. Eight members of base graph 2 at Z = 48 have caps 6, 6 and 5 to 0 at -1.5 dB, four of base graph 1 at Z = 96 have cap 8 from 4 to -1 dB, and eight of base graph 2 at Z = 36 have caps 7, 3, 7, 0, 5, 7, 2 and 7 with mixed noise. The last pack is also preempted by a high-ring decode in the last layer of the capped iteration of members 1 and 6 and in mid-pass, and the second in the last layer of the iteration in which member 1 stops early. The member count and caps at the start, the frozen segments of every APP write and the per-segment result are checked, and after the pass every member's code-block item (segment, ``pack_last``, iterations, early termination) and its whole readout are compared with its own decode in the model, as for an unpacked decode. The reduced build runs the same packs at Z = 8 and 16 behind a decode at Z = 36
      - per-segment freeze, APP write mask of frozen segments and segment readout of the core

@@ -124,7 +124,10 @@ TB_SEEDS += \
 	random_small_z:3 \
 	random_small_z_memory:2 \
 	random_small_z_memory:3 \
-	random_pack_mix:2
+	random_pack_mix:2 \
+	random_pack_mix:26 \
+	random_pack_mix:48 \
+	random_small_z_memory:29
 
 TB_SOURCES := $(shell cat $(TB_DIR)/tb.f)
 TB_RTL := $(shell grep -E '\.s?v$$' $(TB_LIST) 2>/dev/null)
