@@ -136,8 +136,7 @@ synth-unit:
 # or of one run with make pnr UNIT=<run>; not part of CI
 include syn/pnr_runs.mk
 PNR_BUILD ?= $(BUILD)/pnr
-PNR_UNITS ?= dlp_regs dlp_axi dlp_harq dlp_cnu_lane dlp_shift_WIDTH1 dlp_jobq dlp_sched dlp_term \
-	dlp_out dlp_rrec_ctb $(PNR_PARTS)
+PNR_UNITS ?= dlp_regs dlp_axi dlp_harq dlp_cnu_lane dlp_shift_WIDTH1 dlp_rrec_ctb $(PNR_PARTS)
 PNR_RUNS = $(or $(UNIT),$(PNR_UNITS))
 
 .PHONY: pnr

@@ -272,7 +272,7 @@ make pnr UNIT=dlp_harq PNR_CORES=2 PNR_TIMEOUT=2h
 make pnr UNIT=dlp_axi PNR_STOP=grt                    # up to global routing
 ```
 
-The flow takes about 18 GB for 60,000 cells, so `PNR_UNITS` holds the kept units below that size and the parts of the larger ones. What is not laid out is listed with its reason under the results.
+The flow takes about 18 GB for 60,000 cells, and a run of about 30,000 cells routes in an hour, so a unit above 40,000 cells is laid out in parts where its modules allow it. `PNR_UNITS` holds the kept units without parts and every part. `dlp_jobq`, `dlp_sched`, `dlp_out` and `dlp_term` are laid out by their parts only. What is not laid out is listed with its reason under the results.
 
 | Setting (layout block of `config.mk`) | Value |
 |---|---|
@@ -394,6 +394,66 @@ The run on tree e4ae7bb met every check. It ran with the default cores and time 
 
 `dlp_cnu_LANES32` met every check on tree eccd95d, on its 20 % core with the default cores and time limit. Its worst setup endpoints at WC are the outputs `rd_v2c_s3_o`, from +3.5 ps. These paths run from the input `rd_pos_s3_i` through the broadcast logic and the combinational V2C result of a lane to the output, so the two port delays leave them 1,250 ps. On the global route they were estimated at -54.7 ps, with 170 endpoints and -4.2 ns TNS left after the repair, and they met only after extraction. The repair at CTS found 11 hold endpoints and inserted 15 hold buffers, and the 27,322 cells of synthesis grew to 33,319. The router's passes ended with 7,061, 751, 430, 8, 1, 1 and 0 violations in 30 min. At the other corners the run had +590.0 ps for setup at BC and +56.5 ps for hold at WC. Its peak memory of 13.2 GiB is above the 11 GB estimated for it.
 
+### Parts of the units changed by packed decode
+
+After packed decode `dlp_jobq` (97,948 cells), `dlp_out` with its shifter (57,201), `dlp_axi` (54,566) and `dlp_sched` (43,080) are above the split limit of 40,000 cells (see Units changed by packed decode), and `dlp_term` (38,882) did not finish its layout. The cells of their sub-modules come from unit runs in which the sub-modules keep their hierarchy, as for the encoder stages, on tree d439f73, whose RTL and flow files are those of 5addd6a:
+
+```
+DLP_KEEP_UNITS="dlp_jobq dlp_jobq_ring dlp_jobq_check dlp_jobq_disp dlp_jobq_setup dlp_jobq_abort dlp_jobq_log" make synth-unit UNIT=dlp_jobq
+DLP_KEEP_UNITS="dlp_sched dlp_sched_fetch dlp_sched_seg" make synth-unit UNIT=dlp_sched
+DLP_KEEP_UNITS="dlp_out dlp_out_place dlp_out_crc dlp_out_queue dlp_shift" make synth-unit UNIT=dlp_out
+DLP_KEEP_UNITS="dlp_axi dlp_axi_rd dlp_axi_wr dlp_axi_resp" make synth-unit UNIT=dlp_axi
+```
+
+Each module is counted without the kept modules below it, and a register file counts as one cell. Where `dlp_jobq` has two figures, the first is that of the normal ring and the second that of the high ring.
+
+| Unit | Module | Cells |
+|---|---|---|
+| `dlp_jobq` | `dlp_jobq` | 3,435 |
+| | `dlp_jobq_ring` | 29,659 with 12 `fakeregfile_32x46`, and 31,469 |
+| | `dlp_jobq_disp` | 6,381 and 6,388 |
+| | `dlp_jobq_setup` | 10,639 and 10,426 |
+| | `dlp_jobq_abort` | 7,747 and 2,275 |
+| | `dlp_jobq_check` | 3,216 and 3,128 |
+| | `dlp_jobq_log` | 3,165 |
+| | Total | 117,928 |
+| `dlp_sched` | `dlp_sched` | 13,790 |
+| | `dlp_sched_fetch`, one per context | 13,869 and 14,223 |
+| | `dlp_sched_seg`, one per context | 801 and 801 |
+| | Total | 43,484 |
+| `dlp_out` | `dlp_out` | 808 |
+| | `dlp_out_place` | 18,471 |
+| | `dlp_shift`, 1 bit | 16,167 |
+| | `dlp_out_crc` | 11,510 |
+| | `dlp_out_queue` | 10,090 with 26 `fakeregfile_32x46` |
+| | Total | 57,046 |
+| `dlp_axi` | `dlp_axi` | 0 |
+| | `dlp_axi_rd` | 43,415 with 19 `fakeregfile_128x64` |
+| | `dlp_axi_wr` | 8,986 |
+| | `dlp_axi_resp` | 2,310 |
+| | Total | 54,711 |
+
+The totals of `dlp_sched`, `dlp_out` and `dlp_axi` lie within 1 % of their unit runs. `dlp_jobq` with its sub-modules kept has 20.4 % more cells than its unit run, and its descriptor RAM takes 12 register files against 10. The cause was not looked into. A ring with its sub-modules holds 57,642 cells (normal) or 53,686 (high), and the job table, fetch and record logic of `dlp_jobq_ring` itself has no sub-module to split along. `dlp_axi_rd` is above the split limit as well, and its only sub-modules are its two arbiters.
+
+The parts below are planned in `PNR_PARTS` and have not been laid out. Each takes the parameters that its parent passes it in the 384-lane instance, which in the job queue are those of the normal ring. The cells are those of `make synth-unit UNIT=<module> UNIT_PARAMS="<parameters>"` on tree d439f73, with the register files counted apart. Ports are counted in bits, clock and reset included. A 40 % core sized on the synthesized area offers these parts between about 650 and 4,070 pin positions, so none needs a larger core. The largest share is that of `dlp_out_queue`, whose 2,262 ports take 61 % of about 3,720 positions.
+
+| Run | Module and parameters | Part of | Cells | Register files | Ports | RTL changed by packed decode |
+|---|---|---|---|---|---|---|
+| `dlp_sched_seg` | `dlp_sched_seg` | `dlp_sched`, segment state of one context | 791 | none | 123 | new module |
+| `dlp_jobq_check` | `dlp_jobq_check`, `JOB_W` 5, `DELAY` 29 | `dlp_jobq`, field check of the normal ring | 3,224 | none | 527 | new module |
+| `dlp_jobq_log` | `dlp_jobq_log`, `SOURCES` 12 | `dlp_jobq`, error-event mailboxes | 3,249 | none | 692 | no |
+| `dlp_jobq_abort` | `dlp_jobq_abort`, `POS_W` 16, `JOBS` 32 | `dlp_jobq`, abort search of the normal ring | 8,189 | none | 388 | yes |
+| `dlp_out_queue` | `dlp_out_queue` | `dlp_out`, bursts, code-block records and ring queues | 9,832 | 26 `fakeregfile_32x46` | 2,262 | yes |
+| `dlp_out_crc` | `dlp_out_crc` | `dlp_out`, code-block and transport-block CRC | 11,504 | none | 976 | no |
+| `dlp_sched_fetch` | `dlp_sched_fetch` | `dlp_sched`, schedule fetch of one context | 14,188 | none | 59 | no |
+| `dlp_jobq_disp` | `dlp_jobq_disp`, `RING_HI` 0 | `dlp_jobq`, dispatcher of the normal ring with its `dlp_jobq_setup` | 15,421 | none | 1,650 | yes |
+| `dlp_term_LANES192` | `dlp_term`, `LANES` 192 | `dlp_term` at half its lanes | 19,463 | none | 626 | yes |
+| `dlp_out_place` | `dlp_out_place`, `LANES` 384 | `dlp_out`, readout, inverse rotation and placement, with the 1-bit `dlp_shift` | 34,669 (18,471 and 16,198) | none | 1,398 | yes |
+
+Every one of these unit runs met the clock except that of `dlp_jobq_abort`, whose outputs `drop_valid_o` and `drop_tag_o` miss it by up to 61.0 ps at 9 endpoints. The path runs from `head_i` through the search for the oldest claimable job from the head of the table, and the two port delays of `unit.sdc` leave it 1,250 ps. In the ring `head_i` is taken from the done position (`done_pos_q`), and the drop is an event for `dlp_jobq_log`. In the kept run of `dlp_jobq` the paths from `done_pos_q` into the mailboxes of the log have at least +947.0 ps. The layout of the part is therefore expected to fail setup at WC at these two outputs under `pnr.sdc`, and its other endpoints are checked as usual.
+
+`dlp_term` has no sub-modules. Its cells grow with its lanes, because each lane holds a segment index and a used flag per context and every segment mask compares all lanes. At 192 lanes, a lifting size, it maps to 19,463 cells, half of the 38,882 at 384.
+
 ### Results
 
 | Run | Tree | Cells | Setup at WC, WNS and TNS | Hold at BC, WNS and TNS | Failing endpoints | DRC and antenna violations | Die and core | Utilization | Macros | Run time | Peak memory |
@@ -455,18 +515,18 @@ make pnr-reset PNR_RESET_NETLIST=<netlist of dlp_regs>
 
 ### Parts not laid out
 
-The cells below are those of the `make synth` unit runs on tree e9de66e for the units that fit one run and for `dlp_cnu`, of the results of `make synth` on tree 7aaf786 for `dlp_enc`, `dlp_shift_WIDTH10`, `dlp_rrec` and the lane, and of the function table above for `dlp_llrmem`.
+The cells of the units changed by packed decode (`dlp_axi`, `dlp_jobq`, `dlp_sched`, `dlp_term`, `dlp_out` and `dlp_llrmem`) are those of `make synth-unit UNIT=<unit>` on tree 5addd6a under Units changed by packed decode, and those of their sub-modules come from the kept runs under Parts of the units changed by packed decode. The others are those of the `make synth` unit runs on tree e9de66e for `dlp_rrec_ctb` and `dlp_cnu`, and of the results of `make synth` on tree 7aaf786 for `dlp_enc`, `dlp_shift_WIDTH10`, `dlp_rrec` and the lane.
 
 | Part | Cells | Reason |
 |---|---|---|
-| `dlp_axi` | 49,166 and 19 `fakeregfile_128x64` | fits one run, not run in the time available |
-| `dlp_jobq` | 44,823 | fits one run, not run in the time available |
-| `dlp_sched` | 41,956 before packed decode | fits one run, not run in the time available |
-| `dlp_term` | 9,722 before packed decode | laid out on tree f853a27 before packed decode. The run on tree 081f711 with the per-segment reduction was killed in detailed routing when the shared machine ran out of memory |
-| `dlp_out` with its 1-bit shifter | 56,142 (39,977 and 16,165) and 26 `fakeregfile_32x46` | fits one run, not run in the time available |
+| `dlp_axi` | 54,566 with 19 `fakeregfile_128x64` | above the split limit and below one run. Its read side (`dlp_axi_rd`, 43,415 cells with the register files) is above the split limit as well, so the unit has no parts. An earlier layout stopped in global routing (see Runs stopped after global routing), and the unit was not run again in the time available |
+| `dlp_jobq` | 97,948 with 10 `fakeregfile_32x46` | above one run, and laid out by sub-module. The dispatcher, abort search and field check of the normal ring and the error log are planned. `dlp_jobq_ring` itself (29,659 cells with 12 register files and 31,469 cells) and `dlp_jobq` itself (3,435 cells) have no sub-module to split along, and the dispatcher, abort search and field check of the high ring, which take other parameters, have no run |
+| `dlp_sched` | 43,080 | above the split limit, and laid out by sub-module. The fetch and the segment state are planned, and the logic of `dlp_sched` itself (13,790 cells) has no run |
+| `dlp_term` | 38,882 | not laid out. Two layouts with the per-segment reduction did not finish. The first, on tree 081f711, was killed in detailed routing when the shared machine ran out of memory, and the second was still in detailed routing at 14 GB when it had to be stopped. The run at 192 lanes (`dlp_term_LANES192`, 19,463 cells) is planned. The unit before packed decode met every check on tree f853a27 |
+| `dlp_out` with its 1-bit shifter | 57,201 (41,016 and 16,185) and 26 `fakeregfile_32x46` | above the split limit, and laid out by sub-module. The placement with its shifter, the CRC and the queues are planned, and the logic of `dlp_out` itself (808 cells) has no run |
 | `dlp_rrec_ctb` | 49,708 | fits one run, not run in the time available |
 | `dlp_enc` | 501,392 | above one run, and laid out by stage (see Sub-blocks and reduced sizes). The intake, the parity stage, the codeword buffers, the copy stage, the rate-matching stage and the writer meet every check |
-| `dlp_llrmem` | 144,546 and 820 register files after its cuts | above one run, and laid out by function. The load port meets every check, and the APP banks, the forwarding and the record module at 96 lanes were not run in the time available |
+| `dlp_llrmem` | 121,110 and 827 register files, with its function modules kept | above one run, and laid out by function. The load port met every check before packed decode. The APP banks grew to 42,257 cells with packed decode, above the split limit, and have no sub-module besides their RAM wrappers, so `dlp_llrmem_app` (24,868 cells before) is no longer below the limit. Forwarding and the record module at 96 lanes were not run in the time available, and `dlp_llrmem_pack` and the logic of `dlp_llrmem` itself have no run |
 | `dlp_cnu` | 326,192 (384 lanes of 849 and 176 of its own) | above one run, and laid out as its lane (`dlp_cnu_lane`) and as the array of lanes with its broadcast logic at 32 lanes (`dlp_cnu_LANES32`), both of which meet every check |
 | `dlp_shift_WIDTH10` | 149,404 | above one run, and one module without sub-blocks to split along. Its ten bit planes share one control path, and each has the structure of `dlp_shift_WIDTH1`. The run at 64 lanes (`dlp_shift_WIDTH10_LANES64`) was not run in the time available |
 | `dlp_rrec` | 123,671 without `dlp_rrec_ctb` | above one run, and laid out by sub-module. The context and the segmentation meet every check, the fetch and the finish were not run in the time available, and the accumulation (54,244 cells) has no run |
