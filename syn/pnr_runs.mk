@@ -7,7 +7,7 @@ dlp_shift_WIDTH1_SETTINGS := CORE_UTILIZATION=25 PLACE_DENSITY=0.50
 # parts of the units above one run, each a run of its own beside those of the plan; a sub-module
 # gets the parameters its parent passes it in the 384-lane instance, and a reduced size says so
 # in its name
-PNR_PARTS := dlp_llrmem_load dlp_llrmem_app dlp_llrmem_fwd dlp_llrmem_rec_LANES96 \
+PNR_PARTS := dlp_llrmem_load dlp_llrmem_pack dlp_llrmem_app dlp_llrmem_fwd dlp_llrmem_rec_LANES96 \
 	dlp_enc_intake dlp_enc_parity dlp_enc_cwbuf dlp_enc_copy dlp_enc_rm dlp_enc_wr \
 	dlp_rrec_ctx dlp_rrec_fetch dlp_rrec_seg dlp_rrec_fin \
 	dlp_cnu_LANES32 dlp_shift_WIDTH10_LANES64
@@ -15,6 +15,8 @@ PNR_PARTS := dlp_llrmem_load dlp_llrmem_app dlp_llrmem_fwd dlp_llrmem_rec_LANES9
 # decoder memories by function
 dlp_llrmem_load_MODULE := dlp_llrmem_load
 dlp_llrmem_load_PARAMS := LANES 384
+dlp_llrmem_pack_MODULE := dlp_llrmem_pack
+dlp_llrmem_pack_PARAMS := LANES 384
 dlp_llrmem_app_MODULE := dlp_llrmem_app
 dlp_llrmem_app_PARAMS := LANES 384
 dlp_llrmem_fwd_MODULE := dlp_llrmem_fwd
