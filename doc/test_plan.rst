@@ -402,7 +402,7 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - error log, interrupts
      - passes, seed 1
    * - ``err_abort``
-     - Code 7 for an abort dropped at once (a fifth unresolved abort) and for one dropped later, claims of running and queued jobs, and two aborts of one tag
+     - Code 7 for an abort dropped at once (a fifth unresolved abort) and for one dropped later, claims of running and queued jobs, and two aborts of one tag. Once the job table let a third decode of a ring start, the test found a high-ring decode that waited behind two others with its first task already offered to the busy front end, so the abort that claimed it did not stop the task and the job wrote its output. The dispatcher now loads a task only while the front end is ready
      - error log, interrupts
      - passes, seed 1
    * - ``err_late``
@@ -856,7 +856,7 @@ Each proof reads the RTL of the tree together with a harness module that drives 
 Sizes
 ~~~~~
 
-The job-queue proofs cover the normal ring with a ring size of 4 and a job table of four entries, so the entries map one to one onto the slots. The tasks ending in ``_deep`` run ``jobq_order``, ``jobq_once`` and ``jobq_dispatch`` again with a ring size and job table of 8 (``FV_JOBQ_DEEP``), so that up to eight decodes are in flight. The ring fetches ahead with up to two bursts of one to four slots outstanding, and the beats of the oldest burst arrive first, one per cycle at most. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task acceptance within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
+The job-queue proofs cover the normal ring with a ring size of 4 and a job table of four entries, so the entries map one to one onto the slots. The tasks ending in ``_deep`` run ``jobq_order``, ``jobq_once`` and ``jobq_dispatch`` again with a ring size and job table of 8 (``FV_JOBQ_DEEP``), so that up to eight decodes are in flight. The ring fetches ahead with up to two bursts of one to four slots outstanding, and the beats of the oldest burst arrive first, one per cycle at most. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The front end keeps its task ready high until it takes a task, which ``a_task_ready_held`` in ``dlp_rrec_chk`` checks in simulation. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task ready within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
 
 The sequencer proofs use the reduced base graphs. Base graph 1 has three layers of 4, 4 and 3 circulants over six columns and base graph 2 two layers of 3 over four columns, with read and write orders that differ so that layers wait on each other's writes. Z is 2 to 15 and every lifting set is allowed. ``dlp_pkg::bg_rows`` holds the product row counts, so the runner writes a copy of ``dlp_pkg`` into the build folder whose ``bg_rows`` takes the counts from the reduced ``dlp_bg_pkg``. ``sched_resume`` and ``sched_start`` run with 2 layer slots, 8 V2C entries and a fetch depth of 4, and ``sched_start_product`` and ``sched_start_reach`` at the product sizes of 8 slots, 64 entries and a fetch depth of 8. The term unit is replaced by its decision timing, one cycle after the last write of an iteration, with a free stop for each segment. The member count and the member caps of each context are free, except that segment 0's cap is the task's cap. Bank H is loaded only while the high context is idle, and the normal context decodes bank A or B. ``a_high_load_idle``, ``a_banks`` and ``a_caps_task`` in ``dlp_sched_chk`` check these assumptions in simulation.
 
@@ -886,9 +886,9 @@ Properties
      - Unbounded, k-induction depth 4 with Yices
      - none, because the bound holds only for the bounded responses of the harness
    * - ``jobq_abort``
-     - For each tag, the aborted records and the dropped aborts never outnumber the aborts written, so an abort claims at most one job and is never both dropped and claimed.
+     - For each tag, the aborted records and the dropped aborts never outnumber the aborts written, so an abort claims at most one job and is never both dropped and claimed. A claimed decode takes no task after the cycle of its claim.
      - Unbounded, k-induction depth 6 with Yices
-     - ``a_abort_once``
+     - ``a_abort_once``, ``a_abort_no_task``
    * - ``jobq_abort_resolved``
      - For each tag, the aborts written equal the aborts still pending, the jobs claimed whose record is still to come, the aborted records and the dropped aborts together. Every abort therefore ends in a claim that its record reports, or in a drop with code 7.
      - Unbounded, k-induction depth 12 with Yices
@@ -928,7 +928,7 @@ Properties
 
 The k-induction proofs hold invariants that tie the design's positions, job table, dispatcher, abort table, fetch streams, context registers, layer slots and segment bounds to the harness bookkeeping. These are proved with the property and none of them is assumed. Only the segment bounds have a twin, ``a_bound`` in ``dlp_llrmem_app_chk``.
 
-``jobq_progress`` also ties the harness's queue of open decode tasks to the job table: the tasks open under each job index are those that its decode has issued and not finished, the tasks of older jobs come first, and the decode in the dispatcher is the newest one started. Every started decode of the table can have tasks open, since only the table limits the decodes in flight. On top of this it holds a ranking, the number of cycles the oldest job can still take when every response comes at its bound. The ranking is computed from the job's flags, the dispatcher state, the setup stand-in, the pending task offer and the wait counters of the harness. It drops by at least one in every cycle and is 29 for a job whose descriptor has just been requested, so the oldest job's age plus the ranking stays within 30 from every reachable state, not only within a depth.
+``jobq_progress`` also ties the harness's queue of open decode tasks to the job table: the tasks open under each job index are those that its decode has issued and not finished, the tasks of older jobs come first, and the decode in the dispatcher is the newest one started. Every started decode of the table can have tasks open, since only the table limits the decodes in flight. On top of this it holds a ranking, the number of cycles the oldest job can still take when every response comes at its bound. The ranking is computed from the job's flags, the dispatcher state, the setup stand-in, the pending task offer, the front end's held ready and the wait counters of the harness. It drops by at least one in every cycle and is 29 for a job whose descriptor has just been requested, so the oldest job's age plus the ranking stays within 30 from every reachable state, not only within a depth.
 
 ``sched_start`` runs with the invariants of ``sched_resume`` and adds its own. They tie the column scoreboard, the V2C count and the writes in stages 3 to 5 to the layer slots and the reference walks, so that a read waits only on a write that is on its way, and they hold the high context in step with its wait count from its start until its first read reaches the head of its queue. From then on a ranking bounds the rest of the wait: six cycles for each read left in a normal-ring layer in progress, plus the refill of the normal-ring read queue, plus the writes of the older layer slot, whose release the first read of a new layer waits for. The ranking drops by at least one in every cycle and is at most 31 when the first read reaches the head, five cycles after the start, so the first high-ring read comes within 44 cycles of the start from every reachable state. The proof uses Bitwuzla, because Yices had not finished the same induction after ten minutes.
 
@@ -959,6 +959,9 @@ Planted faults
    * - ``jobq_abort``
      - An abort claims every claimable job with its tag
      - ``a_abort_once``
+   * - ``jobq_abort``
+     - A decode task is loaded while the front end is not ready, so it waits at the port
+     - ``a_abort_no_task``
    * - ``jobq_abort_resolved``
      - A claim after the record grant does not reach the record
      - ``a_abort_resolved``, at step 10

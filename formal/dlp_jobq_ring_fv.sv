@@ -314,6 +314,20 @@ module dlp_jobq_ring_fv
   m_abort_spacing :
   assume property (@(posedge clk_i) !(abort_valid_i && abort_valid_q));
 
+  // the front end keeps its ready until it takes a task
+  logic task_ready_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      task_ready_held_q <= 1'b0;
+    end else begin
+      task_ready_held_q <= task_ready_i && !task_valid;
+    end
+  end
+
+  m_task_ready_held :
+  assume property (@(posedge clk_i) !task_ready_held_q || task_ready_i);
+
   // the fetch engine serves one request at a time
   m_fetch_grant :
   assume property (@(posedge clk_i) !fetch_grant_i || fetch_req);
@@ -412,7 +426,7 @@ module dlp_jobq_ring_fv
     end else begin
       fetch_wait_q <= fetch_req && !fetch_grant_i ? fetch_wait_q + 3'd1 : '0;
       desc_wait_q <= burst_cnt_q != '0 && !desc_valid_i ? desc_wait_q + 3'd1 : '0;
-      task_wait_q <= task_valid && !task_ready_i ? task_wait_q + 3'd1 : '0;
+      task_wait_q <= !task_ready_i ? task_wait_q + 3'd1 : '0;
       cb_wait_q <= task_count_q != '0 && !cb_done_valid_i ? cb_wait_q + 3'd1 : '0;
       for (int job = 0; job < RING_SIZE; job++) begin
         idle_wait_q[job] <= !wr_idle_i[job] ? idle_wait_q[job] + 3'd1 : '0;
@@ -429,7 +443,7 @@ module dlp_jobq_ring_fv
   m_desc_wait :
   assume property (@(posedge clk_i) burst_cnt_q == '0 || desc_valid_i || desc_wait_q < DESC_WAIT);
   m_task_wait :
-  assume property (@(posedge clk_i) !task_valid || task_ready_i || task_wait_q < TASK_WAIT);
+  assume property (@(posedge clk_i) task_ready_i || task_wait_q < TASK_WAIT);
   m_cb_wait :
   assume property (@(posedge clk_i) task_count_q == '0 || cb_done_valid_i || cb_wait_q < CB_WAIT);
   for (genvar job = 0; job < RING_SIZE; job++) begin : gen_idle_wait
@@ -793,6 +807,29 @@ module dlp_jobq_ring_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       5'(abort_spend[0]) <= abort_credit_q[0] && 5'(abort_spend[1]) <= abort_credit_q[1]);
 
+  // a claimed decode takes no task after the cycle of its claim
+  logic [RING_SIZE-1:0] claimed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claimed_q <= '0;
+    end else begin
+      for (int idx = 0; idx < RING_SIZE; idx++) begin
+        claimed_q[idx] <= u_ring.job_q[idx].claimed;
+      end
+    end
+  end
+
+  a_abort_no_task :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !task_fire || !claimed_q[slot_t'(task_data.job)]);
+
+`ifdef FV_JOBQ_INV
+  a_inv_abort_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !task_valid || (task_ready_held_q && !claimed_q[slot_t'(task_data.job)]));
+`endif
+
 `endif
 
 `ifdef FV_JOBQ_WINDOW
@@ -1116,7 +1153,7 @@ module dlp_jobq_ring_fv
     if (!oldest.dispatched && disp_state == DS_DISPATCH) begin
       if (u_ring.u_disp.task_valid_q) begin
         fires = 1;
-        last_fire = TASK_WAIT - int'(task_wait_q);
+        last_fire = task_ready_held_q ? 0 : TASK_WAIT - int'(task_wait_q);
         dispatched_at = last_fire + (u_ring.u_disp.task_q.last_cb ? 1 : 2);
         if (!u_ring.u_disp.task_q.last_cb && !(oldest.claimed || oldest.axi_error)) begin
           fires = 2;
@@ -1127,7 +1164,7 @@ module dlp_jobq_ring_fv
         dispatched_at = 1;
       end else begin
         fires = int'(oldest.c) - int'(oldest.issued);
-        last_fire = TASK_WAIT + 1 + (fires - 1) * (TASK_WAIT + 2);
+        last_fire = TASK_WAIT - int'(task_wait_q) + 1 + (fires - 1) * (TASK_WAIT + 2);
         dispatched_at = last_fire + 1;
       end
     end

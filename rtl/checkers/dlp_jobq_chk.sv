@@ -155,6 +155,12 @@ module dlp_jobq_chk
       task_valid_o && !task_ready_i |=> task_valid_o && $stable(
       task_o
   ));
+  a_task_offer_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      task_valid_o
+  ) |-> $past(
+      task_ready_i
+  ));
 
   // every fetched job is completed once
   a_alloc_free :
@@ -355,6 +361,21 @@ module dlp_jobq_chk
       (!fv_rec_aborted || FV_CREDIT_W'(fv_rec_spend) <= fv_abort_credit_q[rec_o.tag])
       && (!log_abort_valid_o
       || FV_CREDIT_W'(fv_drop_spend) <= fv_abort_credit_q[log_abort_o.tag]));
+
+  // a claimed decode takes no task after the cycle of its claim
+  logic [JOBS-1:0] fv_claimed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fv_claimed_q <= '0;
+    end else begin
+      fv_claimed_q <= job_claimed_i;
+    end
+  end
+
+  a_abort_no_task :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      task_valid_o && task_ready_i |-> !fv_claimed_q[JOB_W'(task_o.job)]);
 
   // jobq_abort_resolved, every abort is pending, claimed for a record to come, or spent
   localparam int unsigned FV_POS_W = 16;

@@ -68,6 +68,12 @@ module dlp_rrec_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         fin_ctx_done[prio] |-> !ctx_loading[prio] && !ctx_offer_valid[prio]);
 
+    // the job queue loads a task only while ready is high, so ready holds until a task is taken
+    a_task_ready_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        jobq_rrec_task_ready_o[prio] && !jobq_rrec_task_valid_i[prio]
+        |=> jobq_rrec_task_ready_o[prio]);
+
     // each ring offers its own tasks
     a_core_task_ring :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -100,9 +106,6 @@ module dlp_rrec_chk
   a_read_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(seg_acc_valid && fin_acc_rd_valid && (seg_acc_prio == fin_acc_rd_prio)));
-
-  logic unused_chk;
-  assign unused_chk = ^{jobq_rrec_task_valid_i, jobq_rrec_task_ready_o};
 
 endmodule
 

@@ -144,7 +144,8 @@ module dlp_jobq_disp
 
   assign task_fire = task_valid_q && task_ready_i;
   assign task_stop = job_claimed_i || job_axi_error_i;
-  assign task_offer = state_q == DS_DISPATCH && !task_valid_q && !task_stop;
+  // load a task only while the front end can take it, so an abort still stops a waiting decode
+  assign task_offer = state_q == DS_DISPATCH && !task_valid_q && !task_stop && task_ready_i;
   assign task_close = state_q == DS_DISPATCH
       && ((task_fire && task_q.last_cb) || (!task_valid_q && task_stop));
   assign cb_e = (cb_index_q < desc_q.e0_count) ? desc_q.e0 : desc_q.e1;
