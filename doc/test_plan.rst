@@ -1185,11 +1185,17 @@ Equivalence proofs
     python3 formal/mutant_equiv.py m49                 # one row, in build/mutant_equiv/m49
     BUILD=build/x python3 formal/mutant_equiv.py m49   # the same in build/x/mutant_equiv/m49
 
-``formal/mutant_equiv.py`` copies the shipped build twice, applies the row to the second copy as ``scripts/mutants.py`` does, and renames every module of that copy with the suffix ``_mutant``. A miter feeds both copies the same free inputs, asserts the reset in the first cycle only and asserts that every output is equal in every cycle. SymbiYosys proves the miter by k-induction of depth 2, with Yices or, for m74, Bitwuzla. The script exits with 0 only when the proof passes. A missing tool, an elaboration error, a counterexample, an induction that does not close and the time limit of 1,800 seconds all give a non-zero exit.
+``formal/mutant_equiv.py`` copies the shipped build twice, applies the row to the second copy as ``scripts/mutants.py`` does, and renames every module of that copy with the suffix ``_mutant``. A miter feeds both copies the same free inputs, asserts the reset in the first cycle only and asserts that every output is equal in every cycle. SymbiYosys proves the miter by k-induction of depth 2, with Yices or, for m64, m65, m74 and m157, Bitwuzla. The script exits with 0 only when the proof passes. A missing tool, an elaboration error, a counterexample, an induction that does not close and the time limit of 1,800 seconds all give a non-zero exit.
 
-Every flop of the mutated copy is asserted to equal its twin in the original, except the loose flops that the script lists for the row. The rest of the mutated copy reads the twin in place of each asserted flop, so that the logic both copies share merges and the solver is left with the cone of the fault. This is sound because in the first cycle in which a flop differs from its twin, its assertion fails before any logic has read the substitute. ``formal/mutants/<id>.sv`` is included in the miter. It gives the conditions under which each loose flop equals its twin, and the row's assumptions. Flops without reset start from the same value in both copies. Each memory of the mutated copy is read from its twin's contents, and its writes are asserted to be the twin's, where a write outside the memory counts as none. Undefined values, such as a read past the end of an array, are taken as zero in both copies.
+Every flop of the mutated copy is asserted to equal its twin in the original, except the loose flops that the script lists for the row. The rest of the mutated copy reads the twin in place of each asserted flop, so that the logic both copies share merges and the solver is left with the cone of the fault. This is sound because in the first cycle in which a flop differs from its twin, its assertion fails before any logic has read the substitute. ``formal/mutants/<id>.sv`` is included in the miter. It gives the conditions under which each loose flop equals its twin, and the row's assumptions. Flops without reset start from the same value in both copies. Each memory of the mutated copy is read from its twin's contents, and its writes are asserted to be the twin's, where a write outside the memory counts as none. The row's file may read the original's memories, which adds read ports to them only. Undefined values, such as a read past the end of an array, are taken as zero in both copies.
 
 A row whose module is not equivalent on its own is proved in a larger scope. m73 is proved in ``dlp_rrec``, whose context logic gives the run start that clears ``block_beat_q``. The abort tag of m70 is an output of ``dlp_regs`` that only ``dlp_jobq`` reads, so m70 is proved in ``formal/mutants/dlp_regs_jobq_fv.sv``, which connects the two modules as ``dlp_top`` does and leaves the other ports of ``dlp_jobq`` free. m74 is proved in ``dlp_rrec_acc`` with two assumptions on its inputs. ``dlp_rrec`` takes the buffer size and the HARQ read data from its own inputs, so it would need the same assumptions. The read clear of each ring's ``dlp_harq_order`` is read by the high ring's context and by the normal ring's ``dlp_rrec_issue``, which issues that ring's reads ahead of its context. m103 is therefore proved in ``formal/mutants/dlp_rrec_order_fv.sv``, which joins both rings' contexts, the normal ring's read issue and both order tables as ``dlp_rrec`` and ``dlp_front`` join them and leaves the last write responses free. In ``dlp_harq_order`` alone, a run at depth 5 fails in the cycle after the handshake of a task without HARQ combining, in which the compare flop of the mutated copy is set and its read clear is low. m145 is proved in ``dlp_front_stage`` with one assumption on its inputs: the read port shows the LLR client a beat only within a burst granted to it. ``dlp_axi_rd`` fills a client's slots only from that client's own ARs, and ``a_beat_has_record`` checks the same in every run. Without the assumption the induction does not close, because a beat at a client with no burst recorded meets the stale record at the head of the empty record queue.
+
+m156 resets the job index that ``dlp_jobq_disp`` copies into each task to all ones. The index is read only in the dispatch state, and the decode start that enters that state writes it. ``formal/mutants/m156.sv`` asserts that both copies hold the same index in the dispatch state. The file does not depend on the condition under which a task is offered.
+
+m157 drops the started flag from the test that lets a code-block completion or a decode write error reach an entry of the job table. The two tests differ only for a valid entry of a decode that has not started, and no completion or write error of the shipped instance names such an entry. A completion belongs to a code block that the ring handed out, and a write error to a write that a started decode issued, whose entry is freed only after its write count has returned to zero. The row is proved in ``formal/mutants/dlp_jobq_rings_fv.sv``, which holds both rings at their shipped table sizes of 8 and 32 entries and leaves all of their ports free. ``formal/mutants/m157.sv`` gives each ring five assumptions on its ports, listed in the table below, and asserts invariants of the original. The ring positions are in order and mark the valid and arrived entries, no entry at or past the take position has started or issued its record, and a record in flight belongs to the oldest entry. The job in hand is valid and not yet dispatched, it has started exactly in the dispatch and offer states, and its encode flag matches the descriptor in the store or in the dispatcher. A job's code blocks out equal its issued count minus its finished count, and a job with code blocks out, with some in the cycle before or with a write counted in the cycle before is a started decode whose record has not been issued. The encode flag of a stored descriptor is read from the descriptor store. Yices had not closed the induction of the 32-entry ring alone after the limit of 1,800 s, while Bitwuzla closes both rings. Run with the fault turned into a test for entries that have not started, the same file fails on the flops of the job table.
+
+The third assumption holds by construction for the writes of ``dlp_out``, which queues a code block's data commands ahead of its record and completes the code block only after the record's AW has issued. It does not follow from the design for the HARQ write-back. Its last AWs can still wait in ``dlp_harq`` after the code block has entered the core, and nothing holds the code block's completion until they have issued, so the assumption rests on their being granted before the code block's record. ``a_cb_done_owner`` of ``dlp_jobq_chk`` checks in every run that a completion names exactly one started decode, which is part of the first assumption, and no assertion checks the others. A check of all five assumptions and of the fault's condition, added to a copy of ``dlp_jobq_ring`` and not committed, found no violation in 22 top-level tests at seed 1: ``axi_error_write``, ``axi_error_harq``, ``err_axi_write``, ``harq_sat4``, ``random_memory``, ``random_jobs``, ``out_backpressure``, ``harq_same_buffer_lat200``, ``harq_table_full``, ``read_error_charge_harq``, ``multi_cb``, ``enc_dec_mixed``, ``random_pack_mix``, ``pack_read_error``, ``preempt_storm``, ``budget_slow_memory``, ``random_small_z_memory``, ``back_to_back``, ``abort_running``, ``random_abort``, ``pack_abort`` and ``harq_rv_sweep``.
 
 m165 changes the room of a pack whose first member has Z > 192, for which ``pack_room`` finds no count of two or more. A joining job must have the Z of the first member and Z <= ``PACK_Z_MAX``, so ``task_fits`` is low there and the room is never read. ``formal/mutants/m165.sv`` asserts that ``PACK_Z_MAX`` is at most half the lanes and that neither copy joins a job to such a pack. The proof holds for the shipped 384 lanes only. At fewer lanes ``pack_room`` also returns 1 for packable Z, and the row is then equivalent only while the member count of an open pack is never zero.
 
@@ -1243,6 +1249,16 @@ The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the s
      - none
      - The read port shows the LLR client a beat only while a burst granted to it has not ended. The miter counts these bursts from the grants and the handshakes of last beats and asserts that the count equals that of the client's record queue
      - proved, Yices, 8 s
+   * - m156
+     - ``dlp_jobq_disp``
+     - ``task_job_q``, in the dispatch state
+     - none
+     - proved, Yices, 3 s
+   * - m157
+     - both rings of ``dlp_jobq_ring`` at their shipped table sizes
+     - none
+     - The core completes only code blocks that the ring handed out, with their job index. A decode write error names a job with a write counted in ``dlp_axi_resp``, which counts a write from its AW issue to the cycle after its response. That count rises only while the job has code blocks out or in the cycle after its last completion. A record is granted only on request and answered only after its grant. Descriptors arrive only for fetches already granted
+     - proved, Bitwuzla, 328 s
    * - m165
      - ``dlp_llrmem_pack``
      - none
@@ -1855,9 +1871,24 @@ Results
      - continuous
      - ``unit-dlp_rrec``
      - killed, assertion ``a_record_room``
+   * - m156
+     - ``dlp_jobq_disp.sv``
+     - procedural
+     - ``equivalent``
+     - proved equivalent in ``dlp_jobq_disp``, 3 s
+   * - m157
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - ``equivalent``
+     - proved equivalent in both rings with five input assumptions, 328 s
+   * - m158
+     - ``dlp_jobq_ring.sv``
+     - procedural
+     - ``enc_axi_error``
+     - killed, memory compare of the job records and the decode output
 
 
-The mutant table holds 140 rows. 128 name the test that kills them, 11 are proved equivalent and m141 survives. m32 is counted with the killed rows, although it has not run since the fetch ahead.
+The mutant table holds 155 rows. 140 name a test, 14 are proved equivalent and m141 survives. The named tests of m15 and m18 no longer kill them, and m20 is not judged while its test ``err_abort`` fails (see ``dv/known_failing.txt``). m32 is counted with the killed rows, although it has not run since the fetch ahead.
 
 Of the 78 rows before the fetch ahead, 69 were killed, nine were proved equivalent, and none survived or was waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
 
@@ -1872,6 +1903,8 @@ m65, the default of ``crc_o`` in ``dlp_enc_intake_crc`` set to all ones, survive
 m90 survived every test until ``harq_order_intake`` was added. Its fault keeps an entry that leaves in the cycle of the task handshake in the older mask. In the 14th pair of that test the retransmission is taken into the front end in the cycle of the first job's last HARQ write response, so the mutated table holds its read after the entry has left, and ``a_read_not_held`` fails. The pairs before and after it see the entry present or gone at the handshake. Before the reads ahead it was the 13th pair. The window was not retuned, because the row is still killed and the test passes at seeds 1 to 3.
 
 Of the 15 rows drawn on the reads ahead, 12 are killed by ``unit-dlp_rrec``. m143 writes a task taken in the cycle in which the normal ring's soft buffer goes idle with one task waiting into the second pending slot, so that the next code block loads a stale task. Only a task offered in exactly that cycle shows it. Three one-block decodes rung together never reach it, because with two decodes of the ring in flight the third waits until the first has completed, and the soft buffer then has no task waiting. ``pending_intake`` therefore rings a decode of two code blocks and sweeps the offer of a one-block decode over 25 cycles around that cycle, and the mutated copy loads a stale task in the 13th group. m145 is proved equivalent under one input assumption (see Equivalence proofs).
+
+m158 charges an encoder write error to every valid job of the ring except the running encode. ``enc_axi_error`` rings two encodes and a decode on the high ring together, and the first encode's output range answers with SLVERR while the other two jobs wait in the table. With the fault, the records of tags 61 and 62 carry ``axi_error`` and the decode of tag 62 writes no output, which the memory compare reports. The encode itself still completes with ``axi_error``, because the encoder's done reports the write error as well, so a ring holding only the failing encode would not show the fault. m156 and m157 are proved equivalent (see Equivalence proofs).
 
 m141 survives and is listed in ``dv/known_failing.txt``. Its running flag differs only while the ids of the ring's youngest task and of the code block in the soft buffer are equal outside the load phase. That happens only after the youngest code block has left its load phase, and every read of it has then been loaded, as long as each burst ends exactly after its command's length and the load takes all the LLRs of the code block. At the ports of ``dlp_front`` the row is not equivalent, since a read port that ends a burst after more beats than its command can complete the load while commands are still to be loaded.
 

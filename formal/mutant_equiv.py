@@ -20,7 +20,8 @@ DEPTH = 2
 LIMIT = 1800
 
 # rows whose module is not equivalent alone are compared in the parent that drives it, or in
-# a harness of formal/mutants that joins the module to the only reader of an output
+# a harness of formal/mutants that joins the module to the only reader of an output, and m157
+# in one that holds both rings at their shipped table sizes
 SCOPE = {
     "m45": "dlp_enc_intake",
     "m65": "dlp_enc_intake",
@@ -28,6 +29,7 @@ SCOPE = {
     "m73": "dlp_rrec",
     "m103": "dlp_rrec_order_fv",
     "m141": "dlp_front",
+    "m157": "dlp_jobq_rings_fv",
 }
 
 # flops of the mutated copy that may differ from their twins, by path below the module
@@ -43,11 +45,14 @@ LOOSE = {
     "m73": [r"g_prio\[\d\]\.u_fetch\.block_beat_q"],
     "m74": [r"s2_q", r"s3_q"],
     "m103": [r"g_prio\[\d\]\.u_order\.compare_q", r"g_prio\[\d\]\.u_order\.hold_q"],
+    "m156": [r"task_job_q"],
 }
 
 # Yices had not closed the induction of m74 after 17 minutes, and Bitwuzla closes it in 3 to 7.
-# Bitwuzla also closes m64 and m65 three to four times faster than Yices.
-ENGINE = {"m64": "smtbmc bitwuzla", "m65": "smtbmc bitwuzla", "m74": "smtbmc bitwuzla"}
+# Bitwuzla also closes m64 and m65 three to four times faster than Yices. Yices had not closed
+# m157 on the 32-entry ring alone after 30 minutes, and Bitwuzla closes both rings in about 6.
+ENGINE = {"m64": "smtbmc bitwuzla", "m65": "smtbmc bitwuzla", "m74": "smtbmc bitwuzla",
+          "m157": "smtbmc bitwuzla"}
 
 
 def run(command, log, cwd, deadline):
@@ -251,7 +256,9 @@ def correspond(text, loose):
         twin = cells.get(twin_name)
         if kind != "mem_v2" or not name.startswith("\\gate.") or twin is None:
             continue
-        if {**params, "MEMID": ""} != {**twin[1], "MEMID": ""}:
+        # the row's own file may add read ports to the original's memory
+        if shape_of(params) != shape_of(twin[1]) \
+                or int(params["RD_PORTS"]) > int(twin[1]["RD_PORTS"]):
             sys.exit(f"mutant_equiv: memory {name} differs from its twin")
         _, twin_params, twin_ports, twin_block = twin
         abits, width = int(params["ABITS"]), int(params["WIDTH"])
@@ -297,6 +304,12 @@ def correspond(text, loose):
     body, _, rest = tail.partition("\nend\n")
     lines = net.wires + [body] + net.lines
     return head + marker + "\n".join(lines) + "\nend\n" + rest, counts
+
+
+def shape_of(params):
+    """The parameters of a memory apart from its name and read ports."""
+    return {key: value for key, value in params.items()
+            if key != "MEMID" and not key.startswith("RD_")}
 
 
 def join_const(high, low):
