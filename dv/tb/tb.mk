@@ -112,7 +112,8 @@ TOP_TESTS := \
 	pack_off_same_image \
 	random_small_z \
 	random_small_z_memory \
-	random_pack_mix
+	random_pack_mix \
+	et_first_layer
 
 TB_TESTS += $(TOP_TESTS)
 
