@@ -609,6 +609,10 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - The example job with HARQ combining rung six times at irregular points while 48 normal-ring decodes of base graph 2 at Z = 48 (A = 360, QPSK, E = 1,200, HARQ combining and write-back, eight iterations each) are rung at once with packing on, the memory answering in 192 cycles. Every high-ring job must complete within its 3,200-cycle budget from its doorbell. Results byte-exact
      - end-to-end latency target beside packs of small Z
      - passes, seed 1, with one code block per decode, 22,346 cycles
+   * - ``et_first_layer``
+     - Three decodes of base graph 2 with rv 2, Ncb = 42 Z and E = Z, two on the normal ring (Z = 8 and 96) and one on the high ring (Z = 16), eight iterations each. k0 is then 21 Z, so the only column received is column 23, the degree-1 parity column of row 13, and every other column loads as zero apart from the fillers. Row 13 is the first layer of the base-graph-2 schedule and fails in every lane whose column-23 bit is 1, while no sign ever changes. Each decode must run all eight iterations without ``early_term``. Results byte-exact
+     - early termination with a failing check only in the first layer of an iteration, m18
+     - passes, seeds 1 to 3, 6,305 cycles at seed 1. The copy with m18 fails at seeds 1 to 3
 
 Packed decode
 ~~~~~~~~~~~~~
@@ -1333,8 +1337,8 @@ Results
    * - m15
      - ``dlp_axi_resp.sv``
      - if condition
-     - ``example_hi``
-     - killed, watchdog
+     - ``z_sweep``
+     - killed, assertion ``a_wr_pending_room``
    * - m16
      - ``dlp_llrmem.sv``
      - procedural
@@ -1343,8 +1347,8 @@ Results
    * - m18
      - ``dlp_term.sv``
      - if condition
-     - ``z_sweep``
-     - killed, output compare
+     - ``et_first_layer``
+     - killed, code-block record compare
    * - m19
      - ``dlp_jobq_check.sv``
      - case label
@@ -1876,6 +1880,12 @@ Of the 15 rows drawn on the reads ahead, 12 are killed by ``unit-dlp_rrec``. m14
 m141 survives and is listed in ``dv/known_failing.txt``. Its running flag differs only while the ids of the ring's youngest task and of the code block in the soft buffer are equal outside the load phase. That happens only after the youngest code block has left its load phase, and every read of it has then been loaded, as long as each burst ends exactly after its command's length and the load takes all the LLRs of the code block. At the ports of ``dlp_front`` the row is not equivalent, since a read port that ends a burst after more beats than its command can complete the load while commands are still to be loaded.
 
 ``python3 formal/mutant_equiv.py m141`` compares ``dlp_front`` under the burst contract of ``formal/mutants/m141.sv``: a normal-ring client of ``dlp_front_stage`` sees a beat only while it has a burst recorded, and the last flag comes exactly after its command's beats. ``dlp_axi_rd`` fills a client's slots only from that client's ARs and sets the last flag where ``drain_beat`` equals ``slot_len_q`` of the slot at the head of the client's queue. No assertion of ``dlp_axi_chk`` checks the client-side last flag, and ``a_beat_has_record`` checks the first half of the contract in every run. The base case passes at depth 2, and the induction did not close in 15 runs of about two minutes each. The file holds invariants on the id difference, the issue, context and fetch states, the beats of each code block from the read generators through the stage's records and staged counts to the fetch, and the last beat through ``dlp_rrec_ctb``, ``dlp_rrec_seg`` and ``dlp_rrec_acc``. The last runs fail only on tasks that the job queue never sends. A task with E = 0 leaves its fetch with one raw beat and no beat to send, and ``dlp_jobq_check`` refuses E = 0. A combining task with Ncb = 0 can end its load while its base reads still wait for the HARQ order table, and ``dlp_jobq_setup`` replaces Ncb = 0 by N. The file now assumes E > 0, and 0 < Ncb <= 66 x 384 for a combining task, at the normal-ring task port of ``dlp_front``, which ``dlp_jobq_check`` and ``dlp_jobq_setup`` guarantee, and holds invariants that the held tasks keep these fields and that no read command waits once the youngest code block has left its load phase. With them the base case passes, and neither Yices nor Bitwuzla closed or refuted the induction within the 1800 s limit.
+
+m15 survived ``example_hi`` once the data writes were counted per ring and job index, because its line counts only the normal ring's writes and ``example_hi`` runs high-ring jobs alone. With the fault, a normal-ring counter counts down in every cycle without an issue or a response of its job, so it wraps to all ones, and ``a_wr_pending_room`` fails at a data write of ``z_sweep`` issued while the counter of its job reads all ones.
+
+m18 survived ``z_sweep`` after the per-segment reduction of ``dlp_term``. At the decision of an iteration its fault clears the parity and sign-change flags of the context's other iteration parity instead of those of the deciding one. The deciding parity's flags are cleared at the next decision, before they are read again, so the fault only drops what the next iteration has recorded up to and including the decision cycle. In the cycle model of ``scripts/gen_sched.py``, the last read of the first layer reaches stage 3 exactly in the decision cycle for base graph 2, whose first layer is row 13, and 14 cycles after it for base graph 1, whose first layer is row 0. The fault therefore shows only with base graph 2, in an iteration that changes no sign while every failing check lies in row 13. The mutated copy then stops with ``early_term`` set where the design goes on. Noisy code blocks of random payloads practically never reach that state. With the model's termination ignoring the first layer of base graph 2 from the second iteration on, no model decode of any scenario at seed 1 differed, and neither did about 270,000 model decodes of small base-graph-2 code blocks with random payloads and drawn rv, E, Ncb, SNR and HARQ bases. In the model only decodes of the all-zero codeword showed it, whose erased columns read as their true value.
+
+``et_first_layer`` sets the state up directly. With rv 2 and Ncb = 42 Z, k0 is 21 Z, and E = Z receives column 23 alone. The loaded values never change in the model, because every check of these code blocks holds at least two columns at zero, so its messages are zero. Row 13 holds the punctured columns 0 and 1 and the core parity column 13, which stay at zero, and column 23, which keeps its received signs, so it fails in the lanes whose column-23 bit is 1 and in no iteration does a sign change. The design runs all eight iterations of each decode without early termination. ``make mutants IDS=m15,m18`` on tree ``f0fb523`` killed m18 by ``et_first_layer`` in 3 seconds, where the mutated copy stopped all three decodes after their second iteration with ``early_term`` set (code-block record bytes 0x46 0x02 in place of 0x42 0x08), and m15 by ``z_sweep`` in 5 seconds.
 
 
 Table history
