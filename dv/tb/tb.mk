@@ -116,7 +116,8 @@ TOP_TESTS := \
 	pack_mixed_caps \
 	pack_harq_chain_lat20 \
 	pack_harq_chain_lat200 \
-	job_table_full
+	job_table_full \
+	et_first_layer
 
 TB_TESTS += $(TOP_TESTS)
 
