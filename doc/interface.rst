@@ -849,6 +849,8 @@ Requests that meet
      - Outcome
    * - Two jobs of one ring on one HARQ buffer
      - The later job's HARQ read of an overlapping range is issued after the last write response of the earlier job's write-back to that range, so it combines with the earlier result (see HARQ write-back).
+   * - A job's record and its own output, HARQ-out and code-block record writes
+     - The record's AW is issued after the write responses of all the job's other writes have returned, so software that reads a record finds the job's results in memory.
    * - Two jobs of different rings on one HARQ buffer
      - The order is free and the result undefined. Software must not do this.
    * - HARQ-in equal to HARQ-out in one job
