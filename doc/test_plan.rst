@@ -235,6 +235,8 @@ The status is that of the current tree under ``make test`` at seed 1, and every 
 
 The packed decode and the small-job path were also run at seeds that ``make test`` does not run: ``random_small_z``, ``random_small_z_memory`` and ``random_pack_mix`` at seeds 4 to 30, ``random_jobs`` and ``random_memory`` at seeds 9 to 20, and ``pack_sizes``, ``pack_early_term``, ``pack_close``, ``pack_preempt``, ``pack_abort``, ``pack_read_error``, ``pack_ctrl_toggle``, ``pack_reset``, ``pack_off_same_image`` and ``example_hi_small_z`` at seeds 2 to 8, 175 runs in all. ``random_small_z`` and ``random_small_z_memory`` at seeds 31 to 40 and ``random_pack_mix`` at seeds 41 to 60 followed, another 40 runs. Every run passed, and no job completed after its budget or set ``budget_overrun``. In these ``random_pack_mix`` runs the core started 78 packs of two to seven members and high-ring decodes preempted a pack 24 times, and the other two random tests started 31 packs of two or three. With the memory answering in exactly 100 cycles, ``pack_close``, ``pack_preempt``, ``pack_abort`` and ``pack_ctrl_toggle`` ran the same number of cycles at every seed, because the seed changes only their LLRs. ``make test`` also runs ``random_pack_mix`` at seed 26 (packs of three, four and seven, three of them preempted, a full pack, a larger cap and a claimed abort) and 48 (a preempted pack of six, ``PACK_CTRL`` cleared and an LLR read error), and ``random_small_z_memory`` at seed 29, which closes a full pack and preempts a pack under drawn memory timing.
 
+Once the dispatcher loaded a decode task only while the front end is ready, every test of ``TOP_TESTS`` was run on the tree of c404f08 at seeds 2 and 3, and ``abort_past_p``, ``random_abort``, ``random_abort_apart``, ``abort_before_arrival``, ``pack_abort``, ``enc_abort_sweep``, ``budget_edges``, ``budget_slow_memory`` and ``enc_budget_edges`` at seeds 4 to 10, 279 runs in all. Every run passed, and their port replays found 1,005 aborts claimed and 3,630 dropped with no ``aborted`` flag or log read differing.
+
 The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p``, ``harq_order_intake`` and ``pending_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait``, ``harq_order_intake`` and ``pending_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
 The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst`` and ``desc_fetch_burst_error`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival`` and ``desc_check_qm6`` are written by ``dv/tests/gen_fetch_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
