@@ -138,6 +138,11 @@ A layout meets the target when every net is routed and it has no DRC or antenna 
 | `dlp_enc_wr`, BEAT_DEPTH=16, with 13 `fakeregfile_32x46` | 2144b43 | `make pnr UNIT=dlp_enc_wr` | +1,347.0 ps | +10.0 ps | 0 and 0 of 4,587 | 0 | 0 | 21,405 | 10,427 um2, 41.4 % | 1 h 6 min | 8.7 GiB | met |
 | `dlp_cnu_LANES32`, LANES=32, 20 % core | eccd95d | `make pnr UNIT=dlp_cnu_LANES32` | +3.5 ps | +17.8 ps | 0 and 0 of 3,900 | 0 | 0 | 33,319 | 17,304 um2, 23.5 % | 1 h 7 min | 13.2 GiB | met |
 | `dlp_enc_parity`, with its 1-bit `dlp_shift` | 090113f | `make pnr UNIT=dlp_enc_parity` | +1,348.1 ps | +20.3 ps | 0 and 0 of 2,952 | 0 | 0 | 31,454 | 9,416 um2, 40.4 % | 1 h 24 min | 10.7 GiB | met |
+| `dlp_llrmem_pack`, LANES=384 | 56cbd56 | `make pnr UNIT=dlp_llrmem_pack PNR_CORES=2 PNR_TIMEOUT=3h` | +772.8 ps | +14.4 ps | 0 and 0 of 402 | 0 | 0 | 1,088 | 286 um2, 49.1 % | 6 min | 1.2 GiB | met |
+| `dlp_regs`, default parameters | 56cbd56 | `make pnr UNIT=dlp_regs PNR_CORES=2 PNR_TIMEOUT=3h` | +325.4 ps | +17.5 ps | 0 and 0 of 1,421 | 0 | 0 | 7,375 | 2,351 um2, 42.4 % | 1 h 3 min | 6.5 GiB | met |
+| `dlp_llrmem_load`, LANES=384, CORE_UTILIZATION=20 | 56cbd56 | `make pnr UNIT=dlp_llrmem_load PNR_CORES=2 PNR_TIMEOUT=3h` | +13.9 ps | +14.0 ps | 0 and 0 of 2,287 | 0 | 0 | 14,697 | 6,063 um2, 22.8 % | 49 min | 5.4 GiB | met |
+| `dlp_sched_seg`, default parameters | e506b11 | `make pnr UNIT=dlp_sched_seg PNR_CORES=2 PNR_TIMEOUT=3h` | +641.1 ps | +11.5 ps | 0 and 0 of 262 | 0 | 0 | 946 | 258 um2, 45.6 % | 6 min | 1.2 GiB | met |
+| `dlp_jobq_check`, JOB_W=5 DELAY=29 | e506b11 | `make pnr UNIT=dlp_jobq_check PNR_CORES=2 PNR_TIMEOUT=3h` | +1255.0 ps | +15.9 ps | 0 and 0 of 670 | 0 | 0 | 3,654 | 1,110 um2, 44.3 % | 11 min | 1.9 GiB | met |
 
 The area of every unit in `make synth` is given in `syn/README.md` under Area by unit.
 
