@@ -194,7 +194,7 @@ The units whose RTL changed with packed decode and with the job path for small j
 | `dlp_regs` | 7,243 | 950 um2 | 1,046 | no path from port to port, +1,126.0 ps from port to flop, +2,023.0 ps from flop to flop | none | 57 s | 0.3 GiB | `make synth-unit UNIT=dlp_regs` | 5addd6a |
 | `dlp_term` | 38,882 | 4,697 um2 | 3,546 | no path from port to port, +1,498.0 ps from port to flop, +2,411.0 ps from flop to flop | none | 11 min 10 s | 5.3 GiB | `make synth-unit UNIT=dlp_term` | 5addd6a |
 | `dlp_axi` | 54,566 with 19 `fakeregfile_128x64` | 12,585 um2 | 8,461 | +396.7 ps from port to port, +1,600.0 ps from flop to flop | none | 3 min 8 s | 0.4 GiB | `make synth-unit UNIT=dlp_axi` | 5addd6a |
-| `dlp_out` with its 1-bit shifter | 57,201 (41,016 and 16,185) with 26 `fakeregfile_32x46` | 9,311 um2 (7,417 um2 and 1,894 um2) | 5,025 (3,848 and 1,177) | +1,043.0 ps from port to port, +1,760.0 ps from flop to flop | none | 4 min 12 s | 0.7 GiB | `make synth-unit UNIT=dlp_out` | 5addd6a |
+| `dlp_out` with its 1-bit shifter | 57,201 (41,016 and 16,185) and 26 `fakeregfile_32x46` | above the split limit, and laid out by sub-module. The first layout of the queues (`dlp_out_queue`) stopped in global routing with congestion at the default 40 % core, and a second at a 20 % core and a placement density of 0.5 and the layout of the placement with its shifter (`dlp_out_place`) had not finished when this table was written. The CRC is unchanged by packed decode and was not run, and the logic of `dlp_out` itself (808 cells) has no run |
 | `dlp_sched` | 43,080 | 5,224 um2 | 4,365 | +818.8 ps from port to port, +1,661.0 ps from flop to flop | none | 4 min 6 s | 0.4 GiB | `make synth-unit UNIT=dlp_sched` | 5addd6a |
 | `dlp_jobq` | 97,948 with 10 `fakeregfile_32x46` | 13,876 um2 | 13,555 | +809.6 ps from port to port, +1,497.0 ps from flop to flop | none | 7 min 16 s | 0.6 GiB | `make synth-unit UNIT=dlp_jobq` | 5addd6a |
 | `dlp_llrmem` with its function modules kept | 121,937 with 420 `fakeregfile_128x64`, 66 `fakeregfile_64x64` and 341 `fakeregfile_32x46` | 178,366 um2, of which 158,817 um2 register files | 21,055 | +635.1 ps from port to port, +1,630.0 ps from flop to flop | none | 13 min 21 s | 3.0 GiB | `DLP_KEEP_UNITS="dlp_llrmem dlp_llrmem_load dlp_llrmem_app dlp_llrmem_fwd dlp_llrmem_rec dlp_llrmem_pack" make synth-unit UNIT=dlp_llrmem` | 5addd6a |
@@ -520,13 +520,13 @@ The cells of the units changed by packed decode (`dlp_axi`, `dlp_jobq`, `dlp_sch
 | Part | Cells | Reason |
 |---|---|---|
 | `dlp_axi` | 54,566 with 19 `fakeregfile_128x64` | above the split limit and below one run. Its read side (`dlp_axi_rd`, 43,415 cells with the register files) is above the split limit as well, so the unit has no parts. An earlier layout stopped in global routing (see Runs stopped after global routing), and the unit was not run again in the time available |
-| `dlp_jobq` | 97,948 with 10 `fakeregfile_32x46` | above one run, and laid out by sub-module. The dispatcher, abort search and field check of the normal ring and the error log are planned. `dlp_jobq_ring` itself (29,659 cells with 12 register files and 31,469 cells) and `dlp_jobq` itself (3,435 cells) have no sub-module to split along, and the dispatcher, abort search and field check of the high ring, which take other parameters, have no run |
-| `dlp_sched` | 43,080 | above the split limit, and laid out by sub-module. The fetch and the segment state are planned, and the logic of `dlp_sched` itself (13,790 cells) has no run |
-| `dlp_term` | 38,882 | not laid out. Two layouts with the per-segment reduction did not finish. The first, on tree 081f711, was killed in detailed routing when the shared machine ran out of memory, and the second was still in detailed routing at 14 GB when it had to be stopped. The run at 192 lanes (`dlp_term_LANES192`, 19,463 cells) is planned. The unit before packed decode met every check on tree f853a27 |
+| `dlp_jobq` | 97,948 with 10 `fakeregfile_32x46` | above one run, and laid out by sub-module. The dispatcher of the normal ring and the field check meet every check on their own. The abort search of the normal ring misses setup at WC on 13 outputs, by up to 242.9 ps, on paths from `head_i` through the search to `drop_tag_o`, `drop_valid_o` and `job_hit_o`, which the two port budgets of a part leave 1,250 ps; in the unit run these paths start at the ring's head register and have at least +947 ps. The error log was not run in the time available. `dlp_jobq_ring` itself (29,659 cells with 12 register files and 31,469 cells), `dlp_jobq` itself (3,435 cells) and the dispatcher, abort search and field check of the high ring have no run |
+| `dlp_sched` | 43,080 | above the split limit, and laid out by sub-module. The segment state (`dlp_sched_seg`) meets every check, the fetch is unchanged by packed decode and was not run in the time available, and the logic of `dlp_sched` itself (13,790 cells) has no run |
+| `dlp_term` | 38,882 | not laid out at 384 lanes. Two layouts with the per-segment reduction did not finish. The first, on tree 081f711, was killed in detailed routing when the shared machine ran out of memory, and the second was still in detailed routing at 14 GB when it had to be stopped. The unit at 192 lanes (`dlp_term_LANES192`, 20,959 cells after layout) meets every check |
 | `dlp_out` with its 1-bit shifter | 57,201 (41,016 and 16,185) and 26 `fakeregfile_32x46` | above the split limit, and laid out by sub-module. The placement with its shifter, the CRC and the queues are planned, and the logic of `dlp_out` itself (808 cells) has no run |
 | `dlp_rrec_ctb` | 49,708 | fits one run, not run in the time available |
 | `dlp_enc` | 501,392 | above one run, and laid out by stage (see Sub-blocks and reduced sizes). The intake, the parity stage, the codeword buffers, the copy stage, the rate-matching stage and the writer meet every check |
-| `dlp_llrmem` | 121,110 and 827 register files, with its function modules kept | above one run, and laid out by function. The load port met every check before packed decode. The APP banks grew to 42,257 cells with packed decode, above the split limit, and have no sub-module besides their RAM wrappers, so `dlp_llrmem_app` (24,868 cells before) is no longer below the limit. Forwarding and the record module at 96 lanes were not run in the time available, and `dlp_llrmem_pack` and the logic of `dlp_llrmem` itself have no run |
+| `dlp_llrmem` | 121,110 and 827 register files, with its function modules kept | above one run, and laid out by function. The load port and the pack formation (`dlp_llrmem_pack`) meet every check after packed decode. The APP banks grew to 42,257 cells with packed decode, above the split limit, and have no sub-module besides their RAM wrappers, so `dlp_llrmem_app` was not run. Forwarding and the record module at 96 lanes were not run in the time available, and the logic of `dlp_llrmem` itself has no run |
 | `dlp_cnu` | 326,192 (384 lanes of 849 and 176 of its own) | above one run, and laid out as its lane (`dlp_cnu_lane`) and as the array of lanes with its broadcast logic at 32 lanes (`dlp_cnu_LANES32`), both of which meet every check |
 | `dlp_shift_WIDTH10` | 149,404 | above one run, and one module without sub-blocks to split along. Its ten bit planes share one control path, and each has the structure of `dlp_shift_WIDTH1`. The run at 64 lanes (`dlp_shift_WIDTH10_LANES64`) was not run in the time available |
 | `dlp_rrec` | 123,671 without `dlp_rrec_ctb` | above one run, and laid out by sub-module. The context and the segmentation meet every check, the fetch and the finish were not run in the time available, and the accumulation (54,244 cells) has no run |
