@@ -1224,7 +1224,7 @@ m156 resets the job index that ``dlp_jobq_disp`` copies into each task to all on
 
 m157 drops the started flag from the test that lets a code-block completion or a decode write error reach an entry of the job table. The two tests differ only for a valid entry of a decode that has not started, and no completion or write error of the shipped instance names such an entry. A completion belongs to a code block that the ring handed out, and a write error to a write that a started decode issued, whose entry is freed only after its write count has returned to zero. The row is proved in ``formal/mutants/dlp_jobq_rings_fv.sv``, which holds both rings at their shipped table sizes of 8 and 32 entries and leaves all of their ports free. ``formal/mutants/m157.sv`` gives each ring five assumptions on its ports, listed in the table below, and asserts invariants of the original. The ring positions are in order and mark the valid and arrived entries, no entry at or past the take position has started or issued its record, and a record in flight belongs to the oldest entry. The job in hand is valid and not yet dispatched, it has started exactly in the dispatch and offer states, and its encode flag matches the descriptor in the store or in the dispatcher. A job's code blocks out equal its issued count minus its finished count, and a job with code blocks out, with some in the cycle before or with a write counted in the cycle before is a started decode whose record has not been issued. The encode flag of a stored descriptor is read from the descriptor store. Yices had not closed the induction of the 32-entry ring alone after the limit of 1,800 s, while Bitwuzla closes both rings. Run with the fault turned into a test for entries that have not started, the same file fails on the flops of the job table.
 
-The third assumption holds by construction for the writes of ``dlp_out``, which queues a code block's data commands ahead of its record and completes the code block only after the record's AW has issued. It does not follow from the design for the HARQ write-back. Its last AWs can still wait in ``dlp_harq`` after the code block has entered the core, and nothing holds the code block's completion until they have issued, so the assumption rests on their being granted before the code block's record. ``a_cb_done_owner`` of ``dlp_jobq_chk`` checks in every run that a completion names exactly one started decode, which is part of the first assumption, and no assertion checks the others. A check of all five assumptions and of the fault's condition, added to a copy of ``dlp_jobq_ring`` and not committed, found no violation in 22 top-level tests at seed 1: ``axi_error_write``, ``axi_error_harq``, ``err_axi_write``, ``harq_sat4``, ``random_memory``, ``random_jobs``, ``out_backpressure``, ``harq_same_buffer_lat200``, ``harq_table_full``, ``read_error_charge_harq``, ``multi_cb``, ``enc_dec_mixed``, ``random_pack_mix``, ``pack_read_error``, ``preempt_storm``, ``budget_slow_memory``, ``random_small_z_memory``, ``back_to_back``, ``abort_running``, ``random_abort``, ``pack_abort`` and ``harq_rv_sweep``.
+The third assumption holds by construction. ``dlp_out`` queues a code block's data commands ahead of its record and completes the code block only after the record's AW has issued. ``dlp_harq`` keeps the job of a HARQ write-back busy in ``dlp_axi_resp`` from the cycle after the write-back's start, while its code block is still in the front end, until the cycle after its last AW grant, from which the burst is counted. Before that flag was added, the last AWs of a write-back could still wait after the code block's completion, and the assumption rested on their being granted before the job's record. ``a_cb_done_owner`` of ``dlp_jobq_chk`` checks in every run that a completion names exactly one started decode, which is part of the first assumption, and no assertion checks the others. A check of all five assumptions and of the fault's condition, added to a copy of ``dlp_jobq_ring`` and not committed, found no violation in 22 top-level tests at seed 1: ``axi_error_write``, ``axi_error_harq``, ``err_axi_write``, ``harq_sat4``, ``random_memory``, ``random_jobs``, ``out_backpressure``, ``harq_same_buffer_lat200``, ``harq_table_full``, ``read_error_charge_harq``, ``multi_cb``, ``enc_dec_mixed``, ``random_pack_mix``, ``pack_read_error``, ``preempt_storm``, ``budget_slow_memory``, ``random_small_z_memory``, ``back_to_back``, ``abort_running``, ``random_abort``, ``pack_abort`` and ``harq_rv_sweep``.
 
 m165 changes the room of a pack whose first member has Z > 192, for which ``pack_room`` finds no count of two or more. A joining job must have the Z of the first member and Z <= ``PACK_Z_MAX``, so ``task_fits`` is low there and the room is never read. ``formal/mutants/m165.sv`` asserts that ``PACK_Z_MAX`` is at most half the lanes and that neither copy joins a job to such a pack. The proof holds for the shipped 384 lanes only. At fewer lanes ``pack_room`` also returns 1 for packable Z, and the row is then equivalent only while the member count of an open pack is never zero.
 

@@ -98,3 +98,4 @@ rtl/checkers/dlp_rrec_chk.sv
 rtl/checkers/dlp_sched_chk.sv
 rtl/checkers/dlp_shift_chk.sv
 rtl/checkers/dlp_top_chk.sv
+rtl/checkers/dlp_rec_order_chk.sv

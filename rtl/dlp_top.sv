@@ -225,34 +225,38 @@ module dlp_top #(
       .axi_jobq_wr_err_addr_i(axi_jobq_wr_err_addr)
   );
 
-  // front end
-  logic          [1:0] rrec_axi_llr_cmd_valid;
-  logic          [1:0] axi_rrec_llr_cmd_ready;
-  dlp_rd_cmd_t   [1:0] rrec_axi_llr_cmd;
-  logic          [1:0] axi_rrec_llr_beat_valid;
-  logic          [1:0] rrec_axi_llr_beat_ready;
-  dlp_rd_beat_t  [1:0] axi_rrec_llr_beat;
-  logic          [1:0] harq_axi_rd_cmd_valid;
-  logic          [1:0] axi_harq_rd_cmd_ready;
-  dlp_rd_cmd_t   [1:0] harq_axi_rd_cmd;
-  logic          [1:0] axi_harq_rd_beat_valid;
-  logic          [1:0] harq_axi_rd_beat_ready;
-  dlp_rd_beat_t  [1:0] axi_harq_rd_beat;
-  logic          [1:0] harq_axi_wr_cmd_valid;
-  logic          [1:0] axi_harq_wr_cmd_ready;
-  dlp_wr_cmd_t   [1:0] harq_axi_wr_cmd;
-  logic          [1:0] harq_axi_wr_beat_valid;
-  logic          [1:0] axi_harq_wr_beat_ready;
-  dlp_wr_beat_t  [1:0] harq_axi_wr_beat;
-  logic          [1:0] axi_harq_wr_resp_valid;
-  logic          [1:0] axi_harq_wr_resp_err;
+  // HARQ write-backs with AWs still to issue
+  logic          [1:0]                harq_axi_wb_open;
+  logic          [1:0][JOB_IDX_W-1:0] harq_axi_wb_job;
 
-  logic          [1:0] rrec_core_task_valid;
-  logic          [1:0] core_rrec_task_ready;
-  dlp_cb_task_t  [1:0] rrec_core_task;
-  logic                rrec_core_beat_valid;
-  logic                core_rrec_beat_ready;
-  dlp_fin_beat_t       rrec_core_beat;
+  // front end
+  logic          [1:0]                rrec_axi_llr_cmd_valid;
+  logic          [1:0]                axi_rrec_llr_cmd_ready;
+  dlp_rd_cmd_t   [1:0]                rrec_axi_llr_cmd;
+  logic          [1:0]                axi_rrec_llr_beat_valid;
+  logic          [1:0]                rrec_axi_llr_beat_ready;
+  dlp_rd_beat_t  [1:0]                axi_rrec_llr_beat;
+  logic          [1:0]                harq_axi_rd_cmd_valid;
+  logic          [1:0]                axi_harq_rd_cmd_ready;
+  dlp_rd_cmd_t   [1:0]                harq_axi_rd_cmd;
+  logic          [1:0]                axi_harq_rd_beat_valid;
+  logic          [1:0]                harq_axi_rd_beat_ready;
+  dlp_rd_beat_t  [1:0]                axi_harq_rd_beat;
+  logic          [1:0]                harq_axi_wr_cmd_valid;
+  logic          [1:0]                axi_harq_wr_cmd_ready;
+  dlp_wr_cmd_t   [1:0]                harq_axi_wr_cmd;
+  logic          [1:0]                harq_axi_wr_beat_valid;
+  logic          [1:0]                axi_harq_wr_beat_ready;
+  dlp_wr_beat_t  [1:0]                harq_axi_wr_beat;
+  logic          [1:0]                axi_harq_wr_resp_valid;
+  logic          [1:0]                axi_harq_wr_resp_err;
+
+  logic          [1:0]                rrec_core_task_valid;
+  logic          [1:0]                core_rrec_task_ready;
+  dlp_cb_task_t  [1:0]                rrec_core_task;
+  logic                               rrec_core_beat_valid;
+  logic                               core_rrec_beat_ready;
+  dlp_fin_beat_t                      rrec_core_beat;
 
   dlp_front u_front (
       .clk_i(clk_i),
@@ -280,6 +284,8 @@ module dlp_top #(
       .harq_axi_wr_beat_o(harq_axi_wr_beat),
       .axi_harq_wr_resp_valid_i(axi_harq_wr_resp_valid),
       .axi_harq_wr_resp_err_i(axi_harq_wr_resp_err),
+      .harq_axi_wb_open_o(harq_axi_wb_open),
+      .harq_axi_wb_job_o(harq_axi_wb_job),
       .rrec_core_task_valid_o(rrec_core_task_valid),
       .rrec_core_task_ready_i(core_rrec_task_ready),
       .rrec_core_task_o(rrec_core_task),
@@ -616,6 +622,8 @@ module dlp_top #(
       .axi_client_wr_resp_valid_o(axi_client_wr_resp_valid),
       .axi_client_wr_resp_err_o(axi_client_wr_resp_err),
       .jobq_axi_rec_hi_i(jobq_axi_rec_hi),
+      .harq_axi_wb_open_i(harq_axi_wb_open),
+      .harq_axi_wb_job_i(harq_axi_wb_job),
       .axi_jobq_wr_idle_o(axi_jobq_wr_idle),
       .axi_jobq_rd_err_valid_o(axi_jobq_rd_err_valid),
       .axi_jobq_rd_err_client_o(axi_jobq_rd_err_client),

@@ -43,10 +43,11 @@ for (genvar ring = 0; ring < 2; ring++) begin : g_m157
 
   // The core completes only code blocks that the ring handed out, with their job index.
   // dlp_axi counts a data write from its AW issue to the cycle after its response and reports
-  // an error in the response's cycle. A job's count rises only while it has code blocks out or
-  // in the cycle after its last completion, which dlp_out gives for its own writes and the HARQ
-  // write-back only by timing. The record arbiter grants only a request, a record response
-  // follows its grant, and descriptors arrive only for fetches already granted.
+  // an error in the response's cycle. A job's write idle falls only while it has code blocks out
+  // or in the cycle after its last completion, which dlp_out gives for its own writes and
+  // dlp_harq for the write-back, whose job it holds busy from the write-back start. The record
+  // arbiter grants only a request, a record response follows its grant, and descriptors arrive
+  // only for fetches already granted.
   always_comb begin
     if (rst_ni) begin
       if (gold.g_ring[ring].u_ring.cb_done_valid_i) begin

@@ -35,6 +35,10 @@ module dlp_front
     input  logic         [1:0] axi_harq_wr_resp_valid_i,
     input  logic         [1:0] axi_harq_wr_resp_err_i,
 
+    // write-back with AWs still to issue, and its job
+    output logic [1:0] harq_axi_wb_open_o,
+    output logic [1:0][JOB_IDX_W-1:0] harq_axi_wb_job_o,
+
     // finalize offers per priority, and the shared finalize stream to the core
     output logic          [1:0] rrec_core_task_valid_o,
     input  logic          [1:0] rrec_core_task_ready_i,
@@ -189,7 +193,9 @@ module dlp_front
       .harq_axi_wr_beat_ready_i(harq_axi_wr_beat_ready_i),
       .harq_axi_wr_beat_o      (harq_axi_wr_beat_o),
       .axi_harq_wr_resp_valid_i(axi_harq_wr_resp_valid_i),
-      .axi_harq_wr_resp_err_i  (axi_harq_wr_resp_err_i)
+      .axi_harq_wr_resp_err_i  (axi_harq_wr_resp_err_i),
+      .harq_axi_wb_open_o      (harq_axi_wb_open_o),
+      .harq_axi_wb_job_o       (harq_axi_wb_job_o)
   );
 
   // HARQ-out ranges per ring, held from task intake to the last write response

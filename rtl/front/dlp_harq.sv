@@ -40,7 +40,11 @@ module dlp_harq
     input  logic         [1:0] harq_axi_wr_beat_ready_i,
     output dlp_wr_beat_t [1:0] harq_axi_wr_beat_o,
     input  logic         [1:0] axi_harq_wr_resp_valid_i,
-    input  logic         [1:0] axi_harq_wr_resp_err_i
+    input  logic         [1:0] axi_harq_wr_resp_err_i,
+
+    // write-back with AWs still to issue, and its job
+    output logic [1:0] harq_axi_wb_open_o,
+    output logic [1:0][JOB_IDX_W-1:0] harq_axi_wb_job_o
 );
 
   localparam int unsigned BURST_W = $clog2(BURST_BEATS_MAX) + 1;
@@ -209,6 +213,21 @@ module dlp_harq
 
     assign harq_axi_wr_cmd_valid_o[prio] = cmd_valid;
     assign harq_rrec_wr_free_o[prio] = (cmd_left_q == '0) && !cmd_valid && (w_left_q == '0);
+
+    // The code block can report its done before the last AWs of its write-back are issued,
+    // while dlp_axi counts a burst only from its AW. The flag keeps the job busy until then.
+    logic wb_open_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wb_open_q <= 1'b0;
+      end else begin
+        wb_open_q <= rrec_harq_wr_start_i[prio] || (cmd_left_q != '0) || cmd_valid;
+      end
+    end
+
+    assign harq_axi_wb_open_o[prio] = wb_open_q;
+    assign harq_axi_wb_job_o[prio]  = job_q;
 
     // last response of each write-back
     logic wb_closed;

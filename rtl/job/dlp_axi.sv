@@ -59,6 +59,10 @@ module dlp_axi
     output logic         [WR_CLIENTS-1:0] axi_client_wr_resp_err_o,
     input  logic                          jobq_axi_rec_hi_i,
 
+    // HARQ write-backs with AWs still to issue
+    input logic [1:0] harq_axi_wb_open_i,
+    input logic [1:0][JOB_IDX_W-1:0] harq_axi_wb_job_i,
+
     // job queue
     output logic        [            1:0][JOBS_LO-1:0] axi_jobq_wr_idle_o,
     output logic                                       axi_jobq_rd_err_valid_o,
@@ -147,6 +151,8 @@ module dlp_axi
       .m_axi_bready_o            (m_axi_bready_o),
       .axi_client_wr_resp_valid_o(axi_client_wr_resp_valid_o),
       .axi_client_wr_resp_err_o  (axi_client_wr_resp_err_o),
+      .harq_axi_wb_open_i        (harq_axi_wb_open_i),
+      .harq_axi_wb_job_i         (harq_axi_wb_job_i),
       .axi_jobq_wr_idle_o        (axi_jobq_wr_idle_o),
       .axi_jobq_wr_err_valid_o   (axi_jobq_wr_err_valid_o),
       .axi_jobq_wr_err_client_o  (axi_jobq_wr_err_client_o),

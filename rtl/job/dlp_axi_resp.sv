@@ -19,6 +19,9 @@ module dlp_axi_resp
     output logic [WR_CLIENTS-1:0] axi_client_wr_resp_valid_o,
     output logic [WR_CLIENTS-1:0] axi_client_wr_resp_err_o,
 
+    input logic [1:0] harq_axi_wb_open_i,
+    input logic [1:0][JOB_IDX_W-1:0] harq_axi_wb_job_i,
+
     output logic [1:0][JOBS_LO-1:0] axi_jobq_wr_idle_o,
     output logic axi_jobq_wr_err_valid_o,
     output logic [CLIENT_W-1:0] axi_jobq_wr_err_client_o,
@@ -171,14 +174,25 @@ module dlp_axi_resp
     end
   end
 
-  // the high ring's table is smaller, so its upper indices never have writes
+  // Bursts are counted from their AW, so a job also stays busy while a HARQ write-back of it
+  // has AWs still to issue. The high ring's table is smaller, so its upper indices never have
+  // writes.
+  logic [1:0][JOBS_LO-1:0] wb_open;
+
+  always_comb begin
+    wb_open = '0;
+    for (int unsigned prio = 0; prio < 2; prio++) begin
+      wb_open[prio][harq_axi_wb_job_i[prio]] = harq_axi_wb_open_i[prio];
+    end
+  end
+
   always_comb begin
     axi_jobq_wr_idle_o = '1;
     for (int unsigned job = 0; job < JOBS_LO; job++) begin
-      axi_jobq_wr_idle_o[PRIO_LO][job] = pending_lo_q[job] == '0;
+      axi_jobq_wr_idle_o[PRIO_LO][job] = (pending_lo_q[job] == '0) && !wb_open[PRIO_LO][job];
     end
     for (int unsigned job = 0; job < JOBS_HI; job++) begin
-      axi_jobq_wr_idle_o[PRIO_HI][job] = pending_hi_q[job] == '0;
+      axi_jobq_wr_idle_o[PRIO_HI][job] = (pending_hi_q[job] == '0) && !wb_open[PRIO_HI][job];
     end
   end
 

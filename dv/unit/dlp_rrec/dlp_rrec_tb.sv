@@ -92,6 +92,8 @@ module dlp_rrec_tb;
   dlp_wr_beat_t [1:0] harq_axi_wr_beat;
   logic [1:0] axi_harq_wr_resp_valid;
   logic [1:0] axi_harq_wr_resp_err;
+  logic [1:0] harq_axi_wb_open;
+  logic [1:0][JOB_IDX_W-1:0] harq_axi_wb_job;
   logic [1:0] rrec_core_task_valid;
   logic [1:0] rrec_core_task_ready;
   dlp_cb_task_t [1:0] rrec_core_task;
@@ -125,6 +127,8 @@ module dlp_rrec_tb;
       .harq_axi_wr_beat_o       (harq_axi_wr_beat),
       .axi_harq_wr_resp_valid_i (axi_harq_wr_resp_valid),
       .axi_harq_wr_resp_err_i   (axi_harq_wr_resp_err),
+      .harq_axi_wb_open_o       (harq_axi_wb_open),
+      .harq_axi_wb_job_o        (harq_axi_wb_job),
       .rrec_core_task_valid_o   (rrec_core_task_valid),
       .rrec_core_task_ready_i   (rrec_core_task_ready),
       .rrec_core_task_o         (rrec_core_task),
