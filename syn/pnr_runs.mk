@@ -83,3 +83,6 @@ dlp_llrmem_load_SETTINGS := CORE_UTILIZATION=20
 dlp_llrmem_fwd_SETTINGS := CORE_UTILIZATION=4
 dlp_llrmem_rec_LANES96_SETTINGS := CORE_UTILIZATION=25
 dlp_cnu_LANES32_SETTINGS := CORE_UTILIZATION=20
+
+# the queues' 26 register files left global routing congested at 40 %
+dlp_out_queue_SETTINGS := CORE_UTILIZATION=20 PLACE_DENSITY=0.50

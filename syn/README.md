@@ -194,7 +194,7 @@ The units whose RTL changed with packed decode and with the job path for small j
 | `dlp_regs` | 7,243 | 950 um2 | 1,046 | no path from port to port, +1,126.0 ps from port to flop, +2,023.0 ps from flop to flop | none | 57 s | 0.3 GiB | `make synth-unit UNIT=dlp_regs` | 5addd6a |
 | `dlp_term` | 38,882 | 4,697 um2 | 3,546 | no path from port to port, +1,498.0 ps from port to flop, +2,411.0 ps from flop to flop | none | 11 min 10 s | 5.3 GiB | `make synth-unit UNIT=dlp_term` | 5addd6a |
 | `dlp_axi` | 54,566 with 19 `fakeregfile_128x64` | 12,585 um2 | 8,461 | +396.7 ps from port to port, +1,600.0 ps from flop to flop | none | 3 min 8 s | 0.4 GiB | `make synth-unit UNIT=dlp_axi` | 5addd6a |
-| `dlp_out` with its 1-bit shifter | 57,201 (41,016 and 16,185) and 26 `fakeregfile_32x46` | above the split limit, and laid out by sub-module. The first layout of the queues (`dlp_out_queue`) stopped in global routing with congestion at the default 40 % core, and a second at a 20 % core and a placement density of 0.5 and the layout of the placement with its shifter (`dlp_out_place`) had not finished when this table was written. The CRC is unchanged by packed decode and was not run, and the logic of `dlp_out` itself (808 cells) has no run |
+| `dlp_out` with its 1-bit shifter | 57,201 (41,016 and 16,185) and 26 `fakeregfile_32x46` | above the split limit, and laid out by sub-module. The queues (`dlp_out_queue`) meet every check on a 20 % core with a placement density of 0.5, after a first layout at the default 40 % stopped in global routing with congestion. The layout of the placement with its shifter (`dlp_out_place`) was killed in detailed routing at 9.0 GiB when the shared machine ran out of memory. The CRC is unchanged by packed decode and was not run, and the logic of `dlp_out` itself (808 cells) has no run |
 | `dlp_sched` | 43,080 | 5,224 um2 | 4,365 | +818.8 ps from port to port, +1,661.0 ps from flop to flop | none | 4 min 6 s | 0.4 GiB | `make synth-unit UNIT=dlp_sched` | 5addd6a |
 | `dlp_jobq` | 97,948 with 10 `fakeregfile_32x46` | 13,876 um2 | 13,555 | +809.6 ps from port to port, +1,497.0 ps from flop to flop | none | 7 min 16 s | 0.6 GiB | `make synth-unit UNIT=dlp_jobq` | 5addd6a |
 | `dlp_llrmem` with its function modules kept | 121,937 with 420 `fakeregfile_128x64`, 66 `fakeregfile_64x64` and 341 `fakeregfile_32x46` | 178,366 um2, of which 158,817 um2 register files | 21,055 | +635.1 ps from port to port, +1,630.0 ps from flop to flop | none | 13 min 21 s | 3.0 GiB | `DLP_KEEP_UNITS="dlp_llrmem dlp_llrmem_load dlp_llrmem_app dlp_llrmem_fwd dlp_llrmem_rec dlp_llrmem_pack" make synth-unit UNIT=dlp_llrmem` | 5addd6a |
