@@ -2417,6 +2417,12 @@ These runs of ``bash .ci/run`` were taken on clean clones. The machine has eight
      - 70.6 min, 11.0 GiB peak
      - formal 10.1, then lint 1.3, elab 7.6 and coverage 27.5, then mutants 32.9
      - 786 passed, 0 failed, 9 known failures (``err_abort``, ``err_abort_apb`` and the mutant rows m15, m18, m20, m141, m156, m157 and m158). The mutant stage closed with ``mutant table: 155 rows, 136 killed, 12 proved equivalent, 0 waived, 7 known failures, 0 failed``
+   * - 8
+     - ``3f56e5b``
+     - 1 to 12, one layout and one other build beside it
+     - 39.2 min, 11.0 GiB peak
+     - lint 1.6, elab 7.4, formal 19.9, coverage 17.3, mutants 39.2, the last 23.5 min of it the row m126 against ``err_desc``
+     - 809 passed, 0 failed, 1 known failure (m141). The mutant stage closed with ``mutant table: 155 rows, 140 killed, 14 proved equivalent, 0 waived, 1 known failures, 0 failed``
 
 The failure on tree ``edc428c`` is m54, whose line in ``dlp_jobq_abort.sv`` the held-abort fix had rewritten in that tree, so the runner no longer found its text. In that run rows m47 and m67 ran the product ``dlp_sched`` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from ``fc38594`` on and stops both in 12 s. In the six-core run on tree ``091a891`` the proofs of the six equivalent mutant rows took 16 CPU-minutes of the mutant stage.
 

@@ -39,7 +39,7 @@ The test command of CI is `bash .ci/run`. It installs NumPy, py3gpp 0.6.0 and py
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with the Yices and Bitwuzla solvers, and Python 3.11. `make synth` and `make pnr` need the OpenROAD flow scripts (`FLOW_HOME`) and are not part of CI.
 
-On all eight cores a clean clone's run on tree b4de5c7 took 26.3 min with a 4.8 GiB peak and ended with 728 passed, 0 failed and one known failure (mutant row m141). On two cores (`taskset -c 0,1`) the run on tree 8bb90d4 took 54.8 min and ended with 715 passed and 1 failed, the proof of m103, whose harness b4de5c7 rebuilt for the reads ahead. Both shared the machine with other work. On two cores the run on tree 5addd6a, with packed decode, took 104.3 min at a load average near 10 and ended with 782 passed and 9 failed. The run on tree d439f73 took 70.6 min (proofs 10.1 min, then coverage and the tests 27.5 min, then the mutant stage 32.9 min) with an 11.0 GiB peak, and ended with 786 passed, 0 failed and 9 known failures. Three layouts and five other builds worked on the other six cores at a load average of 10 to 22, so neither gives the time on an idle machine. The test plan lists every run with its stage times under CI runs.
+On all eight cores a clean clone's run on tree b4de5c7 took 26.3 min with a 4.8 GiB peak and ended with 728 passed, 0 failed and one known failure (mutant row m141). On two cores (`taskset -c 0,1`) the run on tree 8bb90d4 took 54.8 min and ended with 715 passed and 1 failed, the proof of m103, whose harness b4de5c7 rebuilt for the reads ahead. Both shared the machine with other work. On two cores the run on tree 5addd6a, with packed decode, took 104.3 min at a load average near 10 and ended with 782 passed and 9 failed. The run on tree d439f73 took 70.6 min (proofs 10.1 min, then coverage and the tests 27.5 min, then the mutant stage 32.9 min) with an 11.0 GiB peak, and ended with 786 passed, 0 failed and 9 known failures. Three layouts and five other builds worked on the other six cores at a load average of 10 to 22, so neither gives the time on an idle machine. On eight cores the run on tree 3f56e5b took 39.2 min and ended with 809 passed, 0 failed and one known failure (m141). Its mutant stage was the last to end, because the row m126 ran 23.5 min against `err_desc`, against 12.4 min in the two-core run on tree d439f73. The test plan lists every run with its stage times under CI runs.
 
 | Target | Function |
 |---|---|
@@ -162,7 +162,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 
 | Issue | Reason |
 |---|---|
-| The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 70.6 minutes on two cores (tree d439f73, with packed decode), with the proofs taking 10.1 minutes, coverage and the tests 27.5 minutes and the mutant stage 32.9 minutes after them, and 26.3 minutes on eight cores (tree b4de5c7). Other work kept the remaining six cores busy in both, so neither was timed on an idle machine. The test plan lists every run under CI runs. |
+| The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 70.6 minutes on two cores (tree d439f73, with packed decode), with the proofs taking 10.1 minutes, coverage and the tests 27.5 minutes and the mutant stage 32.9 minutes after them, and 39.2 minutes on eight cores (tree 3f56e5b). The two-core time of tree 3f56e5b, which adds five tests and the write-back hold, was not measured. Other work kept the remaining six cores busy in both, so neither was timed on an idle machine. The test plan lists every run under CI runs. |
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw, the selector copy, the runs and the report, against 183 to 344 lines for each of the other check scripts. |
 | Most units are not laid out whole | Only `dlp_regs`, `dlp_cnu_lane`, `dlp_harq`, the 1-bit `dlp_shift`, nine parts of larger units and `dlp_cnu` at 32 lanes meet every check (Place and route). Each unit that fits one run but is not laid out needs the shared machine alone for about three hours with 15 to 18 GB. |
 | Not every unit that packed decode changed is laid out again | After packed decode `dlp_regs`, `dlp_llrmem_pack`, the load port, the segment state of `dlp_sched`, the field check and the normal-ring dispatcher of `dlp_jobq`, and `dlp_term` at 192 lanes meet every check (Place and route). `dlp_term` at 384 lanes did not finish in two layouts, the second still in detailed routing at 14 GB. The normal-ring abort search misses setup by 242.9 ps on its own, on port-to-port paths from `head_i` that start at a register in the unit and have at least +947 ps in its unit run. The queues of `dlp_out` meet every check on a 20 % core after a first run stopped in global routing with congestion at 40 %, and the placement with its shifter (`dlp_out_place`) was killed in detailed routing at 9.0 GiB when the machine ran out of memory. The APP banks (42,257 cells) and `dlp_axi` (54,566) are above the split limit with no parts to split along, and the logic of `dlp_jobq_ring`, `dlp_sched` and `dlp_out` themselves has no run (`syn/README.md`, Parts not laid out). `make synth` has not timed the new paths in the whole instance. |
