@@ -25,6 +25,7 @@ module dlp_jobq_ring_fv
     input logic               wr_err_enc_i,
     input logic         [4:0] wr_err_job_i,
     input logic               rec_grant_i,
+    input logic               rec_issue_i,
     input logic               rec_pending_i,
     input logic               rec_resp_valid_i,
     input logic               rec_resp_err_i,
@@ -166,6 +167,7 @@ module dlp_jobq_ring_fv
       .rec_o             (rec),
       .rec_addr_o        (rec_addr),
       .rec_grant_i       (rec_grant_i),
+      .rec_issue_i       (rec_issue_i),
       .rec_pending_i     (rec_pending_i),
       .rec_claim_o       (rec_claim),
       .rec_resp_valid_i  (rec_resp_valid_i),
@@ -398,6 +400,8 @@ module dlp_jobq_ring_fv
   assume property (@(posedge clk_i) !rec_resp_valid_i || rec_open_q);
   m_rec_pending :
   assume property (@(posedge clk_i) !rec_pending_i || (rec_open_q && !rec_resp_valid_i));
+  m_rec_issue :
+  assume property (@(posedge clk_i) !rec_issue_i || rec_pending_i);
 
 `ifdef FV_JOBQ_PROGRESS
 

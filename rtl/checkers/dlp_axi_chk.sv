@@ -320,13 +320,14 @@ bind dlp_axi dlp_axi_chk u_axi_chk (
     .wr_pending_hi_i           (u_resp.pending_hi_q)
 );
 
-// descriptor and job-record commands with their ring
+// high-ring descriptor and job-record commands with their ring, the normal-ring descriptor
+// command in dlp_jobq_fetch_chk
 bind dlp_axi dlp_hs_chk #(
     .WIDTH($bits(dlp_pkg::dlp_rd_cmd_t) + 1)
 ) u_desc_cmd_hs_chk (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .valid_i  (client_axi_rd_cmd_valid_i[dlp_pkg::RD_DESC]),
+    .valid_i  (client_axi_rd_cmd_valid_i[dlp_pkg::RD_DESC] && jobq_axi_desc_hi_i),
     .ready_i  (axi_client_rd_cmd_ready_o[dlp_pkg::RD_DESC]),
     .payload_i({jobq_axi_desc_hi_i, client_axi_rd_cmd_i[dlp_pkg::RD_DESC]})
 );
@@ -341,14 +342,14 @@ bind dlp_axi dlp_hs_chk #(
     .payload_i({jobq_axi_rec_hi_i, client_axi_wr_cmd_i[dlp_pkg::WR_REC]})
 );
 
-// every client slot, the encoder's included
+// every data client, the encoder's included
 bind dlp_axi dlp_hs_chk #(
     .CHANNELS(dlp_pkg::RD_CLIENTS),
     .WIDTH   ($bits(dlp_pkg::dlp_rd_cmd_t))
 ) u_rd_cmd_hs_chk (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .valid_i  (client_axi_rd_cmd_valid_i),
+    .valid_i  (client_axi_rd_cmd_valid_i & ~(dlp_pkg::RD_CLIENTS)'(1 << dlp_pkg::RD_DESC)),
     .ready_i  (axi_client_rd_cmd_ready_o),
     .payload_i(client_axi_rd_cmd_i)
 );

@@ -128,6 +128,7 @@ module dlp_jobq
   dlp_job_rec_t [1:0] rec;
   logic [1:0][AXI_ADDR_W-1:0] rec_addr;
   logic [1:0] rec_grant;
+  logic [1:0] rec_issue_ring;
   logic [1:0] rec_pending;
   logic [1:0] rec_claim;
   logic [1:0] rec_resp_valid;
@@ -197,6 +198,7 @@ module dlp_jobq
         .rec_o             (rec[ring]),
         .rec_addr_o        (rec_addr[ring]),
         .rec_grant_i       (rec_grant[ring]),
+        .rec_issue_i       (rec_issue_ring[ring]),
         .rec_pending_i     (rec_pending[ring]),
         .rec_claim_o       (rec_claim[ring]),
         .rec_resp_valid_i  (rec_resp_valid[ring]),
@@ -214,40 +216,43 @@ module dlp_jobq
     );
   end
 
-  // descriptor fetch, high ring first
-  logic fetch_cmd_valid_q;
-  logic fetch_cmd_hi_q;
-  logic [AXI_ADDR_W-1:0] fetch_cmd_addr_q;
-  logic [BEAT_LEN_W-1:0] fetch_cmd_len_q;
-  logic fetch_load;
+  // descriptor fetch, one command per ring, high ring first
+  logic [1:0] fetch_cmd_valid_q;
+  logic [1:0][AXI_ADDR_W-1:0] fetch_cmd_addr_q;
+  logic [1:0][BEAT_LEN_W-1:0] fetch_cmd_len_q;
   logic fetch_pick_hi;
+  logic fetch_issue;
   logic fetch_beat_hi;
 
-  // each ring holds at most FETCH_BURSTS, so the order of the bursts always fits
-  assign fetch_load = !fetch_cmd_valid_q && fetch_req != '0;
-  assign fetch_pick_hi = fetch_req[PRIO_HI];
-  assign fetch_grant[PRIO_HI] = fetch_load && fetch_pick_hi;
-  assign fetch_grant[PRIO_LO] = fetch_load && !fetch_pick_hi;
+  // a normal-ring command waiting for a read slot gives way to a high-ring one
+  assign fetch_pick_hi = fetch_cmd_valid_q[PRIO_HI];
+  assign fetch_issue = jobq_axi_rd_cmd_valid_o && axi_jobq_rd_cmd_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_cmd_valid_q <= 1'b0;
-      fetch_cmd_hi_q <= 1'b0;
-      fetch_cmd_addr_q <= '0;
-      fetch_cmd_len_q <= '0;
-    end else if (fetch_load) begin
-      fetch_cmd_valid_q <= 1'b1;
-      fetch_cmd_hi_q <= fetch_pick_hi;
-      fetch_cmd_addr_q <= fetch_addr[fetch_pick_hi];
-      fetch_cmd_len_q <= fetch_len[fetch_pick_hi];
-    end else if (axi_jobq_rd_cmd_ready_i) begin
-      fetch_cmd_valid_q <= 1'b0;
+  for (genvar ring = 0; ring < 2; ring++) begin : g_fetch_cmd
+    assign fetch_grant[ring] = !fetch_cmd_valid_q[ring] && fetch_req[ring];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fetch_cmd_valid_q[ring] <= 1'b0;
+        fetch_cmd_addr_q[ring] <= '0;
+        fetch_cmd_len_q[ring] <= '0;
+      end else if (fetch_grant[ring]) begin
+        fetch_cmd_valid_q[ring] <= 1'b1;
+        fetch_cmd_addr_q[ring] <= fetch_addr[ring];
+        fetch_cmd_len_q[ring] <= fetch_len[ring];
+      end else if (fetch_issue && fetch_pick_hi == (ring == PRIO_HI)) begin
+        fetch_cmd_valid_q[ring] <= 1'b0;
+      end
     end
   end
 
-  assign jobq_axi_rd_cmd_valid_o = fetch_cmd_valid_q;
-  assign jobq_axi_rd_cmd_o = '{tag: '0, addr: fetch_cmd_addr_q, len: fetch_cmd_len_q};
-  assign jobq_axi_desc_hi_o = fetch_cmd_hi_q;
+  assign jobq_axi_rd_cmd_valid_o = fetch_cmd_valid_q != '0;
+  assign jobq_axi_rd_cmd_o = '{
+          tag: '0,
+          addr: fetch_cmd_addr_q[fetch_pick_hi],
+          len: fetch_cmd_len_q[fetch_pick_hi]
+      };
+  assign jobq_axi_desc_hi_o = fetch_pick_hi;
   assign jobq_axi_rd_beat_ready_o = 1'b1;
 
   // bursts return in fetch order
@@ -264,7 +269,7 @@ module dlp_jobq
       fetch_push_ptr_q <= '0;
       fetch_pop_ptr_q  <= '0;
     end else begin
-      if (fetch_load) begin
+      if (fetch_issue) begin
         fetch_order_hi_q[fetch_push_ptr_q] <= fetch_pick_hi;
         fetch_push_ptr_q <= fetch_push_ptr_q + 1'b1;
       end
@@ -286,12 +291,16 @@ module dlp_jobq
   dlp_job_rec_t rec_q;
   logic rec_load;
   logic rec_pick_hi;
+  logic rec_issue;
   order_t rec_order_q;
 
   assign rec_load = !rec_cmd_valid_q && !rec_beat_valid_q && rec_req != '0 && rec_order_q.valid != 2'b11;
   assign rec_pick_hi = rec_req[PRIO_HI];
   assign rec_grant[PRIO_HI] = rec_load && rec_pick_hi;
   assign rec_grant[PRIO_LO] = rec_load && !rec_pick_hi;
+  assign rec_issue = rec_cmd_valid_q && axi_jobq_wr_cmd_ready_i;
+  assign rec_issue_ring[PRIO_HI] = rec_issue && rec_hi_q;
+  assign rec_issue_ring[PRIO_LO] = rec_issue && !rec_hi_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -302,7 +311,7 @@ module dlp_jobq
       if (rec_load) begin
         rec_cmd_valid_q <= 1'b1;
         rec_hi_q <= rec_pick_hi;
-      end else if (rec_cmd_valid_q && axi_jobq_wr_cmd_ready_i) begin
+      end else if (rec_issue) begin
         rec_cmd_valid_q  <= 1'b0;
         rec_beat_valid_q <= 1'b1;
       end else if (rec_beat_valid_q && axi_jobq_wr_beat_ready_i) begin
@@ -319,9 +328,17 @@ module dlp_jobq
     if (rec_load) begin
       rec_addr_q <= rec_addr[rec_pick_hi];
       rec_q <= rec[rec_pick_hi];
-    end else if (rec_claim[rec_hi_q]) begin
-      rec_q.aborted <= 1'b1;
-      rec_q.tb_crc_pass <= 1'b0;
+    end else begin
+      if (rec_claim[rec_hi_q]) begin
+        rec_q.aborted <= 1'b1;
+        rec_q.tb_crc_pass <= 1'b0;
+      end
+
+      // the clock is taken again when the arbiter grants the AW
+      if (rec_issue) begin
+        rec_q.cycles <= rec[rec_hi_q].cycles;
+        rec_q.budget_overrun <= rec[rec_hi_q].budget_overrun;
+      end
     end
   end
 

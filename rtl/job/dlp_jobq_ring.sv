@@ -72,6 +72,7 @@ module dlp_jobq_ring
     output dlp_job_rec_t                  rec_o,
     output logic         [AXI_ADDR_W-1:0] rec_addr_o,
     input  logic                          rec_grant_i,
+    input  logic                          rec_issue_i,
     input  logic                          rec_pending_i,
     output logic                          rec_claim_o,
     input  logic                          rec_resp_valid_i,
@@ -525,6 +526,8 @@ module dlp_jobq_ring
           end
           if (rec_grant_i && done_idx == job_idx_t'(idx)) begin
             job_q[idx].rec_issued <= 1'b1;
+          end
+          if (rec_issue_i && done_idx == job_idx_t'(idx)) begin
             job_q[idx].overrun <= rec_o.budget_overrun;
           end
         end
