@@ -65,7 +65,7 @@ AXI4 manager behaviour
 
 Every burst is INCR with a beat size of 64 bytes (``axsize`` = 6), one to eight beats long, and never crosses a 512-byte boundary. Burst addresses are 64-byte aligned, and partial beats are written with WSTRB. A byte that the instance does not own is never written, so every WSTRB bit outside the job's output areas is zero.
 
-The manager uses one AXI ID per client, listed below. Beats of one ID are expected in order as AXI4 requires, and responses of different IDs may arrive in any order. ``m_axi_rready_o`` and ``m_axi_bready_o`` are high in every cycle outside reset, because every read burst has its buffer reserved before its AR is issued. W beats follow the order of AW, and AW is issued only when the whole burst is buffered, so WVALID stays high from the first to the last beat of a burst unless WREADY stalls it.
+The manager uses one AXI ID per client, listed below. Beats of one ID are expected in order as AXI4 requires, and responses of different IDs may arrive in any order. ``m_axi_rready_o`` and ``m_axi_bready_o`` are high from the second cycle after the logic leaves reset, because every read burst has its buffer reserved before its AR is issued. W beats follow the order of AW, and AW is issued only when the whole burst is buffered, so WVALID stays high from the first to the last beat of a burst unless WREADY stalls it.
 
 .. list-table::
    :header-rows: 1
@@ -241,7 +241,7 @@ Writes to a read-only register and accesses to an offset not listed are ignored 
 Interrupts
 ~~~~~~~~~~
 
-A status bit in ``IRQ_STATUS`` is set when its ring's completion index advances, or when an error event is entered into the error log or lost (see Error log timing). Writing 1 clears a bit, and a set event in the same cycle as the clear wins. Each interrupt output is the AND of its status bit and its enable bit.
+A status bit in ``IRQ_STATUS`` is set when its ring's completion index advances, or when an error event is entered into the error log or lost (see Error log timing). A completion sets its ring's bit from cycle b + 2, where b is the handshake of the record's B response. Writing 1 clears a bit, and a set event in the same cycle as the clear wins. Each interrupt output is the AND of its status bit and its enable bit.
 
 Error log
 ~~~~~~~~~
@@ -267,6 +267,8 @@ An AXI error entry is made once per failing burst, however many of its beats fai
      - AXI ID of the failing transaction
    * - 31
      - Valid, set when the log holds an entry
+
+A field that does not apply to the event reads as zero (the ring bit of code 6 and the AXI ID of codes 4 to 9).
 
 .. list-table::
    :header-rows: 1
@@ -350,7 +352,7 @@ A ring is an array of ``Q_*_SIZE`` descriptor slots of 64 bytes at ``Q_*_BASE``.
 
 A doorbell that would make the number of pending entries exceed the ring size, or any non-zero doorbell on a ring of size zero, is ignored, answered with PSLVERR and logged. A doorbell of zero does nothing. ``Q_*_BASE`` and ``Q_*_SIZE`` can be written only while the ring has no pending entries. A write to ``Q_*_SIZE`` also sets the ring's three indices to zero. A write while entries are pending is ignored, answered with PSLVERR and logged. A size above 1024 is ignored and answered with PSLVERR without a log entry.
 
-Each ring fetches its descriptors ahead of dispatch into a job table. A job takes its entry when the fetch of its slot is issued and frees it when the write response of its record returns, so at most ``JOB_ENTRIES`` jobs of a ring are fetched and not yet completed. A fetch is one INCR burst with ARID 0 of one to eight beats, one descriptor slot per beat from the burst's address upwards. Its length is the smallest of four counts: the entries rung and not yet fetched, the free entries of the job table, the slots up to and including the ring's last slot, and the slots up to the next 512-byte boundary. A ring has at most ``FETCH_BURSTS`` fetches outstanding, each from its issue until its last beat has arrived, and it requests the next fetch as soon as the four counts and this limit allow.
+Each ring fetches its descriptors ahead of dispatch into a job table. A job takes its entry when the fetch of its slot is issued and frees it when the write response of its record returns, so at most ``JOB_ENTRIES`` jobs of a ring are fetched and not yet completed. ``Q_*_FETCH`` and the job table count a fetch from the cycle after the instance takes it for issue, which is before its AR handshake. A fetch is one INCR burst with ARID 0 of one to eight beats, one descriptor slot per beat from the burst's address upwards. Its length is the smallest of four counts: the entries rung and not yet fetched, the free entries of the job table, the slots up to and including the ring's last slot, and the slots up to the next 512-byte boundary. A ring has at most ``FETCH_BURSTS`` fetches outstanding, each from its issue until its last beat has arrived, and it requests the next fetch as soon as the four counts and this limit allow.
 
 .. list-table::
    :header-rows: 1
@@ -695,14 +697,38 @@ Layered decoding
 
 Decoding runs layered offset min-sum on the base graph lifted by Z. The entry of row i and column j of the base graph carries the shift V_ij of TS 38.212 Tables 5.3.2-2 and 5.3.2-3 for the lifting set of Z, and the circulant shift is V_ij mod Z. Check node l of row i connects to bit (l + V_ij mod Z) mod Z of column j.
 
-An iteration processes every row once, in the layer order of the schedule table (``dlp_sched_pkg``, generated by ``scripts/gen_sched.py``). For each layer and each lane l < Z, with the edges of the row in the table's read order k = 0, 1, ..., the update is:
+An iteration processes every row once, in the layer order of the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layers
+     - Rows, base graph 1
+     - Rows, base graph 2
+   * - 0 to 9
+     - 0 38 1 2 13 3 5 12 17 45
+     - 13 30 9 6 28 27 20 25 31 15
+   * - 10 to 19
+     - 28 35 40 43 32 37 44 23 11 10
+     - 26 19 40 17 11 22 39 41 18 16
+   * - 20 to 29
+     - 6 8 39 14 16 15 24 9 7 20
+     - 36 12 37 5 1 7 0 3 2 10
+   * - 30 to 39
+     - 18 19 21 41 26 25 22 36 27 34
+     - 35 21 38 34 24 32 4 33 8 14
+   * - 40 to 45
+     - 29 42 31 30 33 4
+     - 23 29 (layers 40 and 41)
+
+For each layer and each lane l < Z, with the edges of the row numbered k = 0, 1, ... in the order they are read, the update is:
 
 #. v_k = sat10(APP_k - c2v_old_k), where c2v_old_k is zero in the first iteration and otherwise the layer's check-to-variable value from the previous iteration.
 #. m_k = min(abs(v_k), 255). min1 is the smallest m_k, idx the first k that reaches it, min2 the smallest m_k over k != idx (equal to min1 when the minimum is reached twice). s_k is 1 when v_k < 0, and p is the XOR of all s_k.
 #. c2v_k = (-1)^(p XOR s_k) max(M_k - offset, 0), with M_k = min2 for k = idx and min1 otherwise, and offset from ``OMS_OFFSET_BG1`` or ``OMS_OFFSET_BG2``.
 #. APP_k = sat10(v_k + c2v_k).
 
-The layer stores min1, min2, idx and the signs s_k as its c2v_old for the next iteration. The offset is sampled when the job is dispatched and holds for the whole job.
+The order in which a layer reads its edges does not change the result, because a tie of the minimum gives min2 = min1. The layer stores min1, min2, idx and the signs s_k as its c2v_old for the next iteration. The offset is sampled when the job is dispatched and holds for the whole job.
 
 Early termination
 ~~~~~~~~~~~~~~~~~
@@ -799,9 +825,9 @@ The cap is the largest n from 0 to ``max_it`` with cost(n) <= ``budget``. When c
 Budget clock
 ~~~~~~~~~~~~
 
-A job's budget clock starts at the later of two events: the doorbell write that made the job visible, and the completion of its predecessor in the same ring. The clock of a normal-ring job pauses in every cycle in which a high-ring job's clock is running. The ``cycles`` field of the job record holds the clock in the cycle the record write is granted inside the instance, which is at most four cycles before its AW is issued, and ``budget_overrun`` is set when that value exceeds the budget.
+A job's budget clock starts at the later of two events: the doorbell write that made the job visible, and the completion of its predecessor in the same ring. The clock reads zero in the second cycle after its start event (the doorbell's access cycle, or the B handshake of the predecessor's record) and advances by one in every cycle in which it runs. The normal-ring clock does not advance in a cycle in which the high-ring clock advances, nor in the cycle after the B handshake of a high-ring record. The ``cycles`` field of the job record holds the clock in the cycle the record write is granted inside the instance, which is at most four cycles before its AW is issued, and ``budget_overrun`` is set when that value exceeds the budget.
 
-The job completes when the record's write response returns. While every memory round trip takes at most L cycles, no job that passes the budget check completes after its budget. A job that fails the budget check or the descriptor check completes as soon as its descriptor has been checked, and its record and the error log report its cycles by the same rules as for any other job. When memory is slower the job still completes. If the clock at the write response exceeds the budget although the record did not set ``budget_overrun``, the instance logs a late completion (code 9) with the job's tag. Its event is raised in the cycle in which the completion index advances (see Error log timing).
+The job completes when the record's write response returns. While every memory round trip takes at most L cycles, no job that passes the budget check completes after its budget. A round trip is counted from an AR handshake to the burst's last R beat when the R channel carries no other beats, and from a burst's last W beat to its B handshake. A job that fails the budget check or the descriptor check completes as soon as its descriptor has been checked, and its record and the error log report its cycles by the same rules as for any other job. When memory is slower the job still completes. If the clock at the write response exceeds the budget although the record did not set ``budget_overrun``, the instance logs a late completion (code 9) with the job's tag. Its event is raised in the cycle in which the completion index advances (see Error log timing).
 
 Abort
 -----
@@ -821,7 +847,7 @@ The ``aborted`` flag of every job and the cycle of every code 7 entry follow fro
 
 The descriptors of a ring are numbered from 0 after reset in the order of their fetches, and a descriptor whose fetch fails keeps its number. The arrived count of a ring in cycle c is the number of its descriptors that arrived before c, so a descriptor that arrives in c carries the arrived count of c. Numbers, arrived counts and P are compared modulo 2^16. A number n lies below P when P - n, taken modulo 2^16, is between 1 and 2^15. The arrived count has reached P when it does not lie below P.
 
-An abort write with access cycle a is taken in cycle a + 2, or in a + 3 when a descriptor of the same ring arrives in a + 2. In its take cycle t, the abort claims the oldest job of its ring with its tag that meets four conditions. Its descriptor arrived before t, its descriptor fetch did not fail, no earlier abort has claimed it, and its record AW has not been valid in any cycle up to t. Such a job always lies below P. When no job qualifies, the abort is held if a held abort of the ring is dropped in t. Otherwise it is dropped in t if the arrived count has reached P in t or if the ring holds four aborts, and held if neither applies. A held abort is counted from cycle t + 1, and the held aborts of a ring are ordered by their take cycles.
+An abort write with access cycle a is taken in cycle a + 2, or in a + 3 when a descriptor of the same ring arrives in a + 2. In its take cycle t, the abort claims the oldest job of its ring with its tag that meets four conditions. Its descriptor arrived before t, its descriptor fetch did not fail, no earlier abort has claimed it, and its record AW has not been valid in any cycle up to t. Such a job always lies below P. When no job qualifies, the abort is held if a held abort of the ring is dropped in t. Otherwise it is dropped in t if the arrived count has reached P in t or if the ring holds four aborts at the start of t, counting one that an arrival claims in t, and held if neither applies. A held abort is counted from cycle t + 1, and the held aborts of a ring are ordered by their take cycles.
 
 In every cycle c, the held aborts of a ring follow two rules, which never apply to the same abort.
 
@@ -948,4 +974,4 @@ The encoder works in stages (intake, parity, copy into the circular buffer, outp
 Abort and errors
 ~~~~~~~~~~~~~~~~
 
-Abort and AXI errors follow Abort and Errors. An encode that has not started completes with ``aborted`` set and no traffic besides its descriptor fetch and record. A running encode starts no further code block, finishes the code blocks it has started, waits for the responses of its writes and completes with ``aborted`` set. Its output contents are then undefined. An error response on an encode's read or write sets ``axi_error`` and is logged with code 1 or 2 and the encoder's AXI ID. The encode then starts no further code block, finishes the code blocks it has started and completes with ``axi_error`` set and ``aborted`` clear, and its output contents are undefined. An encode writes no code-block records. The encoder reads a transport block up to four bursts ahead of the code block it fills. Once an encode stops on an abort or an error, it makes no read command whose first beat lies past the end of its running code block's data, and only the at most two commands it had made before the stop can still be issued.
+Abort and AXI errors follow Abort and Errors. An encode that has not started completes with ``aborted`` set and no traffic besides its descriptor fetch and record. A running encode starts no further code block, finishes the code blocks it has started, waits for the responses of its writes and completes with ``aborted`` set. Its output contents are then undefined. An error response on an encode's read or write sets ``axi_error`` and is logged with code 1 or 2 and the encoder's AXI ID. The encode then starts no further code block, finishes the code blocks it has started and completes with ``axi_error`` set and ``aborted`` clear, and its output contents are undefined. An encode writes no code-block records. The encoder reads a transport block up to four bursts ahead of the code block it fills. Once an encode stops on an abort or an error, it still reads the bursts that hold the rest of its running code block's data, and beyond them it issues only the at most two commands it had made before the stop.
