@@ -320,8 +320,8 @@ bind dlp_axi dlp_axi_chk u_axi_chk (
     .wr_pending_hi_i           (u_resp.pending_hi_q)
 );
 
-// high-ring descriptor and job-record commands with their ring, the normal-ring descriptor
-// command in dlp_jobq_fetch_chk
+// high-ring descriptor and job-record commands with their ring, the normal-ring ones in
+// dlp_jobq_fetch_chk
 bind dlp_axi dlp_hs_chk #(
     .WIDTH($bits(dlp_pkg::dlp_rd_cmd_t) + 1)
 ) u_desc_cmd_hs_chk (
@@ -337,7 +337,7 @@ bind dlp_axi dlp_hs_chk #(
 ) u_rec_cmd_hs_chk (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .valid_i  (client_axi_wr_cmd_valid_i[dlp_pkg::WR_REC]),
+    .valid_i  (client_axi_wr_cmd_valid_i[dlp_pkg::WR_REC] && jobq_axi_rec_hi_i),
     .ready_i  (axi_client_wr_cmd_ready_o[dlp_pkg::WR_REC]),
     .payload_i({jobq_axi_rec_hi_i, client_axi_wr_cmd_i[dlp_pkg::WR_REC]})
 );
@@ -371,7 +371,7 @@ bind dlp_axi dlp_hs_chk #(
 ) u_wr_cmd_hs_chk (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .valid_i  (client_axi_wr_cmd_valid_i),
+    .valid_i  (client_axi_wr_cmd_valid_i & ~(dlp_pkg::WR_CLIENTS)'(1 << dlp_pkg::WR_REC)),
     .ready_i  (axi_client_wr_cmd_ready_o),
     .payload_i(client_axi_wr_cmd_i)
 );

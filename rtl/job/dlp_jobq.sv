@@ -283,77 +283,90 @@ module dlp_jobq
   assign desc_valid[PRIO_HI] = axi_jobq_rd_beat_valid_i && fetch_beat_hi;
   assign desc_valid[PRIO_LO] = axi_jobq_rd_beat_valid_i && !fetch_beat_hi;
 
-  // job records, high ring first
-  logic rec_cmd_valid_q;
-  logic rec_beat_valid_q;
-  logic rec_hi_q;
-  logic [AXI_ADDR_W-1:0] rec_addr_q;
-  dlp_job_rec_t rec_q;
-  logic rec_load;
+  // job records, one command per ring, high ring first
+  logic [1:0] rec_cmd_valid_q;
+  logic [1:0] rec_beat_valid_q;
+  logic [1:0][AXI_ADDR_W-1:0] rec_addr_q;
+  dlp_job_rec_t [1:0] rec_q;
   logic rec_pick_hi;
   logic rec_issue;
+  logic rec_beat_hi;
+  logic rec_beat_take;
+  order_t rec_beat_order_q;
   order_t rec_order_q;
 
-  assign rec_load = !rec_cmd_valid_q && !rec_beat_valid_q && rec_req != '0 && rec_order_q.valid != 2'b11;
-  assign rec_pick_hi = rec_req[PRIO_HI];
-  assign rec_grant[PRIO_HI] = rec_load && rec_pick_hi;
-  assign rec_grant[PRIO_LO] = rec_load && !rec_pick_hi;
-  assign rec_issue = rec_cmd_valid_q && axi_jobq_wr_cmd_ready_i;
-  assign rec_issue_ring[PRIO_HI] = rec_issue && rec_hi_q;
-  assign rec_issue_ring[PRIO_LO] = rec_issue && !rec_hi_q;
+  // a normal-ring record waiting for its AW grant gives way to a high-ring one
+  assign rec_pick_hi = rec_cmd_valid_q[PRIO_HI];
+  assign rec_issue = jobq_axi_wr_cmd_valid_o && axi_jobq_wr_cmd_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_cmd_valid_q <= 1'b0;
-      rec_beat_valid_q <= 1'b0;
-      rec_hi_q <= 1'b0;
-    end else begin
-      if (rec_load) begin
-        rec_cmd_valid_q <= 1'b1;
-        rec_hi_q <= rec_pick_hi;
-      end else if (rec_issue) begin
-        rec_cmd_valid_q  <= 1'b0;
-        rec_beat_valid_q <= 1'b1;
-      end else if (rec_beat_valid_q && axi_jobq_wr_beat_ready_i) begin
-        rec_beat_valid_q <= 1'b0;
+  // W takes the record beats in AW order
+  assign rec_beat_hi = rec_beat_order_q.hi[0];
+  assign rec_beat_take = jobq_axi_wr_beat_valid_o && axi_jobq_wr_beat_ready_i;
+
+  for (genvar ring = 0; ring < 2; ring++) begin : g_rec_cmd
+    logic issue_here;
+
+    // a ring has at most one record between its grant and its write response
+    assign rec_grant[ring] = rec_req[ring] && !rec_cmd_valid_q[ring] && !rec_beat_valid_q[ring];
+    assign issue_here = rec_issue && rec_pick_hi == (ring == PRIO_HI);
+    assign rec_issue_ring[ring] = issue_here;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rec_cmd_valid_q[ring]  <= 1'b0;
+        rec_beat_valid_q[ring] <= 1'b0;
+      end else begin
+        if (rec_grant[ring]) begin
+          rec_cmd_valid_q[ring] <= 1'b1;
+        end else if (issue_here) begin
+          rec_cmd_valid_q[ring]  <= 1'b0;
+          rec_beat_valid_q[ring] <= 1'b1;
+        end else if (rec_beat_take && rec_beat_hi == (ring == PRIO_HI)) begin
+          rec_beat_valid_q[ring] <= 1'b0;
+        end
+      end
+    end
+
+    // the beat is offered once the AW is issued, so an abort can still mark the record before
+    assign rec_pending[ring] = rec_cmd_valid_q[ring];
+
+    always_ff @(posedge clk_i) begin
+      if (rec_grant[ring]) begin
+        rec_addr_q[ring] <= rec_addr[ring];
+        rec_q[ring] <= rec[ring];
+      end else begin
+        if (rec_claim[ring]) begin
+          rec_q[ring].aborted <= 1'b1;
+          rec_q[ring].tb_crc_pass <= 1'b0;
+        end
+
+        // the clock is taken again when the arbiter grants the AW
+        if (issue_here) begin
+          rec_q[ring].cycles <= rec[ring].cycles;
+          rec_q[ring].budget_overrun <= rec[ring].budget_overrun;
+        end
       end
     end
   end
 
-  // the beat is offered once the AW is issued, so an abort can still mark the record before
-  assign rec_pending[PRIO_HI] = rec_cmd_valid_q && rec_hi_q;
-  assign rec_pending[PRIO_LO] = rec_cmd_valid_q && !rec_hi_q;
+  assign jobq_axi_wr_cmd_valid_o = rec_cmd_valid_q != '0;
+  assign jobq_axi_wr_cmd_o = '{addr: rec_addr_q[rec_pick_hi], len: '0, job: '0};
+  assign jobq_axi_rec_hi_o = rec_pick_hi;
+  assign jobq_axi_wr_beat_valid_o = rec_beat_order_q.valid[0];
+  assign jobq_axi_wr_beat_o = '{data: rec_q[rec_beat_hi], strb: '1, last: 1'b1};
 
-  always_ff @(posedge clk_i) begin
-    if (rec_load) begin
-      rec_addr_q <= rec_addr[rec_pick_hi];
-      rec_q <= rec[rec_pick_hi];
-    end else begin
-      if (rec_claim[rec_hi_q]) begin
-        rec_q.aborted <= 1'b1;
-        rec_q.tb_crc_pass <= 1'b0;
-      end
-
-      // the clock is taken again when the arbiter grants the AW
-      if (rec_issue) begin
-        rec_q.cycles <= rec[rec_hi_q].cycles;
-        rec_q.budget_overrun <= rec[rec_hi_q].budget_overrun;
-      end
-    end
-  end
-
-  assign jobq_axi_wr_cmd_valid_o = rec_cmd_valid_q;
-  assign jobq_axi_wr_cmd_o = '{addr: rec_addr_q, len: '0, job: '0};
-  assign jobq_axi_rec_hi_o = rec_hi_q;
-  assign jobq_axi_wr_beat_valid_o = rec_beat_valid_q;
-  assign jobq_axi_wr_beat_o = '{data: rec_q, strb: '1, last: 1'b1};
-
-  // record responses in order
+  // record beats and responses in AW order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rec_beat_order_q <= '0;
       rec_order_q <= '0;
-    end else if (axi_jobq_wr_resp_valid_i || rec_load) begin
-      rec_order_q <= order_step(rec_order_q, axi_jobq_wr_resp_valid_i, rec_load, rec_pick_hi);
+    end else begin
+      if (rec_beat_take || rec_issue) begin
+        rec_beat_order_q <= order_step(rec_beat_order_q, rec_beat_take, rec_issue, rec_pick_hi);
+      end
+      if (axi_jobq_wr_resp_valid_i || rec_issue) begin
+        rec_order_q <= order_step(rec_order_q, axi_jobq_wr_resp_valid_i, rec_issue, rec_pick_hi);
+      end
     end
   end
 
