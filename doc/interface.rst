@@ -892,7 +892,9 @@ Requests that meet
    * - Doorbell in the same cycle as a descriptor fetch decision
      - The new entries are visible from the next cycle. No entry is lost.
    * - High-ring and normal-ring fetches that can both be issued in one cycle
-     - The high-ring fetch is issued first.
+     - The high-ring fetch is issued first. A normal-ring fetch that waits for a read burst of its ring never delays a high-ring fetch.
+   * - High-ring and normal-ring job records that are both due
+     - The high-ring record's AW is issued first. A normal-ring record whose AW waits behind high-ring writes never delays a high-ring record, which takes its turn among the high-ring write clients.
    * - Error responses on several beats of one descriptor fetch
      - Each failing beat fails its own slot. The burst gives one code 1 entry, raised at its last beat, with the burst's address.
    * - Abort against the completion of the same job
