@@ -39,10 +39,11 @@ module dlp_ram_1r1w #(
       '{depth: 256, width: 32, area: 343985},
       '{depth: 2048, width: 39, area: 3353857}
   };
+  localparam int unsigned SHAPE_W = $clog2(SHAPES);
   localparam int unsigned FIRST_SHAPE = SINGLE_PORT ? REGFILE_SHAPES : 0;
   localparam int unsigned LAST_SHAPE = SINGLE_PORT ? SHAPES : REGFILE_SHAPES;
 
-  function automatic int unsigned tile_area(int unsigned shape);
+  function automatic int unsigned tile_area(logic [SHAPE_W-1:0] shape);
     return ((DEPTH + SHAPE_TABLE[shape].depth - 1) / SHAPE_TABLE[shape].depth) *
         ((WIDTH + SHAPE_TABLE[shape].width - 1) / SHAPE_TABLE[shape].width) *
         SHAPE_TABLE[shape].area;
@@ -53,7 +54,7 @@ module dlp_ram_1r1w #(
     int unsigned best;
     best = FIRST_SHAPE;
     for (int unsigned shape = FIRST_SHAPE + 1; shape < LAST_SHAPE; shape++) begin
-      if (tile_area(shape) < tile_area(best)) begin
+      if (tile_area(SHAPE_W'(shape)) < tile_area(SHAPE_W'(best))) begin
         best = shape;
       end
     end
