@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import collections
 import concurrent.futures
 import os
 import re
@@ -12,6 +13,10 @@ from checks_common import (BUILD, ROOT, Stage, bench_passed, cores, free_memory_
 
 TOP_LIST = "rtl/dlp_top.f"
 TOP = "dlp_top"
+# the RAM-macro build of synthesis, linted with the register-file models of syn/sim and
+# elaborated with the macro cells of the flow's liberty files as black boxes
+MACROS = f"{TOP}_macros"
+MACRO_LIST = "syn/sim/macro_top.f"
 
 # yosys log lines that fail elaboration
 ELAB_FAULTS = re.compile(
@@ -20,57 +25,97 @@ ELAB_FAULTS = re.compile(
 ALL_X = re.compile(r"^\d+'x+$")
 
 
-def undriven_wires(rtlil):
-    """Wires that slang tied to x, seen as $buf cells with an all-x input."""
+def read_netlist(rtlil):
+    """Wires that slang tied to x, seen as $buf cells with an all-x input, and the instances of
+    every black-box module by type."""
     found = []
+    boxes, types = set(), collections.Counter()
     cell = source = None
+    blackbox = False
     for line in rtlil.read_text(errors="replace").splitlines():
         words = line.split()
+        if words[:1] == ["module"] and blackbox:
+            boxes.add(words[1])
+        blackbox = (words[:2] == ["attribute", "\\blackbox"]
+                    or (blackbox and words[:1] == ["attribute"]))
         if words[:1] == ["cell"]:
             cell, source = words[1], None
+            types[cell] += 1
         elif words[:1] == ["end"]:
             cell = None
         elif cell == "$buf" and words[:2] == ["connect", "\\A"]:
             source = words[2]
         elif cell == "$buf" and words[:2] == ["connect", "\\Y"] and source and ALL_X.match(source):
             found.append(words[2])
-    return found
+    return found, {name.lstrip("\\"): types[name] for name in sorted(boxes) if types[name]}
+
+
+def flow_variables(names, log):
+    """Values of ORFS variables under syn/config.mk, or None when the flow cannot give them."""
+    if not os.environ.get("FLOW_HOME"):
+        log.parent.mkdir(parents=True, exist_ok=True)
+        log.write_text("FLOW_HOME is not set\n")
+        return None
+    command = ["make", "-f", f"{os.environ['FLOW_HOME']}/Makefile",
+               f"DESIGN_CONFIG={ROOT / 'syn' / 'config.mk'}"] + [f"print-{name}" for name in names]
+    if not run(command, log, dict(os.environ, MAKEFLAGS="", TMPDIR="/tmp")):
+        return None
+    values = dict(re.findall(r"^([A-Z_]+): *(.*)$", log.read_text(errors="replace"), re.M))
+    return values if all(name in values for name in names) else None
 
 
 def stage_lint(_args):
     stage = Stage("lint")
-    commands = {
-        "verilator": ["verilator", "--lint-only", "-Wall", "rtl/lint/waivers.vlt", "-f", TOP_LIST,
-                      "--top-module", TOP],
-        "slang": ["slang", "-q", "-Werror", "-f", TOP_LIST, "--top", TOP],
-    }
-    for tool, command in commands.items():
-        log = BUILD / "lint" / f"{TOP}.{tool}.log"
-        stage.record(f"{tool} {TOP}", run(command, log), log)
+    for build, file_list in {TOP: TOP_LIST, MACROS: MACRO_LIST}.items():
+        commands = {
+            "verilator": ["verilator", "--lint-only", "-Wall", "rtl/lint/waivers.vlt", "-f",
+                          file_list, "--top-module", TOP],
+            "slang": ["slang", "-q", "-Werror", "-f", file_list, "--top", TOP],
+        }
+        for tool, command in commands.items():
+            log = BUILD / "lint" / f"{build}.{tool}.log"
+            stage.record(f"{tool} {build}", run(command, log), log)
     return stage.finish()
 
 
-def stage_elab(_args):
-    stage = Stage("elab")
-    log = BUILD / "elab" / f"{TOP}.log"
-    rtlil = BUILD / "elab" / f"{TOP}.il"
+def elab(stage, build, settings):
+    log = BUILD / "elab" / f"{build}.log"
+    rtlil = BUILD / "elab" / f"{build}.il"
     rtlil.unlink(missing_ok=True)
-    env = dict(os.environ, DLP_ELAB_LIST=TOP_LIST, DLP_ELAB_TOP=TOP, DLP_ELAB_RTLIL=str(rtlil))
+    env = dict(os.environ, DLP_ELAB_LIST=TOP_LIST, DLP_ELAB_TOP=TOP, DLP_ELAB_RTLIL=str(rtlil),
+               **settings)
     ok = run(["yosys", "-c", "syn/elab.tcl"], log, env)
-    faults = []
+    faults, boxes = [], {}
     if log.exists():
         faults = [line.strip() for line in log.read_text(errors="replace").splitlines()
                   if ELAB_FAULTS.search(line.strip())]
     if rtlil.exists():
-        faults += [f"undriven: {wire}" for wire in undriven_wires(rtlil)]
+        undriven, boxes = read_netlist(rtlil)
+        faults += [f"undriven: {wire}" for wire in undriven]
     elif ok:
         faults.append("no netlist written")
     if not ok and not faults:
         tail(log)
         faults.append("yosys did not finish")
-    stage.record(TOP, ok and not faults)
+    stage.record(build, ok and not faults)
+    if boxes:
+        print("    black boxes: " + ", ".join(f"{count} {name}" for name, count in boxes.items()))
     for line in faults[:20]:
         print(f"    {line}")
+
+
+def stage_elab(_args):
+    stage = Stage("elab")
+    elab(stage, TOP, {})
+
+    # the macro build takes its defines and macro libraries from the synthesis flow
+    flow_log = BUILD / "elab" / f"{MACROS}.flow.log"
+    flow = flow_variables(["VERILOG_DEFINES", "ADDITIONAL_LIBS"], flow_log)
+    if flow is None:
+        stage.record(MACROS, False, flow_log)
+    else:
+        elab(stage, MACROS, {"DLP_ELAB_DEFINES": flow["VERILOG_DEFINES"],
+                             "DLP_ELAB_LIBS": flow["ADDITIONAL_LIBS"]})
     return stage.finish()
 
 

@@ -1,9 +1,17 @@
 set file_list $::env(DLP_ELAB_LIST)
 set top $::env(DLP_ELAB_TOP)
+set defines [expr {[info exists ::env(DLP_ELAB_DEFINES)] ? $::env(DLP_ELAB_DEFINES) : ""}]
+set libs [expr {[info exists ::env(DLP_ELAB_LIBS)] ? $::env(DLP_ELAB_LIBS) : ""}]
+
+# macro cells as black boxes
+foreach lib $libs {
+  yosys read_liberty -lib $lib
+}
 
 # read and elaborate
-yosys read_slang --ignore-assertions -f $file_list --top $top
-yosys hierarchy -check -top $top
+yosys read_slang --ignore-assertions {*}$defines -f $file_list --top $top
+yosys hierarchy -check -purge_lib -top $top
+yosys ls =A:blackbox
 yosys proc
 
 # structural checks
