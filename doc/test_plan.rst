@@ -190,6 +190,8 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
      - scoreboard
    * - A high-ring job completes (record B response) within its budget of the later of its doorbell and its predecessor's completion
      - scoreboard
+   * - A record's ``cycles`` lies between the budget clock at the first valid cycle of its AW less five cycles and that clock plus one, and ``budget_overrun`` is set exactly when ``cycles`` exceeds the job's budget (not compared for a failed descriptor fetch)
+     - scoreboard
    * - No strobed byte is written outside ``writable.txt``
      - AXI memory
    * - Every AR and AW is INCR, 64-byte beats, 1 to 8 beats, 64-byte aligned and inside one 512-byte block, and WLAST marks exactly the last beat
@@ -224,7 +226,9 @@ A descriptor fetch is an AR of ARID 0 with one to eight beats, and its beats hol
 
 The replay also counts the jobs of each ring whose descriptor fetch has been issued, one per beat of an AR with ARID 0, and whose record has not had its write response, and fails when they exceed ``JOB_ENTRIES`` (32 for the normal ring and 8 for the high ring). A record response in the cycle of a fetch frees its entry first. It also fails a fetch issued while two earlier fetches of its ring (``FETCH_BURSTS``) still wait for their last beat.
 
-A late completion is decided from the record's ``cycles``, its AW and B cycles and the high-ring jobs' clocks, as in the scoreboard. When that leaves the outcome open by a cycle or two, the replay tries both, up to eight such completions per run, and accepts the log if one combination matches.
+The scoreboard takes the budget clock from the ports alone. It starts at the later of the access cycle of the doorbell that made the job visible and the record B response of the ring's predecessor, and a normal-ring clock does not count the cycles in which a high-ring clock runs, up to that high-ring job's record B response. The record's grant may lead its AW by four cycles, and one more cycle on each side covers the cycle in which the clock counts from, so ``cycles`` must lie between the clock at the AW's first valid cycle less five and that clock plus one. The check runs in every top-level test.
+
+A late completion is decided from the record's ``cycles``, the first valid cycle of its AW, its B cycle and the high-ring jobs' clocks, as in the scoreboard. The clocks of high-ring jobs whose records return after that B count as well, so the decision is taken once the whole trace has been read. When that leaves the outcome open by a cycle or two, the replay tries both, up to eight such completions per run, and accepts the log if one combination matches.
 
 When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid-cycle at that cycle, reloads the initial memory, releases reset and starts an ``ID`` read in the first cycle after the logic leaves reset. It then checks that both completion indices read zero and plays the whole APB program again, so the design must run every job correctly after the reset.
 
@@ -239,7 +243,7 @@ Once the dispatcher loaded a decode task only while the front end is ready, ever
 
 The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p``, ``harq_order_intake`` and ``pending_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait``, ``harq_order_intake`` and ``pending_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
-The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst`` and ``desc_fetch_burst_error`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival`` and ``desc_check_qm6`` are written by ``dv/tests/gen_fetch_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
+The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst``, ``desc_fetch_burst_error`` and ``record_clock_aw`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival`` and ``desc_check_qm6`` are written by ``dv/tests/gen_fetch_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
 
 .. list-table::
    :header-rows: 1
@@ -541,6 +545,10 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - A normal-ring block of exactly 16 output beats with no flush claim and a high-ring block of 15 beats with a claiming flush, while the write channel is held off from cycle 0 for 10,000 of every 16,000 cycles, so that the code-block record request of ``dlp_out`` waits for its beat slot on each ring. Results byte-exact
      - output unit, record request against a full beat queue
      - passes, seeds 1, 2, 3 and 7
+   * - ``record_clock_aw``
+     - 33 normal-ring and 24 high-ring jobs with the memory answering in 10 to 12 cycles and AWREADY high in 8 % of cycles. Decodes that write their output and HARQ buffers and encodes alternate with jobs that complete as soon as their descriptor is checked (c = 0, a budget one below the static cost, a budget of 3) and small decodes, so that such a record is granted while an AW of a later job waits for AWREADY. The normal ring is rung at once, and the high ring in three groups from cycle 3,000, so that normal-ring clocks both run and pause. A record whose ``cycles`` is taken before the AW arbiter grants it then falls below the range of the record-clock check
+     - record ``cycles`` and ``budget_overrun`` at the record AW
+     - passes, seed 1
    * - ``enc_intake_sizes``
      - Twenty-two encodes on each ring, all rung at once, so that every encode starts as the one before it leaves. They hold CRC16 single blocks with no fillers (base graph 1 at Z = 8 and 160, base graph 2 at Z = 384 with A = 3,824), with the fewest fillers of odd lifting sizes (two and six), with the most fillers (A = 8 at Z = 11, where K' = 24 is just above 2Z, and at Z = 2) and with K' on a column boundary (base graph 2, Z = 64, K' = 576). A = 3,824 and 3,832 sit on both sides of the CRC switch on both base graphs, where base graph 2 also goes from one to two code blocks. A = 8,424 and 8,440 and A = 16,824 and 16,848 are the sizes at which base graph 1 goes from one to two and from two to three code blocks, and A = 7,608 and 7,632 those at which base graph 2 goes from two to three, with no fillers at A = 8,424, 16,824 and 7,608. One job has ten blocks of 49 bytes. Each transport block ends at a chosen byte of its 64-byte word (the first, the last or an inner byte), the high ring at the mirrored byte, and three multi-block jobs split E unevenly. The memory answers in 16 to 120 cycles with ARREADY high in 60 % of cycles and low for 90 of every 1,700, R gaps in 30 % of cycles and R beats of different IDs interleaved. Results byte-exact
      - encoder intake, CRC attachment and segmentation at the filler and code-block-count edges, unaligned transport blocks under read backpressure

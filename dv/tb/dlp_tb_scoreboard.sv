@@ -38,9 +38,11 @@ module dlp_tb_scoreboard
   // below a descriptor fetch plus a record write no job can meet its budget
   longint unsigned reachable_budget = 0;
 
-  // high-ring doorbells as cycle and entry count, for the latency check
-  longint unsigned hi_doorbell_cycle    [$];
-  int unsigned     hi_doorbell_count    [$];
+  // doorbells of each ring (0 normal, 1 high) as APB access cycle and entry count
+  longint unsigned doorbell_access      [2] [$];
+  int unsigned     doorbell_entries     [2] [$];
+  bit              apb_open = 1'b0;
+  longint unsigned apb_access;
 
   // error log, as the model predicts it and as it was read from the instance
   typedef struct {
@@ -82,6 +84,30 @@ module dlp_tb_scoreboard
   // the clock at a record's write response is known to within these cycles of the measured one
   localparam int unsigned GRANT_LEAD = 4;
   localparam int unsigned CLOCK_SLACK = 1;
+
+  // doorbells at the APB port, where one answered with PSLVERR makes no job visible
+  always @(posedge tb_top.clk_i) begin
+    if (!tb_top.rst_ni) begin
+      apb_open = 1'b0;
+      for (int ring = 0; ring < 2; ring++) begin
+        doorbell_access[ring].delete();
+        doorbell_entries[ring].delete();
+      end
+    end else if (tb_top.psel && tb_top.penable) begin
+      if (!apb_open) begin
+        apb_open   = 1'b1;
+        apb_access = tb_cycle;
+      end
+      if (tb_top.pready) begin
+        apb_open = 1'b0;
+        if (tb_top.pwrite && !tb_top.pslverr && tb_top.pwdata[10:0] != 11'd0
+            && tb_top.paddr inside {REG_Q_HI_BASE + RING_DB, REG_Q_LO_BASE + RING_DB}) begin
+          doorbell_access[tb_top.paddr == REG_Q_HI_BASE + RING_DB].push_back(apb_access);
+          doorbell_entries[tb_top.paddr == REG_Q_HI_BASE + RING_DB].push_back(32'(tb_top.pwdata[10:0]));
+        end
+      end
+    end
+  end
 
   function automatic bit load_expect(input string path);
     string        lines[$];
@@ -329,14 +355,34 @@ module dlp_tb_scoreboard
             ));
   endfunction
 
-  // cycles in which a high-ring job's budget clock ran, as doorbell or predecessor to record response
+  // start of a job's budget clock, the later of the access cycle of the doorbell that made it visible
+  // and the record response of its predecessor in the ring, 0 when no doorbell covers it
+  function automatic longint unsigned clock_start(input int unsigned ring, input int unsigned index,
+                                                  input longint unsigned previous_done);
+    int unsigned     covered;
+    longint unsigned start;
+    covered = 0;
+    start   = 0;
+    foreach (doorbell_access[ring][i]) begin
+      covered += doorbell_entries[ring][i];
+      if (covered > index) begin
+        start = doorbell_access[ring][i];
+        break;
+      end
+    end
+    if (covered <= index) begin
+      return 0;
+    end
+    return (index > 0 && previous_done > start) ? previous_done : start;
+  endfunction
+
+  // cycles from..to-1 in which a high-ring job's budget clock ran, from its start to its record response
   function automatic longint unsigned hi_clock_overlap(input longint unsigned from,
                                                        input longint unsigned to);
     longint unsigned start;
     longint unsigned last_done;
     longint unsigned overlap;
     int unsigned     index;
-    int unsigned     covered;
     bit              hi_slot  [int unsigned];
     foreach (jobs[i]) begin
       if (jobs[i].hi) begin
@@ -350,18 +396,7 @@ module dlp_tb_scoreboard
       if (!hi_slot.exists(tb_top.u_mem.slot_log[i].addr)) begin
         continue;
       end
-      start   = 0;
-      covered = 0;
-      foreach (hi_doorbell_cycle[k]) begin
-        covered += hi_doorbell_count[k];
-        if (covered > index) begin
-          start = hi_doorbell_cycle[k];
-          break;
-        end
-      end
-      if (last_done > start) begin
-        start = last_done;
-      end
+      start     = clock_start(1, index, last_done);
       last_done = tb_top.u_mem.slot_log[i].cycle;
       if (start < to && last_done > from) begin
         overlap += (last_done < to ? last_done : to) - (start > from ? start : from);
@@ -762,29 +797,8 @@ module dlp_tb_scoreboard
   endfunction
 
   // a high-ring job's clock never pauses, so doorbell to record response bounds it
-  longint unsigned hi_last_done = 0;
-
-  function automatic void check_hi_latency(input int unsigned index, input longint unsigned done,
+  function automatic void check_hi_latency(input longint unsigned start, input longint unsigned done,
                                            input job_t job, input bit timed);
-    int unsigned     covered;
-    longint unsigned start;
-    covered = 0;
-    start   = 0;
-    foreach (hi_doorbell_cycle[i]) begin
-      covered += hi_doorbell_count[i];
-      if (covered > index) begin
-        start = hi_doorbell_cycle[i];
-        break;
-      end
-    end
-    if (covered <= index) begin
-      tb_fail($sformatf("hi ring: job %0d completed without a doorbell", index));
-      return;
-    end
-    if (index > 0 && hi_last_done > start) begin
-      start = hi_last_done;
-    end
-    hi_last_done = done;
     if (timed && done - start > job.budget) begin
       tb_fail($sformatf(
               "hi ring tag %0d: completed %0d cycles after its start, budget %0d",
@@ -799,6 +813,55 @@ module dlp_tb_scoreboard
         ));
   endfunction
 
+  // the record's cycles against the clock at its AW, which the grant may lead by up to GRANT_LEAD cycles
+  function automatic void check_record_clock(input int unsigned ring, input longint unsigned start,
+                                             input int unsigned log_index, input job_t job,
+                                             input bit fetch_failed);
+    logic            [BEAT_BITS-1:0] record;
+    longint unsigned                 issued;
+    longint unsigned                 cycles;
+    longint unsigned                 clock;
+    longint unsigned                 paused;
+    record = tb_top.u_mem.slot_log[log_index].data;
+    issued = tb_top.u_mem.slot_log[log_index].issued;
+    cycles = 64'(record[63:32]);
+    paused = ring == 1 ? 0 : hi_clock_overlap(start, issued);
+    clock  = issued - start - paused;
+    tb_info($sformatf(
+            "%s ring slot %h tag %0d: record AW at cycle %0d, clock %0d (paused %0d), record cycles %0d, lead %0d",
+            ring == 1 ? "hi" : "lo",
+            job.slot,
+            job.tag,
+            issued,
+            clock,
+            paused,
+            cycles,
+            longint'(clock) - longint'(cycles)
+            ));
+    if (cycles + GRANT_LEAD + CLOCK_SLACK < clock || cycles > clock + CLOCK_SLACK) begin
+      tb_fail($sformatf(
+              "record at %h tag %0d: %0d cycles, clock at its AW (cycle %0d) %0d, expected %0d to %0d",
+              job.slot,
+              job.tag,
+              cycles,
+              issued,
+              clock,
+              clock > GRANT_LEAD + CLOCK_SLACK ? clock - GRANT_LEAD - CLOCK_SLACK : 0,
+              clock + CLOCK_SLACK
+              ));
+    end
+    if (!fetch_failed && record[21] != (cycles > job.budget)) begin
+      tb_fail($sformatf(
+              "record at %h tag %0d: budget_overrun %0d with %0d cycles, budget %0d",
+              job.slot,
+              job.tag,
+              record[21],
+              cycles,
+              job.budget
+              ));
+    end
+  endfunction
+
   // completion order per ring and the records as written
   function automatic void check_records();
     job_t                            expected   [$];
@@ -808,6 +871,8 @@ module dlp_tb_scoreboard
     int unsigned                     tag;
     int unsigned                     cap;
     longint unsigned                 cycles;
+    longint unsigned                 start;
+    longint unsigned                 last_done;
     bit                              timed;
     for (int ring = 0; ring < 2; ring++) begin
       bit    ring_slot[int unsigned];
@@ -821,6 +886,7 @@ module dlp_tb_scoreboard
         end
       end
       next_index = 0;
+      last_done  = 0;
       foreach (tb_top.u_mem.slot_log[i]) begin
         slot = tb_top.u_mem.slot_log[i].addr;
         if (!ring_slot.exists(slot)) begin
@@ -864,9 +930,17 @@ module dlp_tb_scoreboard
         if (timed && record[21]) begin
           tb_fail($sformatf("record at %h tag %0d: budget_overrun set", slot, tag));
         end
-        if (ring == 1) begin
-          check_hi_latency(next_index, tb_top.u_mem.slot_log[i].cycle, expected[next_index], timed);
+        start = clock_start(ring, next_index, last_done);
+        if (start == 0) begin
+          tb_fail($sformatf("%s ring: job %0d completed without a doorbell", ring_name, next_index));
+        end else begin
+          check_record_clock(ring, start, i, expected[next_index],
+                             tag != expected[next_index].tag && record[17]);
+          if (ring == 1) begin
+            check_hi_latency(start, tb_top.u_mem.slot_log[i].cycle, expected[next_index], timed);
+          end
         end
+        last_done = tb_top.u_mem.slot_log[i].cycle;
         tb_info($sformatf(
                 "%s ring slot %h tag %0d: record B at cycle %0d, %0d budget cycles of %0d, cap %0d, flags %h",
                 ring_name,

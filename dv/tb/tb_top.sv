@@ -538,8 +538,6 @@ module tb_top;
     wait_cycles(reset_hold);
     u_mem.clear_memory();
     u_mem.slot_log.delete();
-    u_sb.hi_doorbell_cycle.delete();
-    u_sb.hi_doorbell_count.delete();
     for (int ring = 0; ring < 2; ring++) begin
       doorbell_end[ring].delete();
       doorbell_count[ring].delete();
@@ -848,10 +846,6 @@ module tb_top;
           check_slverr(response, err, lines[i]);
           if (err && response == "") begin
             tb_info($sformatf("APB write %h = %h answered PSLVERR", addr, data));
-          end
-          if (addr[11:0] == REG_Q_HI_BASE + RING_DB && !err) begin
-            u_sb.hi_doorbell_cycle.push_back(tb_cycle);
-            u_sb.hi_doorbell_count.push_back(32'(data[10:0]));
           end
           if ((addr[11:0] == REG_Q_HI_BASE + RING_DB || addr[11:0] == REG_Q_LO_BASE + RING_DB)
               && !err && data[10:0] != 11'd0) begin

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Write the scenarios of read_error_charge_llr, read_error_charge_harq, harq_same_buffer_lat20,
-harq_same_buffer_lat200, harq_distinct_buffers, harq_table_full, desc_reject_burst and
-desc_fetch_burst_error.
+harq_same_buffer_lat200, harq_distinct_buffers, harq_table_full, desc_reject_burst,
+desc_fetch_burst_error and record_clock_aw.
 
 usage: gen_job_path.py [case ...]    (all of them when none is named)
 
@@ -206,6 +206,40 @@ def desc_fetch_burst_error():
             "jobs": jobs, "aborts": [], "apb_at": polls}
 
 
+def record_clock_aw():
+    """Short records behind the output, HARQ and encoder writes of later jobs while AWREADY is mostly low.
+
+    Each group holds a decode that writes its HARQ buffer, then jobs that complete as soon as their
+    descriptor is checked (c = 0, a budget below the static cost, a tiny budget) between small decodes
+    and an encode, so that their records are granted while a later job's AW waits for AWREADY.
+    """
+    patterns = {"lo": "DRBEDRSDTRE" * 3, "hi": "DRDBEDRS" * 3}
+    starts = {"lo": [0], "hi": [3000, 7000, 9000]}
+    jobs, index = [], 0
+    for ring in ("lo", "hi"):
+        groups = len(starts[ring])
+        for number, kind in enumerate(patterns[ring]):
+            at = starts[ring][number * groups // len(patterns[ring])]
+            tag = (0x10 if ring == "lo" else 0x80) + index
+            fields = {"doorbell_at": at, "max_it": 2, "harq_write": number % 2}
+            if kind == "R":
+                fields.update(c=0)
+            elif kind == "B":
+                fields.update(budget={"cost": 0, "plus": -1})
+            elif kind == "T":
+                fields.update(budget=3)
+            elif kind == "S":
+                fields.update(max_it=1, snr_db=6.0)
+            elif kind == "E":
+                fields.update(op="enc", src=address(0xA0000000 + index * 0x10000), budget=20000)
+            elif kind == "D":
+                fields.update(harq_write=1)
+            jobs.append(decode(ring, tag, index, **fields))
+            index += 1
+    return {"mem_latency": 20, "oms_offset": [2, 2], "rings": RINGS, "tb": {"aw_ready": 8}, "jobs": jobs,
+            "aborts": []}
+
+
 CASES = {
     "read_error_charge_llr": lambda: read_error_charge("llr"),
     "read_error_charge_harq": lambda: read_error_charge("harq"),
@@ -215,6 +249,7 @@ CASES = {
     "harq_table_full": harq_table_full,
     "desc_reject_burst": desc_reject_burst,
     "desc_fetch_burst_error": desc_fetch_burst_error,
+    "record_clock_aw": record_clock_aw,
 }
 
 

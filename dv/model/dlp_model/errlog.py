@@ -902,7 +902,7 @@ class PortReplay:
         w_queue = []
         read_failed = {}
         fetch_next, record_next, valid_next = self.fetch_next, self.record_next, self.valid_next
-        fetches, fetch_bursts, records = [], [], []
+        fetches, fetch_bursts, records, completions = [], [], [], []
         for cycle, kind, words in self.events:
             if kind == "APB":
                 self.apb(cycle, int(words[0], 16), words[1] == "1", int(words[2], 16), int(words[3], 16),
@@ -993,11 +993,15 @@ class PortReplay:
                         self.raise_event(cycle + 1, RING_OFFSET[job.ring] + SOURCE_RECORD,
                                          Event(RECORD_WRITE, job.ring, CHANNEL_WRITE, tag, AWID_RECORD, job.slot))
                     if not job.fetch_error:
-                        self.late(cycle, job)
+                        completions.append((cycle, job))
                 elif resp:
                     ring, tag = self.owner(cycle, "write", axi_id, command["addr"])
                     self.raise_event(cycle + 1, SOURCE_WRITE,
                                      Event(AXI_WRITE, ring, CHANNEL_WRITE, tag, axi_id, command["addr"]))
+        # a high-ring clock still running at a normal-ring record response pauses it too, so lateness waits
+        # for every record response of the run
+        for cycle, job in completions:
+            self.late(cycle, job)
         self.check_fetches(fetches, records)
         self.resolve_aborts()
 
@@ -1051,7 +1055,7 @@ class PortReplay:
         word = job.record_word
         if word is None or word >> 21 & 1:
             return
-        cycles, issued = word >> 32, job.record_issued
+        cycles, issued = word >> 32, job.record_valid
         paused = 0 if job.ring == "hi" else self.hi_clock_overlap(issued - GRANT_LEAD, cycle)
         high = cycles + cycle - issued + GRANT_LEAD + CLOCK_SLACK
         low = max(cycles + cycle - issued - CLOCK_SLACK - paused - CLOCK_SLACK, 0)
