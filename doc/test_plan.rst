@@ -46,7 +46,7 @@ Testbench
    * - ``dv/tb/dlp_tb_engine_mon.sv``
      - Per ring, the cycles in which the encoder (AXI IDs 5 and 6) and the decoder have bursts outstanding, the LLR read rate of each read phase, and bursts into ranges a scenario marks as not to be accessed. It fails a HARQ read burst that overlaps a HARQ write-back burst of its ring whose write response has not returned, since that write belongs to an older code block, and it counts the HARQ read bursts issued while any HARQ write-back burst of the ring still waits for its response
    * - ``dv/tb/dlp_tb_ar_mon.sv``
-     - Read bursts at the ports, when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0, one slot per beat from the burst address upwards, and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block
+     - Read bursts at the ports. In every test it follows the descriptor fetches of each ring, unless ``+FETCH_MON=0`` is given. A ring is taken to request a fetch while it holds entries rung and not fetched, fewer than ``JOB_ENTRIES`` jobs fetched without a record response and fewer than two fetches whose last descriptor has not arrived (three cycles after the last R beat). The request dates from the access cycle of the doorbell that made it, or else from the cycle in which the last of these held. A high-ring fetch must be accepted on AR after at most 4 counted cycles from its request. A cycle counts when ARREADY is high, no high-ring fetch is outstanding, so the kept burst is free, and the channel accepts neither another high-ring client's burst nor a burst that was already waiting for ARREADY, which AXI does not let a new command pass. The specification gives no figure here. The bound is the smallest that strict priority allows, the 4 cycles from a doorbell to the fetch AR on an idle port. A normal-ring fetch must not be accepted while a high-ring fetch requested before it waits. The other checks run when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0, one slot per beat from the burst address upwards, and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block
    * - ``dv/tb/dlp_tb_loopback.sv``
      - Turns an encode's output into LLRs once its record has returned, for ``enc_loopback``
    * - ``dv/tb/dlp_tb_port_trace.sv``
@@ -123,6 +123,10 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``AR_MON``
      - 0
      - Turns on the checks of ``dlp_tb_ar_mon``
+   * - ``tb.fetch_beside``
+     - ``FETCH_BESIDE``
+     - 0
+     - Fewest high-ring fetches that must be requested while an older normal-ring fetch waits
    * - ``tb.apb_back_to_back``
      - ``APB_BACK_TO_BACK``
      - 0
@@ -212,6 +216,8 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
      - replay of the port trace
    * - No ring holds more jobs fetched and not completed than its ``JOB_ENTRIES`` or issues a fetch while two of its fetches wait for their last beat
      - replay of the port trace
+   * - A high-ring descriptor fetch is accepted on AR within 4 counted cycles of its request (see ``dlp_tb_ar_mon``), and never after a normal-ring fetch requested later
+     - AR monitor
 
 Port replay
 ~~~~~~~~~~~
@@ -239,7 +245,7 @@ Once the dispatcher loaded a decode task only while the front end is ready, ever
 
 The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p``, ``harq_order_intake`` and ``pending_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait``, ``harq_order_intake`` and ``pending_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
-The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst`` and ``desc_fetch_burst_error`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival`` and ``desc_check_qm6`` are written by ``dv/tests/gen_fetch_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
+The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst`` and ``desc_fetch_burst_error`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival``, ``desc_check_qm6`` and ``hi_fetch_first`` are written by ``dv/tests/gen_fetch_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
 
 .. list-table::
    :header-rows: 1
@@ -609,6 +615,10 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - Sixteen descriptors with Qm = 6, twelve on the normal ring rung at once and four on the high ring rung at cycle 12,000. Eight of them use an E that is even but not a multiple of 3, four in ``e0`` (decodes with E = 1,024, 2,402 and 2,410, an encode with 2,426) and four in ``e1`` (decodes with 2,404 and 4,194,298 and ``e0_count`` = 0, a two-block decode with 4,814, an encode with 2,408). Their base-4 digit sums fold to 1, 2, 4, 5 and 7, and the digit sum of a 24-bit E, at most 36, never folds to 8 or 9. Each must complete with ``desc_error``, a code 8 entry and no data traffic. The other eight run with E a multiple of 6, among them a decode with a rejected value in ``e0`` and ``e0_count`` = 0 and one with a rejected value in ``e1`` and ``e0_count`` = C. Results byte-exact
      - descriptor check of E for Qm = 6
      - passes, seeds 1 to 3, 13,868 cycles at seed 1
+   * - ``hi_fetch_first``
+     - Sixteen rounds 9,000 cycles apart with the memory answering in exactly 184 cycles. Each round rings a normal-ring decode of base graph 1 at Z = 384 with three code blocks, Qm = 8 and HARQ combining, whose HARQ and LLR reads hold all 28 normal-ring read bursts from about 260 cycles after its doorbell. A one-block normal-ring decode is rung 264 cycles after that doorbell in the first round and 6 cycles later in each further round, and a one-block high-ring decode on the next APB transfer, 4 or 5 cycles later. The high-ring fetch is then requested while the normal-ring fetch waits for a read burst, and ``tb.fetch_beside`` requires this in all sixteen rounds. Results byte-exact
+     - high-ring fetch beside a waiting normal-ring fetch
+     - passes, seed 1, 141,344 cycles. Every high-ring fetch AR came 4 cycles after its doorbell, ahead of the normal-ring fetch, which waited 82 to 172 cycles
    * - ``pending_intake``
      - 25 groups of a normal-ring decode of two code blocks (base graph 2, Z = 208, E = 480, writing its HARQ buffer) and a one-block decode rung on its own doorbell, each group on an idle instance with the memory answering in exactly 100 cycles. The second code block has all its reads issued ahead and waits while the first one finalizes. The one-block decode's doorbell moves by one cycle per group over 25 cycles around the point at which its task is offered in the cycle in which the soft buffer goes idle with that code block waiting. Results byte-exact
      - task intake while a waiting task enters the soft buffer

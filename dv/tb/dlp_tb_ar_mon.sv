@@ -9,6 +9,7 @@ module dlp_tb_ar_mon
     input logic         pwrite_i,
     input logic [ 31:0] pwdata_i,
     input logic         pready_i,
+    input logic         pslverr_i,
     input logic [  3:0] arid_i,
     input logic [ 31:0] araddr_i,
     input logic [  7:0] arlen_i,
@@ -50,6 +51,13 @@ module dlp_tb_ar_mon
   localparam longint unsigned QUEUED_BYTES = 1024;
   localparam longint unsigned LONG_WAIT = 200;
   localparam longint unsigned FIRST_WAIT = 64;
+
+  // descriptor fetches. The specification gives no figure for how soon a high-ring fetch follows its
+  // request, so the bound is the doorbell-to-AR time of a high-ring fetch on an idle port.
+  localparam int unsigned JOB_ENTRIES[RINGS] = '{32, 8};
+  localparam int unsigned FETCH_BURSTS = 2;
+  localparam longint unsigned ARRIVAL_DELAY = 3;
+  localparam longint unsigned HIGH_FETCH_BOUND = 4;
 
   // ring 0 is the normal ring, ring 1 the high ring
   localparam logic [11:0] RING_BLOCK[RINGS] = '{REG_Q_LO_BASE, REG_Q_HI_BASE};
@@ -129,6 +137,27 @@ module dlp_tb_ar_mon
   logic            [31:0] w_word0                 [    $];
   record_t                record_q                [    $];
 
+  // fetch requests of each ring, from the ring's own counts alone
+  bit                     fetch_check = 1'b1;
+  longint unsigned        fetch_beside_needed = 0;
+  longint unsigned        rung                    [RINGS];
+  longint unsigned        fetched                 [RINGS];
+  longint unsigned        completed               [RINGS];
+  longint unsigned        fetch_release           [RINGS]          [$];
+  int                     fetch_ring              [    $];
+  int                     record_ring             [    $];
+  bit                     fetch_pending           [RINGS];
+  longint unsigned        fetch_since             [RINGS];
+  longint unsigned        high_fetch_wait;
+  bit                     apb_in_access;
+  longint unsigned        apb_access_cycle;
+  bit                     countable_before;
+  bit                     ar_stalled_before;
+  longint unsigned        high_fetches = 0;
+  longint unsigned        high_fetch_worst = 0;
+  longint unsigned        high_fetches_beside = 0;
+  longint unsigned        normal_fetch_worst = 0;
+
   longint unsigned        ar_wait;
   longint unsigned        longest_wait = 0;
   longint unsigned        beats_asked = 0;
@@ -156,6 +185,21 @@ module dlp_tb_ar_mon
     w_word0.delete();
     record_q.delete();
     active.delete();
+    for (int ring = 0; ring < RINGS; ring++) begin
+      rung[ring] = 0;
+      fetched[ring] = 0;
+      completed[ring] = 0;
+      fetch_release[ring].delete();
+      fetch_pending[ring] = 1'b0;
+      fetch_since[ring] = 0;
+    end
+    fetch_ring.delete();
+    record_ring.delete();
+    high_fetch_wait = 0;
+    apb_in_access = 1'b0;
+    apb_access_cycle = 0;
+    countable_before = 1'b0;
+    ar_stalled_before = 1'b0;
     foreach (jobs[i]) begin
       jobs[i].retired = 1'b1;
     end
@@ -169,6 +213,12 @@ module dlp_tb_ar_mon
     end
     if ($value$plusargs("TRACE_AR=%d", value)) begin
       trace = value != 0;
+    end
+    if ($value$plusargs("FETCH_MON=%d", value)) begin
+      fetch_check = value != 0;
+    end
+    if ($value$plusargs("FETCH_BESIDE=%d", value)) begin
+      fetch_beside_needed = 64'(value);
     end
     for (int ring = 0; ring < RINGS; ring++) begin
       ring_base[ring] = '0;
@@ -579,96 +629,272 @@ module dlp_tb_ar_mon
     end
   endfunction
 
+  // fetches of a ring from AR to the arrival of the last descriptor
+  function automatic int unsigned fetches_open(input int ring);
+    int unsigned open;
+    open = 0;
+    foreach (fetch_release[ring][i]) begin
+      if (fetch_release[ring][i] >= tb_cycle) begin
+        open++;
+      end
+    end
+    return open;
+  endfunction
+
+  function automatic bit fetch_requestable(input int ring);
+    return rung[ring] > fetched[ring] && fetched[ring] - completed[ring] < 64'(JOB_ENTRIES[ring])
+        && fetches_open(ring) < FETCH_BURSTS;
+  endfunction
+
+  function automatic bit high_read_id(input logic [3:0] id);
+    return id == LLR_ID[1] || id == HARQ_ID[1] || id == ENC_ID[1];
+  endfunction
+
+  // A cycle counts against a waiting high-ring fetch when ARREADY is high, no high-ring fetch holds the
+  // kept burst and the AR slot is not taken by another high-ring client. An AR that was already waiting
+  // for ARREADY does not count either, because AXI lets no other command pass it.
+  function automatic void track_fetches();
+    bit              ar_fire;
+    int              ar_ring;
+    bit              countable;
+    bit              doorbell     [RINGS];
+    bit              issued       [RINGS];
+    longint unsigned delay;
+    int              ring;
+
+    if (psel_i && penable_i && !apb_in_access) begin
+      apb_in_access = 1'b1;
+      apb_access_cycle = tb_cycle;
+    end
+    ar_fire = arvalid_i && arready_i;
+    ar_ring = ar_fire && arid_i == 4'd0 ? ring_of_slot(araddr_i) : -1;
+    countable = arready_i && fetches_open(1) == 0 && !(ar_fire && high_read_id(arid_i))
+        && !(ar_fire && ar_stalled_before);
+
+    // high-ring fetch against its bound
+    if (ar_ring == 1) begin
+      if (fetch_pending[1]) begin
+        delay = high_fetch_wait;
+        high_fetches++;
+        high_fetch_worst = delay > high_fetch_worst ? delay : high_fetch_worst;
+        if (delay > HIGH_FETCH_BOUND) begin
+          tb_fail($sformatf(
+                  "high-ring fetch AR addr %h len %0d requested in cycle %0d: %0d cycles with the kept read burst free and ARREADY high before it, at most %0d",
+                  araddr_i,
+                  arlen_i,
+                  fetch_since[1],
+                  delay,
+                  HIGH_FETCH_BOUND
+                  ));
+        end
+        if (trace) begin
+          tb_info($sformatf(
+                  "high-ring fetch AR addr %h requested in cycle %0d after %0d counted cycles",
+                  araddr_i,
+                  fetch_since[1],
+                  delay
+                  ));
+        end
+      end
+    end else if (fetch_pending[1] && countable) begin
+      high_fetch_wait++;
+    end
+
+    // normal-ring fetch against an older high-ring request
+    if (ar_ring == 0 && fetch_pending[0]) begin
+      if (fetch_pending[1] && fetch_since[1] < fetch_since[0]) begin
+        tb_fail($sformatf(
+                "normal-ring fetch AR addr %h requested in cycle %0d passed the high-ring fetch requested in cycle %0d",
+                araddr_i,
+                fetch_since[0],
+                fetch_since[1]
+                ));
+      end
+      normal_fetch_worst = tb_cycle - fetch_since[0] > normal_fetch_worst ?
+          tb_cycle - fetch_since[0] : normal_fetch_worst;
+    end
+
+    // ring counts
+    for (ring = 0; ring < RINGS; ring++) begin
+      doorbell[ring] = 1'b0;
+      issued[ring]   = ar_ring == ring;
+    end
+    if (ar_ring >= 0) begin
+      fetched[ar_ring] += 64'(arlen_i) + 1;
+      fetch_release[ar_ring].push_back('1);
+      fetch_pending[ar_ring] = 1'b0;
+    end
+    if (ar_fire && arid_i == 4'd0) begin
+      fetch_ring.push_back(ar_ring);
+    end
+    if (rvalid_i && rready_i && rid_i == 4'd0 && rlast_i && fetch_ring.size() != 0) begin
+      ring = fetch_ring.pop_front();
+      if (ring >= 0) begin
+        foreach (fetch_release[ring][i]) begin
+          if (fetch_release[ring][i] == '1) begin
+            fetch_release[ring][i] = tb_cycle + ARRIVAL_DELAY;
+            break;
+          end
+        end
+      end
+    end
+    while (fetch_release[0].size() != 0 && fetch_release[0][0] < tb_cycle) begin
+      void'(fetch_release[0].pop_front());
+    end
+    while (fetch_release[1].size() != 0 && fetch_release[1][0] < tb_cycle) begin
+      void'(fetch_release[1].pop_front());
+    end
+    if (awvalid_i && awready_i && awid_i == 4'd0) begin
+      record_ring.push_back(ring_of_slot(awaddr_i));
+    end
+    if (bvalid_i && bready_i && bid_i == 4'd0 && record_ring.size() != 0) begin
+      ring = record_ring.pop_front();
+      if (ring >= 0) begin
+        completed[ring]++;
+      end
+    end
+    if (psel_i && penable_i && pready_i && pwrite_i && !pslverr_i) begin
+      for (ring = 0; ring < RINGS; ring++) begin
+        if (paddr_i == RING_BLOCK[ring] + RING_DB && pwdata_i[10:0] != 11'd0) begin
+          rung[ring] += 64'(pwdata_i[10:0]);
+          doorbell[ring] = 1'b1;
+        end
+        if (paddr_i == RING_BLOCK[ring] + RING_SIZE) begin
+          rung[ring] = 0;
+          fetched[ring] = 0;
+          completed[ring] = 0;
+          fetch_pending[ring] = 1'b0;
+        end
+      end
+    end
+
+    // new requests, a doorbell's from its access cycle
+    for (ring = 0; ring < RINGS; ring++) begin
+      if (!fetch_requestable(ring) || fetch_pending[ring]) begin
+        continue;
+      end
+      fetch_pending[ring] = 1'b1;
+      if (doorbell[ring]) begin
+        fetch_since[ring] = apb_access_cycle;
+      end else begin
+        fetch_since[ring] = issued[ring] ? tb_cycle + 1 : tb_cycle;
+      end
+      if (ring == 1) begin
+        high_fetch_wait = 0;
+        if (fetch_since[1] < tb_cycle) begin
+          high_fetch_wait = 64'(countable_before) + 64'(countable);
+        end else if (fetch_since[1] == tb_cycle) begin
+          high_fetch_wait = 64'(countable);
+        end
+        if (fetch_pending[0] && fetch_since[0] < fetch_since[1]) begin
+          high_fetches_beside++;
+        end
+      end
+    end
+
+    if (psel_i && penable_i && pready_i) begin
+      apb_in_access = 1'b0;
+    end
+    countable_before = countable;
+    ar_stalled_before = arvalid_i && !arready_i;
+  endfunction
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear();
-    end else if (enabled) begin
+    end else begin
       // aborts and ring bases from the APB port
       if (psel_i && penable_i && pready_i && pwrite_i) begin
         for (int ring = 0; ring < RINGS; ring++) begin
-          if (paddr_i == RING_BLOCK[ring]) begin
+          if (paddr_i == RING_BLOCK[ring] && !pslverr_i) begin
             ring_base[ring] = {pwdata_i[31:6], 6'd0};
           end
-          if (paddr_i == RING_BLOCK[ring] + RING_SIZE) begin
+          if (paddr_i == RING_BLOCK[ring] + RING_SIZE && !pslverr_i) begin
             ring_size[ring] = int'(pwdata_i[10:0]);
           end
-          if (paddr_i == RING_BLOCK[ring] + RING_ABORT) begin
+          if (enabled && paddr_i == RING_BLOCK[ring] + RING_ABORT) begin
             aborts.push_back('{ring: ring, tag: int'(pwdata_i[7:0]), cycle: tb_cycle});
           end
         end
       end
 
-      // read data, descriptors among it
-      if (rvalid_i && rready_i) begin
-        if (rd_open[rid_i] == 0) begin
-          tb_fail($sformatf("R beat of id %0d without an outstanding burst", rid_i));
-        end else begin
-          // a fetch burst holds one slot per beat
-          if (rid_i == 4'd0 && rresp_i == 2'b00 && ring_of_slot(
-                  rd_addr[rid_i][0] + 32'(rd_beat[rid_i] * BEAT_BYTES)
-              ) >= 0) begin
-            logic [31:0] slot;
-            slot = rd_addr[rid_i][0] + 32'(rd_beat[rid_i] * BEAT_BYTES);
-            jobs.push_back(decode_descriptor(slot, ring_of_slot(slot), rdata_i));
-            active[slot] = jobs.size() - 1;
-          end
-          beats_seen++;
-          rd_beat[rid_i]++;
-          if (rlast_i != (rd_beat[rid_i] == rd_len[rid_i][0])) begin
-            tb_fail($sformatf(
-                    "R id %0d: RLAST %0d on beat %0d of %0d",
-                    rid_i,
-                    rlast_i,
-                    rd_beat[rid_i],
-                    rd_len[rid_i][0]
-                    ));
-          end
-          if (rlast_i) begin
-            rd_open[rid_i]--;
-            rd_beat[rid_i] = 0;
-            void'(rd_len[rid_i].pop_front());
-            void'(rd_addr[rid_i].pop_front());
-          end
-        end
+      if (fetch_check) begin
+        track_fetches();
       end
 
-      // read address, with the cycles it waited for ARREADY
-      if (arvalid_i && arready_i) begin
-        bit enc_beside;
-        enc_beside = rd_open[ENC_ID[0]] != 0 && (arid_i == LLR_ID[0] || arid_i == HARQ_ID[0]);
-        rd_open[arid_i]++;
-        rd_len[arid_i].push_back(int'(arlen_i) + 1);
-        rd_addr[arid_i].push_back(araddr_i);
-        beats_asked += 64'(arlen_i) + 1;
-        check_limits(arid_i, enc_beside);
-        if (arid_i != 4'd0) begin
-          note_read(arid_i, araddr_i, int'(arlen_i) + 1, ar_wait);
+      if (enabled) begin
+        // read data, descriptors among it
+        if (rvalid_i && rready_i) begin
+          if (rd_open[rid_i] == 0) begin
+            tb_fail($sformatf("R beat of id %0d without an outstanding burst", rid_i));
+          end else begin
+            // a fetch burst holds one slot per beat
+            if (rid_i == 4'd0 && rresp_i == 2'b00 && ring_of_slot(
+                    rd_addr[rid_i][0] + 32'(rd_beat[rid_i] * BEAT_BYTES)
+                ) >= 0) begin
+              logic [31:0] slot;
+              slot = rd_addr[rid_i][0] + 32'(rd_beat[rid_i] * BEAT_BYTES);
+              jobs.push_back(decode_descriptor(slot, ring_of_slot(slot), rdata_i));
+              active[slot] = jobs.size() - 1;
+            end
+            beats_seen++;
+            rd_beat[rid_i]++;
+            if (rlast_i != (rd_beat[rid_i] == rd_len[rid_i][0])) begin
+              tb_fail($sformatf(
+                      "R id %0d: RLAST %0d on beat %0d of %0d",
+                      rid_i,
+                      rlast_i,
+                      rd_beat[rid_i],
+                      rd_len[rid_i][0]
+                      ));
+            end
+            if (rlast_i) begin
+              rd_open[rid_i]--;
+              rd_beat[rid_i] = 0;
+              void'(rd_len[rid_i].pop_front());
+              void'(rd_addr[rid_i].pop_front());
+            end
+          end
         end
-        longest_wait = ar_wait > longest_wait ? ar_wait : longest_wait;
-        ar_wait = 0;
-      end else if (arvalid_i) begin
-        ar_wait++;
-      end
 
-      // job records: W beats follow AW order, and the record completes at its B response
-      if (awvalid_i && awready_i) begin
-        aw_q.push_back('{id: awid_i, addr: awaddr_i, beats: int'(awlen_i) + 1});
-      end
-      if (wvalid_i && wready_i) begin
-        w_word0.push_back(wdata_i[31:0]);
-      end
-      while (aw_q.size() != 0 && w_word0.size() >= aw_q[0].beats) begin
-        aw_cmd_t cmd;
-        cmd = aw_q.pop_front();
-        if (cmd.id == 4'd0) begin
-          record_q.push_back('{addr: cmd.addr, word0: w_word0[0]});
+        // read address, with the cycles it waited for ARREADY
+        if (arvalid_i && arready_i) begin
+          bit enc_beside;
+          enc_beside = rd_open[ENC_ID[0]] != 0 && (arid_i == LLR_ID[0] || arid_i == HARQ_ID[0]);
+          rd_open[arid_i]++;
+          rd_len[arid_i].push_back(int'(arlen_i) + 1);
+          rd_addr[arid_i].push_back(araddr_i);
+          beats_asked += 64'(arlen_i) + 1;
+          check_limits(arid_i, enc_beside);
+          if (arid_i != 4'd0) begin
+            note_read(arid_i, araddr_i, int'(arlen_i) + 1, ar_wait);
+          end
+          longest_wait = ar_wait > longest_wait ? ar_wait : longest_wait;
+          ar_wait = 0;
+        end else if (arvalid_i) begin
+          ar_wait++;
         end
-        for (int unsigned beat = 0; beat < cmd.beats; beat++) begin
-          void'(w_word0.pop_front());
+
+        // job records: W beats follow AW order, and the record completes at its B response
+        if (awvalid_i && awready_i) begin
+          aw_q.push_back('{id: awid_i, addr: awaddr_i, beats: int'(awlen_i) + 1});
         end
-      end
-      if (bvalid_i && bready_i && bid_i == 4'd0 && record_q.size() != 0) begin
-        retire(record_q.pop_front());
+        if (wvalid_i && wready_i) begin
+          w_word0.push_back(wdata_i[31:0]);
+        end
+        while (aw_q.size() != 0 && w_word0.size() >= aw_q[0].beats) begin
+          aw_cmd_t cmd;
+          cmd = aw_q.pop_front();
+          if (cmd.id == 4'd0) begin
+            record_q.push_back('{addr: cmd.addr, word0: w_word0[0]});
+          end
+          for (int unsigned beat = 0; beat < cmd.beats; beat++) begin
+            void'(w_word0.pop_front());
+          end
+        end
+        if (bvalid_i && bready_i && bid_i == 4'd0 && record_q.size() != 0) begin
+          retire(record_q.pop_front());
+        end
       end
     end
   end
@@ -679,6 +905,22 @@ module dlp_tb_ar_mon
 
   function automatic void report();
     int unsigned open;
+    if (fetch_check) begin
+      tb_info($sformatf(
+              "high-ring fetches: %0d, at most %0d counted cycles after the request, %0d requested beside an older waiting normal-ring fetch; a normal-ring fetch waited at most %0d cycles",
+              high_fetches,
+              high_fetch_worst,
+              high_fetches_beside,
+              normal_fetch_worst
+              ));
+      if (high_fetches_beside < fetch_beside_needed) begin
+        tb_fail($sformatf(
+                "%0d high-ring fetches requested beside an older waiting normal-ring fetch, %0d needed",
+                high_fetches_beside,
+                fetch_beside_needed
+                ));
+      end
+    end
     if (!enabled) begin
       return;
     end

@@ -265,6 +265,7 @@ module tb_top;
       .pwrite_i (pwrite),
       .pwdata_i (pwdata),
       .pready_i (pready),
+      .pslverr_i(pslverr),
       .arid_i   (arid),
       .araddr_i (araddr),
       .arlen_i  (arlen),

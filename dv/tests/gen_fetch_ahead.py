@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the scenarios of abort_before_arrival and desc_check_qm6.
+"""Write the scenarios of abort_before_arrival, desc_check_qm6 and hi_fetch_first.
 
 usage: gen_fetch_ahead.py [case ...]    (all of them when none is named)
 
@@ -9,7 +9,7 @@ Each scenario is written to dv/tests/cases/<case>.json with a "generated_by" key
 import sys
 
 from gen_cases import write
-from gen_job_path import POLL, RINGS, address, decode, two_blocks
+from gen_job_path import POLL, RINGS, address, combining, decode, two_blocks
 
 GENERATOR = "dv/tests/gen_fetch_ahead.py"
 
@@ -22,6 +22,16 @@ ABORT_POLL_READS = 200
 
 # desc_check_qm6: the smallest even E whose base-4 digit sum is 31, the one that folds to 7
 E_DIGITS_31 = 4194298
+
+# hi_fetch_first: one round per offset, each from a quiet port and past the ring setup. The normal ring
+# holds all its read bursts from about 260 cycles after the round's first doorbell to about 430, so the
+# normal-ring doorbells fall inside that window.
+ROUNDS = 16
+ROUND_CYCLES = 9000
+LOADED_AT = 60
+NORMAL_DOORBELL = LOADED_AT + 264
+NORMAL_STEP = 6
+HIGH_GAPS = (1, 2, 3, 4, 5)
 
 
 def long_decode(ring, tag, index, **fields):
@@ -131,9 +141,31 @@ def desc_check_qm6():
     return {"mem_latency": 200, "oms_offset": [2, 2], "rings": RINGS, "jobs": jobs, "aborts": []}
 
 
+def hi_fetch_first():
+    """High-ring doorbells a few cycles after a normal-ring doorbell whose fetch waits for a read burst.
+
+    Each round starts a three-block decode of base graph 1 at Z = 384 with HARQ combining, whose HARQ and
+    LLR reads fill the normal ring's read bursts, then rings one more normal-ring job and a high-ring job
+    one to five cycles later.
+    """
+    jobs = []
+    for round_index in range(ROUNDS):
+        start = round_index * ROUND_CYCLES
+        normal_at = start + NORMAL_DOORBELL + NORMAL_STEP * round_index
+        high_at = normal_at + HIGH_GAPS[round_index % len(HIGH_GAPS)]
+        jobs.append(combining(decode("lo", 0x10 + round_index, len(jobs), bg=1, tbs=25176, e=17000, qm=8,
+                                     max_it=2, budget=200000, doorbell_at=start + LOADED_AT)))
+        del jobs[-1]["z"]
+        jobs.append(decode("lo", 0x30 + round_index, len(jobs), max_it=2, doorbell_at=normal_at))
+        jobs.append(decode("hi", 0x50 + round_index, len(jobs), max_it=2, doorbell_at=high_at))
+    return {"mem_latency": 200, "oms_offset": [2, 2], "rings": RINGS,
+            "tb": {"lat_min": 184, "lat_max": 184, "fetch_beside": ROUNDS}, "jobs": jobs, "aborts": []}
+
+
 CASES = {
     "abort_before_arrival": abort_before_arrival,
     "desc_check_qm6": desc_check_qm6,
+    "hi_fetch_first": hi_fetch_first,
 }
 
 
