@@ -118,7 +118,8 @@ TOP_TESTS := \
 	pack_harq_chain_lat200 \
 	job_table_full \
 	et_first_layer \
-	record_clock_aw
+	record_clock_aw \
+	hi_fetch_first
 
 TB_TESTS += $(TOP_TESTS)
 
