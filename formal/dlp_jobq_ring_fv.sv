@@ -400,6 +400,9 @@ module dlp_jobq_ring_fv
   assume property (@(posedge clk_i) !rec_resp_valid_i || rec_open_q);
   m_rec_pending :
   assume property (@(posedge clk_i) !rec_pending_i || (rec_open_q && !rec_resp_valid_i));
+
+  // dlp_jobq grants the record's AW only while its command waits, which is when it raises
+  // rec_pending_i
   m_rec_issue :
   assume property (@(posedge clk_i) !rec_issue_i || rec_pending_i);
 
