@@ -20,8 +20,9 @@ DEPTH = 2
 LIMIT = 1800
 
 # rows whose module is not equivalent alone are compared in the parent that drives it, or in
-# a harness of formal/mutants that joins the module to the only reader of an output, and m157
-# in one that holds both rings at their shipped table sizes
+# a harness of formal/mutants that joins the module to the only reader of an output, m157
+# in one that holds both rings at their shipped table sizes, and m170 in one that shows the
+# descriptor command only while it is valid
 SCOPE = {
     "m45": "dlp_enc_intake",
     "m65": "dlp_enc_intake",
@@ -30,6 +31,7 @@ SCOPE = {
     "m103": "dlp_rrec_order_fv",
     "m141": "dlp_front",
     "m157": "dlp_jobq_rings_fv",
+    "m170": "dlp_jobq_desc_fv",
 }
 
 # flops of the mutated copy that may differ from their twins, by path below the module
@@ -46,6 +48,7 @@ LOOSE = {
     "m74": [r"s2_q", r"s3_q"],
     "m103": [r"g_prio\[\d\]\.u_order\.compare_q", r"g_prio\[\d\]\.u_order\.hold_q"],
     "m156": [r"task_job_q"],
+    "m170": [r"u_jobq\.fetch_cmd_addr_q"],
 }
 
 # Yices had not closed the induction of m74 after 17 minutes, and Bitwuzla closes it in 3 to 7.
