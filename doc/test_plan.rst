@@ -884,7 +884,7 @@ Each proof reads the RTL of the tree together with a harness module that drives 
 Sizes
 ~~~~~
 
-The job-queue proofs cover the normal ring with a ring size of 4 and a job table of four entries, so the entries map one to one onto the slots. The tasks ending in ``_deep`` run ``jobq_order``, ``jobq_once`` and ``jobq_dispatch`` again with a ring size and job table of 8 (``FV_JOBQ_DEEP``), so that up to eight decodes are in flight. The ring fetches ahead with up to two bursts of one to four slots outstanding, and the beats of the oldest burst arrive first, one per cycle at most. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The front end keeps its task ready high until it takes a task, which ``a_task_ready_held`` in ``dlp_rrec_chk`` checks in simulation. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task ready within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
+The job-queue proofs cover the normal ring with a ring size of 4 and a job table of four entries, so the entries map one to one onto the slots. The tasks ending in ``_deep`` run ``jobq_order``, ``jobq_once`` and ``jobq_dispatch`` again with a ring size and job table of 8 (``FV_JOBQ_DEEP``), so that up to eight decodes are in flight. The ring fetches ahead with up to two bursts of one to four slots outstanding, and the beats of the oldest burst arrive first, one per cycle at most. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The AW grant of a record (``rec_issue_i``) comes only while the record waits for it (``rec_pending_i``), because ``dlp_jobq`` drives both from its record command register. The front end keeps its task ready high until it takes a task, which ``a_task_ready_held`` in ``dlp_rrec_chk`` checks in simulation. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task ready within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
 
 The sequencer proofs use the reduced base graphs. Base graph 1 has three layers of 4, 4 and 3 circulants over six columns and base graph 2 two layers of 3 over four columns, with read and write orders that differ so that layers wait on each other's writes. Z is 2 to 15 and every lifting set is allowed. ``dlp_pkg::bg_rows`` holds the product row counts, so the runner writes a copy of ``dlp_pkg`` into the build folder whose ``bg_rows`` takes the counts from the reduced ``dlp_bg_pkg``. ``sched_resume`` and ``sched_start`` run with 2 layer slots, 8 V2C entries and a fetch depth of 4, and ``sched_start_product`` and ``sched_start_reach`` at the product sizes of 8 slots, 64 entries and a fetch depth of 8. The term unit is replaced by its decision timing, one cycle after the last write of an iteration, with a free stop for each segment. The member count and the member caps of each context are free, except that segment 0's cap is the task's cap. Bank H is loaded only while the high context is idle, and the normal context decodes bank A or B. ``a_high_load_idle``, ``a_banks`` and ``a_caps_task`` in ``dlp_sched_chk`` check these assumptions in simulation.
 
@@ -993,6 +993,9 @@ Planted faults
    * - ``jobq_abort_resolved``
      - A claim after the record grant does not reach the record
      - ``a_abort_resolved``, at step 10
+   * - ``jobq_abort_window``
+     - A held abort claims an arriving descriptor by its tag alone and is dropped only at its exact P in a cycle without an arriving descriptor or a new abort
+     - ``a_window_arrive``
    * - ``jobq_dispatch``
      - The fence bit is ignored
      - ``a_dispatch_fence``
@@ -1034,6 +1037,26 @@ Not proved
 ~~~~~~~~~~
 
 The proofs cover one ring, so the fetch and record arbitration between the rings in ``dlp_jobq`` and its queue of the rings of outstanding fetch bursts are not part of them, and neither are ring clears, tags above 1, jobs of more than two code blocks, a job table larger than the ring or than eight entries (the product's normal ring has 32), bursts across a 512-byte boundary or the field check itself, whose verdict the stand-in gives one cycle after the arrival. At 8 entries the induction of ``jobq_abort`` did not finish within 240 s and that of ``jobq_progress`` within 6 minutes, so the abort and progress properties are proved for the table of 4 only. ``sched_resume`` does not check the rotation amounts, which are data, or that the writes of each context go to its own bank, and it does not state that a preempted decode resumes at all. That is left to the top-level tests, whose results would differ. The ranking of ``sched_start`` counts on two layer slots, so the unbounded proof runs at the reduced buffer sizes. At the product sizes the bound is checked by ``sched_start_product`` only for the 60 cycles after reset.
+
+``dlp_jobq_fetch_chk``, bound to ``dlp_jobq``, checks the descriptor fetch and the record clock of both rings in every simulation that contains ``dlp_jobq``. No proof of ``make formal`` reads ``dlp_jobq``, so these assertions are checked in simulation only and no fault is planted for them. The high-ring descriptor command is held until taken by ``u_desc_cmd_hs_chk`` of ``dlp_axi_chk``, which checks the command only while it is a high-ring one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_fetch_lo_waits``, ``a_fetch_lo_kept``
+     - A normal-ring descriptor command that was offered and not taken stays offered, in its own place or behind high-ring commands, and is offered again with the same address and length.
+   * - ``a_fetch_hi_offered``, ``a_fetch_hi_not_held``
+     - A high-ring fetch is offered in the cycle after its grant, and a high-ring fetch request is granted at once while no high-ring command is offered, whatever normal-ring command waits.
+   * - ``a_fetch_order_room``
+     - A descriptor command is taken only while fewer than four of its bursts are outstanding, so the fetch order queue of ``dlp_jobq`` never overflows.
+   * - ``a_fetch_beat_ring``
+     - Every descriptor beat goes to the ring of the oldest outstanding burst, taken from a reference queue of eight entries that records the ring at each command handshake.
+   * - ``a_rec_cycles_at_grant``
+     - The ``cycles`` and ``budget_overrun`` of a job record's W beat equal the ring's budget clock and overrun in the cycle of the record's AW handshake with ``dlp_axi_wr``.
+   * - ``a_late_after_record``
+     - At a record's write response, code 9 is raised exactly when the ring's clock exceeds the budget and the record was sent without ``budget_overrun``.
 
 Mutants
 -------
@@ -1180,7 +1203,7 @@ Each form is exactly the old statement under any other number and exactly the ne
 * slang elaborates the copy. A rewritten statement that does not elaborate, because it is a generate condition, a parameter or part of a function evaluated as a constant, is put back to its old text and its row gets a build of its own. So does a continuous assignment of an assignment pattern, which has no type inside a conditional operator.
 * Every named test must pass on the copy with no row selected and print ``dlp_mutant 0`` before its rows run, and each row's run must print its own number.
 
-A row with a build of its own gets a copy of the selector tree with its plain fault, in which its bench is built and run by its make target. In the current table these are m35, a generate condition in ``dlp_enc_rate``, m42 and m48, functions of ``dlp_enc_parity_pkg`` that build a constant program, and m85, the assignment pattern of the descriptor read command in ``dlp_jobq``.
+A row with a build of its own gets a copy of the selector tree with its plain fault, in which its bench is built and run by its make target. In the current table these are m35, a generate condition in ``dlp_enc_rate``, m42 and m48, functions of ``dlp_enc_parity_pkg`` that build a constant program, and m169, the assignment pattern of the descriptor read command in ``dlp_jobq``.
 
 Runs
 ~~~~
@@ -1229,6 +1252,8 @@ m157 drops the started flag from the test that lets a code-block completion or a
 The third assumption holds by construction. ``dlp_out`` queues a code block's data commands ahead of its record and completes the code block only after the record's AW has issued. ``dlp_harq`` keeps the job of a HARQ write-back busy in ``dlp_axi_resp`` from the cycle after the write-back's start, while its code block is still in the front end, until the cycle after its last AW grant, from which the burst is counted. Before that flag was added, the last AWs of a write-back could still wait after the code block's completion, and the assumption rested on their being granted before the job's record. ``a_cb_done_owner`` of ``dlp_jobq_chk`` checks in every run that a completion names exactly one started decode, which is part of the first assumption, and no assertion checks the others. A check of all five assumptions and of the fault's condition, added to a copy of ``dlp_jobq_ring`` and not committed, found no violation in 22 top-level tests at seed 1: ``axi_error_write``, ``axi_error_harq``, ``err_axi_write``, ``harq_sat4``, ``random_memory``, ``random_jobs``, ``out_backpressure``, ``harq_same_buffer_lat200``, ``harq_table_full``, ``read_error_charge_harq``, ``multi_cb``, ``enc_dec_mixed``, ``random_pack_mix``, ``pack_read_error``, ``preempt_storm``, ``budget_slow_memory``, ``random_small_z_memory``, ``back_to_back``, ``abort_running``, ``random_abort``, ``pack_abort`` and ``harq_rv_sweep``.
 
 m165 changes the room of a pack whose first member has Z > 192, for which ``pack_room`` finds no count of two or more. A joining job must have the Z of the first member and Z <= ``PACK_Z_MAX``, so ``task_fits`` is low there and the room is never read. ``formal/mutants/m165.sv`` asserts that ``PACK_Z_MAX`` is at most half the lanes and that neither copy joins a job to such a pack. The proof holds for the shipped 384 lanes only. At fewer lanes ``pack_room`` also returns 1 for packable Z, and the row is then equivalent only while the member count of an open pack is never zero.
+
+m170 resets a ring's descriptor command address to all ones. The address reaches ``jobq_axi_rd_cmd_o`` while no command is valid, so ``dlp_jobq`` alone is not equivalent, but ``dlp_axi_rd`` reads a client's command only in the cycle of its AR grant, which needs the command's valid. The row is therefore proved in ``formal/mutants/dlp_jobq_desc_fv.sv``, which passes every port of ``dlp_jobq`` through and shows the descriptor command only while it is valid. ``formal/mutants/m170.sv`` asserts that each ring's address equals its twin, or holds the reset value of its own copy while the ring has no command. The ring's first fetch grant writes both copies before its command is offered.
 
 The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the shared eight-core machine at a load average of about 22.
 
@@ -1295,6 +1320,11 @@ The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the s
      - none
      - none
      - proved, Yices, 3 s at a load average of about 4
+   * - m170
+     - ``dlp_jobq`` with the descriptor command shown only while it is valid
+     - ``fetch_cmd_addr_q`` of each ring, after the ring's first fetch grant. Before it, the ring has no command
+     - none
+     - proved, Yices, 96 s at a load average of 10 to 20
 
 The proofs are checked against rows that tests kill. m59 in ``dlp_enc_wr`` and m60 in ``dlp_regs`` end with an induction that does not close, and the script exits with 1 for both.
 
@@ -1356,11 +1386,6 @@ Results
      - ``dlp_rrec_fetch.sv``
      - if condition
      - ``unit-dlp_rrec``
-     - killed, watchdog
-   * - m11
-     - ``dlp_jobq.sv``
-     - continuous
-     - ``example_hi``
      - killed, watchdog
    * - m12
      - ``dlp_axi_resp.sv``
@@ -1697,11 +1722,6 @@ Results
      - procedural
      - ``example_hi``
      - killed, output compare
-   * - m85
-     - ``dlp_jobq.sv``
-     - own build
-     - ``example_hi``
-     - killed, assertion ``a_rd_desc_tag_zero``
    * - m86
      - ``dlp_jobq_ring.sv``
      - procedural
@@ -1891,11 +1911,6 @@ Results
      - ``dlp_jobq.sv``
      - procedural
      - ``example_hi``
-     - killed
-   * - m126
-     - ``dlp_jobq.sv``
-     - procedural
-     - ``err_desc``
      - killed
    * - m127
      - ``dlp_jobq_check.sv``
@@ -2103,9 +2118,59 @@ Results
      - procedural
      - ``example_hi``
      - killed, failing check not recorded
+   * - m169
+     - ``dlp_jobq.sv``
+     - own build
+     - ``example_hi``
+     - killed, failing check not recorded
+   * - m170
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``equivalent``
+     - proved equivalent in ``dlp_jobq`` with the descriptor command shown only while it is valid, 96 s
+   * - m171
+     - ``dlp_jobq.sv``
+     - if condition
+     - ``example_hi``
+     - killed, failing check not recorded
+   * - m172
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``example_hi``
+     - killed, failing check not recorded
+   * - m173
+     - ``dlp_jobq_ring.sv``
+     - if condition
+     - ``err_late``
+     - killed, failing check not recorded
+   * - m174
+     - ``dlp_jobq.sv``
+     - continuous
+     - ``ar_backpressure``
+     - killed, failing check not recorded
+   * - m175
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``example_hi``
+     - killed, failing check not recorded
+   * - m176
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``abort_at_record``
+     - killed, failing check not recorded
+   * - m177
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``budget_edges``
+     - killed, failing check not recorded
+   * - m178
+     - ``dlp_jobq.sv``
+     - if condition
+     - ``example_hi``
+     - killed, failing check not recorded
 
 
-The mutant table holds 155 rows. 140 are killed by their named tests, 14 are proved equivalent and none is waived. m141 survives with no test or proof found and is listed in ``dv/known_failing.txt``. For m89 to m117, other than m90 and m103, and for m153 on, the runs recorded the killing test but not the check that failed.
+The mutant table holds 162 rows. 146 are killed by their named tests, 15 are proved equivalent and none is waived. m141 survives with no test or proof found and is listed in ``dv/known_failing.txt``. For m89 to m117, other than m90 and m103, and for m153 on, the runs recorded the killing test but not the check that failed. ``make mutants`` on tree ``931927f`` killed m169 and m171 to m178 with the tests ``example_hi``, ``err_late``, ``budget_edges``, ``desc_fetch_burst_error``, ``ar_backpressure`` and ``abort_at_record`` tried in that order, proved m170 equivalent, and killed or proved again the older rows m03, m70, m82, m125, m137 and m157 of the changed files.
 
 Of the 78 rows before the fetch ahead, 69 were killed, nine were proved equivalent, and none survived or was waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
 
@@ -2187,6 +2252,9 @@ The rows were added in the commits below. Each commit left the test column of it
    * - m168
      - ``cee5db6``
      - ``draw --at`` on the line of ``dlp_term`` that took over m163's assignment when the lane loops were rewritten
+   * - m169 to m178
+     - ``a837d0c``
+     - ``draw --at`` on ten of the lines that the per-ring descriptor command and the record clock at the AW grant added to ``dlp_jobq`` and ``dlp_jobq_ring``, taken in the order of ``shuf`` with the table's random source until five control and five datapath lines with a fault that elaborates were found. Lines 228, 241 and 242 of ``dlp_jobq.sv`` were passed over, because their only fault indexes past the second ring
 
 No id has been drawn a second time or given to another fault. Apart from line moves, which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
 
@@ -2223,6 +2291,12 @@ No id has been drawn a second time or given to another fault. Apart from line mo
      - m10 (``351f091``), not restored after ``149dae0``
      - The dispatch-state term, which the RTL line had lost, removed at its return
      - killed by ``desc_check``
+   * - m11
+     - ``ea9ae41``
+     - ``a837d0c``
+     - not restored
+     - none
+     - killed by ``example_hi``
    * - m14
      - ``ea9ae41``
      - ``0d5adbd``
@@ -2295,6 +2369,12 @@ No id has been drawn a second time or given to another fault. Apart from line mo
      - m84 (``bfcb30f``)
      - none
      - killed by ``example_hi``
+   * - m85
+     - ``fddcd4f``
+     - ``a837d0c``
+     - not restored
+     - none
+     - killed by ``example_hi``, assertion ``a_rd_desc_tag_zero``
    * - m100
      - ``046a310``
      - ``d557b63``
@@ -2307,6 +2387,12 @@ No id has been drawn a second time or given to another fault. Apart from line mo
      - not restored
      - none
      - killed by ``unit-dlp_rrec``
+   * - m126
+     - ``149dae0``
+     - ``a837d0c``
+     - not restored
+     - none
+     - killed by ``err_desc``
    * - m163
      - ``081f711``
      - ``cedda37``
@@ -2327,6 +2413,8 @@ m06, m10, m52 and m63 left in ``149dae0``. The field check had moved from ``dlp_
 m54 left when the held-abort fix ``4eab0a3`` rewrote its line. Its fault, the inverted ``job_hit_o == '0`` of ``abort_store``, had already been drawn on the rewritten line as m76, so m83 repeats m76 in file, line, old text and new text. m68 left when the split of ``dlp_llrmem`` (``d921f84``) moved the column select of a load into ``dlp_llrmem_load``, where m84 puts its fault.
 
 m100 and m108 left when the reads ahead rewrote the read start and the task ready of ``dlp_rrec_ctx``. The read start of the high ring is still built on m100's line, and m151 puts the same fault on it. The normal ring's task ready no longer tests a pending task alone, so m108's fault has no line of its own, and m138 and m150 were drawn on the two lines that replaced it.
+
+m11, m85 and m126 left in ``a837d0c``. Each ring now has its own descriptor command register, so the lines that offered the one shared command (m11, its valid, and m85, its payload) and loaded its length from the picked ring (m126) are gone. None of them was restored. Among the rows drawn on the new lines, m175 never makes a command valid, as m11 did, and m169 takes the address from the other ring's register, as m126 took the length from the other ring.
 
 Besides the catching tests that runs recorded, the test column of m49 and m57 changed from a waiver to ``equivalent:`` when their proofs passed (``88d4881``), and the reasons of m70, m73 and m74 were reworded to begin with ``equivalent:`` (``b195fa7``).
 
