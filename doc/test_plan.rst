@@ -752,7 +752,7 @@ Lint and elaboration
 
 ``make lint`` runs Verilator ``-Wall`` with the waivers of ``rtl/lint/waivers.vlt``, and slang with ``-Werror``, on two builds of ``dlp_top``. The shipped build is ``rtl/dlp_top.f``. The macro build is ``syn/sim/macro_top.f``, which defines ``DLP_RAM_MACROS`` as synthesis does and adds the register-file models. Each of the four runs is a check of its own, with its log in ``build/lint``.
 
-``make elab`` reads both builds into Yosys with read_slang (``syn/elab.tcl``), flattens them and fails on a latch, a combinational loop, an undriven or multiply driven net, or a variable that slang ties to x. The macro build takes its defines and macro liberty files from the synthesis flow (``syn/config.mk`` under ``FLOW_HOME``). Its macros are therefore black boxes, and every module of the project is still checked. The check lists the black boxes by type and count. A flow that cannot be asked fails the check. The logs are in ``build/elab``.
+``make elab`` reads both builds into Yosys with read_slang (``syn/elab.tcl``), flattens them and fails on a latch, a combinational loop, an undriven or multiply driven net, or a variable that slang ties to x. The macro build takes its defines and register-file models from ``syn/sim/macro_top.f`` and reads the models as black boxes, as synthesis reads the macros' liberty files, so every module of the project is still checked. The check lists the black boxes by type and count. The logs are in ``build/elab``.
 
 Coverage
 --------

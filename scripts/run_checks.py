@@ -50,18 +50,16 @@ def read_netlist(rtlil):
     return found, {name.lstrip("\\"): types[name] for name in sorted(boxes) if types[name]}
 
 
-def flow_variables(names, log):
-    """Values of ORFS variables under syn/config.mk, or None when the flow cannot give them."""
-    if not os.environ.get("FLOW_HOME"):
-        log.parent.mkdir(parents=True, exist_ok=True)
-        log.write_text("FLOW_HOME is not set\n")
-        return None
-    command = ["make", "-f", f"{os.environ['FLOW_HOME']}/Makefile",
-               f"DESIGN_CONFIG={ROOT / 'syn' / 'config.mk'}"] + [f"print-{name}" for name in names]
-    if not run(command, log, dict(os.environ, MAKEFLAGS="", TMPDIR="/tmp")):
-        return None
-    values = dict(re.findall(r"^([A-Z_]+): *(.*)$", log.read_text(errors="replace"), re.M))
-    return values if all(name in values for name in names) else None
+def macro_settings():
+    """Defines and macro models of the macro build, from its file list; the models are read as
+    black boxes, as synthesis reads the macros' liberty files."""
+    defines, models = [], []
+    for line in (ROOT / MACRO_LIST).read_text().split():
+        if line.startswith("+define+"):
+            defines += ["-D", line[len("+define+"):]]
+        elif line.endswith(".sv"):
+            models.append(line)
+    return {"DLP_ELAB_DEFINES": " ".join(defines), "DLP_ELAB_LIBS": " ".join(models)}
 
 
 def stage_lint(_args):
@@ -108,14 +106,7 @@ def stage_elab(_args):
     stage = Stage("elab")
     elab(stage, TOP, {})
 
-    # the macro build takes its defines and macro libraries from the synthesis flow
-    flow_log = BUILD / "elab" / f"{MACROS}.flow.log"
-    flow = flow_variables(["VERILOG_DEFINES", "ADDITIONAL_LIBS"], flow_log)
-    if flow is None:
-        stage.record(MACROS, False, flow_log)
-    else:
-        elab(stage, MACROS, {"DLP_ELAB_DEFINES": flow["VERILOG_DEFINES"],
-                             "DLP_ELAB_LIBS": flow["ADDITIONAL_LIBS"]})
+    elab(stage, MACROS, macro_settings())
     return stage.finish()
 
 

@@ -5,7 +5,7 @@ set libs [expr {[info exists ::env(DLP_ELAB_LIBS)] ? $::env(DLP_ELAB_LIBS) : ""}
 
 # macro cells as black boxes
 foreach lib $libs {
-  yosys read_liberty -lib $lib
+  yosys read_verilog -sv -lib $lib
 }
 
 # read and elaborate

@@ -45,7 +45,7 @@ On all eight cores a clean clone's run on tree b4de5c7 took 26.3 min with a 4.8 
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build and on the RAM-macro build of synthesis, with the waivers of `rtl/lint/waivers.vlt` |
 | `make test` | Model tests, unit benches and every top-level test. `make test TEST=harq_rv_sweep SEED=7` runs one |
-| `make elab` | Yosys elaboration of both builds, failing on latches, combinational loops and undriven or multiply driven nets. The macro build reads its macros as black boxes from the ORFS platform (`FLOW_HOME`) |
+| `make elab` | Yosys elaboration of both builds, failing on latches, combinational loops and undriven or multiply driven nets. The macro build (`syn/sim/macro_top.f`) reads its register-file macros as black boxes |
 | `make formal` | SymbiYosys proofs of the job queue, the sequencer and the encoder's job handshake and parity program |
 | `make coverage` | The checks of `make test` on coverage builds, with line, branch and cover-point coverage |
 | `make mutants-ci` | Every row of `dv/mutants/mutants.tsv` against its named test. `make mutants IDS=m05` runs chosen rows |

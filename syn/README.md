@@ -585,7 +585,7 @@ Every array that sits behind `dlp_ram_1r1w` or `dlp_ram_1rw` and holds more than
 | `dlp_ram_1r1w` | `fakeregfile_128x64`, `fakeregfile_64x64`, `fakeregfile_32x46` | one read and one write port, both clocks on `clk_i`, write mask taken bit by bit from `wr_mask_i` (all ones when not connected) |
 | `dlp_ram_1rw` | `fakeram7_256x256`, `fakeram7_64x256`, `fakeram7_128x64`, `fakeram7_256x32`, `fakeram7_2048x39` | one port, `ce_in` per depth tile, and a write cycle returns the word it replaces |
 
-The platform libraries carry timing only. The mapping assumes that a macro output holds while its read enable is low and that a read of the word written in the same cycle returns the old word, which is what the behavioural models in the wrappers do. Without `DLP_RAM_MACROS` (every test, and the shipped build of `make lint` and `make elab`) the wrappers use their behavioural models. `make lint` also checks the macro build with the register-file models of `sim/`, and `make elab` elaborates it with every macro a black box from the liberty files of the flow.
+The platform libraries carry timing only. The mapping assumes that a macro output holds while its read enable is low and that a read of the word written in the same cycle returns the old word, which is what the behavioural models in the wrappers do. Without `DLP_RAM_MACROS` (every test, and the shipped build of `make lint` and `make elab`) the wrappers use their behavioural models. `make lint` also checks the macro build with the register-file models of `sim/`, and `make elab` elaborates it with every macro a black box, declared by the same models.
 
 The register-file models in `sim/` follow the same assumptions, so the top-level testbench can be run over the macro mapping:
 
