@@ -31,6 +31,12 @@ export SYNTH_CANONICALIZE_TCL = $(DLP_ROOT)/syn/keep.tcl
 export DLP_KEEP_UNITS ?= dlp_rst_sync dlp_regs dlp_jobq dlp_axi dlp_rrec dlp_rrec_ctb dlp_harq dlp_llrmem \
 	dlp_sched dlp_shift dlp_cnu dlp_cnu_lane dlp_term dlp_out dlp_enc
 
+# sub-modules cut out of a layout part, black boxes whose pins become ports of the part (keep.tcl)
+export DLP_CUT_UNITS ?=
+ifneq ($(strip $(DLP_CUT_UNITS)),)
+export SYNTH_BLACKBOXES = $(DLP_CUT_UNITS)
+endif
+
 # timing corners
 export CORNER = WC
 export CORNERS = WC BC

@@ -10,7 +10,7 @@ dlp_shift_WIDTH1_SETTINGS := CORE_UTILIZATION=25 PLACE_DENSITY=0.50
 PNR_PARTS := dlp_llrmem_load dlp_llrmem_pack dlp_llrmem_app dlp_llrmem_fwd dlp_llrmem_rec_LANES96 \
 	dlp_enc_intake dlp_enc_parity dlp_enc_cwbuf dlp_enc_copy dlp_enc_rm dlp_enc_wr \
 	dlp_rrec_ctx dlp_rrec_fetch dlp_rrec_seg dlp_rrec_fin \
-	dlp_jobq_disp dlp_jobq_abort dlp_jobq_check dlp_jobq_log \
+	dlp_jobq_disp dlp_jobq_abort dlp_jobq_check dlp_jobq_log dlp_jobq_ring dlp_jobq_logic \
 	dlp_sched_fetch dlp_sched_seg \
 	dlp_out_place dlp_out_crc dlp_out_queue \
 	dlp_cnu_LANES32 dlp_shift_WIDTH10_LANES64 dlp_term_LANES192
@@ -54,6 +54,13 @@ dlp_jobq_check_MODULE := dlp_jobq_check
 dlp_jobq_check_PARAMS := JOB_W 5 DELAY 29
 dlp_jobq_log_MODULE := dlp_jobq_log
 dlp_jobq_log_PARAMS := SOURCES 12
+# the normal ring and dlp_jobq itself, each without the sub-modules above, which are cut out and
+# leave their pins as ports
+dlp_jobq_ring_MODULE := dlp_jobq_ring
+dlp_jobq_ring_PARAMS := RING_HI 0 JOBS 32 FETCH_BURSTS 2
+dlp_jobq_ring_SETTINGS := DLP_CUT_UNITS="dlp_jobq_check dlp_jobq_disp dlp_jobq_abort"
+dlp_jobq_logic_MODULE := dlp_jobq
+dlp_jobq_logic_SETTINGS := DLP_CUT_UNITS="dlp_jobq_ring dlp_jobq_log"
 
 # sequencer, the fetch and the segment state of one context
 dlp_sched_fetch_MODULE := dlp_sched_fetch
@@ -83,6 +90,10 @@ dlp_llrmem_load_SETTINGS := CORE_UTILIZATION=20
 dlp_llrmem_fwd_SETTINGS := CORE_UTILIZATION=4
 dlp_llrmem_rec_LANES96_SETTINGS := CORE_UTILIZATION=25
 dlp_cnu_LANES32_SETTINGS := CORE_UTILIZATION=20
+dlp_jobq_ring_SETTINGS += CORE_UTILIZATION=25
+# the 7,883 ports of dlp_jobq without its rings and log face 732 um2 of cells, half of them
+# feedthrough buffers
+dlp_jobq_logic_SETTINGS += CORE_UTILIZATION=1.5
 
 # the queues' 26 register files left global routing congested at 40 %
 dlp_out_queue_SETTINGS := CORE_UTILIZATION=20 PLACE_DENSITY=0.50
