@@ -149,6 +149,8 @@ A layout meets the target when every net is routed and it has no DRC or antenna 
 | `dlp_out_queue`, default parameters | e506b11 | `make pnr UNIT=dlp_out_queue PNR_CORES=2 PNR_TIMEOUT=3h` | not reached | not reached | - | - | - | - | - | 13 min | 0.7 GiB | not finished, status 2, [ERROR GRT-0116] Global routing finished with congestion. Check the congestion regions in the DRC Viewer, in 5_1_grt (global routing) |
 | `dlp_out_queue`, default parameters, CORE_UTILIZATION=20 PLACE_DENSITY=0.50 | 60fcb3b | `make pnr UNIT=dlp_out_queue PNR_CORES=2 PNR_TIMEOUT=3h` | +1132.9 ps | +11.9 ps | 0 and 0 of 4,496 | 0 | 0 | 16,292 | 19,818 um2, 22.9 % | 47 min | 7.9 GiB | met |
 | `dlp_out_place`, LANES=384 | e506b11 | `make pnr UNIT=dlp_out_place PNR_CORES=2 PNR_TIMEOUT=3h` | not reached | not reached | - | - | - | - | - | 42 min | 9.0 GiB | not finished, killed by signal 9 in detailed routing (5_2_route) when the machine ran out of memory |
+| `dlp_jobq_logic`, default parameters, DLP_CUT_UNITS=dlp_jobq_ring dlp_jobq_log CORE_UTILIZATION=1.5 | 3b5d3d2 | `make pnr UNIT=dlp_jobq_logic PNR_CORES=2 PNR_TIMEOUT=3h` | not reached | not reached | - | - | - | - | - | 1 h 4 min | 0.8 GiB | not finished, status 2, [ERROR RSZ-0060] Max buffer count reached, in 4_1_cts (CTS) |
+| `dlp_jobq_ring`, RING_HI=0 JOBS=32 FETCH_BURSTS=2, DLP_CUT_UNITS=dlp_jobq_check dlp_jobq_disp dlp_jobq_abort CORE_UTILIZATION=25 | 3b5d3d2 | `make pnr UNIT=dlp_jobq_ring PNR_CORES=4 PNR_TIMEOUT=3h` | not reached | not reached | - | - | - | - | - | not recorded | 14.9 GiB in the router | not finished, still in detailed routing (5_2_route) when this table was written |
 
 The area of every unit in `make synth` is given in `syn/README.md` under Area by unit.
 
@@ -165,14 +167,14 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 70.6 minutes on two cores (tree d439f73, with packed decode), with the proofs taking 10.1 minutes, coverage and the tests 27.5 minutes and the mutant stage 32.9 minutes after them, and 39.2 minutes on eight cores (tree 3f56e5b). The two-core time of tree 3f56e5b, which adds five tests and the write-back hold, was not measured. Other work kept the remaining six cores busy in both, so neither was timed on an idle machine. The test plan lists every run under CI runs. |
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw, the selector copy, the runs and the report, against 183 to 344 lines for each of the other check scripts. |
 | Most units are not laid out whole | Only `dlp_regs`, `dlp_cnu_lane`, `dlp_harq`, the 1-bit `dlp_shift`, nine parts of larger units and `dlp_cnu` at 32 lanes meet every check (Place and route). Each unit that fits one run but is not laid out needs the shared machine alone for about three hours with 15 to 18 GB. |
-| Not every unit that packed decode changed is laid out again | After packed decode `dlp_regs`, `dlp_llrmem_pack`, the load port, the segment state of `dlp_sched`, the field check and the normal-ring dispatcher of `dlp_jobq`, and `dlp_term` at 192 lanes meet every check (Place and route). `dlp_term` at 384 lanes did not finish in two layouts, the second still in detailed routing at 14 GB. The normal-ring abort search misses setup by 242.9 ps on its own, on port-to-port paths from `head_i` that start at a register in the unit and have at least +947 ps in its unit run. The queues of `dlp_out` meet every check on a 20 % core after a first run stopped in global routing with congestion at 40 %, and the placement with its shifter (`dlp_out_place`) was killed in detailed routing at 9.0 GiB when the machine ran out of memory. The APP banks (42,257 cells) and `dlp_axi` (54,566) are above the split limit with no parts to split along, and the logic of `dlp_jobq_ring`, `dlp_sched` and `dlp_out` themselves has no run (`syn/README.md`, Parts not laid out). `make synth` has not timed the new paths in the whole instance. |
+| Not every unit that packed decode changed is laid out again | After packed decode `dlp_regs`, `dlp_llrmem_pack`, the load port, the segment state of `dlp_sched`, the field check and the normal-ring dispatcher of `dlp_jobq`, and `dlp_term` at 192 lanes meet every check (Place and route). `dlp_term` at 384 lanes did not finish in two layouts, the second still in detailed routing at 14 GB. The normal-ring abort search misses setup by 242.9 ps on its own, on port-to-port paths from `head_i` that start at a register in the unit and have at least +947 ps in its unit run. The queues of `dlp_out` meet every check on a 20 % core after a first run stopped in global routing with congestion at 40 %, and the placement with its shifter (`dlp_out_place`) was killed in detailed routing at 9.0 GiB when the machine ran out of memory. The APP banks (42,257 cells) and `dlp_axi` (54,566) are above the split limit with no parts to split along, and the logic of `dlp_sched` and `dlp_out` themselves has no run (`syn/README.md`, Parts not laid out). The normal ring and the logic of `dlp_jobq`, each without the sub-modules laid out on their own, have no finished layout. The first stopped in the hold repair at CTS with 3,579 feedthroughs among its 6,721 cells, and the ring was still in detailed routing when this was written. `make synth` has not timed the new paths in the whole instance. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget uses only that sum. |
 | The decode front end slows beside an encode of its ring | It takes 57.2 instead of 64 LLRs per cycle, because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it, which covers down to 0.8 beats per cycle. The rate fell slightly with the normal-ring reads ahead, from 0.896 beats per cycle to the 0.894 that `enc_fe_rate` measures at seed 1 on tree 5addd6a (1,598 beats in 1,788 cycles). It is taken over the read phases of the decodes, and the reads ahead add up to 127 beats of the next code block to each phase. With the encoder's beats on the channel, only the first 24 bursts of a phase return back to back. Later ones come at the pace at which the read port frees their slots, eight beats in nine cycles, because the port hands over one beat per cycle to all its clients. The phases of a three-block decode then hold 50, 34 and 18 bursts instead of 34 each, and 64 encoder beats fall inside them instead of 40. A copy of this tree that issues normal-ring reads only for the code block in the soft buffer measures 0.929, and the decodes of both complete in the same cycles. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check, and `enc_z_sweep` runs it as a rejected descriptor. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. Arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded in `dv/coverage/exclusions.txt`. |
 | Mutant row m141 survives | Its fault in the staging buffer of the reads ahead changes nothing at the ports of the instance by argument, but `formal/mutant_equiv.py` in `dlp_front` under the read port's burst contract did not close its induction, also with an assumption on the task fields that the descriptor check and the job setup guarantee. No test kills it, and it is listed in `dv/known_failing.txt`. |
 | Mutant proofs rest on input assumptions, and eqy proves none | Of the 155 rows, 140 are killed, 14 are proved equivalent by `formal/mutant_equiv.py`, none is waived and m141 is a known failure. m45, m64, m65, m74, m145 and m157 assume properties of their inputs. eqy had not closed the induction of m49, m57 or m70 at ten times that script's time, so it proves no row (test plan, Equivalence proofs). |
-| `make synth` was run on tree e485ae2 | Its figures do not cover an RTL change after tree 11a7beb, and `make synth-flat` was last run on tree 7aaf786, before the area cuts. |
+| `make synth` was run on tree e485ae2 | Its figures do not cover an RTL change after tree 11a7beb, and `make synth-flat` was last run on tree 7aaf786, before the area cuts. A run on tree 3b5d3d2, with two unit runs at a time, had not finished when this was written. |
 | The netlist checks run at 24 lanes | The 384-lane netlist (1,143,744 cells) did not compile in Icarus within 11 GiB and does not fit one Verilator run in 8 GiB. At 24 lanes the encoder, front end, job and bus units are those of the 384-lane instance, and `make netlist-reset NETLIST_LANES=384` runs the full netlist where memory allows. |
 | The netlist tests use cell models of their own | Verilator 5.052 does not simulate the UDP tables of the platform's sequential cells as written, so `make netlist-test` uses `syn/sim/asap7_seq.v`, which `make netlist-cells` compares with the tables. `syn/README.md` gives the failure and the one race left out of the comparison. |
 | Code 7 entries can be lost | A ring drops at most one abort per cycle, so when both rings drop aborts in consecutive cycles the log loses code 7 events as for any source that raises events faster than the log takes them. Software then sees fewer drop entries than dropped aborts. |

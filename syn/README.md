@@ -454,6 +454,29 @@ Every one of these unit runs met the clock except that of `dlp_jobq_abort`, whos
 
 `dlp_term` has no sub-modules. Its cells grow with its lanes, because each lane holds a segment index and a used flag per context and every segment mask compares all lanes. At 192 lanes, a lifting size, it maps to 19,463 cells, half of the 38,882 at 384.
 
+### Parts cut at their sub-modules
+
+The logic of `dlp_jobq_ring` and of `dlp_jobq` itself has no sub-module of its own to split along, so their runs cut out the sub-modules that are laid out on their own. `<run>_SETTINGS` names these in `DLP_CUT_UNITS`. `config.mk` hands them to the front end as black boxes, and `keep.tcl` removes their instances with `expose -evert`, so that every pin of a removed instance becomes a port of the part, named after the instance and the pin (`u_disp_task_o`, `g_ring_0_u_ring_rec_req_o`). The clock and reset pins of the removed instances are dropped. `pnr.sdc` constrains the new ports like any other, so a path through a cut sub-module becomes two paths, each with 937.5 ps outside the part. A connection from a port of the module straight to a removed instance, or from one removed instance to another, becomes a feedthrough from an input to an output of the part, which synthesis buffers.
+
+```
+DLP_CUT_UNITS="dlp_jobq_check dlp_jobq_disp dlp_jobq_abort" make synth-unit UNIT=dlp_jobq_ring UNIT_PARAMS="RING_HI 0 JOBS 32 FETCH_BURSTS 2"
+DLP_CUT_UNITS="dlp_jobq_ring dlp_jobq_log" make synth-unit UNIT=dlp_jobq UNIT_BUILD=build/synth-unit/dlp_jobq_logic
+make pnr UNIT=dlp_jobq_ring PNR_CORES=4
+```
+
+The figures below are those of the two unit runs on tree 3b5d3d2, whose RTL is that of eb69a5a. Ports are counted in bits, clock and reset included.
+
+| Run | Module and parameters | Cut out | Cells | Register files | Flip-flops | Ports | Core | Worst slack of the unit run |
+|---|---|---|---|---|---|---|---|---|
+| `dlp_jobq_ring` | `dlp_jobq_ring`, `RING_HI` 0, `JOBS` 32, `FETCH_BURSTS` 2 | `dlp_jobq_check`, `dlp_jobq_disp`, `dlp_jobq_abort` | 31,596 | 12 `fakeregfile_32x46` | 3,532 | 4,734 | 25 % | +142.1 ps from port to port, +1,767.0 ps from flop to flop |
+| `dlp_jobq_logic` | `dlp_jobq` | both rings and `dlp_jobq_log` | 6,721, of which 3,579 are feedthrough buffers | none | 631 | 7,883 | 1.5 % | +1,015.0 ps from port to port, +2,719.0 ps from flop to flop |
+
+The worst path of the ring runs from the cut output `u_check_verdict_job_o` of the field check to the log output `log_desc_o`. Both ends are ports of the part, so the path gets the 1,250 ps that the two port budgets leave, whatever lies on either side in the assembled ring. Both parts have more ports than a 40 % core offers pin positions, hence the larger cores.
+
+`dlp_jobq_logic` stopped in the hold repair at CTS on tree 3b5d3d2. The repair found 1,979 endpoints failing hold at BC, the worst at -90.5 ps and the total at -21.9 ns, inserted 2,153 hold buffers and reached the resizer's limit (RSZ-0060) with -66.8 ps left at `jobq_axi_wr_beat_o[261]`. Its clock tree spans the 221 um core with an average sink wire of 307 um. A feedthrough must delay its bit by at least 20 ps at BC under `pnr.sdc`, and by 35 ps with the repair margin, so each of the 3,579 feedthroughs needs hold buffers of its own. The feedthroughs are wires of the assembly and no logic of the part, so a second run should drop them together with their ports, which would also shrink the core. That run has not been made.
+
+`dlp_jobq_ring` was started on tree 3b5d3d2 with four threads and was still in detailed routing when these figures were written. Its repair at CTS found 595 endpoints failing hold, the worst at -25.3 ps on the write data of a register file, and inserted 1,122 hold buffers up to a worst of +15.0 ps. One setup endpoint (`rd_err_tag_o[6]`) was repaired by resizing. After CTS the standard cells and register files took 5,398 um2 at 27 % of the core, and global routing gave 433,747 um of wire. The router's first two passes ended with 9,896 and 1,246 violations at a peak of 14.9 GiB.
+
 ### Results
 
 | Run | Tree | Cells | Setup at WC, WNS and TNS | Hold at BC, WNS and TNS | Failing endpoints | DRC and antenna violations | Die and core | Utilization | Macros | Run time | Peak memory |
@@ -520,7 +543,7 @@ The cells of the units changed by packed decode (`dlp_axi`, `dlp_jobq`, `dlp_sch
 | Part | Cells | Reason |
 |---|---|---|
 | `dlp_axi` | 54,566 with 19 `fakeregfile_128x64` | above the split limit and below one run. Its read side (`dlp_axi_rd`, 43,415 cells with the register files) is above the split limit as well, so the unit has no parts. An earlier layout stopped in global routing (see Runs stopped after global routing), and the unit was not run again in the time available |
-| `dlp_jobq` | 97,948 with 10 `fakeregfile_32x46` | above one run, and laid out by sub-module. The dispatcher of the normal ring and the field check meet every check on their own. The abort search of the normal ring misses setup at WC on 13 outputs, by up to 242.9 ps, on paths from `head_i` through the search to `drop_tag_o`, `drop_valid_o` and `job_hit_o`, which the two port budgets of a part leave 1,250 ps; in the unit run these paths start at the ring's head register and have at least +947 ps. The error log was not run in the time available. `dlp_jobq_ring` itself (29,659 cells with 12 register files and 31,469 cells), `dlp_jobq` itself (3,435 cells) and the dispatcher, abort search and field check of the high ring have no run |
+| `dlp_jobq` | 97,948 with 10 `fakeregfile_32x46` | above one run, and laid out by sub-module. The dispatcher of the normal ring and the field check meet every check on their own. The abort search of the normal ring misses setup at WC on 13 outputs, by up to 242.9 ps, on paths from `head_i` through the search to `drop_tag_o`, `drop_valid_o` and `job_hit_o`, which the two port budgets of a part leave 1,250 ps; in the unit run these paths start at the ring's head register and have at least +947 ps. The error log was not run in the time available. The normal ring without these three (`dlp_jobq_ring`, 31,596 cells with 12 register files) was still in detailed routing, and `dlp_jobq` without its rings and log (`dlp_jobq_logic`, 6,721 cells) stopped in the hold repair at CTS (see Parts cut at their sub-modules). The high ring and its dispatcher, abort search and field check have no run |
 | `dlp_sched` | 43,080 | above the split limit, and laid out by sub-module. The segment state (`dlp_sched_seg`) meets every check, the fetch is unchanged by packed decode and was not run in the time available, and the logic of `dlp_sched` itself (13,790 cells) has no run |
 | `dlp_term` | 38,882 | not laid out at 384 lanes. Two layouts with the per-segment reduction did not finish. The first, on tree 081f711, was killed in detailed routing when the shared machine ran out of memory, and the second was still in detailed routing at 14 GB when it had to be stopped. The unit at 192 lanes (`dlp_term_LANES192`, 20,959 cells after layout) meets every check |
 | `dlp_out` with its 1-bit shifter | 57,201 (41,016 and 16,185) and 26 `fakeregfile_32x46` | above the split limit, and laid out by sub-module. The placement with its shifter, the CRC and the queues are planned, and the logic of `dlp_out` itself (808 cells) has no run |
