@@ -150,7 +150,7 @@ A layout meets the target when every net is routed and it has no DRC or antenna 
 | `dlp_out_queue`, default parameters, CORE_UTILIZATION=20 PLACE_DENSITY=0.50 | 60fcb3b | `make pnr UNIT=dlp_out_queue PNR_CORES=2 PNR_TIMEOUT=3h` | +1132.9 ps | +11.9 ps | 0 and 0 of 4,496 | 0 | 0 | 16,292 | 19,818 um2, 22.9 % | 47 min | 7.9 GiB | met |
 | `dlp_out_place`, LANES=384 | e506b11 | `make pnr UNIT=dlp_out_place PNR_CORES=2 PNR_TIMEOUT=3h` | not reached | not reached | - | - | - | - | - | 42 min | 9.0 GiB | not finished, killed by signal 9 in detailed routing (5_2_route) when the machine ran out of memory |
 | `dlp_jobq_logic`, default parameters, DLP_CUT_UNITS=dlp_jobq_ring dlp_jobq_log CORE_UTILIZATION=1.5 | 3b5d3d2 | `make pnr UNIT=dlp_jobq_logic PNR_CORES=2 PNR_TIMEOUT=3h` | not reached | not reached | - | - | - | - | - | 1 h 4 min | 0.8 GiB | not finished, status 2, [ERROR RSZ-0060] Max buffer count reached, in 4_1_cts (CTS) |
-| `dlp_jobq_ring`, RING_HI=0 JOBS=32 FETCH_BURSTS=2, DLP_CUT_UNITS=dlp_jobq_check dlp_jobq_disp dlp_jobq_abort CORE_UTILIZATION=25 | 3b5d3d2 | `make pnr UNIT=dlp_jobq_ring PNR_CORES=4 PNR_TIMEOUT=3h` | not reached | not reached | - | - | - | - | - | not recorded | 14.9 GiB in the router | not finished, still in detailed routing (5_2_route) when this table was written |
+| `dlp_jobq_ring`, RING_HI=0 JOBS=32 FETCH_BURSTS=2, DLP_CUT_UNITS=dlp_jobq_check dlp_jobq_disp dlp_jobq_abort CORE_UTILIZATION=25 | 3b5d3d2 | `make pnr UNIT=dlp_jobq_ring PNR_CORES=4 PNR_TIMEOUT=3h` | not reached | not reached | - | - | - | - | - | 2 h 35 min, stopped | 14.9 GiB in the router | not finished, stopped in detailed routing (5_2_route) with 1,060 violations after its third pass |
 
 The area of every unit in `make synth` is given in `syn/README.md` under Area by unit.
 
@@ -174,7 +174,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. Arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded in `dv/coverage/exclusions.txt`. |
 | Mutant row m141 survives | Its fault in the staging buffer of the reads ahead changes nothing at the ports of the instance by argument, but `formal/mutant_equiv.py` in `dlp_front` under the read port's burst contract did not close its induction, also with an assumption on the task fields that the descriptor check and the job setup guarantee. No test kills it, and it is listed in `dv/known_failing.txt`. |
 | Mutant proofs rest on input assumptions, and eqy proves none | Of the 155 rows, 140 are killed, 14 are proved equivalent by `formal/mutant_equiv.py`, none is waived and m141 is a known failure. m45, m64, m65, m74, m145 and m157 assume properties of their inputs. eqy had not closed the induction of m49, m57 or m70 at ten times that script's time, so it proves no row (test plan, Equivalence proofs). |
-| `make synth` was run on tree e485ae2 | Its figures do not cover an RTL change after tree 11a7beb, and `make synth-flat` was last run on tree 7aaf786, before the area cuts. A run on tree dd9067b, with two unit runs at a time, had not finished when this was written. |
+| `make synth` was run on tree e485ae2 | Its figures do not cover an RTL change after tree 11a7beb, and `make synth-flat` was last run on tree 7aaf786, before the area cuts. A run on tree dd9067b, with two unit runs at a time, was stopped in its unit runs, so the per-ring fetch and record commands of `dlp_jobq` have no synthesis figures. |
 | The netlist checks run at 24 lanes | The 384-lane netlist (1,143,744 cells) did not compile in Icarus within 11 GiB and does not fit one Verilator run in 8 GiB. At 24 lanes the encoder, front end, job and bus units are those of the 384-lane instance, and `make netlist-reset NETLIST_LANES=384` runs the full netlist where memory allows. |
 | The netlist tests use cell models of their own | Verilator 5.052 does not simulate the UDP tables of the platform's sequential cells as written, so `make netlist-test` uses `syn/sim/asap7_seq.v`, which `make netlist-cells` compares with the tables. `syn/README.md` gives the failure and the one race left out of the comparison. |
 | Code 7 entries can be lost | A ring drops at most one abort per cycle, so when both rings drop aborts in consecutive cycles the log loses code 7 events as for any source that raises events faster than the log takes them. Software then sees fewer drop entries than dropped aborts. |

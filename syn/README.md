@@ -475,7 +475,7 @@ The worst path of the ring runs from the cut output `u_check_verdict_job_o` of t
 
 `dlp_jobq_logic` stopped in the hold repair at CTS on tree 3b5d3d2. The repair found 1,979 endpoints failing hold at BC, the worst at -90.5 ps and the total at -21.9 ns, inserted 2,153 hold buffers and reached the resizer's limit (RSZ-0060) with -66.8 ps left at `jobq_axi_wr_beat_o[261]`. Its clock tree spans the 221 um core with an average sink wire of 307 um. A feedthrough must delay its bit by at least 20 ps at BC under `pnr.sdc`, and by 35 ps with the repair margin, so each of the 3,579 feedthroughs needs hold buffers of its own. The feedthroughs are wires of the assembly and no logic of the part, so a second run should drop them together with their ports, which would also shrink the core. That run has not been made. The RTL of `dlp_jobq` changed after tree 3b5d3d2 with the job-record command of each ring (9e71bef), so a new run also needs new figures of its unit run. `dlp_jobq_ring` did not change.
 
-`dlp_jobq_ring` was started on tree 3b5d3d2 with four threads and was still in detailed routing when these figures were written. Its repair at CTS found 595 endpoints failing hold, the worst at -25.3 ps on the write data of a register file, and inserted 1,122 hold buffers up to a worst of +15.0 ps. One setup endpoint (`rd_err_tag_o[6]`) was repaired by resizing. After CTS the standard cells and register files took 5,398 um2 at 27 % of the core, and global routing gave 433,747 um of wire. The router's first two passes ended with 9,896 and 1,246 violations at a peak of 14.9 GiB.
+`dlp_jobq_ring` ran on tree 3b5d3d2 with four threads and was stopped in detailed routing after 2 h 35 min, when the machine was needed for other runs, so it has no figures after global routing. Its repair at CTS found 595 endpoints failing hold, the worst at -25.3 ps on the write data of a register file, and inserted 1,122 hold buffers up to a worst of +15.0 ps. One setup endpoint (`rd_err_tag_o[6]`) was repaired by resizing. After CTS the standard cells and register files took 5,398 um2 at 27 % of the core, and global routing gave 433,747 um of wire. The router's first three passes ended with 9,896, 1,246 and 1,060 violations at a peak of 14.9 GiB.
 
 ### Results
 
@@ -543,7 +543,7 @@ The cells of the units changed by packed decode (`dlp_axi`, `dlp_jobq`, `dlp_sch
 | Part | Cells | Reason |
 |---|---|---|
 | `dlp_axi` | 54,566 with 19 `fakeregfile_128x64` | above the split limit and below one run. Its read side (`dlp_axi_rd`, 43,415 cells with the register files) is above the split limit as well, so the unit has no parts. An earlier layout stopped in global routing (see Runs stopped after global routing), and the unit was not run again in the time available |
-| `dlp_jobq` | 97,948 with 10 `fakeregfile_32x46` | above one run, and laid out by sub-module. The dispatcher of the normal ring and the field check meet every check on their own. The abort search of the normal ring misses setup at WC on 13 outputs, by up to 242.9 ps, on paths from `head_i` through the search to `drop_tag_o`, `drop_valid_o` and `job_hit_o`, which the two port budgets of a part leave 1,250 ps; in the unit run these paths start at the ring's head register and have at least +947 ps. The error log was not run in the time available. The normal ring without these three (`dlp_jobq_ring`, 31,596 cells with 12 register files) was still in detailed routing, and `dlp_jobq` without its rings and log (`dlp_jobq_logic`, 6,721 cells) stopped in the hold repair at CTS (see Parts cut at their sub-modules). The high ring and its dispatcher, abort search and field check have no run |
+| `dlp_jobq` | 97,948 with 10 `fakeregfile_32x46` | above one run, and laid out by sub-module. The dispatcher of the normal ring and the field check meet every check on their own. The abort search of the normal ring misses setup at WC on 13 outputs, by up to 242.9 ps, on paths from `head_i` through the search to `drop_tag_o`, `drop_valid_o` and `job_hit_o`, which the two port budgets of a part leave 1,250 ps; in the unit run these paths start at the ring's head register and have at least +947 ps. The error log was not run in the time available. The normal ring without these three (`dlp_jobq_ring`, 31,596 cells with 12 register files) was stopped in detailed routing with 1,060 violations left, and `dlp_jobq` without its rings and log (`dlp_jobq_logic`, 6,721 cells) stopped in the hold repair at CTS (see Parts cut at their sub-modules). The high ring and its dispatcher, abort search and field check have no run |
 | `dlp_sched` | 43,080 | above the split limit, and laid out by sub-module. The segment state (`dlp_sched_seg`) meets every check, the fetch is unchanged by packed decode and was not run in the time available, and the logic of `dlp_sched` itself (13,790 cells) has no run |
 | `dlp_term` | 38,882 | not laid out at 384 lanes. Two layouts with the per-segment reduction did not finish. The first, on tree 081f711, was killed in detailed routing when the shared machine ran out of memory, and the second was still in detailed routing at 14 GB when it had to be stopped. The unit at 192 lanes (`dlp_term_LANES192`, 20,959 cells after layout) meets every check |
 | `dlp_out` with its 1-bit shifter | 57,201 (41,016 and 16,185) and 26 `fakeregfile_32x46` | above the split limit, and laid out by sub-module. The placement with its shifter, the CRC and the queues are planned, and the logic of `dlp_out` itself (808 cells) has no run |
