@@ -150,7 +150,7 @@ A layout meets the target when every net is routed and it has no DRC or antenna 
 | `dlp_out_queue`, default parameters, CORE_UTILIZATION=20 PLACE_DENSITY=0.50 | 60fcb3b | `make pnr UNIT=dlp_out_queue PNR_CORES=2 PNR_TIMEOUT=3h` | +1132.9 ps | +11.9 ps | 0 and 0 of 4,496 | 0 | 0 | 16,292 | 19,818 um2, 22.9 % | 47 min | 7.9 GiB | met |
 | `dlp_out_place`, LANES=384 | e506b11 | `make pnr UNIT=dlp_out_place PNR_CORES=2 PNR_TIMEOUT=3h` | not reached | not reached | - | - | - | - | - | 42 min | 9.0 GiB | not finished, killed by signal 9 in detailed routing (5_2_route) when the machine ran out of memory |
 | `dlp_jobq_logic`, default parameters, DLP_CUT_UNITS=dlp_jobq_ring dlp_jobq_log CORE_UTILIZATION=1.5 | 3b5d3d2 | `make pnr UNIT=dlp_jobq_logic PNR_CORES=2 PNR_TIMEOUT=3h` | not reached | not reached | - | - | - | - | - | 1 h 4 min | 0.8 GiB | not finished, status 2, [ERROR RSZ-0060] Max buffer count reached, in 4_1_cts (CTS) |
-| `dlp_jobq_ring`, RING_HI=0 JOBS=32 FETCH_BURSTS=2, DLP_CUT_UNITS=dlp_jobq_check dlp_jobq_disp dlp_jobq_abort CORE_UTILIZATION=25 | 3b5d3d2 | `make pnr UNIT=dlp_jobq_ring PNR_CORES=4 PNR_TIMEOUT=3h` | not reached | not reached | - | - | - | - | - | 2 h 35 min, stopped | 14.9 GiB in the router | not finished, stopped in detailed routing (5_2_route) with 1,060 violations after its third pass |
+| `dlp_jobq_ring`, RING_HI=0 JOBS=32 FETCH_BURSTS=2, DLP_CUT_UNITS=dlp_jobq_check dlp_jobq_disp dlp_jobq_abort CORE_UTILIZATION=25 | 3b5d3d2 | `make pnr UNIT=dlp_jobq_ring PNR_CORES=4 PNR_TIMEOUT=3h` | not reached | not reached | - | - | - | - | - | about 2 h 30 min, stopped | 14.9 GiB in the router | not finished, stopped in detailed routing (5_2_route) with 1,060 violations after its third pass |
 
 The area of every unit in `make synth` is given in `syn/README.md` under Area by unit.
 

@@ -475,7 +475,7 @@ The worst path of the ring runs from the cut output `u_check_verdict_job_o` of t
 
 `dlp_jobq_logic` stopped in the hold repair at CTS on tree 3b5d3d2. The repair found 1,979 endpoints failing hold at BC, the worst at -90.5 ps and the total at -21.9 ns, inserted 2,153 hold buffers and reached the resizer's limit (RSZ-0060) with -66.8 ps left at `jobq_axi_wr_beat_o[261]`. Its clock tree spans the 221 um core with an average sink wire of 307 um. A feedthrough must delay its bit by at least 20 ps at BC under `pnr.sdc`, and by 35 ps with the repair margin, so each of the 3,579 feedthroughs needs hold buffers of its own. The feedthroughs are wires of the assembly and no logic of the part, so a second run should drop them together with their ports, which would also shrink the core. That run has not been made. The RTL of `dlp_jobq` changed after tree 3b5d3d2 with the job-record command of each ring (9e71bef), so a new run also needs new figures of its unit run. `dlp_jobq_ring` did not change.
 
-`dlp_jobq_ring` ran on tree 3b5d3d2 with four threads and was stopped in detailed routing after 2 h 35 min, when the machine was needed for other runs, so it has no figures after global routing. Its repair at CTS found 595 endpoints failing hold, the worst at -25.3 ps on the write data of a register file, and inserted 1,122 hold buffers up to a worst of +15.0 ps. One setup endpoint (`rd_err_tag_o[6]`) was repaired by resizing. After CTS the standard cells and register files took 5,398 um2 at 27 % of the core, and global routing gave 433,747 um of wire. The router's first three passes ended with 9,896, 1,246 and 1,060 violations at a peak of 14.9 GiB.
+`dlp_jobq_ring` ran on tree 3b5d3d2 with four threads and was stopped in detailed routing after about 2 h 30 min, when the machine was needed for other runs, so it has no figures after global routing. Its repair at CTS found 595 endpoints failing hold, the worst at -25.3 ps on the write data of a register file, and inserted 1,122 hold buffers up to a worst of +15.0 ps. One setup endpoint (`rd_err_tag_o[6]`) was repaired by resizing. After CTS the standard cells and register files took 5,398 um2 at 27 % of the core, and global routing gave 433,747 um of wire. The router's first three passes ended with 9,896, 1,246 and 1,060 violations at a peak of 14.9 GiB.
 
 ### Results
 
