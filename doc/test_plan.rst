@@ -1387,11 +1387,6 @@ Results
      - procedural
      - ``err_late``
      - killed, error log compare
-   * - m03
-     - ``dlp_jobq.sv``
-     - continuous
-     - ``example_hi``
-     - killed, assertion ``a_record_in_order``
    * - m05
      - ``dlp_out_queue.sv``
      - continuous
@@ -1732,11 +1727,6 @@ Results
      - procedural
      - ``example_hi``
      - killed, register read compare
-   * - m82
-     - ``dlp_jobq.sv``
-     - continuous
-     - ``example_hi``
-     - killed, assertion ``a_record_in_order``
    * - m83
      - ``dlp_jobq_abort.sv``
      - procedural
@@ -2153,16 +2143,6 @@ Results
      - procedural
      - ``equivalent``
      - proved equivalent in ``dlp_jobq`` with the descriptor command shown only while it is valid, 96 s
-   * - m171
-     - ``dlp_jobq.sv``
-     - if condition
-     - ``example_hi``
-     - killed, failing check not recorded
-   * - m172
-     - ``dlp_jobq.sv``
-     - procedural
-     - ``example_hi``
-     - killed, failing check not recorded
    * - m173
      - ``dlp_jobq_ring.sv``
      - if condition
@@ -2178,24 +2158,39 @@ Results
      - procedural
      - ``example_hi``
      - killed, failing check not recorded
-   * - m176
-     - ``dlp_jobq.sv``
-     - procedural
-     - ``abort_at_record``
-     - killed, failing check not recorded
-   * - m177
-     - ``dlp_jobq.sv``
-     - procedural
-     - ``budget_edges``
-     - killed, failing check not recorded
    * - m178
      - ``dlp_jobq.sv``
      - if condition
      - ``example_hi``
      - killed, failing check not recorded
+   * - m179
+     - ``dlp_jobq.sv``
+     - continuous
+     - waived
+     - survived ``record_clock_aw``. The ring's record request falls in the cycle after its grant, so the dropped term never matters. ``formal/mutant_equiv.py`` in ``dlp_jobq`` with Bitwuzla left the induction undecided at depth 2 after 124 s
+   * - m180
+     - ``dlp_jobq.sv``
+     - if condition
+     - ``abort_at_record``
+     - killed, failing check not recorded
+   * - m181
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``abort_at_record``
+     - killed, failing check not recorded
+   * - m182
+     - ``dlp_jobq.sv``
+     - continuous
+     - ``example_hi``
+     - killed, failing check not recorded
+   * - m183
+     - ``dlp_jobq.sv``
+     - procedural (reset)
+     - ``example_hi``
+     - killed at the watchdog, failing check not recorded
 
 
-The mutant table holds 162 rows. 146 are killed by their named tests, 15 are proved equivalent and none is waived. m141 survives with no test or proof found and is listed in ``dv/known_failing.txt``. For m89 to m117, other than m90 and m103, and for m153 on, the runs recorded the killing test but not the check that failed. ``make mutants`` on tree ``931927f`` killed m169 and m171 to m178 with the tests ``example_hi``, ``err_late``, ``budget_edges``, ``desc_fetch_burst_error``, ``ar_backpressure`` and ``abort_at_record`` tried in that order, proved m170 equivalent, and killed or proved again the older rows m03, m70, m82, m125, m137 and m157 of the changed files.
+The mutant table holds 161 rows. 144 are killed by their named tests, 15 are proved equivalent and m179 is waived with its reason. m141 survives with no test or proof found and is listed in ``dv/known_failing.txt``. For m89 to m117, other than m90 and m103, and for m153 on, the runs recorded the killing test but not the check that failed. ``make mutants`` on tree ``931927f`` killed m169 and m173 to m175 and m178, proved m170 equivalent, and killed or proved again the older rows m70, m125, m137 and m157 of the changed files. ``make mutants IDS=m179,m180,m181,m182,m183`` on tree ``a795bc3`` killed m180 to m183.
 
 Of the 78 rows before the fetch ahead, 69 were killed, nine were proved equivalent, and none survived or was waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
 
@@ -2440,6 +2435,8 @@ m54 left when the held-abort fix ``4eab0a3`` rewrote its line. Its fault, the in
 m100 and m108 left when the reads ahead rewrote the read start and the task ready of ``dlp_rrec_ctx``. The read start of the high ring is still built on m100's line, and m151 puts the same fault on it. The normal ring's task ready no longer tests a pending task alone, so m108's fault has no line of its own, and m138 and m150 were drawn on the two lines that replaced it.
 
 m11, m85 and m126 left in ``a837d0c``. Each ring now has its own descriptor command register, so the lines that offered the one shared command (m11, its valid, and m85, its payload) and loaded its length from the picked ring (m126) are gone. None of them was restored. Among the rows drawn on the new lines, m175 never makes a command valid, as m11 did, and m169 takes the address from the other ring's register, as m126 took the length from the other ring.
+
+m03, m82, m171, m172, m176 and m177 left when each ring got its own record command, which replaced the lines of the one shared record command: its load (m82) and grant (m03), its abort mark (m171 and m176) and its clock at the AW grant (m172 and m177). m180 and m181 put faults on the per-ring abort mark, m179 on the per-ring grant, and m182 on the ring select of the AW grant.
 
 Besides the catching tests that runs recorded, the test column of m49 and m57 changed from a waiver to ``equivalent:`` when their proofs passed (``88d4881``), and the reasons of m70, m73 and m74 were reworded to begin with ``equivalent:`` (``b195fa7``).
 

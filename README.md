@@ -173,7 +173,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check, and `enc_z_sweep` runs it as a rejected descriptor. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. Arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded in `dv/coverage/exclusions.txt`. |
 | Mutant row m141 survives | Its fault in the staging buffer of the reads ahead changes nothing at the ports of the instance by argument, but `formal/mutant_equiv.py` in `dlp_front` under the read port's burst contract did not close its induction, also with an assumption on the task fields that the descriptor check and the job setup guarantee. No test kills it, and it is listed in `dv/known_failing.txt`. |
-| Mutant proofs rest on input assumptions, and eqy proves none | Of the 155 rows, 140 are killed, 14 are proved equivalent by `formal/mutant_equiv.py`, none is waived and m141 is a known failure. m45, m64, m65, m74, m145 and m157 assume properties of their inputs. eqy had not closed the induction of m49, m57 or m70 at ten times that script's time, so it proves no row (test plan, Equivalence proofs). |
+| Mutant proofs rest on input assumptions, and eqy proves none | Of the 161 rows, 144 are killed, 15 are proved equivalent by `formal/mutant_equiv.py`, m179 is waived with its reason and m141 is a known failure. m45, m64, m65, m74, m145 and m157 assume properties of their inputs. eqy had not closed the induction of m49, m57 or m70 at ten times that script's time, so it proves no row (test plan, Equivalence proofs). |
 | `make synth` was run on tree e485ae2 | Its figures do not cover an RTL change after tree 11a7beb, and `make synth-flat` was last run on tree 7aaf786, before the area cuts. A run on tree dd9067b, with two unit runs at a time, was stopped in its unit runs, so the per-ring fetch and record commands of `dlp_jobq` have no synthesis figures. |
 | The netlist checks run at 24 lanes | The 384-lane netlist (1,143,744 cells) did not compile in Icarus within 11 GiB and does not fit one Verilator run in 8 GiB. At 24 lanes the encoder, front end, job and bus units are those of the 384-lane instance, and `make netlist-reset NETLIST_LANES=384` runs the full netlist where memory allows. |
 | The netlist tests use cell models of their own | Verilator 5.052 does not simulate the UDP tables of the platform's sequential cells as written, so `make netlist-test` uses `syn/sim/asap7_seq.v`, which `make netlist-cells` compares with the tables. `syn/README.md` gives the failure and the one race left out of the comparison. |
