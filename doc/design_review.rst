@@ -94,7 +94,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 14
      - The budget clock stopped at the record's write response, but the record itself carries the cycles and the overrun flag.
      - moderate
-     - The record's cycles are sampled when the record write is granted inside the instance, at most four cycles before its AW. A completion that turns out late at the write response is logged as a late completion before the completion index advances.
+     - The record's cycles are sampled when the AW arbiter grants the record write, one cycle before its AW is valid. A completion that turns out late at the write response is logged as a late completion before the completion index advances.
      - top-level ``budget_slow_memory``, and ``err_late``, which predicts every late completion from the record's cycles and the latency of its write and compares the code 9 entries
      - passes
    * - 15
@@ -180,7 +180,7 @@ A code review of the landed decode path found the following.
    * - 23
      - A normal-ring finalize offer at the core's task port was withdrawn when a high-ring block became ready, so one handshake did not hold its payload.
      - moderate
-     - One offer per ring at the task port, each held until taken and accepted when its own bank is free. The bound checker ``dlp_hs_chk`` asserts on every internal valid/ready handshake that valid and payload hold until taken.
+     - One offer per ring at the task port, each held until taken and accepted when its own bank is free. The bound checker ``dlp_hs_chk`` asserts on every internal valid/ready handshake that valid and payload hold until taken, except that the descriptor and record commands of ``dlp_jobq`` may give way from a normal-ring to a high-ring command, which ``dlp_jobq_fetch_chk`` checks.
      - every top-level test with ``dlp_hs_chk`` bound, ``preempt_storm``, ``example_hi_loaded``
      - passes
    * - 24
