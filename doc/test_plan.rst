@@ -2533,6 +2533,18 @@ These runs of ``bash .ci/run`` were taken on clean clones. The machine has eight
      - 39.2 min, 11.0 GiB peak
      - lint 1.6, elab 7.4, formal 19.9, coverage 17.3, mutants 39.2, the last 23.5 min of it the row m126 against ``err_desc``
      - 809 passed, 0 failed, 1 known failure (m141). The mutant stage closed with ``mutant table: 155 rows, 140 killed, 14 proved equivalent, 0 waived, 1 known failures, 0 failed``
+   * - 2
+     - ``5bb9a4b``
+     - 30 to 49, seven other builds and a layout beside it
+     - ended after 71 min
+     - formal 19.5, then lint 21.5 beside elab and coverage. The OOM killer ended the elaboration when two other elaborations ran beside it, and the run was stopped
+     - no result
+   * - 2
+     - ``a795bc3``
+     - 4 to 8, nothing else heavy beside it
+     - not finished when recorded
+     - formal 19.1, then lint 4.6, elab 37.3 for both builds and coverage still running after 55 min with 614 checks passed, then mutants not reached
+     - no total. 0 failed up to then. The table of this tree named a test for m179, which a later commit waives
 
 The failure on tree ``edc428c`` is m54, whose line in ``dlp_jobq_abort.sv`` the held-abort fix had rewritten in that tree, so the runner no longer found its text. In that run rows m47 and m67 ran the product ``dlp_sched`` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from ``fc38594`` on and stops both in 12 s. In the six-core run on tree ``091a891`` the proofs of the six equivalent mutant rows took 16 CPU-minutes of the mutant stage.
 
