@@ -2544,7 +2544,7 @@ These runs of ``bash .ci/run`` were taken on clean clones. The machine has eight
      - 4 to 8, nothing else heavy beside it
      - not finished when recorded
      - formal 19.1, then lint 4.6, elab 37.3 for both builds and coverage 60.6 (lines 99.3 %, branches 98.4 %, 331 of 331 cover points), then mutants started and stopped with the run
-     - no total. 660 passed and 0 failed up to the mutant stage. The table of this tree named a test for m179, which a later commit waives
+     - no total. 662 passed and 0 failed up to the mutant stage. The table of this tree named a test for m179, which a later commit waives
 
 The failure on tree ``edc428c`` is m54, whose line in ``dlp_jobq_abort.sv`` the held-abort fix had rewritten in that tree, so the runner no longer found its text. In that run rows m47 and m67 ran the product ``dlp_sched`` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from ``fc38594`` on and stops both in 12 s. In the six-core run on tree ``091a891`` the proofs of the six equivalent mutant rows took 16 CPU-minutes of the mutant stage.
 
