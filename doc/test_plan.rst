@@ -976,7 +976,7 @@ Properties
      - ``a_program_pc``, ``a_table_entry``, ``a_core_shift``
    * - ``llrmem_frozen``
      - A decode write enables no lane of a frozen segment of the written bank, that is no lane from i Z to i Z + Z - 1 for a frozen segment i, with the Z that the bank was opened with.
-     - Unbounded, k-induction depth 2 with Yices
+     - Unbounded, k-induction depth 2 with Bitwuzla
      - ``a_frozen_lanes_kept`` in ``dlp_llrmem_app_chk``
 
 The k-induction proofs hold invariants that tie the design's positions, job table, dispatcher, abort table, fetch streams, context registers, layer slots and segment bounds to the harness bookkeeping. These are proved with the property and none of them is assumed. Only the segment bounds have a twin, ``a_bound`` in ``dlp_llrmem_app_chk``.
@@ -984,6 +984,8 @@ The k-induction proofs hold invariants that tie the design's positions, job tabl
 ``jobq_progress`` also ties the harness's queue of open decode tasks to the job table: the tasks open under each job index are those that its decode has issued and not finished, the tasks of older jobs come first, and the decode in the dispatcher is the newest one started. Every started decode of the table can have tasks open, since only the table limits the decodes in flight. On top of this it holds a ranking, the number of cycles the oldest job can still take when every response comes at its bound. The ranking is computed from the job's flags, the dispatcher state, the setup stand-in, the pending task offer, the front end's held ready and the wait counters of the harness. It drops by at least one in every cycle and is 29 for a job whose descriptor has just been requested, so the oldest job's age plus the ranking stays within 30 from every reachable state, not only within a depth.
 
 ``sched_start`` runs with the invariants of ``sched_resume`` and adds its own. They tie the column scoreboard, the V2C count and the writes in stages 3 to 5 to the layer slots and the reference walks, so that a read waits only on a write that is on its way, and they hold the high context in step with its wait count from its start until its first read reaches the head of its queue. From then on a ranking bounds the rest of the wait: six cycles for each read left in a normal-ring layer in progress, plus the refill of the normal-ring read queue, plus the writes of the older layer slot, whose release the first read of a new layer waits for. The ranking drops by at least one in every cycle and is at most 31 when the first read reaches the head, five cycles after the start, so the first high-ring read comes within 44 cycles of the start from every reachable state. The proof uses Bitwuzla, because Yices had not finished the same induction after ten minutes.
+
+``llrmem_frozen`` uses Bitwuzla as well: its induction closed in 93 s in all, where Yices took 474 s alone on two cores and ran past the 600-second limit of ``formal/dlp_llrmem.sby`` in a CI run beside the other stages.
 
 ``jobq_progress_reach`` and ``sched_start_reach`` are cover runs that show the two bounds are not vacuous: a fifth job completes, back in slot 0, at step 19 of 44, and a high-ring block that waited at least six cycles behind a normal-ring layer starts at step 11 of 60. ``enc_offer_reach`` shows a second job taken by the encoder on each ring at step 11, and ``enc_copy_wait_reach`` reaches a normal-ring copy held in its wait and extension phases by a high-ring copy at steps 7 and 8.
 

@@ -7,7 +7,7 @@ kind: depth 2
 timeout 600
 
 [engines]
-kind: smtbmc yices
+kind: smtbmc bitwuzla
 
 [script]
 read_slang --top dlp_llrmem_app_fv -D FV_LLRMEM_INV --blackboxed-module dlp_ram_1r1w dlp_pkg.sv dlp_ram_1r1w.sv dlp_llrmem_app.sv dlp_llrmem_app_fv.sv

@@ -39,7 +39,7 @@ PROPERTIES = [
     ("enc_offer_reach", "dlp_enc.sby", "offer_cover", "smtbmc yices", "cover"),
     ("enc_parity", "dlp_enc.sby", "parity", "smtbmc yices", "prove"),
     ("enc_copy_wait_reach", "dlp_enc.sby", "copy_cover", "smtbmc yices", "cover"),
-    ("llrmem_frozen", "dlp_llrmem.sby", "frozen", "smtbmc yices", "prove"),
+    ("llrmem_frozen", "dlp_llrmem.sby", "frozen", "smtbmc bitwuzla", "prove"),
 ]
 
 # a generous bound on one task, on top of the timeout in its .sby file
