@@ -180,7 +180,7 @@ A code review of the landed decode path found the following.
    * - 23
      - A normal-ring finalize offer at the core's task port was withdrawn when a high-ring block became ready, so one handshake did not hold its payload.
      - moderate
-     - One offer per ring at the task port, each held until taken and accepted when its own bank is free. The bound checker ``dlp_hs_chk`` asserts on every internal valid/ready handshake that valid and payload hold until taken, except that the descriptor and record commands of ``dlp_jobq`` may give way from a normal-ring to a high-ring command, which ``dlp_jobq_fetch_chk`` checks.
+     - One offer per ring at the task port, each held until taken and accepted when its own bank is free. The bound checker ``dlp_hs_chk`` asserts on every internal valid/ready handshake that valid and payload hold until taken, except that the descriptor and record commands of ``dlp_jobq`` may give way from a normal-ring to a high-ring command, which ``dlp_jobq_cmd_chk`` checks.
      - every top-level test with ``dlp_hs_chk`` bound, ``preempt_storm``, ``example_hi_loaded``
      - passes
    * - 24

@@ -90,7 +90,7 @@ rtl/checkers/dlp_harq_chk.sv
 rtl/checkers/dlp_harq_order_chk.sv
 rtl/checkers/dlp_front_stage_chk.sv
 rtl/checkers/dlp_jobq_chk.sv
-rtl/checkers/dlp_jobq_fetch_chk.sv
+rtl/checkers/dlp_jobq_cmd_chk.sv
 rtl/checkers/dlp_llrmem_chk.sv
 rtl/checkers/dlp_llrmem_app_chk.sv
 rtl/checkers/dlp_llrmem_rec_chk.sv

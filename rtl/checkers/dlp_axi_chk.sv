@@ -321,7 +321,7 @@ bind dlp_axi dlp_axi_chk u_axi_chk (
 );
 
 // high-ring descriptor and job-record commands with their ring, the normal-ring ones in
-// dlp_jobq_fetch_chk
+// dlp_jobq_cmd_chk
 bind dlp_axi dlp_hs_chk #(
     .WIDTH($bits(dlp_pkg::dlp_rd_cmd_t) + 1)
 ) u_desc_cmd_hs_chk (

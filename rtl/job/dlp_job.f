@@ -20,4 +20,4 @@ rtl/checkers/dlp_hs_chk.sv
 rtl/checkers/dlp_axi_chk.sv
 rtl/checkers/dlp_apb_chk.sv
 rtl/checkers/dlp_jobq_chk.sv
-rtl/checkers/dlp_jobq_fetch_chk.sv
+rtl/checkers/dlp_jobq_cmd_chk.sv

@@ -1,4 +1,4 @@
-module dlp_jobq_fetch_chk
+module dlp_jobq_cmd_chk
   import dlp_pkg::*;
 #(
     parameter  int unsigned FETCHES = 4,
@@ -175,9 +175,9 @@ module dlp_jobq_fetch_chk
   assign unused_rec = ^beat_rec_i;
 endmodule
 
-bind dlp_jobq dlp_jobq_fetch_chk #(
+bind dlp_jobq dlp_jobq_cmd_chk #(
     .FETCHES(FETCHES)
-) u_fetch_chk (
+) u_cmd_chk (
     .clk_i                   (clk_i),
     .rst_ni                  (rst_ni),
     .fetch_req_i             (fetch_req),
