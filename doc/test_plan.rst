@@ -1065,15 +1065,15 @@ Not proved
 
 The proofs cover one ring, so the fetch and record arbitration between the rings in ``dlp_jobq`` and its queue of the rings of outstanding fetch bursts are not part of them, and neither are ring clears, tags above 1, jobs of more than two code blocks, a job table larger than the ring or than eight entries (the product's normal ring has 32), bursts across a 512-byte boundary or the field check itself, whose verdict the stand-in gives one cycle after the arrival. At 8 entries the induction of ``jobq_abort`` did not finish within 240 s and that of ``jobq_progress`` within 6 minutes, so the abort and progress properties are proved for the table of 4 only. ``sched_resume`` does not check the rotation amounts, which are data, or that the writes of each context go to its own bank, and it does not state that a preempted decode resumes at all. That is left to the top-level tests, whose results would differ. The ranking of ``sched_start`` counts on two layer slots, so the unbounded proof runs at the reduced buffer sizes. At the product sizes the bound is checked by ``sched_start_product`` only for the 60 cycles after reset.
 
-``dlp_jobq_cmd_chk``, bound to ``dlp_jobq``, checks the descriptor fetch and the record clock of both rings in every simulation that contains ``dlp_jobq``. No proof of ``make formal`` reads ``dlp_jobq``, so these assertions are checked in simulation only and no fault is planted for them. The high-ring descriptor command is held until taken by ``u_desc_cmd_hs_chk`` of ``dlp_axi_chk``, which checks the command only while it is a high-ring one.
+``dlp_jobq_cmd_chk``, bound to ``dlp_jobq``, checks the descriptor and record commands and the record clock of both rings in every simulation that contains ``dlp_jobq``. No proof of ``make formal`` reads ``dlp_jobq``, so these assertions are checked in simulation only and no fault is planted for them. The high-ring descriptor and record commands are held until taken by ``u_desc_cmd_hs_chk`` and ``u_rec_cmd_hs_chk`` of ``dlp_axi_chk``, which check each command only while it is a high-ring one.
 
 .. list-table::
    :header-rows: 1
 
    * - Assertion
      - Rule
-   * - ``a_fetch_lo_waits``, ``a_fetch_lo_kept``
-     - A normal-ring descriptor command that was offered and not taken stays offered, in its own place or behind high-ring commands, and is offered again with the same address and length.
+   * - ``a_lo_waits``, ``a_lo_kept``
+     - A normal-ring command that was offered and not taken stays offered, in its own place or behind high-ring commands, and is offered again unchanged. ``g_give_way[0]`` checks the descriptor command and ``g_give_way[1]`` the record command.
    * - ``a_fetch_hi_offered``, ``a_fetch_hi_not_held``
      - A high-ring fetch is offered in the cycle after its grant, and a high-ring fetch request is granted at once while no high-ring command is offered, whatever normal-ring command waits.
    * - ``a_fetch_order_room``

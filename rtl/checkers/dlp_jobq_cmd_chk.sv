@@ -34,30 +34,46 @@ module dlp_jobq_cmd_chk
     input logic [1:0]               log_late_valid_i
 );
 
-  // normal-ring command
-  logic lo_offer;
-  logic lo_wait_q;
-  dlp_rd_cmd_t lo_cmd_q;
+  // descriptor command at 0, record command at 1
+  localparam int unsigned RD_CMD_W = $bits(dlp_rd_cmd_t);
+  localparam int unsigned WR_CMD_W = $bits(dlp_wr_cmd_t);
+  localparam int unsigned CMD_W = RD_CMD_W > WR_CMD_W ? RD_CMD_W : WR_CMD_W;
 
-  assign lo_offer = jobq_axi_rd_cmd_valid_o && !jobq_axi_desc_hi_o;
+  logic [1:0] cmd_valid;
+  logic [1:0] cmd_ready;
+  logic [1:0] cmd_hi;
+  logic [1:0][CMD_W-1:0] cmd;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lo_wait_q <= 1'b0;
-      lo_cmd_q  <= '0;
-    end else if (lo_offer) begin
-      lo_wait_q <= !axi_jobq_rd_cmd_ready_i;
-      lo_cmd_q  <= jobq_axi_rd_cmd_o;
-    end
-  end
+  assign cmd_valid = {jobq_axi_wr_cmd_valid_o, jobq_axi_rd_cmd_valid_o};
+  assign cmd_ready = {axi_jobq_wr_cmd_ready_i, axi_jobq_rd_cmd_ready_i};
+  assign cmd_hi    = {jobq_axi_rec_hi_o, jobq_axi_desc_hi_o};
+  assign cmd       = {CMD_W'(jobq_axi_wr_cmd_o), CMD_W'(jobq_axi_rd_cmd_o)};
 
   // a waiting normal-ring command gives way to high-ring ones only, and comes back unchanged
-  a_fetch_lo_waits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lo_wait_q |-> jobq_axi_rd_cmd_valid_o);
+  for (genvar kind = 0; kind < 2; kind++) begin : g_give_way
+    logic lo_offer;
+    logic lo_wait_q;
+    logic [CMD_W-1:0] lo_cmd_q;
 
-  a_fetch_lo_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lo_offer && lo_wait_q |-> jobq_axi_rd_cmd_o == lo_cmd_q);
+    assign lo_offer = cmd_valid[kind] && !cmd_hi[kind];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lo_wait_q <= 1'b0;
+        lo_cmd_q  <= '0;
+      end else if (lo_offer) begin
+        lo_wait_q <= !cmd_ready[kind];
+        lo_cmd_q  <= cmd[kind];
+      end
+    end
+
+    a_lo_waits :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lo_wait_q |-> cmd_valid[kind]);
+
+    a_lo_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lo_offer && lo_wait_q |-> cmd[kind] == lo_cmd_q);
+  end
 
   // high-ring fetch
   a_fetch_hi_offered :
@@ -108,31 +124,6 @@ module dlp_jobq_cmd_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_jobq_rd_beat_valid_i |-> queue_count_q != '0
       && desc_valid_i == (queue_hi_q[0] ? 2'b10 : 2'b01));
-
-  // normal-ring record command, as the descriptor command
-  logic rec_lo_offer;
-  logic rec_lo_wait_q;
-  dlp_wr_cmd_t rec_lo_cmd_q;
-
-  assign rec_lo_offer = jobq_axi_wr_cmd_valid_o && !jobq_axi_rec_hi_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_lo_wait_q <= 1'b0;
-      rec_lo_cmd_q  <= '0;
-    end else if (rec_lo_offer) begin
-      rec_lo_wait_q <= !axi_jobq_wr_cmd_ready_i;
-      rec_lo_cmd_q  <= jobq_axi_wr_cmd_o;
-    end
-  end
-
-  a_rec_lo_waits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_lo_wait_q |-> jobq_axi_wr_cmd_valid_o);
-
-  a_rec_lo_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_lo_offer && rec_lo_wait_q |-> jobq_axi_wr_cmd_o == rec_lo_cmd_q);
 
   // each record carries its ring clock of its AW grant
   logic rec_issue;
