@@ -36,6 +36,8 @@ export DLP_CUT_UNITS ?=
 ifneq ($(strip $(DLP_CUT_UNITS)),)
 export SYNTH_BLACKBOXES = $(DLP_CUT_UNITS)
 endif
+# 1 to drop the feedthroughs that the cut leaves between ports of the part (keep.tcl)
+export DLP_DROP_FEEDTHROUGHS ?= 0
 
 # timing corners
 export CORNER = WC

@@ -4,8 +4,12 @@
 # the part's own clk_i and rst_ni drive them.
 if {[info exists ::env(DLP_CUT_UNITS)] && [llength $::env(DLP_CUT_UNITS)] > 0} {
   set cut_types [lmap unit $::env(DLP_CUT_UNITS) {string cat t:$unit}]
+  set cut_modules {}
   foreach path [tee -q -s result.string select -list {*}$cut_types] {
     regexp {^([^/]+)/(.+)$} $path -> module instance
+    if {$module ni $cut_modules} {
+      lappend cut_modules $module
+    }
     set name [regsub -all {_+} [regsub -all {[^A-Za-z0-9_]} $instance _] _]
     yosys cd $module
     if {$name ne $instance} {
@@ -14,6 +18,26 @@ if {[info exists ::env(DLP_CUT_UNITS)] && [llength $::env(DLP_CUT_UNITS)] > 0} {
     yosys cd
     yosys expose -evert -sep _ $module/c:$name
     yosys delete -port $module/w:${name}_clk_i $module/w:${name}_rst_ni
+  }
+
+  # Drop every wire that only passes from an input of the part to an output, bit by bit, with
+  # both ports when nothing else uses them. Such a wire belongs to the parent, and under the
+  # port delays of pnr.sdc each one fails hold unless the repair pads it with buffers of its own.
+  if {[info exists ::env(DLP_DROP_FEEDTHROUGHS)] && $::env(DLP_DROP_FEEDTHROUGHS)} {
+    foreach module $cut_modules {
+      yosys splitnets -ports $module/x:*
+      yosys opt_clean -purge $module
+      yosys insbuf $module
+      yosys select -set from_inputs $module/i:* %co1:+\[A\] $module/t:\$_BUF_ %i
+      yosys select -set to_outputs $module/o:* %ci1:+\[Y\] $module/t:\$_BUF_ %i
+      yosys select -set feedthroughs @from_inputs @to_outputs %i
+      yosys select -set feed_outputs @feedthroughs %co1:+\[Y\] $module/o:* %i
+      yosys select -set feed_inputs @feedthroughs %ci1:+\[A\] $module/i:* %i
+      yosys delete @feedthroughs @feed_outputs
+      yosys select -set unused_inputs @feed_inputs @feed_inputs %co1 @feed_inputs %d %ci1 %d
+      yosys delete @unused_inputs
+      yosys opt_clean $module
+    }
   }
 }
 

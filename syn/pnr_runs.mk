@@ -60,7 +60,9 @@ dlp_jobq_ring_MODULE := dlp_jobq_ring
 dlp_jobq_ring_PARAMS := RING_HI 0 JOBS 32 FETCH_BURSTS 2
 dlp_jobq_ring_SETTINGS := DLP_CUT_UNITS="dlp_jobq_check dlp_jobq_disp dlp_jobq_abort"
 dlp_jobq_logic_MODULE := dlp_jobq
-dlp_jobq_logic_SETTINGS := DLP_CUT_UNITS="dlp_jobq_ring dlp_jobq_log"
+# the logic of dlp_jobq leaves out the wires that pass from one cut sub-module to another or to a
+# port without a gate, because they belong to the assembly
+dlp_jobq_logic_SETTINGS := DLP_CUT_UNITS="dlp_jobq_ring dlp_jobq_log" DLP_DROP_FEEDTHROUGHS=1
 
 # sequencer, the fetch and the segment state of one context
 dlp_sched_fetch_MODULE := dlp_sched_fetch
@@ -91,9 +93,8 @@ dlp_llrmem_fwd_SETTINGS := CORE_UTILIZATION=4
 dlp_llrmem_rec_LANES96_SETTINGS := CORE_UTILIZATION=25
 dlp_cnu_LANES32_SETTINGS := CORE_UTILIZATION=20
 dlp_jobq_ring_SETTINGS += CORE_UTILIZATION=25
-# the 7,883 ports of dlp_jobq without its rings and log face 732 um2 of cells, half of them
-# feedthrough buffers
-dlp_jobq_logic_SETTINGS += CORE_UTILIZATION=1.5
+# the 2,007 ports of dlp_jobq without its rings, log and feedthroughs face 789 um2 of cells
+dlp_jobq_logic_SETTINGS += CORE_UTILIZATION=15
 
 # the queues' 26 register files left global routing congested at 40 %
 dlp_out_queue_SETTINGS := CORE_UTILIZATION=20 PLACE_DENSITY=0.50
