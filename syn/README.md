@@ -17,7 +17,7 @@ Both print the same summary: the cells and area of every unit, the macros by typ
 |---|---|
 | `config.mk` | ORFS design configuration, shared with the layout flow |
 | `constraints.sdc` | Clock, port delays and false paths |
-| `keep.tcl` | Marks the unit modules to keep their hierarchy, and gives black-boxed units a gate cost |
+| `keep.tcl` | Cuts sub-modules out of a layout part and, where asked, drops the feedthroughs this leaves, marks the unit modules to keep their hierarchy, and gives black-boxed units a gate cost |
 | `stitch.mk` | Steps of `make synth`, run by the top-level `Makefile` |
 | `plan.py` | Finds the unit runs and the instances of every unit |
 | `link.py` | Links the top netlist with the unit netlists |
@@ -458,22 +458,32 @@ Every one of these unit runs met the clock except that of `dlp_jobq_abort`, whos
 
 The logic of `dlp_jobq_ring` and of `dlp_jobq` itself has no sub-module of its own to split along, so their runs cut out the sub-modules that are laid out on their own. `<run>_SETTINGS` names these in `DLP_CUT_UNITS`. `config.mk` hands them to the front end as black boxes, and `keep.tcl` removes their instances with `expose -evert`, so that every pin of a removed instance becomes a port of the part, named after the instance and the pin (`u_disp_task_o`, `g_ring_0_u_ring_rec_req_o`). The clock and reset pins of the removed instances are dropped. `pnr.sdc` constrains the new ports like any other, so a path through a cut sub-module becomes two paths, each with 937.5 ps outside the part. A connection from a port of the module straight to a removed instance, or from one removed instance to another, becomes a feedthrough from an input to an output of the part, which synthesis buffers.
 
+A feedthrough is a wire of the parent and no logic of the part, but under `pnr.sdc` it must delay its bit by at least 20 ps at BC, and by 35 ps with the repair margin. When `DLP_DROP_FEEDTHROUGHS` is 1, `keep.tcl` therefore splits the ports of the part into single bits, drops every output bit that an input bit drives without a gate, and drops the input bit as well when nothing else reads it. Outputs driven by a constant stay. The ports of such a part keep their bit index in their name (`jobq_axi_wr_beat_o[261]`). `dlp_jobq_logic` drops its feedthroughs, and `dlp_jobq_ring` keeps them. On tree 40e8b28 the logic of `dlp_jobq` maps to 8,559 cells on 1,025 um2 with its feedthroughs and to 5,329 cells on 789 um2 without them, and of its 7,883 port bits 3,229 outputs and 2,647 inputs are dropped.
+
 ```
 DLP_CUT_UNITS="dlp_jobq_check dlp_jobq_disp dlp_jobq_abort" make synth-unit UNIT=dlp_jobq_ring UNIT_PARAMS="RING_HI 0 JOBS 32 FETCH_BURSTS 2"
-DLP_CUT_UNITS="dlp_jobq_ring dlp_jobq_log" make synth-unit UNIT=dlp_jobq UNIT_BUILD=build/synth-unit/dlp_jobq_logic
+DLP_CUT_UNITS="dlp_jobq_ring dlp_jobq_log" DLP_DROP_FEEDTHROUGHS=1 make synth-unit UNIT=dlp_jobq UNIT_BUILD=build/synth-unit/dlp_jobq_logic
 make pnr UNIT=dlp_jobq_ring PNR_CORES=4
 ```
 
-The figures below are those of the two unit runs on tree 3b5d3d2, whose RTL is that of eb69a5a. Ports are counted in bits, clock and reset included.
+The figures below are those of the unit runs, on tree 3b5d3d2 for the ring, whose RTL is that of eb69a5a, and on tree 40e8b28 for the logic of `dlp_jobq`. Ports are counted in bits, clock and reset included.
 
 | Run | Module and parameters | Cut out | Cells | Register files | Flip-flops | Ports | Core | Worst slack of the unit run |
 |---|---|---|---|---|---|---|---|---|
 | `dlp_jobq_ring` | `dlp_jobq_ring`, `RING_HI` 0, `JOBS` 32, `FETCH_BURSTS` 2 | `dlp_jobq_check`, `dlp_jobq_disp`, `dlp_jobq_abort` | 31,596 | 12 `fakeregfile_32x46` | 3,532 | 4,734 | 25 % | +142.1 ps from port to port, +1,767.0 ps from flop to flop |
-| `dlp_jobq_logic` | `dlp_jobq` | both rings and `dlp_jobq_log` | 6,721, of which 3,579 are feedthrough buffers | none | 631 | 7,883 | 1.5 % | +1,015.0 ps from port to port, +2,719.0 ps from flop to flop |
+| `dlp_jobq_logic` | `dlp_jobq` | both rings and `dlp_jobq_log`, and the feedthroughs between them and the ports | 5,329 | none | 1,180 | 2,007 | 15 % | +1,021.0 ps from port to port, +2,738.0 ps from flop to flop |
 
 The worst path of the ring runs from the cut output `u_check_verdict_job_o` of the field check to the log output `log_desc_o`. Both ends are ports of the part, so the path gets the 1,250 ps that the two port budgets leave, whatever lies on either side in the assembled ring. Both parts have more ports than a 40 % core offers pin positions, hence the larger cores.
 
-`dlp_jobq_logic` stopped in the hold repair at CTS on tree 3b5d3d2. The repair found 1,979 endpoints failing hold at BC, the worst at -90.5 ps and the total at -21.9 ns, inserted 2,153 hold buffers and reached the resizer's limit (RSZ-0060) with -66.8 ps left at `jobq_axi_wr_beat_o[261]`. Its clock tree spans the 221 um core with an average sink wire of 307 um. A feedthrough must delay its bit by at least 20 ps at BC under `pnr.sdc`, and by 35 ps with the repair margin, so each of the 3,579 feedthroughs needs hold buffers of its own. The feedthroughs are wires of the assembly and no logic of the part, so a second run should drop them together with their ports, which would also shrink the core. That run has not been made. The RTL of `dlp_jobq` changed after tree 3b5d3d2 with the job-record command of each ring (9e71bef), so a new run also needs new figures of its unit run. `dlp_jobq_ring` did not change.
+The first layout of `dlp_jobq_logic`, on tree 3b5d3d2 with its feedthroughs kept and a 1.5 % core, stopped in the hold repair at CTS. The repair found 1,979 endpoints failing hold at BC with its 15 ps margin, the worst at -90.5 ps and the total at -21.9 ns, inserted 2,153 hold buffers and reached the resizer's limit (RSZ-0060) with -66.8 ps left at `jobq_axi_wr_beat_o[261]`. That run was taken through CTS again without the repair and timed at BC with the placement parasitics. Of the 1,339 endpoints below zero, 836 were feedthroughs, none worse than -14.0 ps, 497 were outputs driven by a flop, down to -90.5 ps, and 6 were flops fed by other flops, down to -62.2 ps. The feedthroughs' 7,883 ports had spread the clock tree over the 221 um core with an average sink wire of 307 um, and the reference flop (`fetch_cmd_addr_q[0]`) was among its latest sinks. Its clock arrived at 357 ps, and that of the flop driving `jobq_axi_wr_beat_o[261]` at 240 ps, so the output changed 90 ps before the hold check allowed. Each such output needed hold buffers of its own, on top of those of the feedthroughs, which exhausted the repair. The RTL of `dlp_jobq` changed after tree 3b5d3d2 with the job-record command of each ring (9e71bef), which doubles the record registers, and `dlp_jobq_ring` did not change.
+
+The second layout of `dlp_jobq_logic` ran on tree 40e8b28, with the feedthroughs dropped and a 15 % core of 72 um a side, and met every check.
+
+| Run | Tree | Cells | Setup at WC, WNS and TNS | Hold at BC, WNS and TNS | Failing endpoints | DRC and antenna violations | Die and core | Utilization | Macros | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `dlp_jobq_logic`, feedthroughs dropped, 15 % core | 40e8b28 | 7,509 | +879.6 ps, 0 | +15.6 ps, 0 | none of 1,893 | 0 and 0 | 5,859 um2 and 5,244 um2 | 19.0 % | none | 32 min | 4.4 GiB |
+
+Its clock tree reached the 1,240 sinks with an average sink wire of 113 um. The repair at CTS found 390 endpoints below the margin, the worst at -5.7 ps, and inserted 414 hold buffers up to +15.0 ps, and the repair after global routing found none. The router's passes ended with 1,103, 52, 24 and 0 violations. At the other corners the run had +1,052.1 ps for setup at BC and +36.3 ps for hold at WC. The worst setup endpoints at WC are bits of the write-error entry into the log (`u_log_event_i[584]` first), on paths from `axi_jobq_wr_err_client_i` that the two port budgets leave 1,250 ps. The worst hold endpoint at BC is the fetch command register `fetch_cmd_addr_q[46]`, loaded from the cut output `g_ring_1_u_ring_fetch_addr_o[14]`, at +15.6 ps, with the clock at 86.1 ps at the reference flop and at 88.5 ps at the captured flop. The 5,329 cells of synthesis grew by the hold buffers and by the port and placement buffers of the flow.
 
 `dlp_jobq_ring` ran on tree 3b5d3d2 with four threads and was stopped in detailed routing after about 2 h 30 min, when the machine was needed for other runs, so it has no figures after global routing. Its repair at CTS found 595 endpoints failing hold, the worst at -25.3 ps on the write data of a register file, and inserted 1,122 hold buffers up to a worst of +15.0 ps. One setup endpoint (`rd_err_tag_o[6]`) was repaired by resizing. After CTS the standard cells and register files took 5,398 um2 at 27 % of the core, and global routing gave 433,747 um of wire. The router's first three passes ended with 9,896, 1,246 and 1,060 violations at a peak of 14.9 GiB.
 
@@ -543,7 +553,7 @@ The cells of the units changed by packed decode (`dlp_axi`, `dlp_jobq`, `dlp_sch
 | Part | Cells | Reason |
 |---|---|---|
 | `dlp_axi` | 54,566 with 19 `fakeregfile_128x64` | above the split limit and below one run. Its read side (`dlp_axi_rd`, 43,415 cells with the register files) is above the split limit as well, so the unit has no parts. An earlier layout stopped in global routing (see Runs stopped after global routing), and the unit was not run again in the time available |
-| `dlp_jobq` | 97,948 with 10 `fakeregfile_32x46` | above one run, and laid out by sub-module. The dispatcher of the normal ring and the field check meet every check on their own. The abort search of the normal ring misses setup at WC on 13 outputs, by up to 242.9 ps, on paths from `head_i` through the search to `drop_tag_o`, `drop_valid_o` and `job_hit_o`, which the two port budgets of a part leave 1,250 ps; in the unit run these paths start at the ring's head register and have at least +947 ps. The error log was not run in the time available. The normal ring without these three (`dlp_jobq_ring`, 31,596 cells with 12 register files) was stopped in detailed routing with 1,060 violations left, and `dlp_jobq` without its rings and log (`dlp_jobq_logic`, 6,721 cells) stopped in the hold repair at CTS (see Parts cut at their sub-modules). The high ring and its dispatcher, abort search and field check have no run |
+| `dlp_jobq` | 97,948 with 10 `fakeregfile_32x46` | above one run, and laid out by sub-module. The dispatcher of the normal ring and the field check meet every check on their own. The abort search of the normal ring misses setup at WC on 13 outputs, by up to 242.9 ps, on paths from `head_i` through the search to `drop_tag_o`, `drop_valid_o` and `job_hit_o`, which the two port budgets of a part leave 1,250 ps; in the unit run these paths start at the ring's head register and have at least +947 ps. The error log was not run in the time available. The normal ring without these three (`dlp_jobq_ring`, 31,596 cells with 12 register files) was stopped in detailed routing with 1,060 violations left, and the logic of `dlp_jobq` without its rings, log and feedthroughs (`dlp_jobq_logic`, 5,329 cells) meets every check after a first run stopped in the hold repair at CTS (see Parts cut at their sub-modules). The high ring and its dispatcher, abort search and field check have no run |
 | `dlp_sched` | 43,080 | above the split limit, and laid out by sub-module. The segment state (`dlp_sched_seg`) meets every check, the fetch is unchanged by packed decode and was not run in the time available, and the logic of `dlp_sched` itself (13,790 cells) has no run |
 | `dlp_term` | 38,882 | not laid out at 384 lanes. Two layouts with the per-segment reduction did not finish. The first, on tree 081f711, was killed in detailed routing when the shared machine ran out of memory, and the second was still in detailed routing at 14 GB when it had to be stopped. The unit at 192 lanes (`dlp_term_LANES192`, 20,959 cells after layout) meets every check |
 | `dlp_out` with its 1-bit shifter | 57,201 (41,016 and 16,185) and 26 `fakeregfile_32x46` | above the split limit, and laid out by sub-module. The placement with its shifter, the CRC and the queues are planned, and the logic of `dlp_out` itself (808 cells) has no run |
