@@ -44,7 +44,7 @@ Testbench
    * - ``dv/tb/dlp_tb_irq_mon.sv``
      - Interrupt lines against their status and enable: a raise needs an event or a new enable, a line stays up until cleared or disabled, and an enabled completion or logged error raises its line within 24 or 64 cycles (bounds of the testbench, not of the specification)
    * - ``dv/tb/dlp_tb_engine_mon.sv``
-     - Per ring, the cycles in which the encoder (AXI IDs 5 and 6) and the decoder have bursts outstanding, the LLR read rate of each read phase, and bursts into ranges a scenario marks as not to be accessed. It fails a HARQ read burst that overlaps a HARQ write-back burst of its ring whose write response has not returned, since that write belongs to an older code block, and it counts the HARQ read bursts issued while any HARQ write-back burst of the ring still waits for its response
+     - Per ring, the cycles in which the encoder (AXI IDs 5 and 6) and the decoder have bursts outstanding, the LLR read rate of each read phase, and bursts into ranges a scenario marks as not to be accessed. It fails a HARQ read burst that overlaps a HARQ write-back burst of its ring whose write response has not returned, since that write belongs to an older code block, and it counts the HARQ read bursts issued while any HARQ write-back burst of the ring still waits for its response. It also times the record AW of every high-ring job that ends at once (see Checks)
    * - ``dv/tb/dlp_tb_ar_mon.sv``
      - Read bursts at the ports, when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0, one slot per beat from the burst address upwards, and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block
    * - ``dv/tb/dlp_tb_loopback.sv``
@@ -131,6 +131,10 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``HARQ_BESIDE``
      - 0
      - Fewest HARQ read bursts that must be issued while a HARQ write-back burst of the same ring waits for its response
+   * - ``tb.record_beside``
+     - ``RECORD_BESIDE``
+     - 0
+     - Fewest high-ring records of jobs that end at once that must fall due while high-ring data AWs are issued
    * - ``tb.pack_log``
      - ``PACK_LOG``
      - 0
@@ -212,6 +216,8 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
      - replay of the port trace
    * - No ring holds more jobs fetched and not completed than its ``JOB_ENTRIES`` or issues a fetch while two of its fetches wait for their last beat
      - replay of the port trace
+   * - The record AW of a high-ring job that ends at once follows within four other AWs, counted from 80 cycles after the job falls due
+     - engine monitor
 
 Port replay
 ~~~~~~~~~~~
@@ -227,6 +233,13 @@ The replay also counts the jobs of each ring whose descriptor fetch has been iss
 A late completion is decided from the record's ``cycles``, its AW and B cycles and the high-ring jobs' clocks, as in the scoreboard. When that leaves the outcome open by a cycle or two, the replay tries both, up to eight such completions per run, and accepts the log if one combination matches.
 
 When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid-cycle at that cycle, reloads the initial memory, releases reset and starts an ``ID`` read in the first cycle after the logic leaves reset. It then checks that both completion indices read zero and plays the whole APB program again, so the design must run every job correctly after the reset.
+
+Record priority
+~~~~~~~~~~~~~~~
+
+The engine monitor times the records of high-ring jobs that end at once, which are those whose record in ``expect.hex`` has ``desc_error`` set, or ``budget_hit`` set at a cap of 0. Abort candidates and jobs whose slot is used twice are left out, and so is every job after a reset in mid-traffic. The monitor takes the jobs of the ring from ``jobs.txt`` in slot order, gives each descriptor beat of ARID 0 to the next of them and matches the B responses of AWID 0 with the AWs of that ID in order. A job falls due at the later of its check verdict, 32 cycles after the R beat of its descriptor, and the write response of the ring's record before it, since the records of a ring are written one at a time.
+
+The specification does not say how soon after that the record is requested, so the monitor allows 80 cycles for the dispatch and its setup searches. From then on the record's AW must come before a fifth other AW. Four is the smallest count that serving the high ring first and rotating among its clients allows: one AW already on the port, of either ring, and one from each of the other high-ring write clients (HARQ write-back, output and encoder write). A normal-ring AW granted after the record was requested, or a whole high-ring write backlog ahead of it, exceeds the count. The 80 cycles and the count are bounds of the testbench, not of the specification.
 
 Tests
 -----
@@ -622,6 +635,10 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - early termination with a failing check only in the first layer of an iteration, m18
      - passes, seeds 1 to 3, 6,305 cycles at seed 1. The copy with m18 fails at seeds 1 to 3
 
+   * - ``record_ring_priority``
+     - Four rounds of twelve high-ring jobs that end at once (descriptors with C = 0 and budgets below their cost at cap 0) ahead of a high-ring decode writing back a base-graph-1, Z = 384 HARQ buffer or a high-ring encode of ten code blocks, with normal-ring jobs that end at once rung with each round and again 600 to 1,500 cycles later, AWREADY high in 5 % of the cycles and the memory answering in 100 to 192 cycles. The engine monitor times every high-ring record against the other AWs (see Record priority), and at least eight of them must fall due while high-ring data AWs are issued (``tb.record_beside``)
+     - high-ring record beside a normal-ring record and a high-ring write backlog
+     - fails, listed in ``dv/known_failing.txt``
 Packed decode
 ~~~~~~~~~~~~~
 

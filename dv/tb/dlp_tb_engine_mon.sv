@@ -32,6 +32,18 @@ module dlp_tb_engine_mon
   localparam logic [3:0] HARQ_ID[RINGS] = '{4'd3, 4'd4};
   localparam logic [3:0] ENC_ID[RINGS] = '{4'd5, 4'd6};
   localparam logic [3:0] HARQ_WR_ID[RINGS] = '{4'd1, 4'd2};
+  localparam logic [3:0] OUT_WR_ID[RINGS] = '{4'd3, 4'd4};
+
+  // a descriptor's check verdict falls this many cycles after the handshake of its R beat
+  localparam longint unsigned VERDICT_DELAY = 32;
+
+  // bounds of the testbench. A high-ring job that ends at once has its record AW issued after at most
+  // RECORD_GRANTS other AWs, one on the port and one of each other high-ring write client, counted
+  // from RECORD_GRACE cycles after it falls due. The grace covers the dispatch and its setup searches,
+  // which the specification does not time.
+  localparam longint unsigned RECORD_GRACE = 80;
+  localparam int unsigned RECORD_GRANTS = 4;
+  localparam int unsigned RECORD_PRINT = 16;
 
   typedef struct {
     longint unsigned first;
@@ -55,6 +67,23 @@ module dlp_tb_engine_mon
     logic [31:0] last;
   } range_t;
 
+  typedef struct {
+    logic [31:0] addr;
+    int unsigned beats;
+  } fetch_t;
+
+  typedef struct {
+    logic [31:0]     slot;
+    int unsigned     tag;
+    bit              exact;
+    bit              at_once;
+    bit              arrived;
+    longint unsigned verdict;
+    int unsigned     high_after;
+    int unsigned     normal_after;
+    int unsigned     beside;
+  } hi_job_t;
+
   // knobs from plusargs
   bit              [RINGS-1:0] overlap_required = '0;
   bit              [RINGS-1:0] rate_required = '0;
@@ -77,6 +106,23 @@ module dlp_tb_engine_mon
   longint unsigned             harq_reads               [RINGS];
   longint unsigned             harq_beside              [RINGS];
   longint unsigned             harq_beside_first        [RINGS];
+
+  // high-ring jobs in slot order, with their descriptor arrivals and record write responses
+  hi_job_t                     hi_jobs                  [    $];
+  bit                          hi_slot                  [logic   [31:0]];
+  bit                          hi_loaded = 1'b0;
+  bit                          hi_lost = 1'b0;
+  int unsigned                 hi_arrived = 0;
+  int unsigned                 hi_issued = 0;
+  longint unsigned             hi_done                  [    $];
+  fetch_t                      fetch_q                  [    $];
+  int unsigned                 fetch_beat = 0;
+  logic            [     31:0] record_q                 [    $];
+  int unsigned                 records_checked = 0;
+  int unsigned                 records_beside = 0;
+  int unsigned                 records_failed = 0;
+  int unsigned                 most_after = 0;
+  int unsigned                 record_beside_required = 0;
 
   function automatic bit dec_busy(input int ring);
     return rd_open[LLR_ID[ring]] + rd_open[HARQ_ID[ring]] + wr_open[LLR_ID[ring]]
@@ -123,6 +169,9 @@ module dlp_tb_engine_mon
       overlap[ring].run = 0;
       harq_writes[ring].delete();
     end
+    fetch_q.delete();
+    fetch_beat = 0;
+    record_q.delete();
   endfunction
 
   function automatic string ring_name(input int ring);
@@ -179,6 +228,9 @@ module dlp_tb_engine_mon
     if ($value$plusargs("HARQ_BESIDE=%d", value)) begin
       harq_beside_required = 64'(value);
     end
+    if ($value$plusargs("RECORD_BESIDE=%d", value)) begin
+      record_beside_required = value;
+    end
     for (int i = 0; i < MAX_RANGES; i++) begin
       if ($value$plusargs($sformatf("NOACCESS%0d=%%s", i), range)) begin
         if ($sscanf(range, "%h:%h", low, high) == 2) begin
@@ -204,9 +256,158 @@ module dlp_tb_engine_mon
     read_options();
   end
 
+  // the model's record says desc_error, or budget_hit at a cap of 0
+  function automatic bit ends_at_once(input logic [31:0] slot);
+    logic [BEAT_BITS-1:0] data;
+    logic [BEAT_BITS-1:0] mask;
+    foreach (tb_top.u_sb.expect_q[i]) begin
+      if (tb_top.u_sb.expect_q[i].addr == slot) begin
+        data = tb_top.u_sb.expect_q[i].data;
+        mask = tb_top.u_sb.expect_q[i].mask;
+        if (mask[19] && data[19]) begin
+          return 1'b1;
+        end
+        return mask[20] && data[20] && mask[68:64] == '1 && data[68:64] == '0;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void load_hi_jobs();
+    int unsigned uses[logic [31:0]];
+    hi_loaded = 1'b1;
+    foreach (tb_top.u_sb.jobs[i]) begin
+      logic [31:0] slot;
+      slot = tb_top.u_sb.jobs[i].slot;
+      uses[slot] = uses.exists(slot) ? uses[slot] + 1 : 1;
+    end
+    foreach (tb_top.u_sb.jobs[i]) begin
+      hi_job_t job;
+      if (!tb_top.u_sb.jobs[i].hi) begin
+        continue;
+      end
+      job = '{default: 0};
+      job.slot = tb_top.u_sb.jobs[i].slot;
+      job.tag = tb_top.u_sb.jobs[i].tag;
+      job.exact = tb_top.u_sb.jobs[i].exact && uses[job.slot] == 1;
+      job.at_once = job.exact && ends_at_once(job.slot);
+      hi_jobs.push_back(job);
+      hi_slot[job.slot] = 1'b1;
+    end
+  endfunction
+
+  // the later of the verdict and the write response of the ring's previous record
+  function automatic bit record_due(input int unsigned index, output longint unsigned due);
+    if (index >= hi_jobs.size() || !hi_jobs[index].arrived || hi_done.size() < index) begin
+      return 1'b0;
+    end
+    due = hi_jobs[index].verdict;
+    if (index > 0 && hi_done[index-1] > due) begin
+      due = hi_done[index-1];
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit checked_record(input int unsigned index);
+    return !hi_lost && index < hi_jobs.size() && hi_jobs[index].at_once
+        && (index == 0 || hi_jobs[index-1].exact);
+  endfunction
+
+  // other AWs while the next high-ring record is due
+  function automatic void note_other_aw(input logic [3:0] id, input logic [31:0] addr);
+    longint unsigned due;
+    bit              high;
+    if (!checked_record(hi_issued) || !record_due(hi_issued, due)) begin
+      return;
+    end
+    high = id == 4'd0 ? hi_slot.exists(addr) : ring_of_wr_id(id) == 1;
+    if (high && id != 4'd0) begin
+      hi_jobs[hi_issued].beside++;
+    end
+    if (tb_cycle <= due + RECORD_GRACE) begin
+      return;
+    end
+    if (high) begin
+      hi_jobs[hi_issued].high_after++;
+    end else begin
+      hi_jobs[hi_issued].normal_after++;
+    end
+  endfunction
+
+  function automatic void check_record_aw();
+    hi_job_t         job;
+    longint unsigned due;
+    int unsigned     after;
+    if (!checked_record(hi_issued) || !record_due(hi_issued, due)) begin
+      return;
+    end
+    job   = hi_jobs[hi_issued];
+    after = job.high_after + job.normal_after;
+    records_checked++;
+    records_beside += job.beside != 0 ? 1 : 0;
+    most_after = after > most_after ? after : most_after;
+    if (after > RECORD_GRANTS) begin
+      records_failed++;
+      if (records_failed <= RECORD_PRINT) begin
+        tb_fail($sformatf(
+                "high ring tag %0d slot %h ended at once and fell due at cycle %0d, but its record AW came %0d cycles later after %0d other AWs (%0d high-ring, %0d normal-ring) past the grace of %0d cycles, at most %0d expected",
+                job.tag,
+                job.slot,
+                due,
+                tb_cycle - due,
+                after,
+                job.high_after,
+                job.normal_after,
+                RECORD_GRACE,
+                RECORD_GRANTS
+                ));
+      end
+    end
+  endfunction
+
+  function automatic int ring_of_wr_id(input logic [3:0] id);
+    return (id == HARQ_WR_ID[1] || id == OUT_WR_ID[1] || id == ENC_ID[1]) ? 1 : 0;
+  endfunction
+
+  // descriptor beats follow their fetch in order, one slot per beat
+  function automatic void note_fetch_beat(input logic rlast);
+    logic [31:0] slot;
+    if (fetch_q.size() == 0) begin
+      return;
+    end
+    slot = fetch_q[0].addr + 32'(fetch_beat * BEAT_BYTES);
+    fetch_beat++;
+    if (rlast || fetch_beat == fetch_q[0].beats) begin
+      void'(fetch_q.pop_front());
+      fetch_beat = 0;
+    end
+    if (!hi_loaded) begin
+      load_hi_jobs();
+    end
+    if (!hi_slot.exists(slot) || hi_arrived >= hi_jobs.size()) begin
+      return;
+    end
+    hi_jobs[hi_arrived].arrived = 1'b1;
+    hi_jobs[hi_arrived].verdict = tb_cycle + VERDICT_DELAY;
+    hi_arrived++;
+  endfunction
+
+  function automatic void note_record_b();
+    logic [31:0] slot;
+    if (record_q.size() == 0) begin
+      return;
+    end
+    slot = record_q.pop_front();
+    if (hi_slot.exists(slot)) begin
+      hi_done.push_back(tb_cycle);
+    end
+  endfunction
+
   // outstanding bursts per id, the abandoned ones dropped in reset
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      // the job order is lost once a reset abandons fetched descriptors
+      hi_lost |= hi_arrived != 0;
       clear();
     end else begin
       for (int ring = 0; ring < RINGS; ring++) begin
@@ -253,7 +454,29 @@ module dlp_tb_engine_mon
         end
       end
 
+      // high-ring records of jobs that end at once
+      if (rvalid_i && rready_i && rid_i == 4'd0) begin
+        note_fetch_beat(rlast_i);
+      end
+      if (bvalid_i && bready_i && bid_i == 4'd0) begin
+        note_record_b();
+      end
+      if (awvalid_i && awready_i) begin
+        if (awid_i == 4'd0 && hi_slot.exists(awaddr_i)) begin
+          check_record_aw();
+          hi_issued++;
+        end else begin
+          note_other_aw(awid_i, awaddr_i);
+        end
+        if (awid_i == 4'd0) begin
+          record_q.push_back(awaddr_i);
+        end
+      end
+
       if (arvalid_i && arready_i) begin
+        if (arid_i == 4'd0) begin
+          fetch_q.push_back('{addr: araddr_i, beats: int'(arlen_i) + 1});
+        end
         rd_open[arid_i]++;
         check_noaccess("AR", arid_i, araddr_i, arlen_i);
         for (int ring = 0; ring < RINGS; ring++) begin
@@ -433,9 +656,30 @@ module dlp_tb_engine_mon
     end
   endfunction
 
+  function automatic void report_records();
+    if (records_checked == 0 && record_beside_required == 0) begin
+      return;
+    end
+    tb_info($sformatf(
+            "high-ring records of jobs that ended at once: %0d checked, %0d fell due beside high-ring data writes, at most %0d other AWs after the grace, %0d late",
+            records_checked,
+            records_beside,
+            most_after,
+            records_failed
+            ));
+    if (records_beside < record_beside_required) begin
+      tb_fail($sformatf(
+              "%0d high-ring records of jobs that ended at once fell due beside high-ring data writes, expected at least %0d",
+              records_beside,
+              record_beside_required
+              ));
+    end
+  endfunction
+
   function automatic void report();
     report_overlap();
     report_harq();
+    report_records();
     if (rate_required != '0) begin
       report_rate();
     end

@@ -117,7 +117,8 @@ TOP_TESTS := \
 	pack_harq_chain_lat20 \
 	pack_harq_chain_lat200 \
 	job_table_full \
-	et_first_layer
+	et_first_layer \
+	record_ring_priority
 
 TB_TESTS += $(TOP_TESTS)
 

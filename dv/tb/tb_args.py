@@ -40,6 +40,7 @@ KNOBS = {
     "rate_min_beats": "RATE_MIN_BEATS",
     "apb_back_to_back": "APB_BACK_TO_BACK",
     "harq_beside": "HARQ_BESIDE",
+    "record_beside": "RECORD_BESIDE",
     "pack_log": "PACK_LOG",
 }
 
