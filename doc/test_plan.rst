@@ -46,7 +46,7 @@ Testbench
    * - ``dv/tb/dlp_tb_engine_mon.sv``
      - Per ring, the cycles in which the encoder (AXI IDs 5 and 6) and the decoder have bursts outstanding, the LLR read rate of each read phase, and bursts into ranges a scenario marks as not to be accessed. It fails a HARQ read burst that overlaps a HARQ write-back burst of its ring whose write response has not returned, since that write belongs to an older code block, and it counts the HARQ read bursts issued while any HARQ write-back burst of the ring still waits for its response. It also times the record AW of every high-ring job that ends at once (see Checks)
    * - ``dv/tb/dlp_tb_ar_mon.sv``
-     - Read bursts at the ports, when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0, one slot per beat from the burst address upwards, and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block
+     - Read bursts at the ports. In every test it follows the descriptor fetches of each ring, unless ``+FETCH_MON=0`` is given. A ring is taken to request a fetch while it holds entries rung and not fetched, fewer than ``JOB_ENTRIES`` jobs fetched without a record response and fewer than two fetches whose last descriptor has not arrived (three cycles after the last R beat). The request dates from the access cycle of the doorbell that made it, or else from the cycle in which the last of these held. A high-ring fetch must be accepted on AR after at most 4 counted cycles from its request. A cycle counts when ARREADY is high, no high-ring fetch is outstanding, so the kept burst is free, and the channel accepts neither another high-ring client's burst nor a burst that was already waiting for ARREADY, which AXI does not let a new command pass. The specification gives no figure here. The bound is the smallest that strict priority allows, the 4 cycles from a doorbell to the fetch AR on an idle port. A normal-ring fetch must not be accepted while a high-ring fetch requested before it waits. The other checks run when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0, one slot per beat from the burst address upwards, and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block
    * - ``dv/tb/dlp_tb_loopback.sv``
      - Turns an encode's output into LLRs once its record has returned, for ``enc_loopback``
    * - ``dv/tb/dlp_tb_port_trace.sv``
@@ -123,6 +123,10 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``AR_MON``
      - 0
      - Turns on the checks of ``dlp_tb_ar_mon``
+   * - ``tb.fetch_beside``
+     - ``FETCH_BESIDE``
+     - 0
+     - Fewest high-ring fetches that must be requested while an older normal-ring fetch waits
    * - ``tb.apb_back_to_back``
      - ``APB_BACK_TO_BACK``
      - 0
@@ -194,6 +198,8 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
      - scoreboard
    * - A high-ring job completes (record B response) within its budget of the later of its doorbell and its predecessor's completion
      - scoreboard
+   * - A record's ``cycles`` lies between the budget clock at the first valid cycle of its AW less five cycles and that clock plus one, and ``budget_overrun`` is set exactly when ``cycles`` exceeds the job's budget (not compared for a failed descriptor fetch)
+     - scoreboard
    * - No strobed byte is written outside ``writable.txt``
      - AXI memory
    * - Every AR and AW is INCR, 64-byte beats, 1 to 8 beats, 64-byte aligned and inside one 512-byte block, and WLAST marks exactly the last beat
@@ -216,6 +222,8 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
      - replay of the port trace
    * - No ring holds more jobs fetched and not completed than its ``JOB_ENTRIES`` or issues a fetch while two of its fetches wait for their last beat
      - replay of the port trace
+   * - A high-ring descriptor fetch is accepted on AR within 4 counted cycles of its request (see ``dlp_tb_ar_mon``), and never after a normal-ring fetch requested later
+     - AR monitor
    * - The record AW of a high-ring job that ends at once follows within four other AWs, counted from 80 cycles after the job falls due
      - engine monitor
 
@@ -230,7 +238,9 @@ A descriptor fetch is an AR of ARID 0 with one to eight beats, and its beats hol
 
 The replay also counts the jobs of each ring whose descriptor fetch has been issued, one per beat of an AR with ARID 0, and whose record has not had its write response, and fails when they exceed ``JOB_ENTRIES`` (32 for the normal ring and 8 for the high ring). A record response in the cycle of a fetch frees its entry first. It also fails a fetch issued while two earlier fetches of its ring (``FETCH_BURSTS``) still wait for their last beat.
 
-A late completion is decided from the record's ``cycles``, its AW and B cycles and the high-ring jobs' clocks, as in the scoreboard. When that leaves the outcome open by a cycle or two, the replay tries both, up to eight such completions per run, and accepts the log if one combination matches.
+The scoreboard takes the budget clock from the ports alone. It starts at the later of the access cycle of the doorbell that made the job visible and the record B response of the ring's predecessor, and a normal-ring clock does not count the cycles in which a high-ring clock runs, up to that high-ring job's record B response. The record's grant may lead its AW by four cycles, and one more cycle on each side covers the cycle in which the clock counts from, so ``cycles`` must lie between the clock at the AW's first valid cycle less five and that clock plus one. The check runs in every top-level test.
+
+A late completion is decided from the record's ``cycles``, the first valid cycle of its AW, its B cycle and the high-ring jobs' clocks, as in the scoreboard. The clocks of high-ring jobs whose records return after that B count as well, so the decision is taken once the whole trace has been read. When that leaves the outcome open by a cycle or two, the replay tries both, up to eight such completions per run, and accepts the log if one combination matches.
 
 When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid-cycle at that cycle, reloads the initial memory, releases reset and starts an ``ID`` read in the first cycle after the logic leaves reset. It then checks that both completion indices read zero and plays the whole APB program again, so the design must run every job correctly after the reset.
 
@@ -252,7 +262,7 @@ Once the dispatcher loaded a decode task only while the front end is ready, ever
 
 The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p``, ``harq_order_intake`` and ``pending_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait``, ``harq_order_intake`` and ``pending_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
-The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst`` and ``desc_fetch_burst_error`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival`` and ``desc_check_qm6`` are written by ``dv/tests/gen_fetch_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
+The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst``, ``desc_fetch_burst_error`` and ``record_clock_aw`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival``, ``desc_check_qm6`` and ``hi_fetch_first`` are written by ``dv/tests/gen_fetch_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
 
 .. list-table::
    :header-rows: 1
@@ -554,6 +564,10 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - A normal-ring block of exactly 16 output beats with no flush claim and a high-ring block of 15 beats with a claiming flush, while the write channel is held off from cycle 0 for 10,000 of every 16,000 cycles, so that the code-block record request of ``dlp_out`` waits for its beat slot on each ring. Results byte-exact
      - output unit, record request against a full beat queue
      - passes, seeds 1, 2, 3 and 7
+   * - ``record_clock_aw``
+     - 33 normal-ring and 24 high-ring jobs with the memory answering in 10 to 12 cycles and AWREADY high in 8 % of cycles. Decodes that write their output and HARQ buffers and encodes alternate with jobs that complete as soon as their descriptor is checked (c = 0, a budget one below the static cost, a budget of 3) and small decodes, so that such a record is granted while an AW of a later job waits for AWREADY. The normal ring is rung at once, and the high ring in three groups from cycle 3,000, so that normal-ring clocks both run and pause. A record whose ``cycles`` is taken before the AW arbiter grants it then falls below the range of the record-clock check
+     - record ``cycles`` and ``budget_overrun`` at the record AW
+     - passes, seed 1
    * - ``enc_intake_sizes``
      - Twenty-two encodes on each ring, all rung at once, so that every encode starts as the one before it leaves. They hold CRC16 single blocks with no fillers (base graph 1 at Z = 8 and 160, base graph 2 at Z = 384 with A = 3,824), with the fewest fillers of odd lifting sizes (two and six), with the most fillers (A = 8 at Z = 11, where K' = 24 is just above 2Z, and at Z = 2) and with K' on a column boundary (base graph 2, Z = 64, K' = 576). A = 3,824 and 3,832 sit on both sides of the CRC switch on both base graphs, where base graph 2 also goes from one to two code blocks. A = 8,424 and 8,440 and A = 16,824 and 16,848 are the sizes at which base graph 1 goes from one to two and from two to three code blocks, and A = 7,608 and 7,632 those at which base graph 2 goes from two to three, with no fillers at A = 8,424, 16,824 and 7,608. One job has ten blocks of 49 bytes. Each transport block ends at a chosen byte of its 64-byte word (the first, the last or an inner byte), the high ring at the mirrored byte, and three multi-block jobs split E unevenly. The memory answers in 16 to 120 cycles with ARREADY high in 60 % of cycles and low for 90 of every 1,700, R gaps in 30 % of cycles and R beats of different IDs interleaved. Results byte-exact
      - encoder intake, CRC attachment and segmentation at the filler and code-block-count edges, unaligned transport blocks under read backpressure
@@ -622,6 +636,10 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - Sixteen descriptors with Qm = 6, twelve on the normal ring rung at once and four on the high ring rung at cycle 12,000. Eight of them use an E that is even but not a multiple of 3, four in ``e0`` (decodes with E = 1,024, 2,402 and 2,410, an encode with 2,426) and four in ``e1`` (decodes with 2,404 and 4,194,298 and ``e0_count`` = 0, a two-block decode with 4,814, an encode with 2,408). Their base-4 digit sums fold to 1, 2, 4, 5 and 7, and the digit sum of a 24-bit E, at most 36, never folds to 8 or 9. Each must complete with ``desc_error``, a code 8 entry and no data traffic. The other eight run with E a multiple of 6, among them a decode with a rejected value in ``e0`` and ``e0_count`` = 0 and one with a rejected value in ``e1`` and ``e0_count`` = C. Results byte-exact
      - descriptor check of E for Qm = 6
      - passes, seeds 1 to 3, 13,868 cycles at seed 1
+   * - ``hi_fetch_first``
+     - Sixteen rounds 9,000 cycles apart with the memory answering in exactly 184 cycles. Each round rings a normal-ring decode of base graph 1 at Z = 384 with three code blocks, Qm = 8 and HARQ combining, whose HARQ and LLR reads hold all 28 normal-ring read bursts from about 260 cycles after its doorbell. A one-block normal-ring decode is rung 264 cycles after that doorbell in the first round and 6 cycles later in each further round, and a one-block high-ring decode on the next APB transfer, 4 or 5 cycles later. The high-ring fetch is then requested while the normal-ring fetch waits for a read burst, and ``tb.fetch_beside`` requires this in all sixteen rounds. Results byte-exact
+     - high-ring fetch beside a waiting normal-ring fetch
+     - passes, seed 1, 141,344 cycles. Every high-ring fetch AR came 4 cycles after its doorbell, ahead of the normal-ring fetch, which waited 82 to 172 cycles
    * - ``pending_intake``
      - 25 groups of a normal-ring decode of two code blocks (base graph 2, Z = 208, E = 480, writing its HARQ buffer) and a one-block decode rung on its own doorbell, each group on an idle instance with the memory answering in exactly 100 cycles. The second code block has all its reads issued ahead and waits while the first one finalizes. The one-block decode's doorbell moves by one cycle per group over 25 cycles around the point at which its task is offered in the cycle in which the soft buffer goes idle with that code block waiting. Results byte-exact
      - task intake while a waiting task enters the soft buffer
@@ -745,6 +763,13 @@ The scoreboard reports, for every high-ring job, the cycles from its doorbell (o
      - Worst of twelve example jobs preempting BG1, Z = 384 decodes
      - 2,152
      - 3,200
+
+Lint and elaboration
+--------------------
+
+``make lint`` runs Verilator ``-Wall`` with the waivers of ``rtl/lint/waivers.vlt``, and slang with ``-Werror``, on two builds of ``dlp_top``. The shipped build is ``rtl/dlp_top.f``. The macro build is ``syn/sim/macro_top.f``, which defines ``DLP_RAM_MACROS`` as synthesis does and adds the register-file models. Each of the four runs is a check of its own, with its log in ``build/lint``.
+
+``make elab`` reads both builds into Yosys with read_slang (``syn/elab.tcl``), flattens them and fails on a latch, a combinational loop, an undriven or multiply driven net, or a variable that slang ties to x. The macro build takes its defines and register-file models from ``syn/sim/macro_top.f`` and reads the models as black boxes, as synthesis reads the macros' liberty files, so every module of the project is still checked. The check lists the black boxes by type and count. The logs are in ``build/elab``.
 
 Coverage
 --------
@@ -901,7 +926,7 @@ Each proof reads the RTL of the tree together with a harness module that drives 
 Sizes
 ~~~~~
 
-The job-queue proofs cover the normal ring with a ring size of 4 and a job table of four entries, so the entries map one to one onto the slots. The tasks ending in ``_deep`` run ``jobq_order``, ``jobq_once`` and ``jobq_dispatch`` again with a ring size and job table of 8 (``FV_JOBQ_DEEP``), so that up to eight decodes are in flight. The ring fetches ahead with up to two bursts of one to four slots outstanding, and the beats of the oldest burst arrive first, one per cycle at most. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The front end keeps its task ready high until it takes a task, which ``a_task_ready_held`` in ``dlp_rrec_chk`` checks in simulation. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task ready within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
+The job-queue proofs cover the normal ring with a ring size of 4 and a job table of four entries, so the entries map one to one onto the slots. The tasks ending in ``_deep`` run ``jobq_order``, ``jobq_once`` and ``jobq_dispatch`` again with a ring size and job table of 8 (``FV_JOBQ_DEEP``), so that up to eight decodes are in flight. The ring fetches ahead with up to two bursts of one to four slots outstanding, and the beats of the oldest burst arrive first, one per cycle at most. The ring base is fixed and the ring is never cleared. Tags are 0 or 1, and a job has one or two code blocks. Doorbells keep the pending entries within the ring size, and aborts come at least two cycles apart as the register block writes them. The AW grant of a record (``rec_issue_i``) comes only while the record waits for it (``rec_pending_i``), because ``dlp_jobq`` drives both from its record command register. The front end keeps its task ready high until it takes a task, which ``a_task_ready_held`` in ``dlp_rrec_chk`` checks in simulation. The decode completions and the encoder's done are free except that a done comes only for an encode in the encoder. In ``jobq_progress`` the decode completions come in issue order, and every response is bounded: fetch grant and descriptor within 3 cycles, task ready within 3, code-block completion within 4 of the previous one, write drain within 3, record grant and response within 3 each, encode acceptance within 3 and encode done within 4.
 
 The sequencer proofs use the reduced base graphs. Base graph 1 has three layers of 4, 4 and 3 circulants over six columns and base graph 2 two layers of 3 over four columns, with read and write orders that differ so that layers wait on each other's writes. Z is 2 to 15 and every lifting set is allowed. ``dlp_pkg::bg_rows`` holds the product row counts, so the runner writes a copy of ``dlp_pkg`` into the build folder whose ``bg_rows`` takes the counts from the reduced ``dlp_bg_pkg``. ``sched_resume`` and ``sched_start`` run with 2 layer slots, 8 V2C entries and a fetch depth of 4, and ``sched_start_product`` and ``sched_start_reach`` at the product sizes of 8 slots, 64 entries and a fetch depth of 8. The term unit is replaced by its decision timing, one cycle after the last write of an iteration, with a free stop for each segment. The member count and the member caps of each context are free, except that segment 0's cap is the task's cap. Bank H is loaded only while the high context is idle, and the normal context decodes bank A or B. ``a_high_load_idle``, ``a_banks`` and ``a_caps_task`` in ``dlp_sched_chk`` check these assumptions in simulation.
 
@@ -968,7 +993,7 @@ Properties
      - ``a_program_pc``, ``a_table_entry``, ``a_core_shift``
    * - ``llrmem_frozen``
      - A decode write enables no lane of a frozen segment of the written bank, that is no lane from i Z to i Z + Z - 1 for a frozen segment i, with the Z that the bank was opened with.
-     - Unbounded, k-induction depth 2 with Yices
+     - Unbounded, k-induction depth 2 with Bitwuzla
      - ``a_frozen_lanes_kept`` in ``dlp_llrmem_app_chk``
 
 The k-induction proofs hold invariants that tie the design's positions, job table, dispatcher, abort table, fetch streams, context registers, layer slots and segment bounds to the harness bookkeeping. These are proved with the property and none of them is assumed. Only the segment bounds have a twin, ``a_bound`` in ``dlp_llrmem_app_chk``.
@@ -976,6 +1001,8 @@ The k-induction proofs hold invariants that tie the design's positions, job tabl
 ``jobq_progress`` also ties the harness's queue of open decode tasks to the job table: the tasks open under each job index are those that its decode has issued and not finished, the tasks of older jobs come first, and the decode in the dispatcher is the newest one started. Every started decode of the table can have tasks open, since only the table limits the decodes in flight. On top of this it holds a ranking, the number of cycles the oldest job can still take when every response comes at its bound. The ranking is computed from the job's flags, the dispatcher state, the setup stand-in, the pending task offer, the front end's held ready and the wait counters of the harness. It drops by at least one in every cycle and is 29 for a job whose descriptor has just been requested, so the oldest job's age plus the ranking stays within 30 from every reachable state, not only within a depth.
 
 ``sched_start`` runs with the invariants of ``sched_resume`` and adds its own. They tie the column scoreboard, the V2C count and the writes in stages 3 to 5 to the layer slots and the reference walks, so that a read waits only on a write that is on its way, and they hold the high context in step with its wait count from its start until its first read reaches the head of its queue. From then on a ranking bounds the rest of the wait: six cycles for each read left in a normal-ring layer in progress, plus the refill of the normal-ring read queue, plus the writes of the older layer slot, whose release the first read of a new layer waits for. The ranking drops by at least one in every cycle and is at most 31 when the first read reaches the head, five cycles after the start, so the first high-ring read comes within 44 cycles of the start from every reachable state. The proof uses Bitwuzla, because Yices had not finished the same induction after ten minutes.
+
+``llrmem_frozen`` uses Bitwuzla as well: its induction closed in 93 s in all, where Yices took 474 s alone on two cores and ran past the 600-second limit of ``formal/dlp_llrmem.sby`` in a CI run beside the other stages.
 
 ``jobq_progress_reach`` and ``sched_start_reach`` are cover runs that show the two bounds are not vacuous: a fifth job completes, back in slot 0, at step 19 of 44, and a high-ring block that waited at least six cycles behind a normal-ring layer starts at step 11 of 60. ``enc_offer_reach`` shows a second job taken by the encoder on each ring at step 11, and ``enc_copy_wait_reach`` reaches a normal-ring copy held in its wait and extension phases by a high-ring copy at steps 7 and 8.
 
@@ -1010,6 +1037,9 @@ Planted faults
    * - ``jobq_abort_resolved``
      - A claim after the record grant does not reach the record
      - ``a_abort_resolved``, at step 10
+   * - ``jobq_abort_window``
+     - A held abort claims an arriving descriptor by its tag alone and is dropped only at its exact P in a cycle without an arriving descriptor or a new abort
+     - ``a_window_arrive``
    * - ``jobq_dispatch``
      - The fence bit is ignored
      - ``a_dispatch_fence``
@@ -1051,6 +1081,26 @@ Not proved
 ~~~~~~~~~~
 
 The proofs cover one ring, so the fetch and record arbitration between the rings in ``dlp_jobq`` and its queue of the rings of outstanding fetch bursts are not part of them, and neither are ring clears, tags above 1, jobs of more than two code blocks, a job table larger than the ring or than eight entries (the product's normal ring has 32), bursts across a 512-byte boundary or the field check itself, whose verdict the stand-in gives one cycle after the arrival. At 8 entries the induction of ``jobq_abort`` did not finish within 240 s and that of ``jobq_progress`` within 6 minutes, so the abort and progress properties are proved for the table of 4 only. ``sched_resume`` does not check the rotation amounts, which are data, or that the writes of each context go to its own bank, and it does not state that a preempted decode resumes at all. That is left to the top-level tests, whose results would differ. The ranking of ``sched_start`` counts on two layer slots, so the unbounded proof runs at the reduced buffer sizes. At the product sizes the bound is checked by ``sched_start_product`` only for the 60 cycles after reset.
+
+``dlp_jobq_fetch_chk``, bound to ``dlp_jobq``, checks the descriptor fetch and the record clock of both rings in every simulation that contains ``dlp_jobq``. No proof of ``make formal`` reads ``dlp_jobq``, so these assertions are checked in simulation only and no fault is planted for them. The high-ring descriptor command is held until taken by ``u_desc_cmd_hs_chk`` of ``dlp_axi_chk``, which checks the command only while it is a high-ring one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_fetch_lo_waits``, ``a_fetch_lo_kept``
+     - A normal-ring descriptor command that was offered and not taken stays offered, in its own place or behind high-ring commands, and is offered again with the same address and length.
+   * - ``a_fetch_hi_offered``, ``a_fetch_hi_not_held``
+     - A high-ring fetch is offered in the cycle after its grant, and a high-ring fetch request is granted at once while no high-ring command is offered, whatever normal-ring command waits.
+   * - ``a_fetch_order_room``
+     - A descriptor command is taken only while fewer than four of its bursts are outstanding, so the fetch order queue of ``dlp_jobq`` never overflows.
+   * - ``a_fetch_beat_ring``
+     - Every descriptor beat goes to the ring of the oldest outstanding burst, taken from a reference queue of eight entries that records the ring at each command handshake.
+   * - ``a_rec_cycles_at_grant``
+     - The ``cycles`` and ``budget_overrun`` of a job record's W beat equal the ring's budget clock and overrun in the cycle of the record's AW handshake with ``dlp_axi_wr``.
+   * - ``a_late_after_record``
+     - At a record's write response, code 9 is raised exactly when the ring's clock exceeds the budget and the record was sent without ``budget_overrun``.
 
 Mutants
 -------
@@ -1197,7 +1247,7 @@ Each form is exactly the old statement under any other number and exactly the ne
 * slang elaborates the copy. A rewritten statement that does not elaborate, because it is a generate condition, a parameter or part of a function evaluated as a constant, is put back to its old text and its row gets a build of its own. So does a continuous assignment of an assignment pattern, which has no type inside a conditional operator.
 * Every named test must pass on the copy with no row selected and print ``dlp_mutant 0`` before its rows run, and each row's run must print its own number.
 
-A row with a build of its own gets a copy of the selector tree with its plain fault, in which its bench is built and run by its make target. In the current table these are m35, a generate condition in ``dlp_enc_rate``, m42 and m48, functions of ``dlp_enc_parity_pkg`` that build a constant program, and m85, the assignment pattern of the descriptor read command in ``dlp_jobq``.
+A row with a build of its own gets a copy of the selector tree with its plain fault, in which its bench is built and run by its make target. In the current table these are m35, a generate condition in ``dlp_enc_rate``, m42 and m48, functions of ``dlp_enc_parity_pkg`` that build a constant program, and m169, the assignment pattern of the descriptor read command in ``dlp_jobq``.
 
 Runs
 ~~~~
@@ -1246,6 +1296,8 @@ m157 drops the started flag from the test that lets a code-block completion or a
 The third assumption holds by construction. ``dlp_out`` queues a code block's data commands ahead of its record and completes the code block only after the record's AW has issued. ``dlp_harq`` keeps the job of a HARQ write-back busy in ``dlp_axi_resp`` from the cycle after the write-back's start, while its code block is still in the front end, until the cycle after its last AW grant, from which the burst is counted. Before that flag was added, the last AWs of a write-back could still wait after the code block's completion, and the assumption rested on their being granted before the job's record. ``a_cb_done_owner`` of ``dlp_jobq_chk`` checks in every run that a completion names exactly one started decode, which is part of the first assumption, and no assertion checks the others. A check of all five assumptions and of the fault's condition, added to a copy of ``dlp_jobq_ring`` and not committed, found no violation in 22 top-level tests at seed 1: ``axi_error_write``, ``axi_error_harq``, ``err_axi_write``, ``harq_sat4``, ``random_memory``, ``random_jobs``, ``out_backpressure``, ``harq_same_buffer_lat200``, ``harq_table_full``, ``read_error_charge_harq``, ``multi_cb``, ``enc_dec_mixed``, ``random_pack_mix``, ``pack_read_error``, ``preempt_storm``, ``budget_slow_memory``, ``random_small_z_memory``, ``back_to_back``, ``abort_running``, ``random_abort``, ``pack_abort`` and ``harq_rv_sweep``.
 
 m165 changes the room of a pack whose first member has Z > 192, for which ``pack_room`` finds no count of two or more. A joining job must have the Z of the first member and Z <= ``PACK_Z_MAX``, so ``task_fits`` is low there and the room is never read. ``formal/mutants/m165.sv`` asserts that ``PACK_Z_MAX`` is at most half the lanes and that neither copy joins a job to such a pack. The proof holds for the shipped 384 lanes only. At fewer lanes ``pack_room`` also returns 1 for packable Z, and the row is then equivalent only while the member count of an open pack is never zero.
+
+m170 resets a ring's descriptor command address to all ones. The address reaches ``jobq_axi_rd_cmd_o`` while no command is valid, so ``dlp_jobq`` alone is not equivalent, but ``dlp_axi_rd`` reads a client's command only in the cycle of its AR grant, which needs the command's valid. The row is therefore proved in ``formal/mutants/dlp_jobq_desc_fv.sv``, which passes every port of ``dlp_jobq`` through and shows the descriptor command only while it is valid. ``formal/mutants/m170.sv`` asserts that each ring's address equals its twin, or holds the reset value of its own copy while the ring has no command. The ring's first fetch grant writes both copies before its command is offered.
 
 The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the shared eight-core machine at a load average of about 22.
 
@@ -1312,6 +1364,11 @@ The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the s
      - none
      - none
      - proved, Yices, 3 s at a load average of about 4
+   * - m170
+     - ``dlp_jobq`` with the descriptor command shown only while it is valid
+     - ``fetch_cmd_addr_q`` of each ring, after the ring's first fetch grant. Before it, the ring has no command
+     - none
+     - proved, Yices, 96 s at a load average of 10 to 20
 
 The proofs are checked against rows that tests kill. m59 in ``dlp_enc_wr`` and m60 in ``dlp_regs`` end with an induction that does not close, and the script exits with 1 for both.
 
@@ -1349,11 +1406,6 @@ Results
      - procedural
      - ``err_late``
      - killed, error log compare
-   * - m03
-     - ``dlp_jobq.sv``
-     - continuous
-     - ``example_hi``
-     - killed, assertion ``a_record_in_order``
    * - m05
      - ``dlp_out_queue.sv``
      - continuous
@@ -1373,11 +1425,6 @@ Results
      - ``dlp_rrec_fetch.sv``
      - if condition
      - ``unit-dlp_rrec``
-     - killed, watchdog
-   * - m11
-     - ``dlp_jobq.sv``
-     - continuous
-     - ``example_hi``
      - killed, watchdog
    * - m12
      - ``dlp_axi_resp.sv``
@@ -1699,11 +1746,6 @@ Results
      - procedural
      - ``example_hi``
      - killed, register read compare
-   * - m82
-     - ``dlp_jobq.sv``
-     - continuous
-     - ``example_hi``
-     - killed, assertion ``a_record_in_order``
    * - m83
      - ``dlp_jobq_abort.sv``
      - procedural
@@ -1714,11 +1756,6 @@ Results
      - procedural
      - ``example_hi``
      - killed, output compare
-   * - m85
-     - ``dlp_jobq.sv``
-     - own build
-     - ``example_hi``
-     - killed, assertion ``a_rd_desc_tag_zero``
    * - m86
      - ``dlp_jobq_ring.sv``
      - procedural
@@ -1908,11 +1945,6 @@ Results
      - ``dlp_jobq.sv``
      - procedural
      - ``example_hi``
-     - killed
-   * - m126
-     - ``dlp_jobq.sv``
-     - procedural
-     - ``err_desc``
      - killed
    * - m127
      - ``dlp_jobq_check.sv``
@@ -2120,9 +2152,64 @@ Results
      - procedural
      - ``example_hi``
      - killed, failing check not recorded
+   * - m169
+     - ``dlp_jobq.sv``
+     - own build
+     - ``example_hi``
+     - killed, failing check not recorded
+   * - m170
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``equivalent``
+     - proved equivalent in ``dlp_jobq`` with the descriptor command shown only while it is valid, 96 s
+   * - m173
+     - ``dlp_jobq_ring.sv``
+     - if condition
+     - ``err_late``
+     - killed, failing check not recorded
+   * - m174
+     - ``dlp_jobq.sv``
+     - continuous
+     - ``ar_backpressure``
+     - killed, failing check not recorded
+   * - m175
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``example_hi``
+     - killed, failing check not recorded
+   * - m178
+     - ``dlp_jobq.sv``
+     - if condition
+     - ``example_hi``
+     - killed, failing check not recorded
+   * - m179
+     - ``dlp_jobq.sv``
+     - continuous
+     - waived
+     - survived ``record_clock_aw``. The ring's record request falls in the cycle after its grant, so the dropped term never matters. ``formal/mutant_equiv.py`` in ``dlp_jobq`` with Bitwuzla left the induction undecided at depth 2 after 124 s
+   * - m180
+     - ``dlp_jobq.sv``
+     - if condition
+     - ``abort_at_record``
+     - killed, failing check not recorded
+   * - m181
+     - ``dlp_jobq.sv``
+     - procedural
+     - ``abort_at_record``
+     - killed, failing check not recorded
+   * - m182
+     - ``dlp_jobq.sv``
+     - continuous
+     - ``example_hi``
+     - killed, failing check not recorded
+   * - m183
+     - ``dlp_jobq.sv``
+     - procedural (reset)
+     - ``example_hi``
+     - killed at the watchdog, failing check not recorded
 
 
-The mutant table holds 155 rows. 140 are killed by their named tests, 14 are proved equivalent and none is waived. m141 survives with no test or proof found and is listed in ``dv/known_failing.txt``. For m89 to m117, other than m90 and m103, and for m153 on, the runs recorded the killing test but not the check that failed.
+The mutant table holds 161 rows. 144 are killed by their named tests, 15 are proved equivalent and m179 is waived with its reason. m141 survives with no test or proof found and is listed in ``dv/known_failing.txt``. For m89 to m117, other than m90 and m103, and for m153 on, the runs recorded the killing test but not the check that failed. ``make mutants`` on tree ``931927f`` killed m169 and m173 to m175 and m178, proved m170 equivalent, and killed or proved again the older rows m70, m125, m137 and m157 of the changed files. ``make mutants IDS=m179,m180,m181,m182,m183`` on tree ``a795bc3`` killed m180 to m183.
 
 Of the 78 rows before the fetch ahead, 69 were killed, nine were proved equivalent, and none survived or was waived. ``make mutants-ci`` over the whole table on tree ``d6fe094``, before m65 was proved, ended with ``mutant table: 78 rows, 69 killed, 8 proved equivalent, 0 waived, 1 known failures, 0 failed``. The stage took 24 minutes with three jobs (``MUTANT_JOBS=3``). m52 and m55 were first reported as time-outs, because the baseline of every top-level test on the loaded machine used up the stage limit before their runs ended. Run again against the faster tests, both hang and end at the watchdog of ``random_memory``.
 
@@ -2204,6 +2291,9 @@ The rows were added in the commits below. Each commit left the test column of it
    * - m168
      - ``cee5db6``
      - ``draw --at`` on the line of ``dlp_term`` that took over m163's assignment when the lane loops were rewritten
+   * - m169 to m178
+     - ``a837d0c``
+     - ``draw --at`` on ten of the lines that the per-ring descriptor command and the record clock at the AW grant added to ``dlp_jobq`` and ``dlp_jobq_ring``, taken in the order of ``shuf`` with the table's random source until five control and five datapath lines with a fault that elaborates were found. Lines 228, 241 and 242 of ``dlp_jobq.sv`` were passed over, because their only fault indexes past the second ring
 
 No id has been drawn a second time or given to another fault. Apart from line moves, which changed only the file or line column, the rows below are the only ones that left the table or had their text rewritten. A row that came back under its own id carries the same fault as before.
 
@@ -2240,6 +2330,12 @@ No id has been drawn a second time or given to another fault. Apart from line mo
      - m10 (``351f091``), not restored after ``149dae0``
      - The dispatch-state term, which the RTL line had lost, removed at its return
      - killed by ``desc_check``
+   * - m11
+     - ``ea9ae41``
+     - ``a837d0c``
+     - not restored
+     - none
+     - killed by ``example_hi``
    * - m14
      - ``ea9ae41``
      - ``0d5adbd``
@@ -2312,6 +2408,12 @@ No id has been drawn a second time or given to another fault. Apart from line mo
      - m84 (``bfcb30f``)
      - none
      - killed by ``example_hi``
+   * - m85
+     - ``fddcd4f``
+     - ``a837d0c``
+     - not restored
+     - none
+     - killed by ``example_hi``, assertion ``a_rd_desc_tag_zero``
    * - m100
      - ``046a310``
      - ``d557b63``
@@ -2324,6 +2426,12 @@ No id has been drawn a second time or given to another fault. Apart from line mo
      - not restored
      - none
      - killed by ``unit-dlp_rrec``
+   * - m126
+     - ``149dae0``
+     - ``a837d0c``
+     - not restored
+     - none
+     - killed by ``err_desc``
    * - m163
      - ``081f711``
      - ``cedda37``
@@ -2344,6 +2452,10 @@ m06, m10, m52 and m63 left in ``149dae0``. The field check had moved from ``dlp_
 m54 left when the held-abort fix ``4eab0a3`` rewrote its line. Its fault, the inverted ``job_hit_o == '0`` of ``abort_store``, had already been drawn on the rewritten line as m76, so m83 repeats m76 in file, line, old text and new text. m68 left when the split of ``dlp_llrmem`` (``d921f84``) moved the column select of a load into ``dlp_llrmem_load``, where m84 puts its fault.
 
 m100 and m108 left when the reads ahead rewrote the read start and the task ready of ``dlp_rrec_ctx``. The read start of the high ring is still built on m100's line, and m151 puts the same fault on it. The normal ring's task ready no longer tests a pending task alone, so m108's fault has no line of its own, and m138 and m150 were drawn on the two lines that replaced it.
+
+m11, m85 and m126 left in ``a837d0c``. Each ring now has its own descriptor command register, so the lines that offered the one shared command (m11, its valid, and m85, its payload) and loaded its length from the picked ring (m126) are gone. None of them was restored. Among the rows drawn on the new lines, m175 never makes a command valid, as m11 did, and m169 takes the address from the other ring's register, as m126 took the length from the other ring.
+
+m03, m82, m171, m172, m176 and m177 left when each ring got its own record command, which replaced the lines of the one shared record command: its load (m82) and grant (m03), its abort mark (m171 and m176) and its clock at the AW grant (m172 and m177). m180 and m181 put faults on the per-ring abort mark, m179 on the per-ring grant, and m182 on the ring select of the AW grant.
 
 Besides the catching tests that runs recorded, the test column of m49 and m57 changed from a waiver to ``equivalent:`` when their proofs passed (``88d4881``), and the reasons of m70, m73 and m74 were reworded to begin with ``equivalent:`` (``b195fa7``).
 
@@ -2440,6 +2552,18 @@ These runs of ``bash .ci/run`` were taken on clean clones. The machine has eight
      - 39.2 min, 11.0 GiB peak
      - lint 1.6, elab 7.4, formal 19.9, coverage 17.3, mutants 39.2, the last 23.5 min of it the row m126 against ``err_desc``
      - 809 passed, 0 failed, 1 known failure (m141). The mutant stage closed with ``mutant table: 155 rows, 140 killed, 14 proved equivalent, 0 waived, 1 known failures, 0 failed``
+   * - 2
+     - ``5bb9a4b``
+     - 30 to 49, seven other builds and a layout beside it
+     - ended after 71 min
+     - formal 19.5, then lint 21.5 beside elab and coverage. The OOM killer ended the elaboration when two other elaborations ran beside it, and the run was stopped
+     - no result
+   * - 2
+     - ``a795bc3``
+     - 4 to 8, nothing else heavy beside it
+     - not finished when recorded
+     - formal 19.1, then lint 4.6, elab 37.3 for both builds and coverage 60.6 (lines 99.3 %, branches 98.4 %, 331 of 331 cover points), then mutants started and stopped with the run
+     - no total. 662 passed and 0 failed up to the mutant stage. The table of this tree named a test for m179, which a later commit waives
 
 The failure on tree ``edc428c`` is m54, whose line in ``dlp_jobq_abort.sv`` the held-abort fix had rewritten in that tree, so the runner no longer found its text. In that run rows m47 and m67 ran the product ``dlp_sched`` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from ``fc38594`` on and stops both in 12 s. In the six-core run on tree ``091a891`` the proofs of the six equivalent mutant rows took 16 CPU-minutes of the mutant stage.
 

@@ -118,6 +118,8 @@ TOP_TESTS := \
 	pack_harq_chain_lat200 \
 	job_table_full \
 	et_first_layer \
+	record_clock_aw \
+	hi_fetch_first \
 	record_ring_priority
 
 TB_TESTS += $(TOP_TESTS)
