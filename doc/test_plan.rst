@@ -652,11 +652,11 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - Three decodes of base graph 2 with rv 2, Ncb = 42 Z and E = Z, two on the normal ring (Z = 8 and 96) and one on the high ring (Z = 16), eight iterations each. k0 is then 21 Z, so the only column received is column 23, the degree-1 parity column of row 13, and every other column loads as zero apart from the fillers. Row 13 is the first layer of the base-graph-2 schedule and fails in every lane whose column-23 bit is 1, while no sign ever changes. Each decode must run all eight iterations without ``early_term``. Results byte-exact
      - early termination with a failing check only in the first layer of an iteration, m18
      - passes, seeds 1 to 3, 6,305 cycles at seed 1. The copy with m18 fails at seeds 1 to 3
-
    * - ``record_ring_priority``
-     - Four rounds of twelve high-ring jobs that end at once (descriptors with C = 0 and budgets below their cost at cap 0) ahead of a high-ring decode writing back a base-graph-1, Z = 384 HARQ buffer or a high-ring encode of ten code blocks, with normal-ring jobs that end at once rung with each round and again 600 to 1,500 cycles later, AWREADY high in 5 % of the cycles and the memory answering in 100 to 192 cycles. The engine monitor times every high-ring record against the other AWs (see Record priority), and at least eight of them must fall due while high-ring data AWs are issued (``tb.record_beside``)
+     - Six rounds 30,000 cycles apart, with AWREADY high in 5 % of the cycles and the memory answering in 100 to 192 cycles. Each round rings twelve high-ring jobs that end at once (two of them in all with C = 0, the others decodes and encodes with a budget one below their static cost) ahead of a high-ring job with a write backlog. In four rounds this is a one-iteration decode of base graph 1 at Z = 384 with E = 2,400 that writes back its whole HARQ buffer, and in two it is an encode of ten code blocks. Four normal-ring jobs that end at once are rung with each round and six more 600 to 1,500 cycles later. Every budget is at least 4 L + 512, above which the model expects no late completion of a job that ends at once. The engine monitor times every high-ring record against the other AWs (see Record priority), and at least twelve of them must fall due while high-ring data AWs are issued (``tb.record_beside``)
      - high-ring record beside a normal-ring record and a high-ring write backlog
-     - fails, listed in ``dv/known_failing.txt``
+     - passes, seeds 1 to 3, 153,733 cycles at seed 1, with 72 records timed, 17 of them beside high-ring data writes, and at most one other AW past the grace. It fails on tree ``5bb9a4b``, whose single record command holds a waiting normal-ring record, where at seed 1 four high-ring records came after 24 to 45 other AWs past the grace
+
 Packed decode
 ~~~~~~~~~~~~~
 

@@ -185,6 +185,5 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Two mutant rows name one fault | m76 and m83 carry the same fault on the same line of `dlp_jobq_abort`, as they have since before packed decode. |
 | Repeated code | Checkers, `dlp_top`, the testbench and the proof harnesses restate unit port lists, records share fields, and each proved job-queue property is written in its harness and again as its SVA twin. Queue pointers and vector loaders repeat where their signals or file formats differ, and the bit order of the AXI byte lanes is written in both `dlp_enc_wr` and `dlp_out_queue`, because a shared function would move lines that the mutant table names by number. |
 | Job records of a ring are written one at a time | Each record's AW waits for the write response of the record before it, so a ring completes at most one job per memory round trip. In `job_table_full`, with memory answering in 300 to 392 cycles, the normal-ring table stayed full and packs of three to six formed instead of eight. `make pack-rate` at 192 cycles meets both packing targets. |
-| No test shows the record order of the rings at the ports | Each ring holds its own record command, and a normal-ring record waiting for its AW grant gives way to a high-ring one. `dlp_jobq_fetch_chk` checks the give-way in every test, but no top-level test makes a high-ring record fall due while a normal-ring record waits behind high-ring writes, so a test at the ports would not see a record command shared by the rings. |
 | Two tests reach their window by timing alone | `harq_order_intake` (m90) and `pending_intake` (m143) sweep a doorbell over a window found from the port trace or against the mutated copy. If the design's timing moves, they can stop reaching the window and still pass, and only `make mutants` shows it. |
 | The codeword-buffer writes are captured on the falling edge | The register stage in front of the register files of `dlp_enc_cwbuf` gives the paths from the encoder stages half a cycle. The part alone meets every check, but `make synth` has not been run since, so these paths have not been timed in the whole instance. |
