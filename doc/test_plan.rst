@@ -44,7 +44,7 @@ Testbench
    * - ``dv/tb/dlp_tb_irq_mon.sv``
      - Interrupt lines against their status and enable: a raise needs an event or a new enable, a line stays up until cleared or disabled, and an enabled completion or logged error raises its line within 24 or 64 cycles (bounds of the testbench, not of the specification)
    * - ``dv/tb/dlp_tb_engine_mon.sv``
-     - Per ring, the cycles in which the encoder (AXI IDs 5 and 6) and the decoder have bursts outstanding, the LLR read rate of each read phase, and bursts into ranges a scenario marks as not to be accessed. It fails a HARQ read burst that overlaps a HARQ write-back burst of its ring whose write response has not returned, since that write belongs to an older code block, and it counts the HARQ read bursts issued while any HARQ write-back burst of the ring still waits for its response
+     - Per ring, the cycles in which the encoder (AXI IDs 5 and 6) and the decoder have bursts outstanding, the LLR read rate of each read phase, and bursts into ranges a scenario marks as not to be accessed. It fails a HARQ read burst that overlaps a HARQ write-back burst of its ring whose write response has not returned, since that write belongs to an older code block, and it counts the HARQ read bursts issued while any HARQ write-back burst of the ring still waits for its response. It also times the record AW of every high-ring job that ends at once (see Checks)
    * - ``dv/tb/dlp_tb_ar_mon.sv``
      - Read bursts at the ports. In every test it follows the descriptor fetches of each ring, unless ``+FETCH_MON=0`` is given. A ring is taken to request a fetch while it holds entries rung and not fetched, fewer than ``JOB_ENTRIES`` jobs fetched without a record response and fewer than two fetches whose last descriptor has not arrived (three cycles after the last R beat). The request dates from the access cycle of the doorbell that made it, or else from the cycle in which the last of these held. A high-ring fetch must be accepted on AR after at most 4 counted cycles from its request. A cycle counts when ARREADY is high, no high-ring fetch is outstanding, so the kept burst is free, and the channel accepts neither another high-ring client's burst nor a burst that was already waiting for ARREADY, which AXI does not let a new command pass. The specification gives no figure here. The bound is the smallest that strict priority allows, the 4 cycles from a doorbell to the fetch AR on an idle port. A normal-ring fetch must not be accepted while a high-ring fetch requested before it waits. The other checks run when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0, one slot per beat from the burst address upwards, and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block
    * - ``dv/tb/dlp_tb_loopback.sv``
@@ -135,6 +135,10 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``HARQ_BESIDE``
      - 0
      - Fewest HARQ read bursts that must be issued while a HARQ write-back burst of the same ring waits for its response
+   * - ``tb.record_beside``
+     - ``RECORD_BESIDE``
+     - 0
+     - Fewest high-ring records of jobs that end at once that must fall due while high-ring data AWs are issued
    * - ``tb.pack_log``
      - ``PACK_LOG``
      - 0
@@ -220,6 +224,8 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
      - replay of the port trace
    * - A high-ring descriptor fetch is accepted on AR within 4 counted cycles of its request (see ``dlp_tb_ar_mon``), and never after a normal-ring fetch requested later
      - AR monitor
+   * - The record AW of a high-ring job that ends at once follows within four other AWs, counted from 80 cycles after the job falls due
+     - engine monitor
 
 Port replay
 ~~~~~~~~~~~
@@ -237,6 +243,13 @@ The scoreboard takes the budget clock from the ports alone. It starts at the lat
 A late completion is decided from the record's ``cycles``, the first valid cycle of its AW, its B cycle and the high-ring jobs' clocks, as in the scoreboard. The clocks of high-ring jobs whose records return after that B count as well, so the decision is taken once the whole trace has been read. When that leaves the outcome open by a cycle or two, the replay tries both, up to eight such completions per run, and accepts the log if one combination matches.
 
 When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid-cycle at that cycle, reloads the initial memory, releases reset and starts an ``ID`` read in the first cycle after the logic leaves reset. It then checks that both completion indices read zero and plays the whole APB program again, so the design must run every job correctly after the reset.
+
+Record priority
+~~~~~~~~~~~~~~~
+
+The engine monitor times the records of high-ring jobs that end at once, which are those whose record in ``expect.hex`` has ``desc_error`` set, or ``budget_hit`` set at a cap of 0. Abort candidates and jobs whose slot is used twice are left out, and so is every job after a reset in mid-traffic. The monitor takes the jobs of the ring from ``jobs.txt`` in slot order, gives each descriptor beat of ARID 0 to the next of them and matches the B responses of AWID 0 with the AWs of that ID in order. A job falls due at the later of its check verdict, 32 cycles after the R beat of its descriptor, and the write response of the ring's record before it, since the records of a ring are written one at a time.
+
+The specification does not say how soon after that the record is requested, so the monitor allows 80 cycles for the dispatch and its setup searches. From then on the record's AW must come before a fifth other AW. Four is the smallest count that serving the high ring first and rotating among its clients allows: one AW already on the port, of either ring, and one from each of the other high-ring write clients (HARQ write-back, output and encoder write). A normal-ring AW granted after the record was requested, or a whole high-ring write backlog ahead of it, exceeds the count. The 80 cycles and the count are bounds of the testbench, not of the specification.
 
 Tests
 -----
@@ -639,6 +652,10 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - Three decodes of base graph 2 with rv 2, Ncb = 42 Z and E = Z, two on the normal ring (Z = 8 and 96) and one on the high ring (Z = 16), eight iterations each. k0 is then 21 Z, so the only column received is column 23, the degree-1 parity column of row 13, and every other column loads as zero apart from the fillers. Row 13 is the first layer of the base-graph-2 schedule and fails in every lane whose column-23 bit is 1, while no sign ever changes. Each decode must run all eight iterations without ``early_term``. Results byte-exact
      - early termination with a failing check only in the first layer of an iteration, m18
      - passes, seeds 1 to 3, 6,305 cycles at seed 1. The copy with m18 fails at seeds 1 to 3
+   * - ``record_ring_priority``
+     - Six rounds 30,000 cycles apart, with AWREADY high in 5 % of the cycles and the memory answering in 100 to 192 cycles. Each round rings twelve high-ring jobs that end at once (two of them in all with C = 0, the others decodes and encodes with a budget one below their static cost) ahead of a high-ring job with a write backlog. In four rounds this is a one-iteration decode of base graph 1 at Z = 384 with E = 2,400 that writes back its whole HARQ buffer, and in two it is an encode of ten code blocks. Four normal-ring jobs that end at once are rung with each round and six more 600 to 1,500 cycles later. Every budget is at least 4 L + 512, above which the model expects no late completion of a job that ends at once. The engine monitor times every high-ring record against the other AWs (see Record priority), and at least twelve of them must fall due while high-ring data AWs are issued (``tb.record_beside``)
+     - high-ring record beside a normal-ring record and a high-ring write backlog
+     - passes, seeds 1 to 3, 153,733 cycles at seed 1, with 72 records timed, 17 of them beside high-ring data writes, and at most one other AW past the grace. It fails on tree ``5bb9a4b``, whose single record command holds a waiting normal-ring record, where at seed 1 four high-ring records came after 24 to 45 other AWs past the grace
 
 Packed decode
 ~~~~~~~~~~~~~

@@ -119,7 +119,8 @@ TOP_TESTS := \
 	job_table_full \
 	et_first_layer \
 	record_clock_aw \
-	hi_fetch_first
+	hi_fetch_first \
+	record_ring_priority
 
 TB_TESTS += $(TOP_TESTS)
 
