@@ -1244,10 +1244,11 @@ Each form is exactly the old statement under any other number and exactly the ne
 * In the procedural form each branch is the old or the new statement unchanged.
 * The operands of a conditional operator take the width of the assignment, as the right-hand side did before. No operator of the draw makes an expression wider than the assignment, so neither side is evaluated wider than alone. A conditional operator is unsigned unless both operands are signed, so a continuous assignment or case label that names a signed variable, ``$signed`` or a signed literal is not rewritten.
 * An ``if`` condition is self-determined, so each side is reduced with ``|`` before the selection and neither is widened by the other.
-* slang elaborates the copy. A rewritten statement that does not elaborate, because it is a generate condition, a parameter or part of a function evaluated as a constant, is put back to its old text and its row gets a build of its own. So does a continuous assignment of an assignment pattern, which has no type inside a conditional operator.
+* slang elaborates the copy. A rewritten statement that does not elaborate, because it is a generate condition, a parameter or part of a function evaluated as a constant, is put back to its old text and its row gets a build of its own.
+* An assignment pattern has no type inside a conditional operator, so in the continuous form each pattern is typed with the assigned name (``type(<name>)'{...}``), which is the type the untyped pattern took before.
 * Every named test must pass on the copy with no row selected and print ``dlp_mutant 0`` before its rows run, and each row's run must print its own number.
 
-A row with a build of its own gets a copy of the selector tree with its plain fault, in which its bench is built and run by its make target. In the current table these are m35, a generate condition in ``dlp_enc_rate``, m42 and m48, functions of ``dlp_enc_parity_pkg`` that build a constant program, and m169, the assignment pattern of the descriptor read command in ``dlp_jobq``.
+A row with a build of its own gets a copy of the selector tree with its plain fault, in which its bench is built and run by its make target. In the current table these are m35, a generate condition in ``dlp_enc_rate``, and m42 and m48, functions of ``dlp_enc_parity_pkg`` that build a constant program.
 
 Runs
 ~~~~
@@ -2154,7 +2155,7 @@ Results
      - killed, failing check not recorded
    * - m169
      - ``dlp_jobq.sv``
-     - own build
+     - continuous
      - ``example_hi``
      - killed, failing check not recorded
    * - m170

@@ -499,7 +499,13 @@ def guard(first, old_lines, rows, signed):
                 or re.search(r"'s[bodh]", joined):
             return None, "signed operands, which a conditional operator would make unsigned"
         if any(operand.startswith("'{") for operand in operands):
-            return None, "an assignment pattern, which has no type inside a conditional operator"
+            # a pattern has no type inside a conditional operator, so it takes that of the
+            # assigned name
+            if kind == "label":
+                return None, "an assignment pattern in a case label"
+            body = f"type({fixed}){body}" if body.startswith("'{") else body
+            variants = [(number, new[:2] + (f"type({fixed}){new[2]}",) if new[2].startswith("'{")
+                         else new) for number, new in variants]
 
     select = [f"({SELECT} == {number})" for number, _ in variants]
     if kind == "if":
