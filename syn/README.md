@@ -485,7 +485,13 @@ The second layout of `dlp_jobq_logic` ran on tree 40e8b28, with the feedthroughs
 
 Its clock tree reached the 1,240 sinks with an average sink wire of 113 um. The repair at CTS found 390 endpoints below the margin, the worst at -5.7 ps, and inserted 414 hold buffers up to +15.0 ps, and the repair after global routing found none. The router's passes ended with 1,103, 52, 24 and 0 violations. At the other corners the run had +1,052.1 ps for setup at BC and +36.3 ps for hold at WC. The worst setup endpoints at WC are bits of the write-error entry into the log (`u_log_event_i[584]` first), on paths from `axi_jobq_wr_err_client_i` that the two port budgets leave 1,250 ps. The worst hold endpoint at BC is the fetch command register `fetch_cmd_addr_q[46]`, loaded from the cut output `g_ring_1_u_ring_fetch_addr_o[14]`, at +15.6 ps, with the clock at 86.1 ps at the reference flop and at 88.5 ps at the captured flop. The 5,329 cells of synthesis grew by the hold buffers and by the port and placement buffers of the flow.
 
-`dlp_jobq_ring` ran on tree 3b5d3d2 with four threads and was stopped in detailed routing after about 2 h 30 min, when the machine was needed for other runs, so it has no figures after global routing. Its repair at CTS found 595 endpoints failing hold, the worst at -25.3 ps on the write data of a register file, and inserted 1,122 hold buffers up to a worst of +15.0 ps. One setup endpoint (`rd_err_tag_o[6]`) was repaired by resizing. After CTS the standard cells and register files took 5,398 um2 at 27 % of the core, and global routing gave 433,747 um of wire. The router's first three passes ended with 9,896, 1,246 and 1,060 violations at a peak of 14.9 GiB.
+`dlp_jobq_ring` ran on tree 3b5d3d2 with four threads to the end of global routing. Its repair at CTS found 595 endpoints failing hold, the worst at -25.3 ps on the write data of a register file, and inserted 1,122 hold buffers up to a worst of +15.0 ps. One setup endpoint (`rd_err_tag_o[6]`) was repaired by resizing. After CTS the standard cells and register files took 5,398 um2 at 27 % of the core, and global routing gave 433,747 um of wire. That run was stopped in detailed routing, after passes with 9,896, 1,246 and 1,060 violations, when the machine was needed for other runs. Detailed routing and the final reports were then run again from its global route on tree 1d1877b, whose ring RTL and flow settings are those of 3b5d3d2 (`dlp_ram_1r1w` differs only in the type of a function argument that picks the tiling), and met every check. The router's passes ended with 9,896, 1,246, 1,060, 56, 1, 1 and 0 violations at a peak of 14.7 GiB, in 1 h 30 min.
+
+| Run | Tree | Cells | Setup at WC, WNS and TNS | Hold at BC, WNS and TNS | Failing endpoints | DRC and antenna violations | Die and core | Utilization | Macros | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `dlp_jobq_ring`, normal ring, 25 % core | 3b5d3d2 to global routing, 1d1877b after | 35,150 | +10.8 ps, 0 | +1.5 ps, 0 | none of 10,556 | 0 and 0 | 21,480 um2 and 20,277 um2 | 26.7 % | 12 `fakeregfile_32x46` | 2 h 37 min of flow steps | 14.7 GiB |
+
+At the other corners the ring had +615.0 ps for setup at BC and +24.6 ps for hold at WC. The worst setup endpoint at WC is `log_desc_o[12]`, on the port-to-port path from `u_check_verdict_job_o[1]` that the two port budgets leave 1,250 ps, and the worst hold endpoint at BC is the write data of a descriptor register file (`wdata_in[37]`).
 
 ### Results
 
@@ -553,7 +559,7 @@ The cells of the units changed by packed decode (`dlp_axi`, `dlp_jobq`, `dlp_sch
 | Part | Cells | Reason |
 |---|---|---|
 | `dlp_axi` | 54,566 with 19 `fakeregfile_128x64` | above the split limit and below one run. Its read side (`dlp_axi_rd`, 43,415 cells with the register files) is above the split limit as well, so the unit has no parts. An earlier layout stopped in global routing (see Runs stopped after global routing), and the unit was not run again in the time available |
-| `dlp_jobq` | 97,948 with 10 `fakeregfile_32x46` | above one run, and laid out by sub-module. The dispatcher of the normal ring and the field check meet every check on their own. The abort search of the normal ring misses setup at WC on 13 outputs, by up to 242.9 ps, on paths from `head_i` through the search to `drop_tag_o`, `drop_valid_o` and `job_hit_o`, which the two port budgets of a part leave 1,250 ps; in the unit run these paths start at the ring's head register and have at least +947 ps. The error log was not run in the time available. The normal ring without these three (`dlp_jobq_ring`, 31,596 cells with 12 register files) was stopped in detailed routing with 1,060 violations left, and the logic of `dlp_jobq` without its rings, log and feedthroughs (`dlp_jobq_logic`, 5,329 cells) meets every check after a first run stopped in the hold repair at CTS (see Parts cut at their sub-modules). The high ring and its dispatcher, abort search and field check have no run |
+| `dlp_jobq` | 97,948 with 10 `fakeregfile_32x46` | above one run, and laid out by sub-module. The dispatcher of the normal ring and the field check meet every check on their own. The abort search of the normal ring misses setup at WC on 13 outputs, by up to 242.9 ps, on paths from `head_i` through the search to `drop_tag_o`, `drop_valid_o` and `job_hit_o`, which the two port budgets of a part leave 1,250 ps; in the unit run these paths start at the ring's head register and have at least +947 ps. The error log was not run in the time available. The normal ring without these three (`dlp_jobq_ring`, 31,596 cells with 12 register files) meets every check, and the logic of `dlp_jobq` without its rings, log and feedthroughs (`dlp_jobq_logic`, 5,329 cells) meets every check after a first run stopped in the hold repair at CTS (see Parts cut at their sub-modules). The high ring and its dispatcher, abort search and field check have no run |
 | `dlp_sched` | 43,080 | above the split limit, and laid out by sub-module. The segment state (`dlp_sched_seg`) meets every check, the fetch is unchanged by packed decode and was not run in the time available, and the logic of `dlp_sched` itself (13,790 cells) has no run |
 | `dlp_term` | 38,882 | not laid out at 384 lanes. Two layouts with the per-segment reduction did not finish. The first, on tree 081f711, was killed in detailed routing when the shared machine ran out of memory, and the second was still in detailed routing at 14 GB when it had to be stopped. The unit at 192 lanes (`dlp_term_LANES192`, 20,959 cells after layout) meets every check |
 | `dlp_out` with its 1-bit shifter | 57,201 (41,016 and 16,185) and 26 `fakeregfile_32x46` | above the split limit, and laid out by sub-module. The placement with its shifter, the CRC and the queues are planned, and the logic of `dlp_out` itself (808 cells) has no run |
