@@ -1253,7 +1253,7 @@ A row with a build of its own gets a copy of the selector tree with its plain fa
 Runs
 ~~~~
 
-The runner builds the top-level testbench and every unit bench that the table names in the selector copy, makes the vectors of the named top-level tests once and runs each named test there with no row selected. A row runs once its test has passed that run. Rows with a build of their own start first, and then the rows whose test took longest with no row selected. A top-level row runs ``dv/tb/run_test.sh`` on a wrapper of the copy's binary that adds ``+dlp_mutant=<n>``. A unit-bench row runs the simulations of the bench's make target one after another, on the vectors of the run with no row selected, each with ``+dlp_mutant=<n>``. A run that has printed its row's number is ended at its first failure (a ``FAIL``, ``TB_ERROR`` or ``TEST FAILED`` line, ``%Error``, ``%Fatal`` or a failed assertion), which the finished run would have reported all the same, and the row counts as killed. A row whose test column reads ``equivalent: <reason>`` runs ``python3 formal/mutant_equiv.py <id>`` instead. It passes as proved equivalent when the script exits with 0 and fails otherwise, also when the script is missing. Such a row is not a waiver. Only one build of the 384-lane top-level testbench runs at a time, because its Verilator run alone takes 1.1 GB. ``make mutants-ci`` writes its counts to ``build/checks/mutants.txt`` like the other stages.
+The runner builds the top-level testbench and every unit bench that the table names in the selector copy, makes the vectors of the named top-level tests once and runs each named test there with no row selected. A row runs once its test has passed that run. Rows with a build of their own start first, and then the rows whose test took longest with no row selected. A top-level row runs ``dv/tb/run_test.sh`` on a wrapper of the copy's binary that adds ``+dlp_mutant=<n>`` and ``+TIMEOUT`` at twice the cycles of the run with no row selected plus 10,000, ahead of the test's own ``+TIMEOUT``, so that a row that hangs the instance ends at its cycle watchdog in about twice the time of its test. A unit-bench row runs the simulations of the bench's make target one after another, on the vectors of the run with no row selected, each with ``+dlp_mutant=<n>``. A run that has printed its row's number is ended at its first failure (a ``FAIL``, ``TB_ERROR`` or ``TEST FAILED`` line, ``%Error``, ``%Fatal`` or a failed assertion), which the finished run would have reported all the same, and the row counts as killed. A row whose test column reads ``equivalent: <reason>`` runs ``python3 formal/mutant_equiv.py <id>`` instead. It passes as proved equivalent when the script exits with 0 and fails otherwise, also when the script is missing. Such a row is not a waiver. Only one build of the 384-lane top-level testbench runs at a time, because its Verilator run alone takes 1.1 GB. ``make mutants-ci`` writes its counts to ``build/checks/mutants.txt`` like the other stages.
 
 .. list-table::
    :header-rows: 1

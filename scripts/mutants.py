@@ -593,6 +593,7 @@ class Selector:
 BUILD_ERROR = re.compile(r"%Error: Exiting due to|%Error-|\.(cpp|h):\d+:\d+: error:")
 TB_FAILURE = re.compile(r"^TB_ERROR|^TEST FAILED|%Error|%Fatal|Assertion failed", re.M)
 TB_BIN = "build/tb/obj/Vtb_top"
+WATCHDOG_MARGIN = 10_000
 
 
 def is_unit(test):
@@ -637,7 +638,7 @@ class Runner:
                 str(self.base / "build" / "vectors" / f"{test}_s1"), str(cases)]
 
     def baseline(self, test):
-        # seconds of the test with no row selected and the simulations of its recipe
+        # seconds of the test with no row selected, the simulations of its recipe and its cycles
         log = WORK / "logs" / f"{test}.log"
         begin = time.monotonic()
         status = self.make(self.base, [test if is_unit(test) else f"tb-vectors-{test}"], log)
@@ -649,7 +650,10 @@ class Runner:
         if outcome != "passed":
             print(f"    {test} {outcome} with no row selected (log {log})", flush=True)
             return None
-        return time.monotonic() - begin, self.simulations(test)
+        text = log.read_text(errors="replace")
+        cycles = re.search(r"^TEST PASSED .* at cycle (\d+)$", text, re.M)
+        return time.monotonic() - begin, self.simulations(test), int(cycles.group(1)) if cycles \
+            else None
 
     def simulations(self, test):
         # the recipe's runs of a bench binary, from a dry run after the baseline has made the
@@ -663,7 +667,7 @@ class Runner:
         return [words for words in commands if words and words[0].startswith("build/")
                 and os.access(self.base / words[0], os.X_OK)]
 
-    def run_row(self, row, test, simulations):
+    def run_row(self, row, test, simulations, cycles=None):
         work = WORK / row["id"]
         if time.monotonic() >= self.deadline:
             return "not run within the stage limit", None
@@ -685,10 +689,13 @@ class Runner:
         if not is_unit(test):
             binary = tree / TB_BIN
             if number:
+                # the first +TIMEOUT wins, so a row that hangs stops at twice the cycles of the
+                # test with no row selected
+                limit = f" +TIMEOUT={2 * cycles + WATCHDOG_MARGIN}" if cycles else ""
                 binary = work / TB_BIN
                 binary.parent.mkdir(parents=True)
                 binary.write_text(f'#!/bin/sh\nexec "{self.base / TB_BIN}" '
-                                  f'+dlp_mutant={number} "$@"\n')
+                                  f'+dlp_mutant={number}{limit} "$@"\n')
                 binary.chmod(0o755)
             log = binary.parent.parent / "logs" / f"{test}_s1.log"
             status = self.call(self.top_command(test, binary), work / "run.log", watch=log,
@@ -755,7 +762,7 @@ def run_rows(rows, plans, report):
                 status = runner.call(EQUIVALENCE + [row["id"]], log, cwd=ROOT)
                 outcome = {0: "proved equivalent", None: "time-out"}.get(status, "not proved")
             for test, baseline in zip(plan, baselines):
-                outcome, log = runner.run_row(row, test, baseline[1]) if baseline \
+                outcome, log = runner.run_row(row, test, *baseline[1:]) if baseline \
                     else ("test fails unmutated", WORK / "logs" / f"{test}.log")
                 if outcome != "survived":
                     break
