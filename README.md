@@ -83,12 +83,12 @@ Each figure was taken by the target of its row. A row without a tree gives the f
 | Encode of the example job per code block (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 264, parity 380, copy 66, output 208 cycles | intake 123 to 129, parity 315 to 321, copy 72, output 201 (61.1 bits per cycle), and 1,777 cycles from job to done | `make test TEST=unit-dlp_enc` |
 | Encode per code block at small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200) | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
 | Line and branch coverage, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,049 of 4,081), 98.4 % of branches (1,683 of 1,711), 307 of 307 cover points | `make coverage` |
-| Clock of the 384-lane instance at the slow corner, ideal wires | 3,125 ps (320 MHz) | met with +136.9 ps, +651.9 ps from flop to flop. 1,145,972 cells and 341,659 um2, of which 197,050 um2 in 1,013 register files | `make synth` at tree e485ae2 |
+| Clock of the 384-lane instance at the slow corner, ideal wires | 3,125 ps (320 MHz) | missed by 37.4 ps on 9 endpoints, from `m_axi_arready_i` into the staging buffer of the reads ahead, +635.2 ps from flop to flop. 1,299,614 cells and 364,052 um2, of which 200,954 um2 in 1,039 register files | `make synth` at tree b8cb8fa |
 | The same clock, the instance in one run | 3,125 ps | met with +75.1 ps, +645.8 ps from flop to flop, 1,680,911 cells and 455,004 um2 | `make synth-flat` at tree 7aaf786, before the area cuts |
 | Encoder alone, ports at 70 % of the period | 3,125 ps | met with +983.5 ps from port to port and +1,872 ps from flop to flop. At tree 8244e94 the run gave 157,728 cells and was not timed | `make synth-unit UNIT=dlp_enc` at tree d6d3748 |
 | Rate recovery and HARQ alone, ports at 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, `dlp_harq` at least +1,346 ps on its AXI ready inputs | `make synth-unit UNIT=<unit>` |
-| Cells of the encoder in the instance | below 150,000, the aim of the area cuts | 135,011 without its 1-bit shifter, 151,176 with it, against 501,392 before the cuts | `make synth` at tree e485ae2 |
-| Logic of `dlp_llrmem` beside its register files | below 200,000 cells, the aim of the area cuts | 121,595 cells in the instance against 303,290 before the cuts, and 101,905 in its own run with the function modules kept against 307,472 | `make synth` at tree e485ae2, `make synth-unit UNIT=dlp_llrmem` at tree c4a447b |
+| Cells of the encoder in the instance | below 150,000, the aim of the area cuts | 138,998 without its 1-bit shifter, 155,209 with it, against 501,392 before the cuts | `make synth` at tree b8cb8fa |
+| Logic of `dlp_llrmem` beside its register files | below 200,000 cells, the aim of the area cuts | 136,932 cells beside its 827 register files in the instance against 303,290 before the cuts, and 101,905 in its own run with the function modules kept against 307,472 | `make synth` at tree b8cb8fa, `make synth-unit UNIT=dlp_llrmem` at tree c4a447b |
 | Routed `dlp_regs` netlist in Icarus from unknown flops | every output known after reset | met on each of the 16 cycles after reset, in both layouts | `make pnr-reset` at trees 44a88a5 and e4a0c40 |
 | Netlist of the `make synth` flow at 24 lanes in Icarus from unknown flops | every control output known after reset | met on each of the 16 cycles after reset | `make netlist-reset` at tree 61845e4 |
 | Top-level tests on the same netlist in Verilator | one top-level test passes | `harq_sat4_bg1` and `enc_example` pass with the cycles of `make netlist-rtl` | `make netlist-test` at tree 61845e4 |
@@ -176,7 +176,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. Arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded in `dv/coverage/exclusions.txt`. |
 | Mutant row m141 survives | Its fault in the staging buffer of the reads ahead changes nothing at the ports of the instance by argument, but `formal/mutant_equiv.py` in `dlp_front` under the read port's burst contract did not close its induction, also with an assumption on the task fields that the descriptor check and the job setup guarantee. No test kills it, and it is listed in `dv/known_failing.txt`. |
 | Mutant proofs rest on input assumptions, and eqy proves none | Of the 161 rows, 144 are killed, 15 are proved equivalent by `formal/mutant_equiv.py`, m179 is waived with its reason and m141 is a known failure. m45, m64, m65, m74, m145 and m157 assume properties of their inputs. eqy had not closed the induction of m49, m57 or m70 at ten times that script's time, so it proves no row (test plan, Equivalence proofs). |
-| `make synth` was run on tree e485ae2 | Its figures do not cover an RTL change after tree 11a7beb, and `make synth-flat` was last run on tree 7aaf786, before the area cuts. A run on tree dd9067b, with two unit runs at a time, was stopped in its unit runs, so the per-ring fetch and record commands of `dlp_jobq` have no synthesis figures. |
+| The instance misses 320 MHz in `make synth` | At tree b8cb8fa the slow corner fails by 37.4 ps on 9 endpoints, on paths from `m_axi_arready_i` through the read-address arbiter of `dlp_axi` into the counters of the staging buffer of the normal-ring reads ahead (`dlp_front_stage`), which add a granted burst in the grant's own cycle. The run at tree 5bb9a4b, before the per-ring commands of `dlp_jobq`, fails on the same paths by the same slack, so the miss came with the reads ahead, which no earlier `make synth` timed. The fix needs an RTL change in the staging buffer, which has not been made. `make synth-flat` was last run on tree 7aaf786, before the area cuts. |
 | The netlist checks run at 24 lanes | The 384-lane netlist (1,143,744 cells) did not compile in Icarus within 11 GiB and does not fit one Verilator run in 8 GiB. At 24 lanes the encoder, front end, job and bus units are those of the 384-lane instance, and `make netlist-reset NETLIST_LANES=384` runs the full netlist where memory allows. |
 | The netlist tests use cell models of their own | Verilator 5.052 does not simulate the UDP tables of the platform's sequential cells as written, so `make netlist-test` uses `syn/sim/asap7_seq.v`, which `make netlist-cells` compares with the tables. `syn/README.md` gives the failure and the one race left out of the comparison. |
 | Code 7 entries can be lost | A ring drops at most one abort per cycle, so when both rings drop aborts in consecutive cycles the log loses code 7 events as for any source that raises events faster than the log takes them. Software then sees fewer drop entries than dropped aborts. |

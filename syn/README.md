@@ -123,28 +123,43 @@ Against tree 444c2c6 the instance has 2,228 more cells (0.19 %) and about 160 um
 
 The worst slack fell by 10.5 ps. The path from `paddr_i` into `dlp_regs` kept its +147.4 ps, because `dlp_regs` maps to the same netlist. The path from `m_axi_arready_i` through `dlp_axi` into `dlp_harq` had +167.3 ps at tree 444c2c6 and now has +136.9 ps, so its 30.4 ps were lost in `dlp_axi` and the fanout buffers of the path. The worst flop-to-flop path lost 105.2 ps, 64 ps of them inside `dlp_rrec` and 41 ps inside `dlp_axi`. The run times of the two trees are not comparable, because both runs shared the machine under different loads.
 
+`make synth` was run a fourth time at tree b8cb8fa, with four unit runs at a time (`SYNTH_JOBS=4`) beside other work on the machine, and once more at tree 5bb9a4b, before the per-ring fetch and record commands of `dlp_jobq`. The two runs differ only in `dlp_jobq`, which has 503 more cells (0.5 %) and 80.6 um2 more area at b8cb8fa, and they time the same ten worst paths to the same slack. The instance misses the clock at the slow corner by 37.4 ps on nine endpoints, on paths from `m_axi_arready_i` through the read-address arbiter of `dlp_axi` into the counters of the staging buffer of the normal-ring reads ahead (`u_front.u_stage`), which the grant updates in its own cycle. The reads ahead came after tree e485ae2, so no earlier run timed these paths. They need an RTL change in the staging buffer, which is listed in the README's known issues.
+
+| Figure | `make synth` at tree b8cb8fa |
+|---|---|
+| Cells | 1,299,614 |
+| Area | 364,052 um2, of which 200,954 um2 are register files |
+| Macros | 546 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 427 `fakeregfile_32x46` |
+| Worst slack | -37.4 ps, `m_axi_arready_i` into `staged_cnt_q` of the staging buffer, then -13.2 ps into its `used_q` |
+| Failing endpoints | 9, total -242.0 ps |
+| Worst slack from flop to flop | +635.2 ps, the rate-recovery fetch into the AXI read bookkeeping |
+| Run time | 33 min 35 s, of which 12 min 50 s timing |
+| Peak memory | 7.1 GiB in the timing run, 5.2 GiB in the largest unit run (`dlp_term`) |
+
+The longest unit runs were `dlp_llrmem` (14 min), the 10-bit `dlp_shift` of the core (11 min), `dlp_enc` (7 min) and `dlp_term` (7 min). After the failing paths, the ten worst run from `m_axi_arready_i` into the tail pointer and pending count of the staging buffer and into a spare command register of the encoder intake, from `m_axi_awready_i` into the write bookkeeping of `dlp_axi`, and from `paddr_i` into `dlp_regs`, with slack up to +194.9 ps.
+
 ### Area by unit
 
-The cells and area of each kept unit come from the same `make synth` run at tree e485ae2 as the whole-instance figures, beside the cells of the run at tree 444c2c6. Each unit is counted without the kept units below it, and a register file counts as one cell with its area included. No unit changed by more than 2 % between the two trees.
+The cells and area of each kept unit come from the `make synth` run at tree b8cb8fa, beside the cells of the run at tree e485ae2. Each unit is counted without the kept units below it, and a register file counts as one cell with its area included. `dlp_top` itself now holds the front end with its staging buffer, whose RAM takes 9 register files.
 
-| Unit | Cells | Area | Register files | Cells at tree 444c2c6 |
+| Unit | Cells | Area | Register files | Cells at tree e485ae2 |
 |---|---|---|---|---|
 | `dlp_cnu` with its 384 lanes of 849 cells | 326,192 | 41,376 um2 | none | 326,192 |
-| `dlp_shift`, 10 bits, in the core | 149,404 | 17,661 um2 | none | 149,404 |
-| `dlp_enc` | 135,011 | 28,142 um2 | 34 `fakeregfile_128x64`, 26 `fakeregfile_32x46` | 134,130 |
-| `dlp_rrec` | 124,969 | 32,370 um2 | 64 `fakeregfile_128x64` | 124,300 |
-| `dlp_llrmem` | 122,415 | 174,862 um2 | 420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 334 `fakeregfile_32x46` | 122,415 |
+| `dlp_shift`, 10 bits, in the core | 169,821 | 19,430 um2 | none | 149,404 |
+| `dlp_enc` | 138,998 | 28,844 um2 | 34 `fakeregfile_128x64`, 26 `fakeregfile_32x46` | 135,011 |
+| `dlp_llrmem` | 137,759 | 177,107 um2 | 420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 341 `fakeregfile_32x46` | 122,415 |
+| `dlp_rrec` | 128,046 | 32,887 um2 | 64 `fakeregfile_128x64` | 124,969 |
+| `dlp_jobq` | 99,038 | 14,019 um2 | 10 `fakeregfile_32x46` | 45,306 |
+| `dlp_axi` | 54,299 | 12,559 um2 | 19 `fakeregfile_128x64` | 49,101 |
 | `dlp_rrec_ctb` | 49,708 | 6,945 um2 | none | 49,708 |
-| `dlp_axi` | 49,101 | 11,824 um2 | 19 `fakeregfile_128x64` | 49,012 |
-| `dlp_jobq` | 45,306 | 6,169 um2 | none | 44,823 |
-| `dlp_sched` | 41,956 | 5,090 um2 | none | 41,956 |
-| `dlp_out` | 40,083 | 7,297 um2 | 26 `fakeregfile_32x46` | 39,977 |
-| `dlp_shift`, 1 bit, two instances in `dlp_out` and `dlp_enc` | 32,330 | 3,792 um2 | none | 32,330 |
-| `dlp_harq` | 12,580 | 3,814 um2 | 24 `fakeregfile_32x46` | 12,580 |
-| `dlp_term` | 9,722 | 1,376 um2 | none | 9,722 |
-| `dlp_regs` | 7,189 | 940 um2 | none | 7,189 |
-| `dlp_rst_sync` and the cells of `dlp_top` itself | 6 | 1 um2 | none | 6 |
-| Total | 1,145,972 | 341,659 um2 | 537 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 410 `fakeregfile_32x46` (197,050 um2) | 1,143,744 |
+| `dlp_sched` | 43,080 | 5,224 um2 | none | 41,956 |
+| `dlp_out` | 40,882 | 7,409 um2 | 26 `fakeregfile_32x46` | 40,083 |
+| `dlp_term` | 38,882 | 4,697 um2 | none | 9,722 |
+| `dlp_shift`, 1 bit, two instances in `dlp_out` and `dlp_enc` | 32,422 | 3,790 um2 | none | 32,330 |
+| `dlp_top` itself and `dlp_rst_sync` | 19,114 | 4,781 um2 | 9 `fakeregfile_128x64` | 6 |
+| `dlp_harq` | 14,130 | 4,036 um2 | 24 `fakeregfile_32x46` | 12,580 |
+| `dlp_regs` | 7,243 | 950 um2 | none | 7,189 |
+| Total | 1,299,614 | 364,052 um2 | 546 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 427 `fakeregfile_32x46` (200,954 um2) | 1,145,972 |
 
 ## Constraints
 
@@ -203,7 +218,7 @@ No run has an endpoint below 150 ps. The run time and peak memory are those of t
 
 Against the cells under Area by unit (tree e485ae2), `dlp_jobq` grew the most, by 52,642 cells to more than twice its size, and from 6,169 um2 to 13,876 um2. Its job table now holds 32 jobs for the normal ring and 8 for the high ring, in 3,328 and 832 flip-flops, against 4 jobs a ring before. Each ring keeps the descriptors fetched ahead in a RAM of its own. The 32 descriptors of the normal ring take the 10 register files, and the 8 of the high ring (2,768 bits) stay in flops below the macro limit. `dlp_term` grew fourfold, from 9,722 cells and 1,376 um2. It keeps the segment index and the used flag of every lane for both contexts in 2,688 flip-flops and compares them into a lane mask per segment for the read and for the write of each layer. `dlp_axi` grew by 5,465 cells (11.1 %). Its per-job write counters take 280 flip-flops against 28 for the four counters before, and the address store of its 32 read slots grew from 1,024 to 1,664 bits in flops, because it now holds the tag of every burst for the tagged read errors. `dlp_sched` grew by 1,124 cells (2.7 %), `dlp_out` by 933 (2.3 %) with its shifter 20 cells above before, and `dlp_regs` by 54 (0.8 %) with `PACK_CTRL`.
 
-Against the second step of the function table (tree c4a447b), the standard cells of `dlp_llrmem` grew by 19,205 to 121,110 and its flip-flops by 409 to 21,055. Most of it is in the APP banks (`dlp_llrmem_app`), with 42,257 cells and 529 flip-flops against 24,839 and 400, which now hold the segment bounds of every bank, the frozen-lane write mask and the segment readout shift. `dlp_llrmem_pack` has 813 cells and 149 flip-flops, the load port grew by 245 cells to 13,011, and `dlp_llrmem` itself by 729 cells to 5,630 and by 7 `fakeregfile_32x46`, which hold the tasks of the members of a pack. Forwarding and the record module map to the same cells as before. The standard cells take 19,549 um2 and the register files 158,817 um2. The figure of `dlp_llrmem` under Area by unit (122,415 cells) is that of the unit in one module, and is not comparable with these.
+Against the second step of the function table (tree c4a447b), the standard cells of `dlp_llrmem` grew by 19,205 to 121,110 and its flip-flops by 409 to 21,055. Most of it is in the APP banks (`dlp_llrmem_app`), with 42,257 cells and 529 flip-flops against 24,839 and 400, which now hold the segment bounds of every bank, the frozen-lane write mask and the segment readout shift. `dlp_llrmem_pack` has 813 cells and 149 flip-flops, the load port grew by 245 cells to 13,011, and `dlp_llrmem` itself by 729 cells to 5,630 and by 7 `fakeregfile_32x46`, which hold the tasks of the members of a pack. Forwarding and the record module map to the same cells as before. The standard cells take 19,549 um2 and the register files 158,817 um2. The figure of `dlp_llrmem` at tree e485ae2 under Area by unit (122,415 cells) is that of the unit in one module, and is not comparable with these.
 
 The worst paths of `dlp_term` run through the per-segment reduction. The write context (`sched_term_wr_ctx_s6_i`) selects the lane segments of one context and reaches the stop decision (`term_sched_decide_stop_o`) through the lane masks at +1,498.0 ps, and Z (`sched_term_z_i`) reaches the lane flags (`lane_used_q`) through the segment bounds at +1,509.0 ps. From flop to flop, the read signs of stage 6 (`sign_read_s6`) reach the stop decision at +2,411.0 ps. In `dlp_sched` the two worst paths from port to port end in the segment logic of `dlp_sched_seg`. `term_sched_decide_ctx_i` reaches the write enable of the APP banks (`sched_llrmem_app_wr_en_s6_o`), which is squashed once every segment of the context is frozen, at +818.8 ps, and the frozen flags of the write (`sched_llrmem_app_wr_frozen_s6_o`) at +961.3 ps. In `dlp_jobq` the worst path runs from `axi_jobq_wr_resp_valid_i` through the order of the record writes (`rec_order_q`) into the completion of the normal ring (`jobq_regs_done_adv_o`), at +809.6 ps, and most of its delay is the buffer chain that carries the record response into the ring. The ring size reaches the fetch position at +859.1 ps and the job table (`job_q`) at +882.7 ps, and from flop to flop the done position reaches the fetch position at +1,497.0 ps. The worst path of `dlp_axi` runs through the read arbitration, from the command valid of one read client to the command ready of another (+396.7 ps). Its per-job write counters (`pending_lo_q`, `pending_hi_q`) have at least +1,046.0 ps from `m_axi_awready_i` and +1,795.0 ps from flop to flop.
 
