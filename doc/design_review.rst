@@ -175,7 +175,7 @@ A code review of the landed decode path found the following.
      - Mutants m01 (late-completion log entry), m20 (abort claim), m27 (termination flag clear) and m32 (read-error report) survived their tests.
      - moderate
      - Tests that read the error log entry by entry, and the concurrent twin ``a_abort_resolved`` of the abort proof in the job-queue checker. m27 was reported as a survivor because the sequencer bench ran past the mutant runner's step limit under load, not because it passed.
-     - ``err_late`` catches m01, ``err_abort`` catches m20, ``unit-dlp_sched`` catches m27 and ``err_axi_read`` catches m32, all in ``make mutants-ci``
+     - ``err_late`` catches m01, ``err_abort`` catches m20, ``et_first_layer`` catches m27 and ``err_axi_read`` catches m32, all in ``make mutants-ci``
      - passes, 40 of 40 rows killed
    * - 23
      - A normal-ring finalize offer at the core's task port was withdrawn when a high-ring block became ready, so one handshake did not hold its payload.

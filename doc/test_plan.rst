@@ -1276,6 +1276,8 @@ The runner builds the top-level testbench and every unit bench that the table na
 
 In the two-core run of ``bash .ci/run`` on tree ``edc428c`` (see CI runs), ``make mutants-ci`` took 36.6 minutes after coverage for 67 rows and 16 tests, of which the builds and the runs with no row selected took the first 14 minutes. A row then took at most 68 seconds with a top-level test, except m52 and m55, which run ``random_memory`` to its cycle watchdog in 178 seconds. A row with a build of its own took at most 116 seconds, and m27 took 158 seconds, which only the last run of the product ``dlp_sched`` bench stops. Rows m47 and m67 took 9.6 minutes each to the watchdog of the product bench, and the reduced bench, which now runs first, stops them in 12 seconds. On the loaded eight-core machine, ``make mutants IDS=m13,m27,m46,m47,m67`` with three jobs took 874 seconds with the runner of tree ``444c2c6``, whose rows ran the whole make target, and 465 seconds with that of tree ``fc38594``.
 
+No row names ``unit-dlp_sched`` or ``random_memory``, so the stage neither builds that bench nor runs that test. On the loaded eight-core machine, ``make mutants IDS=m13,m27,m46,m47,m55,m67,m180`` on tree ``ccfe1ba`` with the new test column killed m13, m27, m46, m55 and m180 within 5 seconds each. m67 ran to the watchdog of ``example_hi`` in 63 seconds and m47 to that of ``budget_slow_memory`` in 123 seconds, because the top-level checkers see neither fault before the decode stalls. The smallest watchdog among the tests with a base graph 1 decode is that of ``budget_slow_memory``, and m47 does not touch base graph 2.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
@@ -1435,8 +1437,8 @@ Results
    * - m13
      - ``dlp_sched.sv``
      - if condition
-     - ``unit-dlp_sched``
-     - killed, assertion ``a_resume_cnu_tag``
+     - ``example_hi``
+     - killed, assertion ``a_segments_legal``
    * - m14
      - ``dlp_out_place.sv``
      - continuous
@@ -1495,8 +1497,8 @@ Results
    * - m27
      - ``dlp_term.sv``
      - if condition
-     - ``unit-dlp_sched``
-     - killed, bench compare
+     - ``et_first_layer``
+     - killed, code-block record compare
    * - m28
      - ``dlp_harq.sv``
      - continuous
@@ -1590,12 +1592,12 @@ Results
    * - m46
      - ``dlp_sched.sv``
      - procedural
-     - ``unit-dlp_sched``
-     - killed, assertion ``a_resume_lifting_size``
+     - ``example_hi``
+     - killed, assertion ``a_amount_below_z``
    * - m47
      - ``dlp_sched_lookup_pkg.sv``
      - procedural
-     - ``unit-dlp_sched``
+     - ``budget_slow_memory``
      - killed, watchdog
    * - m48
      - ``dlp_enc_parity_pkg.sv``
@@ -1625,8 +1627,8 @@ Results
    * - m55
      - ``dlp_cmd_queue.sv``
      - procedural
-     - ``random_memory``
-     - killed, watchdog
+     - ``err_abort``
+     - killed, assertion ``a_shadow_count``
    * - m56
      - ``dlp_enc_rm_setup.sv``
      - if condition
@@ -1680,7 +1682,7 @@ Results
    * - m67
      - ``dlp_sched.sv``
      - continuous
-     - ``unit-dlp_sched``
+     - ``example_hi``
      - killed, watchdog
    * - m69
      - ``dlp_enc_code.sv``
@@ -2191,8 +2193,8 @@ Results
    * - m180
      - ``dlp_jobq.sv``
      - if condition
-     - ``abort_at_record``
-     - killed, failing check not recorded
+     - ``example_hi``
+     - killed, record compare
    * - m181
      - ``dlp_jobq.sv``
      - procedural
