@@ -247,7 +247,7 @@ When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid
 Record priority
 ~~~~~~~~~~~~~~~
 
-The engine monitor times the records of high-ring jobs that end at once, which are those whose record in ``expect.hex`` has ``desc_error`` set, or ``budget_hit`` set at a cap of 0. Abort candidates and jobs whose slot is used twice are left out, and so is every job after a reset in mid-traffic. The monitor takes the jobs of the ring from ``jobs.txt`` in slot order, gives each descriptor beat of ARID 0 to the next of them and matches the B responses of AWID 0 with the AWs of that ID in order. A job falls due at the later of its check verdict, 32 cycles after the R beat of its descriptor, and the write response of the ring's record before it, since the records of a ring are written one at a time.
+The engine monitor times the records of high-ring jobs that end at once, which are those whose record in ``expect.hex`` has ``desc_error`` set, or ``budget_hit`` set at a cap of 0 with no code block run by the model (the last field of ``jobs.txt``). A decode whose budget covers only a cap of 0 also has ``budget_hit`` and a cap of 0 in its record, but it runs its code blocks. Abort candidates and jobs whose slot is used twice are left out, and so is every job after a reset in mid-traffic. The monitor takes the jobs of the ring from ``jobs.txt`` in slot order, gives each descriptor beat of ARID 0 to the next of them and matches the B responses of AWID 0 with the AWs of that ID in order. A job falls due at the later of its check verdict, 32 cycles after the R beat of its descriptor, and the write response of the ring's record before it, since the records of a ring are written one at a time.
 
 The specification does not say how soon after that the record is requested, so the monitor allows 80 cycles for the dispatch and its setup searches. From then on the record's AW must come before a fifth other AW. Four is the smallest count that serving the high ring first and rotating among its clients allows: one AW already on the port, of either ring, and one from each of the other high-ring write clients (HARQ write-back, output and encoder write). A normal-ring AW granted after the record was requested, or a whole high-ring write backlog ahead of it, exceeds the count. The 80 cycles and the count are bounds of the testbench, not of the specification.
 

@@ -290,7 +290,7 @@ module dlp_tb_engine_mon
       job.slot = tb_top.u_sb.jobs[i].slot;
       job.tag = tb_top.u_sb.jobs[i].tag;
       job.exact = tb_top.u_sb.jobs[i].exact && uses[job.slot] == 1;
-      job.at_once = job.exact && ends_at_once(job.slot);
+      job.at_once = job.exact && tb_top.u_sb.jobs[i].no_blocks && ends_at_once(job.slot);
       hi_jobs.push_back(job);
       hi_slot[job.slot] = 1'b1;
     end

@@ -18,6 +18,7 @@ module dlp_tb_scoreboard
     int unsigned     cbs;
     int unsigned     cap;
     bit              exact;
+    bit              no_blocks;
   } job_t;
 
   // what an abort candidate must have written if its record says it was not aborted
@@ -137,6 +138,7 @@ module dlp_tb_scoreboard
     string line;
     string ring;
     int    exact;
+    int    no_blocks;
     job_t  job;
     if (!read_vector_lines(path, lines, line_numbers)) begin
       return 1'b0;
@@ -146,20 +148,22 @@ module dlp_tb_scoreboard
       line_no = line_numbers[i];
       if ($sscanf(
               line,
-              "%s %h %d %d %d %d %d",
+              "%s %h %d %d %d %d %d %d",
               ring,
               job.slot,
               job.tag,
               job.budget,
               job.cbs,
               job.cap,
-              exact
-          ) != 7 || !(ring == "hi" || ring == "lo")) begin
+              exact,
+              no_blocks
+          ) != 8 || !(ring == "hi" || ring == "lo")) begin
         tb_fail($sformatf("%s line %0d: cannot parse", path, line_no));
         continue;
       end
       job.hi = (ring == "hi");
       job.exact = exact != 0;
+      job.no_blocks = no_blocks != 0;
       jobs.push_back(job);
     end
     return 1'b1;

@@ -450,7 +450,9 @@ def build(scenario, seed):
             mask.write(write.addr, write_mask.tobytes())
         order.note_inputs(d)
         cap = result.cap if result.cap is not None else 0
-        job_lines.append(f"{ring} {slot_addr:08X} {d.tag} {d.budget} {d.c} {cap} {0 if uncertain else 1}")
+        # the last field is 1 when the job runs no code block
+        no_blocks = 0 if result.cbs or result.encoded else 1
+        job_lines.append(f"{ring} {slot_addr:08X} {d.tag} {d.budget} {d.c} {cap} {0 if uncertain else 1} {no_blocks}")
         summary = {"index": index, "ring": ring, "slot": f"0x{slot_addr:08X}", "abort_candidate": uncertain,
                    "descriptor": {k: v for k, v in vars(d).items()}}
         if "llr_from" in job:

@@ -68,5 +68,5 @@ def test_abort_against_a_record_names_its_candidate():
     assert apb.count("ERRLOG") == 3
     assert [line for line in files["unaborted.txt"] if line.startswith("J")] == ["J lo 1"]
     assert all(line.split()[2] == "1" for line in files["unaborted.txt"] if line.startswith("B"))
-    assert [line.split()[-1] for line in files["jobs.txt"]] == ["1", "0", "1"]
+    assert [line.split()[6] for line in files["jobs.txt"]] == ["1", "0", "1"]
     assert any(line.startswith("A ") for line in files["errlog.txt"])
