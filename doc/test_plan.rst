@@ -2567,6 +2567,18 @@ These runs of ``bash .ci/run`` were taken on clean clones. The machine has eight
      - not finished when recorded
      - formal 19.1, then lint 4.6, elab 37.3 for both builds and coverage 60.6 (lines 99.3 %, branches 98.4 %, 331 of 331 cover points), then mutants started and stopped with the run
      - no total. 662 passed and 0 failed up to the mutant stage. The table of this tree named a test for m179, which a later commit waives
+   * - 2
+     - ``a86baa7`` and ``b8cb8fa``
+     - 8 to 10, a layout, and later ``make synth``, on the other six cores
+     - stages one at a time
+     - formal 11.0 alone on ``a86baa7``, then lint 4.7 beside coverage 49.3 on ``a86baa7``, then mutants 53.5 alone on ``b8cb8fa``, of which 11 min the builds and 14 min the 32 named tests with no row selected
+     - every stage passed. The mutant stage closed with ``mutant table: 161 rows, 144 killed, 15 proved equivalent, 1 waived, 1 known failures, 0 failed``
+   * - 2
+     - ``922fe0e``
+     - not sampled, builds and runs of mutant rows on the other six cores
+     - stopped after 62 min
+     - formal 12.4, then lint 4.6, elab 37.8 for both builds and coverage, which had run 587 checks when the run was stopped
+     - no total. ``random_small_z_memory`` at seed 1 would have failed the record-priority check of the engine monitor, which timed a decode that runs at a cap of 0 as a job that ends at once. The check takes that set from the model since tree ``61f4fc2``
 
 The failure on tree ``edc428c`` is m54, whose line in ``dlp_jobq_abort.sv`` the held-abort fix had rewritten in that tree, so the runner no longer found its text. In that run rows m47 and m67 ran the product ``dlp_sched`` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from ``fc38594`` on and stops both in 12 s. In the six-core run on tree ``091a891`` the proofs of the six equivalent mutant rows took 16 CPU-minutes of the mutant stage.
 
