@@ -2579,6 +2579,18 @@ These runs of ``bash .ci/run`` were taken on clean clones. The machine has eight
      - stopped after 62 min
      - formal 12.4, then lint 4.6, elab 37.8 for both builds and coverage, which had run 587 checks when the run was stopped
      - no total. ``random_small_z_memory`` at seed 1 would have failed the record-priority check of the engine monitor, which timed a decode that runs at a cap of 0 as a job that ends at once. The check takes that set from the model since tree ``61f4fc2``
+   * - 2
+     - ``61f4fc2``
+     - 9 to 13, the mutant stage of the stopped run above on the same two cores for the first 45 min, and the run below on two other cores from the 71st min
+     - 148.6 min
+     - formal 27.2, then lint 7.4, elab 45.1 for both builds and coverage 74.5 (lines 99.3 %, branches 98.4 %, 331 of 331 cover points), then mutants 46.8
+     - 823 passed, 0 failed, 1 known failure (m141) and the waived row m179 skipped. The mutant stage closed with ``mutant table: 161 rows, 144 killed, 15 proved equivalent, 1 waived, 1 known failures, 0 failed``
+   * - 2
+     - ``0792b5a``
+     - 9 to 13, the run above on cores 0 and 1, pinned to cores 2 and 3
+     - not finished when recorded
+     - formal 12.8, then lint 5.1, elab 34.6 for both builds and coverage 62.5, then mutants
+     - every check passed up to the mutant stage
 
 The failure on tree ``edc428c`` is m54, whose line in ``dlp_jobq_abort.sv`` the held-abort fix had rewritten in that tree, so the runner no longer found its text. In that run rows m47 and m67 ran the product ``dlp_sched`` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from ``fc38594`` on and stops both in 12 s. In the six-core run on tree ``091a891`` the proofs of the six equivalent mutant rows took 16 CPU-minutes of the mutant stage.
 

@@ -166,7 +166,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 
 | Issue | Reason |
 |---|---|
-| The test command takes longer than half an hour on two cores | A clean clone's `bash .ci/run` took 70.6 minutes on two cores (tree d439f73, with packed decode), with the proofs taking 10.1 minutes, coverage and the tests 27.5 minutes and the mutant stage 32.9 minutes after them, and 39.2 minutes on eight cores (tree 3f56e5b). On tree a795bc3, with the second elaboration of `make elab`, a two-core run took 19.1 minutes for the proofs alone, then 37.3 minutes for `make elab` beside coverage and the tests, which took 60.6 minutes with 636 checks passed and none failed. The mutant stage had only started when the run had to be stopped, so the run has no total. It is expected past 110 minutes, which is inside the 120-minute limit of a run but far over the half hour. Other work kept the remaining six cores busy in the earlier runs, so none was timed on an idle machine. The test plan lists every run under CI runs. |
+| The test command is not shown to finish well inside two hours on two cores | `bash .ci/run` on two cores (`taskset -c 0,1`, empty `HOME`, clean clone of tree 61f4fc2) passed every check, 823 in all with one known failure and one waived row, in 148.6 minutes: formal 27.2, then lint 7.4, elab 45.1 for both builds and coverage with the tests 74.5 side by side, then mutants 46.8. For its first 45 minutes the mutant stage of a stopped run shared the same two cores, and a second two-core run on tree 0792b5a ran on two other cores from its 71st minute, so these times are high. That second run took 12.8 minutes for formal, 5.1 for lint, 34.6 for elab and 62.5 for coverage, and its mutant stage had not ended when this was written. Run one at a time on trees a86baa7 and b8cb8fa, formal took 11.0 minutes, lint with coverage 49.3 and the mutant stage 53.5, before seven slow rows were given faster tests and hanging rows were cut at twice their test's cycles. So the total on two cores lies near the 120-minute limit of a run and far over the half hour of the requirements. Most of it is the 384-lane builds, the tests under coverage, the runs of the named tests with no row selected in the mutant stage and the Yosys check of elab, which takes 7 of its 10 minutes and 10.6 GB for each build. The test plan lists every run under CI runs. |
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw, the selector copy, the runs and the report, against 183 to 344 lines for each of the other check scripts. |
 | Most units are not laid out whole | Only `dlp_regs`, `dlp_cnu_lane`, `dlp_harq`, the 1-bit `dlp_shift`, nine parts of larger units and `dlp_cnu` at 32 lanes meet every check (Place and route), besides the parts of the units changed by packed decode listed below. Each unit that fits one run but is not laid out needs the shared machine alone for about three hours with 15 to 18 GB. |
 | Not every unit that packed decode changed is laid out again | After packed decode `dlp_regs`, `dlp_llrmem_pack`, the load port, the segment state of `dlp_sched`, the field check, the normal-ring dispatcher, the normal ring without its dispatcher, abort search and field check, and the logic without rings and log of `dlp_jobq`, and `dlp_term` at 192 lanes meet every check (Place and route). `dlp_term` at 384 lanes did not finish in two layouts, the second still in detailed routing at 14 GB. The normal-ring abort search misses setup by 242.9 ps on its own, on port-to-port paths from `head_i` that start at a register in the unit and have at least +947 ps in its unit run. The queues of `dlp_out` meet every check on a 20 % core after a first run stopped in global routing with congestion at 40 %, and the placement with its shifter (`dlp_out_place`) was killed in detailed routing at 9.0 GiB when the machine ran out of memory. The APP banks (42,257 cells) and `dlp_axi` (54,566) are above the split limit with no parts to split along, and the logic of `dlp_sched` and `dlp_out` themselves has no run (`syn/README.md`, Parts not laid out). The logic of `dlp_jobq` without its rings, log and feedthroughs meets every check on a 15 % core, after a first run with the feedthroughs kept stopped in the hold repair at CTS. The normal ring without the sub-modules laid out on their own meets every check on a 25 % core, with +10.8 ps of setup at WC on a port-to-port path and +1.5 ps of hold at BC. |
