@@ -130,6 +130,7 @@ module dlp_jobq_cmd_chk
   logic [1:0][BUDGET_W-1:0] issue_clock_q;
   logic [1:0] issue_overrun_q;
   logic [1:0] sent_overrun_q;
+  logic [1:0] b_overrun_q;
 
   assign rec_issue = jobq_axi_wr_cmd_valid_o && axi_jobq_wr_cmd_ready_i;
 
@@ -138,7 +139,9 @@ module dlp_jobq_cmd_chk
       issue_clock_q <= '0;
       issue_overrun_q <= '0;
       sent_overrun_q <= '0;
+      b_overrun_q <= '0;
     end else begin
+      b_overrun_q <= ring_overrun_i;
       if (rec_issue) begin
         issue_clock_q[jobq_axi_rec_hi_o] <= ring_clock_i[jobq_axi_rec_hi_o];
         issue_overrun_q[jobq_axi_rec_hi_o] <= ring_overrun_i[jobq_axi_rec_hi_o];
@@ -154,12 +157,13 @@ module dlp_jobq_cmd_chk
       jobq_axi_wr_beat_valid_o |-> beat_rec_i.cycles == issue_clock_q[beat_hi_i]
       && beat_rec_i.budget_overrun == issue_overrun_q[beat_hi_i]);
 
-  // code 9 exactly when the clock passed the budget after the record was sent without overrun
+  // code 9 exactly when the clock passed the budget in the cycle of the B handshake, one cycle
+  // before the response, after the record was sent without overrun
   for (genvar ring = 0; ring < 2; ring++) begin : g_late
     a_late_after_record :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rec_resp_valid_i[ring] |-> log_late_valid_i[ring]
-        == (ring_overrun_i[ring] && !sent_overrun_q[ring]));
+        == (b_overrun_q[ring] && !sent_overrun_q[ring]));
   end
 
   logic unused_rec;

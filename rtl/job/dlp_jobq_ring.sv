@@ -402,6 +402,7 @@ module dlp_jobq_ring
   logic done_ready_q;
   logic budget_known;
   logic late;
+  logic overrun_q;
   logic done_claimed;
   logic cb_done_unused;
 
@@ -415,15 +416,19 @@ module dlp_jobq_ring
   assign rec_addr_o = regs_ring_base_i + (AXI_ADDR_W'(done_job.slot) << SLOT_BYTES_W);
   assign complete = rec_resp_valid_i;
   assign cb_done_unused = ^{cb_done_i.prio, done_job.checked};
-  assign late = budget_known && clock_q > done_job.budget && !done_job.overrun;
+  assign late = overrun_q && !done_job.overrun;
   assign done_claimed = done_job.claimed || abort_job_hit[done_idx];
   assign rec_claim_o = abort_job_hit[done_idx] && done_job.rec_issued;
 
+  // the write response arrives one cycle after its B handshake, so the clock is compared as it read
+  // in the cycle of the handshake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_ready_q <= 1'b0;
+      overrun_q <= 1'b0;
     end else begin
       done_ready_q <= done_ready;
+      overrun_q <= rec_o.budget_overrun;
     end
   end
 
