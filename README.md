@@ -78,7 +78,7 @@ Each figure was taken by the target of its row. A row without a tree gives the f
 | Packed decode, BG1, Z = 96 (A = 2,048, QPSK, E = 3,000, HARQ combining, 8 iterations, memory answering in 192 cycles with `MEM_LATENCY` = 200) | at least 3.5 times the code blocks per cycle of `PACK_CTRL` = 0 | 4.00 times (0.001441 against 0.000360 code blocks per cycle), mean pack size 4.00, core busy 100.0 % of the cycles | `make pack-rate` at tree 5addd6a |
 | Example job beside a normal-ring stream of BG2, Z = 48 jobs with HARQ and packing on (memory latency 192 cycles) | 3,200-cycle budget | 2,427 cycles at worst over six doorbells at seed 1, each preempting a pack of eight | `make test TEST=example_hi_small_z` at tree 5addd6a |
 | Jobs past their budget in the random regressions | none | none in `random_jobs` and `random_memory` at seeds 1 to 8 | `make test TEST=random_jobs SEED=<n>` |
-| Rate recovery with 200-cycle memory, over the read phase of a code block that has a free bank, HARQ base beats included | 64 LLRs per cycle. A code block with HARQ combining takes its HARQ base beats and its LLR beats at one beat per cycle in all | 63.8 (BG1 Z = 384 Qm 8, normal ring) and 63.8 (BG2 Z = 384 Qm 2, high ring), both without HARQ combining | `make test TEST=unit-dlp_rrec` |
+| Rate recovery with 200-cycle memory, over the read phase of a code block that has a free bank, HARQ base beats included | 64 LLRs per cycle. A code block with HARQ combining takes its HARQ base beats and its LLR beats at one beat per cycle in all while the memory returns the bursts of the phase in their AR order. LLR bursts returned ahead of the last HARQ base bursts wait for them in read slots, so the rate is then lower | 63.8 (BG1 Z = 384 Qm 8, normal ring) and 63.8 (BG2 Z = 384 Qm 2, high ring), both without HARQ combining | `make test TEST=unit-dlp_rrec` |
 | Decode front end beside a normal-ring encode, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.2 beside the encoder (0.894 beats per cycle, 1,598 beats in 1,788 cycles at seed 1), which misses the 64 of the target and is listed under Known issues. The same scenario without the encoder gave 64.0 when last recorded, on a tree that was not recorded | `make test TEST=enc_fe_rate` at tree 5addd6a |
 | Encode of the example job per code block (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 264, parity 380, copy 66, output 208 cycles | intake 123 to 129, parity 315 to 321, copy 72, output 201 (61.1 bits per cycle), and 1,777 cycles from job to done | `make test TEST=unit-dlp_enc` |
 | Encode per code block at small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200) | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
