@@ -11,8 +11,11 @@ module dlp_front_stage_chk
 
     input logic [1:0] load_i,
     input logic [1:0] grant_i,
-    input logic [1:0] grant_staged,
-    input logic [1:0][BEAT_LEN_W-1:0] grant_len_i,
+    input logic [1:0] grant_q,
+    input logic [1:0] grant_staged_q,
+    input logic [1:0][BEAT_LEN_W-1:0] grant_len_q,
+    input logic [1:0] grant_id_q,
+    input logic [1:0] run_id_q,
     input logic [1:0] in_valid_i,
     input logic [1:0] in_ready_o,
     input logic [1:0] rec_valid,
@@ -20,6 +23,7 @@ module dlp_front_stage_chk
     input logic [1:0] rec_push,
     input logic [1:0][$clog2(REC_DEPTH + 1)-1:0] rec_count,
     input logic [1:0] stage_write,
+    input logic [1:0] direct_ready,
     input logic [1:0] pop,
     input logic [1:0] use_stage,
     input logic [1:0][1:0] shadow_cnt_q,
@@ -34,26 +38,32 @@ module dlp_front_stage_chk
 );
 
   logic [COUNT_W-1:0] grant_beats;
-  logic [  PTR_W-1:0] wr_ahead;
+  logic [PTR_W-1:0] wr_ahead;
   logic [COUNT_W-1:0] unread;
+  logic [1:0] late_staged;
 
-  assign grant_beats = (grant_staged[0] ? COUNT_W'(grant_len_i[0]) + 1'b1 : '0)
-      + (grant_staged[1] ? COUNT_W'(grant_len_i[1]) + 1'b1 : '0);
+  assign grant_beats = (grant_staged_q[0] ? COUNT_W'(grant_len_q[0]) + 1'b1 : '0)
+      + (grant_staged_q[1] ? COUNT_W'(grant_len_q[1]) + 1'b1 : '0);
   assign wr_ahead = wr_addr - (head_q - PTR_W'(head_valid_q));
   assign unread = used_q - COUNT_W'(head_valid_q);
+  assign late_staged = grant_staged_q & {2{grant_id_q == run_id_q}};
 
   // the staging buffer never holds more than its depth, counting every reserved beat
   a_stage_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(used_q) + 32'(pending_q) * BURST_BEATS_MAX <= DEPTH);
 
-  // a burst read ahead was loaded with room reserved, so its allocation always fits
+  // a burst read ahead was loaded with room reserved, so its allocation after the grant fits
   a_grant_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      |grant_staged |-> 32'(used_q) + 32'(grant_beats) <= DEPTH);
+      |grant_staged_q |-> 32'(used_q) + 32'(grant_beats) <= DEPTH);
 
   a_grant_was_reserved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) |grant_staged |-> pending_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |grant_staged_q |-> pending_q != '0);
+
+  // the records and the allocation take one grant per cycle
+  a_one_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant_i[0] && grant_i[1]));
 
   // every beat read ahead lands on an allocated entry that is still free
   a_write_allocated :
@@ -80,6 +90,18 @@ module dlp_front_stage_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rec_push[kind] |-> 32'(rec_count[kind]) < REC_DEPTH);
 
+    // a burst holds its record place from its load, past its grant, to its last beat
+    a_record_budget :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(rec_count[kind]) + 32'(shadow_cnt_q[kind]) + 32'(grant_q[kind]) <= REC_DEPTH);
+
+    // A staged burst of the code block in the soft buffer is counted one cycle after its grant.
+    // No direct beat of its kind or a later one may pass it in that cycle.
+    a_direct_after_staged :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        in_valid_i[kind] && direct_ready[kind]
+        |-> !late_staged[0] && ((kind == 0) || !late_staged[1]));
+
     a_shadow_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_cnt_q[kind] <= 2'd2);
 
@@ -97,6 +119,9 @@ module dlp_front_stage_chk
   a_one_consumer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(use_stage[0] && use_stage[1]));
 
+  a_llr_after_harq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop[1] |-> !late_staged[0]);
+
   logic unused_chk;
   assign unused_chk = ^{load_i, REC_DEPTH};
 
@@ -106,28 +131,32 @@ bind dlp_front_stage dlp_front_stage_chk #(
     .DEPTH    (DEPTH),
     .REC_DEPTH(REC_DEPTH)
 ) u_front_stage_chk (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .load_i       (load_i),
-    .grant_i      (grant_i),
-    .grant_staged (grant_staged),
-    .grant_len_i  (grant_len_i),
-    .in_valid_i   (in_valid_i),
-    .in_ready_o   (in_ready_o),
-    .rec_valid    (rec_valid),
-    .rec_staged   ({rec_head[1].staged, rec_head[0].staged}),
-    .rec_push     (rec_push),
-    .rec_count    ({g_rec[1].rec_cnt_q, g_rec[0].rec_cnt_q}),
-    .stage_write  (stage_write),
-    .pop          (pop),
-    .use_stage    (use_stage),
-    .shadow_cnt_q (shadow_cnt_q),
-    .pending_q    (pending_q),
-    .used_q       (used_q),
-    .tail_q       (tail_q),
-    .head_q       (head_q),
-    .head_valid_q (head_valid_q),
-    .wr_en        (wr_en),
-    .wr_addr      (wr_addr),
-    .entry_valid_q(entry_valid_q)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .load_i        (load_i),
+    .grant_i       (grant_i),
+    .grant_q       (grant_q),
+    .grant_staged_q(grant_staged_q),
+    .grant_len_q   (grant_len_q),
+    .grant_id_q    (grant_id_q),
+    .run_id_q      (run_id_q),
+    .in_valid_i    (in_valid_i),
+    .in_ready_o    (in_ready_o),
+    .rec_valid     (rec_valid),
+    .rec_staged    ({rec_head[1].staged, rec_head[0].staged}),
+    .rec_push      (rec_push),
+    .rec_count     ({g_rec[1].rec_cnt_q, g_rec[0].rec_cnt_q}),
+    .stage_write   (stage_write),
+    .direct_ready  (direct_ready),
+    .pop           (pop),
+    .use_stage     (use_stage),
+    .shadow_cnt_q  (shadow_cnt_q),
+    .pending_q     (pending_q),
+    .used_q        (used_q),
+    .tail_q        (tail_q),
+    .head_q        (head_q),
+    .head_valid_q  (head_valid_q),
+    .wr_en         (wr_en),
+    .wr_addr       (wr_addr),
+    .entry_valid_q (entry_valid_q)
 );

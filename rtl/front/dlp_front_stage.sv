@@ -67,25 +67,42 @@ module dlp_front_stage
   // reads of the code block in the soft buffer go straight to it
   assign running = (stream_id_q == run_id_q) && loading_i;
 
-  // Each command loaded ahead holds a burst's worth of room until its grant, when its own length
-  // is allocated, because the burst length is known only at the head of the command queue.
+  // Each command loaded ahead holds a burst's worth of room until its grant, because the burst
+  // length is known only at the head of the command queue. The grant's own length is allocated
+  // in the next cycle from registers, which keeps the AR ready off the counter adders. The room
+  // check stays safe in between, as the burst still holds its eight beats in pending_q.
   logic [COUNT_W-1:0] used_q;
   logic [2:0] pending_q;
   logic [KINDS-1:0][1:0] shadow_q;
   logic [KINDS-1:0][1:0] shadow_cnt_q;
-  logic [KINDS-1:0] grant_staged;
+  logic [KINDS-1:0] grant_q;
+  logic [KINDS-1:0] grant_staged_q;
+  logic [KINDS-1:0][BEAT_LEN_W-1:0] grant_len_q;
+  id_t grant_id_q;
   logic [KINDS-1:0] rec_room;
   logic room;
 
   assign room = (32'(used_q) + (32'(pending_q) << 3) + BURST_BEATS_MAX) <= DEPTH;
   assign issue_en_o = (running || room) && (&rec_room);
 
-  always_comb begin
-    for (int kind = 0; kind < KINDS; kind++) begin
-      grant_staged[kind] = grant_i[kind] && shadow_q[kind][0];
+  // grant registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= '0;
+      grant_staged_q <= '0;
+      grant_len_q <= '0;
+      grant_id_q <= '0;
+    end else begin
+      for (int kind = 0; kind < KINDS; kind++) begin
+        grant_q[kind] <= grant_i[kind];
+        grant_staged_q[kind] <= grant_i[kind] && shadow_q[kind][0];
+      end
+      grant_len_q <= grant_len_i;
+      grant_id_q  <= stream_id_q;
     end
   end
 
+  // the shadow follows the command queue in the grant cycle itself
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_q <= '0;
@@ -105,7 +122,7 @@ module dlp_front_stage
         shadow_cnt_q[kind] <= count;
       end
       pending_q <= pending_q + 3'(load_i[0] && !running) + 3'(load_i[1] && !running)
-          - 3'(grant_staged[0]) - 3'(grant_staged[1]);
+          - 3'(grant_staged_q[0]) - 3'(grant_staged_q[1]);
     end
   end
 
@@ -126,8 +143,8 @@ module dlp_front_stage
         for (int kind = 0; kind < KINDS; kind++) begin
           logic [COUNT_W-1:0] add;
           logic take;
-          add = (grant_staged[kind] && (stream_id_q == id_t'(id)))
-              ? COUNT_W'(grant_len_i[kind]) + 1'b1 : '0;
+          add = (grant_staged_q[kind] && (grant_id_q == id_t'(id)))
+              ? COUNT_W'(grant_len_q[kind]) + 1'b1 : '0;
           take = pop[kind] && (run_id_q == id_t'(id));
           staged_cnt_q[id][kind] <= staged_cnt_q[id][kind] + add - COUNT_W'(take);
         end
@@ -135,7 +152,7 @@ module dlp_front_stage
     end
   end
 
-  // allocation at the grant, in grant order
+  // allocation in the cycle after the grant, in grant order
   logic [PTR_W-1:0] tail_q;
   logic [KINDS-1:0] rec_push;
   record_t [KINDS-1:0] rec_in;
@@ -146,8 +163,8 @@ module dlp_front_stage
 
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
-      rec_push[kind] = grant_i[kind];
-      rec_in[kind].staged = shadow_q[kind][0];
+      rec_push[kind] = grant_q[kind];
+      rec_in[kind].staged = grant_staged_q[kind];
       rec_in[kind].base = tail_q;
     end
   end
@@ -157,10 +174,10 @@ module dlp_front_stage
       tail_q <= '0;
       used_q <= '0;
     end else begin
-      tail_q <= tail_q + (grant_staged[0] ? PTR_W'(grant_len_i[0]) + 1'b1 : '0)
-          + (grant_staged[1] ? PTR_W'(grant_len_i[1]) + 1'b1 : '0);
-      used_q <= used_q + (grant_staged[0] ? COUNT_W'(grant_len_i[0]) + 1'b1 : '0)
-          + (grant_staged[1] ? COUNT_W'(grant_len_i[1]) + 1'b1 : '0)
+      tail_q <= tail_q + (grant_staged_q[0] ? PTR_W'(grant_len_q[0]) + 1'b1 : '0)
+          + (grant_staged_q[1] ? PTR_W'(grant_len_q[1]) + 1'b1 : '0);
+      used_q <= used_q + (grant_staged_q[0] ? COUNT_W'(grant_len_q[0]) + 1'b1 : '0)
+          + (grant_staged_q[1] ? COUNT_W'(grant_len_q[1]) + 1'b1 : '0)
           - COUNT_W'(pop[0]) - COUNT_W'(pop[1]);
     end
   end
@@ -175,9 +192,11 @@ module dlp_front_stage
     assign rec_valid[kind] = rec_cnt_q != '0;
 
     // The product's read-slot limit keeps a client below this depth. A client with more bursts
-    // outstanding, as in the unit bench, loads no further command.
-    assign rec_room[kind]  = 32'(rec_cnt_q) + 32'(shadow_cnt_q[kind]) < REC_DEPTH;
-    assign rec_head[kind]  = rec_q[rec_rd_q];
+    // outstanding, as in the unit bench, loads no further command. A burst granted in the last
+    // cycle is in neither count yet, so its grant register holds its place.
+    assign rec_room[kind] = 32'(rec_cnt_q) + 32'(shadow_cnt_q[kind]) + 32'(grant_q[kind])
+        < REC_DEPTH;
+    assign rec_head[kind] = rec_q[rec_rd_q];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
