@@ -3,11 +3,11 @@ logic [31:0][2:0] llr_len_q;
 logic [31:0][2:0] harq_len_q;
 
 always_ff @(posedge clk_i) begin
-  if (gold.u_stage.grant_i[1]) begin
-    llr_len_q[gold.u_stage.g_rec[1].rec_wr_q] <= gold.u_stage.grant_len_i[1];
+  if (gold.u_stage.rec_push[1]) begin
+    llr_len_q[gold.u_stage.g_rec[1].rec_wr_q] <= gold.u_stage.grant_len_q[1];
   end
-  if (gold.u_stage.grant_i[0]) begin
-    harq_len_q[gold.u_stage.g_rec[0].rec_wr_q] <= gold.u_stage.grant_len_i[0];
+  if (gold.u_stage.rec_push[0]) begin
+    harq_len_q[gold.u_stage.g_rec[0].rec_wr_q] <= gold.u_stage.grant_len_q[0];
   end
 end
 
@@ -237,50 +237,63 @@ always_comb begin
   end
 end
 
+// staged beats of each code block, with a burst granted in the last cycle and not yet counted
+logic [3:0][1:0][31:0] staged_beats;
+
+always_comb begin
+  for (int id = 0; id < 4; id++) begin
+    for (int kind = 0; kind < 2; kind++) begin
+      staged_beats[id][kind] = 32'(gold.u_stage.staged_cnt_q[id][kind])
+          + ((gold.u_stage.grant_staged_q[kind] && (gold.u_stage.grant_id_q == 2'(id)))
+             ? 32'(gold.u_stage.grant_len_q[kind]) + 1 : 0);
+    end
+  end
+end
+
 // every beat of a code block is still to issue, on its way or taken by the fetch
 always_comb begin
   if (rst_ni) begin
     if (gold.u_rrec.g_prio[0].u_ctx.clear_q) begin
       assert (llr_direct_q == 0);
       assert (harq_direct_q == 0);
-      assert (32'(gold.u_stage.staged_cnt_q[block_id][1]) + (same_block ? llr_to_issue : 0)
+      assert (staged_beats[block_id][1] + (same_block ? llr_to_issue : 0)
               == llr_beats(
           gold.u_rrec.g_prio[0].u_ctx.task_q.llr_addr, gold.u_rrec.g_prio[0].u_ctx.task_q.e
       ));
-      assert (32'(gold.u_stage.staged_cnt_q[block_id][0]) + (same_block ? harq_to_issue : 0)
+      assert (staged_beats[block_id][0] + (same_block ? harq_to_issue : 0)
               == 32'(gold.u_rrec.g_prio[0].u_ctx.base_left_q));
       assert (32'(gold.u_rrec.g_prio[0].u_ctx.base_left_q) == harq_beats(
           gold.u_rrec.g_prio[0].u_ctx.task_q
       ));
     end else if (gold.u_rrec.g_prio[0].u_ctx.phase_q == 2'd1) begin
       assert (32'(gold.u_rrec.g_prio[0].u_fetch.raw_left_q)
-              == 32'(gold.u_stage.staged_cnt_q[block_id][1]) + llr_direct_q
+              == staged_beats[block_id][1] + llr_direct_q
                  + (same_block ? llr_to_issue : 0));
       assert (32'(gold.u_rrec.g_prio[0].u_ctx.base_left_q)
-              == 32'(gold.u_stage.staged_cnt_q[block_id][0]) + harq_direct_q
+              == staged_beats[block_id][0] + harq_direct_q
                  + (same_block ? harq_to_issue : 0));
     end else begin
       assert (llr_direct_q == 0);
       assert (harq_direct_q == 0);
-      assert (gold.u_stage.staged_cnt_q[block_id] == '0);
+      assert (staged_beats[block_id] == '0);
     end
     for (int k = 0; k < 2; k++) begin
       if (k < int'(gold.u_rrec.g_prio[0].u_ctx.pend_cnt_q)) begin
-        assert (32'(gold.u_stage.staged_cnt_q[2'(block_id + 2'(k) + 1)][1])
+        assert (staged_beats[2'(block_id + 2'(k) + 1)][1]
                 + ((gold.u_stage.stream_id_q == 2'(block_id + 2'(k) + 1)) ? llr_to_issue : 0)
                 == llr_beats(
             gold.u_rrec.g_prio[0].u_ctx.pend_q[k].llr_addr, gold.u_rrec.g_prio[0].u_ctx.pend_q[k].e
         ));
-        assert (32'(gold.u_stage.staged_cnt_q[2'(block_id + 2'(k) + 1)][0])
+        assert (staged_beats[2'(block_id + 2'(k) + 1)][0]
                 + ((gold.u_stage.stream_id_q == 2'(block_id + 2'(k) + 1)) ? harq_to_issue : 0)
                 == harq_beats(
             gold.u_rrec.g_prio[0].u_ctx.pend_q[k]
         ));
       end else begin
-        assert (gold.u_stage.staged_cnt_q[2'(block_id+2'(k)+1)] == '0);
+        assert (staged_beats[2'(block_id+2'(k)+1)] == '0);
       end
     end
-    assert (gold.u_stage.staged_cnt_q[2'(block_id + 2'd3)] == '0
+    assert (staged_beats[2'(block_id + 2'd3)] == '0
             || gold.u_rrec.g_prio[0].u_ctx.pend_cnt_q == 2'd3);
   end
 end
@@ -327,13 +340,15 @@ always_comb begin
   end
 end
 
-// beats of the direct bursts recorded in the stage
+// beats of the direct bursts recorded in the stage or granted in the last cycle
 logic [31:0] llr_direct_sum;
 logic [31:0] harq_direct_sum;
 
 always_comb begin
-  llr_direct_sum  = '0;
-  harq_direct_sum = '0;
+  llr_direct_sum = (gold.u_stage.grant_q[1] && !gold.u_stage.grant_staged_q[1])
+      ? 32'(gold.u_stage.grant_len_q[1]) + 1 : 0;
+  harq_direct_sum = (gold.u_stage.grant_q[0] && !gold.u_stage.grant_staged_q[0])
+      ? 32'(gold.u_stage.grant_len_q[0]) + 1 : 0;
   for (int slot = 0; slot < 32; slot++) begin
     if (32'(5'(5'(slot) - gold.u_stage.g_rec[1].rec_rd_q)) < 32'(gold.u_stage.g_rec[1].rec_cnt_q)
         && !gold.u_stage.g_rec[1].rec_q[slot].staged) begin
@@ -365,7 +380,7 @@ always_comb begin
   end
 end
 
-// a command loaded and not yet granted holds a record slot
+// a command loaded and not yet recorded holds a record slot
 always_comb begin
   if (rst_ni) begin
     assert (32'(gold.u_stage.shadow_cnt_q[1])
@@ -374,8 +389,12 @@ always_comb begin
     assert (32'(gold.u_stage.shadow_cnt_q[0])
             == 32'(gold.u_harq.g_prio[0].u_rdgen.u_queue.head_valid_q)
                + 32'(gold.u_harq.g_prio[0].u_rdgen.u_queue.spare_valid_q));
-    assert (32'(gold.u_stage.g_rec[1].rec_cnt_q) + 32'(gold.u_stage.shadow_cnt_q[1]) <= 32);
-    assert (32'(gold.u_stage.g_rec[0].rec_cnt_q) + 32'(gold.u_stage.shadow_cnt_q[0]) <= 32);
+    assert (32'(gold.u_stage.g_rec[1].rec_cnt_q) + 32'(gold.u_stage.shadow_cnt_q[1])
+            + 32'(gold.u_stage.grant_q[1]) <= 32);
+    assert (32'(gold.u_stage.g_rec[0].rec_cnt_q) + 32'(gold.u_stage.shadow_cnt_q[0])
+            + 32'(gold.u_stage.grant_q[0]) <= 32);
+    assert (!(gold.u_stage.grant_q[0] && gold.u_stage.grant_q[1]));
+    assert ((gold.u_stage.grant_staged_q & ~gold.u_stage.grant_q) == '0);
   end
 end
 
@@ -444,7 +463,8 @@ always_comb begin
   end
 end
 
-// staged beats of all code blocks fill the allocated part of the staging buffer
+// staged beats of all code blocks fill the allocated part of the staging buffer, and commands
+// loaded ahead and not yet allocated hold a reservation
 always_comb begin
   logic [31:0] staged_sum;
   logic [31:0] shadow_staged;
@@ -455,6 +475,7 @@ always_comb begin
         + 32'(gold.u_stage.staged_cnt_q[id][1]);
   end
   for (int kind = 0; kind < 2; kind++) begin
+    shadow_staged = shadow_staged + 32'(gold.u_stage.grant_staged_q[kind]);
     if (gold.u_stage.shadow_cnt_q[kind] != '0) begin
       shadow_staged = shadow_staged + 32'(gold.u_stage.shadow_q[kind][0]);
     end
