@@ -1350,7 +1350,7 @@ The times below were taken with ``python3 formal/mutant_equiv.py <id>`` on the s
    * - m145
      - ``dlp_front_stage``
      - none
-     - The read port shows the LLR client a beat only while a burst granted to it has not ended. The miter counts these bursts from the grants and the handshakes of last beats and asserts that the count equals that of the client's record queue
+     - The read port shows the LLR client a beat only while a burst granted to it two or more cycles before has not ended. The miter counts these bursts from its own register of the grants and the handshakes of last beats and asserts that the count equals that of the client's record queue, which takes each burst in the cycle after its grant
      - proved, Yices, 8 s
    * - m156
      - ``dlp_jobq_disp``
