@@ -2048,7 +2048,7 @@ Results
      - ``dlp_front_stage.sv``
      - continuous
      - ``unit-dlp_rrec``
-     - killed, assertion ``a_record_room``
+     - killed, assertion ``a_record_budget``
    * - m147
      - ``dlp_front_stage.sv``
      - continuous
@@ -2078,7 +2078,7 @@ Results
      - ``dlp_rrec.sv``
      - continuous
      - ``unit-dlp_rrec``
-     - killed, assertion ``a_record_room``
+     - killed, assertion ``a_record_budget``
    * - m153
      - ``dlp_sched.sv``
      - if condition
