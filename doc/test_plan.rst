@@ -1100,7 +1100,7 @@ The proofs cover one ring, so the fetch and record arbitration between the rings
    * - ``a_rec_cycles_at_grant``
      - The ``cycles`` and ``budget_overrun`` of a job record's W beat equal the ring's budget clock and overrun in the cycle of the record's AW handshake with ``dlp_axi_wr``.
    * - ``a_late_after_record``
-     - At a record's write response, code 9 is raised exactly when the ring's clock exceeds the budget and the record was sent without ``budget_overrun``.
+     - At a record's write response, code 9 is raised exactly when the ring's clock in the cycle of the B handshake, one cycle before the response reaches the ring, exceeded the budget and the record was sent without ``budget_overrun``.
 
 Mutants
 -------
