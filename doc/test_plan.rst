@@ -46,7 +46,7 @@ Testbench
    * - ``dv/tb/dlp_tb_engine_mon.sv``
      - Per ring, the cycles in which the encoder (AXI IDs 5 and 6) and the decoder have bursts outstanding, the LLR read rate of each read phase, and bursts into ranges a scenario marks as not to be accessed. It fails a HARQ read burst that overlaps a HARQ write-back burst of its ring whose write response has not returned, since that write belongs to an older code block, and it counts the HARQ read bursts issued while any HARQ write-back burst of the ring still waits for its response. It also times the record AW of every high-ring job that ends at once (see Checks)
    * - ``dv/tb/dlp_tb_ar_mon.sv``
-     - Read bursts at the ports. In every test it follows the descriptor fetches of each ring, unless ``+FETCH_MON=0`` is given. A ring is taken to request a fetch while it holds entries rung and not fetched, fewer than ``JOB_ENTRIES`` jobs fetched without a record response and fewer than two fetches whose last descriptor has not arrived (three cycles after the last R beat). The request dates from the access cycle of the doorbell that made it, or else from the cycle in which the last of these held. A high-ring fetch must be accepted on AR after at most 4 counted cycles from its request. A cycle counts when ARREADY is high, no high-ring fetch is outstanding, so the kept burst is free, and the channel accepts neither another high-ring client's burst nor a burst that was already waiting for ARREADY, which AXI does not let a new command pass. The specification gives no figure here. The bound is the smallest that strict priority allows, the 4 cycles from a doorbell to the fetch AR on an idle port. A normal-ring fetch must not be accepted while a high-ring fetch requested before it waits. The other checks run when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0, one slot per beat from the burst address upwards, and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block
+     - Read bursts at the ports. In every test it follows the descriptor fetches of each ring, unless ``+FETCH_MON=0`` is given. A ring is taken to request a fetch while it holds entries rung and not fetched, fewer than ``JOB_ENTRIES`` jobs fetched without a record response and fewer than two fetches whose last descriptor has not arrived (three cycles after the last R beat). The request dates from the access cycle of the doorbell that made it, or else from the cycle in which the last of these held. A high-ring fetch must be accepted on AR after at most 4 counted cycles from its request. A cycle counts when ARREADY is high, no high-ring fetch is outstanding, so the kept burst is free, and the channel accepts neither another high-ring client's burst nor a burst that was already waiting for ARREADY, which AXI does not let a new command pass. The specification gives no figure here. The bound is the smallest that strict priority allows, the 4 cycles from a doorbell to the fetch AR on an idle port. A normal-ring fetch must not be accepted while a high-ring fetch requested before it waits. The other checks run when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0, one slot per beat from the burst address upwards, and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block. With ``tb.ar_mon`` set it also bounds the use of the staging buffer of the normal-ring reads ahead from below. A normal-ring decode burst is staged for certain when, at its AR, a burst of the code block before it in ring order still has beats to come, because that block is still loading. Its beats stay staged at least until the last of those beats has arrived, so the sum over such bursts is a lower bound of the beats staged at once. A burst belongs to the code block of one of its beats that holds no byte of another block, and a burst without such a beat is not counted. The monitor also counts the bursts whose first beat comes in the cycle after their AR
    * - ``dv/tb/dlp_tb_loopback.sv``
      - Turns an encode's output into LLRs once its record has returned, for ``enc_loopback``
    * - ``dv/tb/dlp_tb_port_trace.sv``
@@ -122,7 +122,11 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
    * - ``tb.ar_mon``
      - ``AR_MON``
      - 0
-     - Turns on the checks of ``dlp_tb_ar_mon``
+     - 1 turns on the checks of ``dlp_tb_ar_mon`` together with the requirements of ``ar_backpressure``, 2 the checks alone
+   * - ``tb.ahead_min``, ``tb.staged_min``
+     - ``AHEAD_MIN``, ``STAGED_MIN``
+     - 0, 0
+     - Fewest normal-ring decode bursts staged for certain, and the smallest peak of the beats staged for certain at once, that ``dlp_tb_ar_mon`` must count. A test that sets either without ``tb.ar_mon`` fails
    * - ``tb.fetch_beside``
      - ``FETCH_BESIDE``
      - 0

@@ -119,7 +119,15 @@ module dlp_tb_ar_mon
     logic [31:0] word0;
   } record_t;
 
+  // an outstanding normal-ring decode burst with the code block it reads for, -1 when it names none
+  typedef struct {
+    int              key;
+    bit              staged;
+    longint unsigned cycle;
+  } ahead_t;
+
   bit                     enabled = 1'b0;
+  bit                     reach_needed = 1'b1;
   bit                     trace = 1'b0;
   logic            [31:0] ring_base               [RINGS];
   int unsigned            ring_size               [RINGS];
@@ -136,6 +144,24 @@ module dlp_tb_ar_mon
   aw_cmd_t                aw_q                    [    $];
   logic            [31:0] w_word0                 [    $];
   record_t                record_q                [    $];
+
+  // Reads ahead of the normal-ring decode. A burst is staged for certain when a burst of the code block
+  // before it still has beats to come, because that block is still loading. Its room stays taken at
+  // least until the last of those beats. A block is named by a beat that holds no byte of another block,
+  // so a beat shared by two LLR areas names neither.
+  ahead_t                 rd_ahead                [  IDS]          [$];
+  int unsigned            block_open              [int];
+  int unsigned            block_staged            [int];
+  int                     block_closing           [    $];
+  longint unsigned        ahead_needed = 0;
+  longint unsigned        staged_needed = 0;
+  longint unsigned        ahead_bursts = 0;
+  longint unsigned        ahead_beats = 0;
+  longint unsigned        ahead_two = 0;
+  longint unsigned        named_bursts = 0;
+  longint unsigned        next_cycle = 0;
+  longint unsigned        staged_now = 0;
+  longint unsigned        staged_peak = 0;
 
   // fetch requests of each ring, from the ring's own counts alone
   bit                     fetch_check = 1'b1;
@@ -180,7 +206,12 @@ module dlp_tb_ar_mon
       rd_len[id].delete();
       rd_addr[id].delete();
       rd_beat[id] = 0;
+      rd_ahead[id].delete();
     end
+    block_open.delete();
+    block_staged.delete();
+    block_closing.delete();
+    staged_now = 0;
     aw_q.delete();
     w_word0.delete();
     record_q.delete();
@@ -210,6 +241,13 @@ module dlp_tb_ar_mon
     int unsigned value;
     if ($value$plusargs("AR_MON=%d", value)) begin
       enabled = value != 0;
+      reach_needed = value == 1;
+    end
+    if ($value$plusargs("AHEAD_MIN=%d", value)) begin
+      ahead_needed = 64'(value);
+    end
+    if ($value$plusargs("STAGED_MIN=%d", value)) begin
+      staged_needed = 64'(value);
     end
     if ($value$plusargs("TRACE_AR=%d", value)) begin
       trace = value != 0;
@@ -442,11 +480,130 @@ module dlp_tb_ar_mon
     return 1'b0;
   endfunction
 
+  // code block of a beat of the burst that lies wholly inside one block of the area, or -1
+  function automatic int pure_block(input job_t job, input bit harq, input longint unsigned first,
+                                    input int unsigned beats);
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned beat_low;
+    longint unsigned beat_high;
+    low  = harq ? 64'(job.harq_in) : 64'(job.src);
+    high = harq ? low + 64'(job.c) * 64'(job.ncb64) : low + llr_bytes(job);
+    for (int unsigned beat = 0; beat < beats; beat++) begin
+      beat_low  = first + 64'(beat) * BEAT_BYTES;
+      beat_high = beat_low + 64'(BEAT_BYTES) - 1;
+      if (beat_low < low || beat_high >= high) begin
+        continue;
+      end
+      if (harq) begin
+        return int'(harq_block(job, beat_low));
+      end
+      if (llr_block(job, beat_low) == llr_block(job, beat_high)) begin
+        return int'(llr_block(job, beat_low));
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int block_key(input int index, input int block);
+    return index * 256 + block;
+  endfunction
+
+  // the normal-ring decode block steps back in ring order, or -1
+  function automatic int block_back(input int index, input int block, input int steps);
+    while (steps > 0) begin
+      if (block > 0) begin
+        block--;
+        steps--;
+        continue;
+      end
+      index--;
+      while (index >= 0 && (jobs[index].ring != 0 || jobs[index].encode || jobs[index].reads == 0)) begin
+        index--;
+      end
+      if (index < 0) begin
+        return -1;
+      end
+      block = int'(jobs[index].c) - 1;
+      steps--;
+    end
+    return block_key(index, block);
+  endfunction
+
+  function automatic bit block_loading(input int key);
+    return key >= 0 && block_open.exists(key) && block_open[key] != 0;
+  endfunction
+
+  function automatic void note_ahead(input logic [3:0] id, input int index,
+                                     input int unsigned beats, input logic [31:0] addr);
+    ahead_t entry;
+    int     block;
+    int     prior;
+    entry = '{key: -1, staged: 1'b0, cycle: tb_cycle};
+    if (index >= 0 && jobs[index].ring == 0 && !jobs[index].encode
+        && (id == LLR_ID[0] || id == HARQ_ID[0])) begin
+      block = pure_block(jobs[index], id == HARQ_ID[0], 64'(addr), beats);
+      if (block >= 0) begin
+        entry.key = block_key(index, block);
+        prior = block_back(index, block, 1);
+        if (block_loading(prior)) begin
+          entry.staged = 1'b1;
+          ahead_bursts++;
+          ahead_beats += 64'(beats);
+          block_staged[prior] = (block_staged.exists(prior) ? block_staged[prior] : 0) + beats;
+          staged_now += 64'(beats);
+          staged_peak = staged_now > staged_peak ? staged_now : staged_peak;
+          if (block_loading(block_back(index, block, 2))) begin
+            ahead_two++;
+          end
+        end
+        block_open[entry.key] = (block_open.exists(entry.key) ? block_open[entry.key] : 0) + 1;
+        named_bursts++;
+      end
+    end
+    rd_ahead[id].push_back(entry);
+  endfunction
+
+  function automatic void note_ahead_beat(input logic [3:0] id, input bit last);
+    ahead_t entry;
+    if (rd_ahead[id].size() == 0) begin
+      return;
+    end
+    entry = rd_ahead[id][0];
+    if (rd_beat[id] == 0 && entry.key >= 0 && tb_cycle == entry.cycle + 1) begin
+      next_cycle++;
+    end
+    if (!last) begin
+      return;
+    end
+    void'(rd_ahead[id].pop_front());
+    if (entry.key >= 0) begin
+      block_closing.push_back(entry.key);
+    end
+  endfunction
+
+  // a block whose last beat arrives in a cycle still counts as loading for an AR in that cycle
+  function automatic void close_blocks();
+    int key;
+    while (block_closing.size() != 0) begin
+      key = block_closing.pop_front();
+      if (!block_open.exists(key)) begin
+        continue;
+      end
+      block_open[key]--;
+      if (block_open[key] == 0 && block_staged.exists(key)) begin
+        staged_now -= 64'(block_staged[key]);
+        block_staged.delete(key);
+      end
+    end
+  endfunction
+
   function automatic void note_read(input logic [3:0] id, input logic [31:0] addr,
                                     input int unsigned beats, input longint unsigned waited);
     int          index;
     int unsigned block;
     index = owner(id, addr, beats, block);
+    note_ahead(id, index, beats, addr);
     if (index < 0) begin
       tb_fail($sformatf(
               "AR id %0d addr %h len %0d reads no input of a job of its ring in flight",
@@ -823,6 +980,8 @@ module dlp_tb_ar_mon
       end
 
       if (enabled) begin
+        close_blocks();
+
         // read data, descriptors among it
         if (rvalid_i && rready_i) begin
           if (rd_open[rid_i] == 0) begin
@@ -838,6 +997,9 @@ module dlp_tb_ar_mon
               active[slot] = jobs.size() - 1;
             end
             beats_seen++;
+            if (rid_i != 4'd0) begin
+              note_ahead_beat(rid_i, rlast_i);
+            end
             rd_beat[rid_i]++;
             if (rlast_i != (rd_beat[rid_i] == rd_len[rid_i][0])) begin
               tb_fail($sformatf(
@@ -922,6 +1084,9 @@ module dlp_tb_ar_mon
       end
     end
     if (!enabled) begin
+      if (ahead_needed != 0 || staged_needed != 0) begin
+        tb_fail("reads ahead cannot be counted without +AR_MON");
+      end
       return;
     end
     open = 0;
@@ -963,6 +1128,27 @@ module dlp_tb_ar_mon
             queued_jobs[1][0],
             reads_after_stop
             ));
+    tb_info($sformatf(
+            "normal-ring reads ahead: %0d bursts (%0d beats) issued while the code block before still had beats to come, %0d of them while the block two before did, at least %0d beats staged at once; %0d of %0d bursts that name a code block answered in the cycle after their AR",
+            ahead_bursts,
+            ahead_beats,
+            ahead_two,
+            staged_peak,
+            next_cycle,
+            named_bursts
+            ));
+    if (ahead_bursts < ahead_needed) begin
+      tb_fail($sformatf(
+              "%0d normal-ring bursts issued while the code block before still had beats to come, %0d needed",
+              ahead_bursts,
+              ahead_needed
+              ));
+    end
+    if (staged_peak < staged_needed) begin
+      tb_fail($sformatf(
+              "at most %0d beats staged for certain at once, %0d needed", staged_peak, staged_needed
+              ));
+    end
     if (open != 0 || beats_seen != beats_asked) begin
       tb_fail($sformatf(
               "%0d read bursts still open at the end, %0d of %0d beats returned",
@@ -984,7 +1170,10 @@ module dlp_tb_ar_mon
       end
     end
 
-    // the scenario must have reached what it was written for
+    // the scenario of ar_backpressure must have reached what it was written for
+    if (!reach_needed) begin
+      return;
+    end
     if (longest_wait < LONG_WAIT) begin
       tb_fail($sformatf("no AR waited %0d cycles for ARREADY", LONG_WAIT));
     end

@@ -29,6 +29,8 @@ KNOBS = {
     "ar_fetch_stall_len": "AR_FETCH_STALL_LEN",
     "ar_fetch_stall_delay": "AR_FETCH_STALL_DELAY",
     "ar_mon": "AR_MON",
+    "ahead_min": "AHEAD_MIN",
+    "staged_min": "STAGED_MIN",
     "fetch_beside": "FETCH_BESIDE",
     "late_steer": "LATE_STEER",
     "irq_phases": "IRQ_PHASES",
