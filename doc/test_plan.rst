@@ -266,7 +266,7 @@ Once the dispatcher loaded a decode task only while the front end is ready, ever
 
 The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p``, ``harq_order_intake`` and ``pending_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait``, ``harq_order_intake`` and ``pending_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
-The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst``, ``desc_fetch_burst_error`` and ``record_clock_aw`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival``, ``desc_check_qm6`` and ``hi_fetch_first`` are written by ``dv/tests/gen_fetch_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
+The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst``, ``desc_fetch_burst_error`` and ``record_clock_aw`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival``, ``desc_check_qm6`` and ``hi_fetch_first`` are written by ``dv/tests/gen_fetch_ahead.py``, and those of ``fe_read_ahead_tight`` and ``fe_read_ahead_ar_stall`` by ``dv/tests/gen_read_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
 
 .. list-table::
    :header-rows: 1
@@ -660,6 +660,14 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - Six rounds 30,000 cycles apart, with AWREADY high in 5 % of the cycles and the memory answering in 100 to 192 cycles. Each round rings twelve high-ring jobs that end at once (two of them in all with C = 0, the others decodes and encodes with a budget one below their static cost) ahead of a high-ring job with a write backlog. In four rounds this is a one-iteration decode of base graph 1 at Z = 384 with E = 2,400 that writes back its whole HARQ buffer, and in two it is an encode of ten code blocks. Four normal-ring jobs that end at once are rung with each round and six more 600 to 1,500 cycles later. Every budget is at least 4 L + 512, above which the model expects no late completion of a job that ends at once. The engine monitor times every high-ring record against the other AWs (see Record priority), and at least twelve of them must fall due while high-ring data AWs are issued (``tb.record_beside``)
      - high-ring record beside a normal-ring record and a high-ring write backlog
      - passes, seeds 1 to 3, 153,733 cycles at seed 1, with 72 records timed, 17 of them beside high-ring data writes, and at most one other AW past the grace. It fails on tree ``5bb9a4b``, whose single record command holds a waiting normal-ring record, where at seed 1 four high-ring records came after 24 to 45 other AWs past the grace
+   * - ``fe_read_ahead_tight``
+     - 56 normal-ring decodes rung at cycles 0, 2,000 and 5,000, and six high-ring decodes rung from cycle 3,100 to 44,000, with the memory answering at latency 0 and ARREADY always high, so that normal-ring bursts are granted back to back and a burst's first beat can come in the cycle after its AR. The normal ring carries 94 code blocks. 48 jobs are single blocks of base graph 1 at Z = 16 to 96 and of base graph 2 at Z = 8 to 192, and eight jobs have two to nine blocks at Z = 32 to 144 with CRC24A, five of them with uneven E. Every Qm and rv occurs, 20 jobs limit Ncb, and ``max_it`` is 1 to 4. 34 jobs combine a HARQ buffer, seven of them retransmissions that combine the buffer of a job up to six slots before and write it back in place. In 23 of the 92 pairs of consecutive code blocks the HARQ and LLR beats of the pair exceed the 128 beats of the staging buffer. ``MEM_LATENCY`` is 16 and every budget is the static cost at ``max_it`` plus 40 cycles. ``tb.ahead_min`` of 30 and ``tb.staged_min`` of 24 require the reads ahead at the ports, and ``dlp_tb_ar_mon`` checks the read-burst limits and the job of every read. Results byte-exact
+     - normal-ring reads ahead with R beats right behind their AR grant, staging-buffer room with two code blocks waiting, preemption by the high ring
+     - passes, seeds 1 to 3
+   * - ``fe_read_ahead_ar_stall``
+     - A stream drawn the same way from another seed of the generator: 56 normal-ring decodes with 115 code blocks, 41 of them single blocks and 15 jobs of two to nine blocks, rung at cycles 0, 3,000 and 6,000, and a high-ring decode every 8,000 cycles from cycle 2,500. The memory answers in 0 to 12 cycles, returns the responses of different IDs out of AR order and interleaves their beats. ARREADY is high in 60 % of cycles and low for the first 40 of every 500, so that commands queued during a stall are granted in a run after it. In 37 of the 113 pairs of consecutive code blocks the HARQ and LLR beats exceed 128. Budgets are large, as in ``ar_backpressure``, and the requirements on the reads ahead and the checks of ``dlp_tb_ar_mon`` are those of ``fe_read_ahead_tight``. Results byte-exact
+     - normal-ring reads ahead under AR backpressure, with responses out of order and interleaved across IDs
+     - passes, seeds 1 to 3
 
 Packed decode
 ~~~~~~~~~~~~~

@@ -120,7 +120,9 @@ TOP_TESTS := \
 	et_first_layer \
 	record_clock_aw \
 	hi_fetch_first \
-	record_ring_priority
+	record_ring_priority \
+	fe_read_ahead_tight \
+	fe_read_ahead_ar_stall
 
 TB_TESTS += $(TOP_TESTS)
 
