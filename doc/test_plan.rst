@@ -663,11 +663,11 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
    * - ``fe_read_ahead_tight``
      - 56 normal-ring decodes rung at cycles 0, 2,000 and 5,000, and six high-ring decodes rung from cycle 3,100 to 44,000, with the memory answering at latency 0 and ARREADY always high, so that normal-ring bursts are granted back to back and a burst's first beat can come in the cycle after its AR. The normal ring carries 94 code blocks. 48 jobs are single blocks of base graph 1 at Z = 16 to 96 and of base graph 2 at Z = 8 to 192, and eight jobs have two to nine blocks at Z = 32 to 144 with CRC24A, five of them with uneven E. Every Qm and rv occurs, 20 jobs limit Ncb, and ``max_it`` is 1 to 4. 34 jobs combine a HARQ buffer, seven of them retransmissions that combine the buffer of a job up to six slots before and write it back in place. In 23 of the 92 pairs of consecutive code blocks the HARQ and LLR beats of the pair exceed the 128 beats of the staging buffer. ``MEM_LATENCY`` is 16 and every budget is the static cost at ``max_it`` plus 40 cycles. ``tb.ahead_min`` of 30 and ``tb.staged_min`` of 24 require the reads ahead at the ports, and ``dlp_tb_ar_mon`` checks the read-burst limits and the job of every read. Results byte-exact
      - normal-ring reads ahead with R beats right behind their AR grant, staging-buffer room with two code blocks waiting, preemption by the high ring
-     - passes, seeds 1 to 3
+     - passes, seeds 1 to 5 (``make tb-test-fe_read_ahead_tight`` at tree ``e9029b8``), 56,425 cycles at seed 1. ``dlp_tb_ar_mon`` counted 58 to 73 bursts staged for certain, peaks of 66 to 92 beats staged for certain at once, and 194 to 196 of 706 bursts with their first beat in the cycle after their AR
    * - ``fe_read_ahead_ar_stall``
      - A stream drawn the same way from another seed of the generator: 56 normal-ring decodes with 115 code blocks, 41 of them single blocks and 15 jobs of two to nine blocks, rung at cycles 0, 3,000 and 6,000, and a high-ring decode every 8,000 cycles from cycle 2,500. The memory answers in 0 to 12 cycles, returns the responses of different IDs out of AR order and interleaves their beats. ARREADY is high in 60 % of cycles and low for the first 40 of every 500, so that commands queued during a stall are granted in a run after it. In 37 of the 113 pairs of consecutive code blocks the HARQ and LLR beats exceed 128. Budgets are large, as in ``ar_backpressure``, and the requirements on the reads ahead and the checks of ``dlp_tb_ar_mon`` are those of ``fe_read_ahead_tight``. Results byte-exact
      - normal-ring reads ahead under AR backpressure, with responses out of order and interleaved across IDs
-     - passes, seeds 1 to 3
+     - passes, seeds 1 to 5 (``make tb-test-fe_read_ahead_ar_stall`` at tree ``e9029b8``), 86,054 cycles at seed 1. ``dlp_tb_ar_mon`` counted 105 to 118 bursts staged for certain and peaks of 41 to 56 beats, and at most 15 normal-ring read bursts were outstanding
 
 Packed decode
 ~~~~~~~~~~~~~
