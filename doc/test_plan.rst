@@ -46,7 +46,7 @@ Testbench
    * - ``dv/tb/dlp_tb_engine_mon.sv``
      - Per ring, the cycles in which the encoder (AXI IDs 5 and 6) and the decoder have bursts outstanding, the LLR read rate of each read phase, and bursts into ranges a scenario marks as not to be accessed. It fails a HARQ read burst that overlaps a HARQ write-back burst of its ring whose write response has not returned, since that write belongs to an older code block, and it counts the HARQ read bursts issued while any HARQ write-back burst of the ring still waits for its response. It also times the record AW of every high-ring job that ends at once (see Checks)
    * - ``dv/tb/dlp_tb_ar_mon.sv``
-     - Read bursts at the ports. In every test it follows the descriptor fetches of each ring, unless ``+FETCH_MON=0`` is given. A ring is taken to request a fetch while it holds entries rung and not fetched, fewer than ``JOB_ENTRIES`` jobs fetched without a record response and fewer than two fetches whose last descriptor has not arrived (three cycles after the last R beat). The request dates from the access cycle of the doorbell that made it, or else from the cycle in which the last of these held. A high-ring fetch must be accepted on AR after at most 4 counted cycles from its request. A cycle counts when ARREADY is high, no high-ring fetch is outstanding, so the kept burst is free, and the channel accepts neither another high-ring client's burst nor a burst that was already waiting for ARREADY, which AXI does not let a new command pass. The specification gives no figure here. The bound is the smallest that strict priority allows, the 4 cycles from a doorbell to the fetch AR on an idle port. A normal-ring fetch must not be accepted while a high-ring fetch requested before it waits. The other checks run when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0, one slot per beat from the burst address upwards, and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block
+     - Read bursts at the ports. In every test it follows the descriptor fetches of each ring, unless ``+FETCH_MON=0`` is given. A ring is taken to request a fetch while it holds entries rung and not fetched, fewer than ``JOB_ENTRIES`` jobs fetched without a record response and fewer than two fetches whose last descriptor has not arrived (three cycles after the last R beat). The request dates from the access cycle of the doorbell that made it, or else from the cycle in which the last of these held. A high-ring fetch must be accepted on AR after at most 4 counted cycles from its request. A cycle counts when ARREADY is high, no high-ring fetch is outstanding, so the kept burst is free, and the channel accepts neither another high-ring client's burst nor a burst that was already waiting for ARREADY, which AXI does not let a new command pass. The specification gives no figure here. The bound is the smallest that strict priority allows, the 4 cycles from a doorbell to the fetch AR on an idle port. A normal-ring fetch must not be accepted while a high-ring fetch requested before it waits. The other checks run when a scenario sets ``tb.ar_mon``. It takes each job's input areas from the descriptor beats of ARID 0, one slot per beat from the burst address upwards, and the ring bases and aborts from the APB port, gives every read by its ARID and address to the oldest job in flight of that ring and engine whose input it touches, and fails on a read that touches none. It counts bursts from AR to RLAST and fails when more than 32 are outstanding, more than 31 besides descriptor fetches, more than 28 of IDs 1, 3 and 5 or more than four of ID 5 or of ID 6, and when an AR of ID 1 or 3 takes those two IDs above 24 while ID 5 has bursts outstanding. Reads that a job whose record says aborted issues more than 64 cycles after the abort write must lie in the code blocks it may have started. For a decode these reach two blocks past the last it read before (the block being loaded and the task offered behind it), or its first two blocks, and for an encode the block that holds the byte 1,024 bytes (two queued commands) past the end of its last earlier read. The 64 cycles and these allowances are bounds of the testbench, not of the specification. ``+TRACE_AR=1`` logs every read with its job and code block. With ``tb.ar_mon`` set it also bounds the use of the staging buffer of the normal-ring reads ahead from below. A normal-ring decode burst is staged for certain when, at its AR, a burst of the code block before it in ring order still has beats to come, because that block is still loading. Its beats stay staged at least until the last of those beats has arrived, so the sum over such bursts is a lower bound of the beats staged at once. A burst belongs to the code block of one of its beats that holds no byte of another block, and a burst without such a beat is not counted. The monitor also counts the bursts whose first beat comes in the cycle after their AR
    * - ``dv/tb/dlp_tb_loopback.sv``
      - Turns an encode's output into LLRs once its record has returned, for ``enc_loopback``
    * - ``dv/tb/dlp_tb_port_trace.sv``
@@ -122,7 +122,11 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
    * - ``tb.ar_mon``
      - ``AR_MON``
      - 0
-     - Turns on the checks of ``dlp_tb_ar_mon``
+     - 1 turns on the checks of ``dlp_tb_ar_mon`` together with the requirements of ``ar_backpressure``, 2 the checks alone
+   * - ``tb.ahead_min``, ``tb.staged_min``
+     - ``AHEAD_MIN``, ``STAGED_MIN``
+     - 0, 0
+     - Fewest normal-ring decode bursts staged for certain, and the smallest peak of the beats staged for certain at once, that ``dlp_tb_ar_mon`` must count. A test that sets either without ``tb.ar_mon`` fails
    * - ``tb.fetch_beside``
      - ``FETCH_BESIDE``
      - 0
@@ -262,7 +266,7 @@ Once the dispatcher loaded a decode task only while the front end is ready, ever
 
 The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p``, ``harq_order_intake`` and ``pending_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait``, ``harq_order_intake`` and ``pending_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
-The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst``, ``desc_fetch_burst_error`` and ``record_clock_aw`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival``, ``desc_check_qm6`` and ``hi_fetch_first`` are written by ``dv/tests/gen_fetch_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
+The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst``, ``desc_fetch_burst_error`` and ``record_clock_aw`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival``, ``desc_check_qm6`` and ``hi_fetch_first`` are written by ``dv/tests/gen_fetch_ahead.py``, and those of ``fe_read_ahead_tight`` and ``fe_read_ahead_ar_stall`` by ``dv/tests/gen_read_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
 
 .. list-table::
    :header-rows: 1
@@ -656,6 +660,14 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - Six rounds 30,000 cycles apart, with AWREADY high in 5 % of the cycles and the memory answering in 100 to 192 cycles. Each round rings twelve high-ring jobs that end at once (two of them in all with C = 0, the others decodes and encodes with a budget one below their static cost) ahead of a high-ring job with a write backlog. In four rounds this is a one-iteration decode of base graph 1 at Z = 384 with E = 2,400 that writes back its whole HARQ buffer, and in two it is an encode of ten code blocks. Four normal-ring jobs that end at once are rung with each round and six more 600 to 1,500 cycles later. Every budget is at least 4 L + 512, above which the model expects no late completion of a job that ends at once. The engine monitor times every high-ring record against the other AWs (see Record priority), and at least twelve of them must fall due while high-ring data AWs are issued (``tb.record_beside``)
      - high-ring record beside a normal-ring record and a high-ring write backlog
      - passes, seeds 1 to 3, 153,733 cycles at seed 1, with 72 records timed, 17 of them beside high-ring data writes, and at most one other AW past the grace. It fails on tree ``5bb9a4b``, whose single record command holds a waiting normal-ring record, where at seed 1 four high-ring records came after 24 to 45 other AWs past the grace
+   * - ``fe_read_ahead_tight``
+     - 56 normal-ring decodes rung at cycles 0, 2,000 and 5,000, and six high-ring decodes rung from cycle 3,100 to 44,000, with the memory answering at latency 0 and ARREADY always high, so that normal-ring bursts are granted back to back and a burst's first beat can come in the cycle after its AR. The normal ring carries 94 code blocks. 48 jobs are single blocks of base graph 1 at Z = 16 to 96 and of base graph 2 at Z = 8 to 192, and eight jobs have two to nine blocks at Z = 32 to 144 with CRC24A, five of them with uneven E. Every Qm and rv occurs, 20 jobs limit Ncb, and ``max_it`` is 1 to 4. 34 jobs combine a HARQ buffer, seven of them retransmissions that combine the buffer of a job up to six slots before and write it back in place. In 23 of the 92 pairs of consecutive code blocks the HARQ and LLR beats of the pair exceed the 128 beats of the staging buffer. ``MEM_LATENCY`` is 16 and every budget is the static cost at ``max_it`` plus 40 cycles. ``tb.ahead_min`` of 30 and ``tb.staged_min`` of 24 require the reads ahead at the ports, and ``dlp_tb_ar_mon`` checks the read-burst limits and the job of every read. Results byte-exact
+     - normal-ring reads ahead with R beats right behind their AR grant, staging-buffer room with two code blocks waiting, preemption by the high ring
+     - passes, seeds 1 to 5 (``make tb-test-fe_read_ahead_tight`` at tree ``e9029b8``), 56,425 cycles at seed 1. ``dlp_tb_ar_mon`` counted 58 to 73 bursts staged for certain, peaks of 66 to 92 beats staged for certain at once, and 194 to 196 of 706 bursts with their first beat in the cycle after their AR
+   * - ``fe_read_ahead_ar_stall``
+     - A stream drawn the same way from another seed of the generator: 56 normal-ring decodes with 115 code blocks, 41 of them single blocks and 15 jobs of two to nine blocks, rung at cycles 0, 3,000 and 6,000, and a high-ring decode every 8,000 cycles from cycle 2,500. The memory answers in 0 to 12 cycles, returns the responses of different IDs out of AR order and interleaves their beats. ARREADY is high in 60 % of cycles and low for the first 40 of every 500, so that commands queued during a stall are granted in a run after it. In 37 of the 113 pairs of consecutive code blocks the HARQ and LLR beats exceed 128. Budgets are large, as in ``ar_backpressure``, and the requirements on the reads ahead and the checks of ``dlp_tb_ar_mon`` are those of ``fe_read_ahead_tight``. Results byte-exact
+     - normal-ring reads ahead under AR backpressure, with responses out of order and interleaved across IDs
+     - passes, seeds 1 to 5 (``make tb-test-fe_read_ahead_ar_stall`` at tree ``e9029b8``), 86,054 cycles at seed 1. ``dlp_tb_ar_mon`` counted 105 to 118 bursts staged for certain and peaks of 41 to 56 beats, and at most 15 normal-ring read bursts were outstanding
 
 Packed decode
 ~~~~~~~~~~~~~
