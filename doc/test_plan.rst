@@ -196,7 +196,7 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
      - scoreboard
    * - A record's ``cycles`` does not exceed the job's budget and ``budget_overrun`` is clear, for every budget of at least two memory round trips plus 64 cycles
      - scoreboard
-   * - A high-ring job completes (record B response) within its budget of the later of its doorbell and its predecessor's completion
+   * - A high-ring job's budget clock at its record B response does not exceed its budget
      - scoreboard
    * - A record's ``cycles`` lies between the budget clock at the first valid cycle of its AW less five cycles and that clock plus one, and ``budget_overrun`` is set exactly when ``cycles`` exceeds the job's budget (not compared for a failed descriptor fetch)
      - scoreboard
@@ -240,7 +240,7 @@ The replay also counts the jobs of each ring whose descriptor fetch has been iss
 
 The scoreboard takes the budget clock from the ports alone. It starts at the later of the access cycle of the doorbell that made the job visible and the record B response of the ring's predecessor, and a normal-ring clock does not count the cycles in which a high-ring clock runs, up to that high-ring job's record B response. The record's grant may lead its AW by four cycles, and one more cycle on each side covers the cycle in which the clock counts from, so ``cycles`` must lie between the clock at the AW's first valid cycle less five and that clock plus one. The check runs in every top-level test.
 
-A late completion is decided from the record's ``cycles``, the first valid cycle of its AW, its B cycle and the high-ring jobs' clocks, as in the scoreboard. The clocks of high-ring jobs whose records return after that B count as well, so the decision is taken once the whole trace has been read. When that leaves the outcome open by a cycle or two, the replay tries both, up to eight such completions per run, and accepts the log if one combination matches.
+A code 9 entry is expected exactly when the budget clock in the cycle of the record's B handshake exceeds the budget and the record has ``budget_overrun`` clear. The clock reads zero in the second cycle after the job's start. A normal-ring clock also stands still in every cycle from the third after a high-ring job's start up to that job's record B response, in which the high-ring clock advances, and in the cycle after that response. The port events fix the clock exactly, and the scoreboard and the replay both decide from it. A high-ring job whose record returns after that B can still pause the normal-ring clock, so the replay decides once the whole trace has been read.
 
 When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid-cycle at that cycle, reloads the initial memory, releases reset and starts an ``ID`` read in the first cycle after the logic leaves reset. It then checks that both completion indices read zero and plays the whole APB program again, so the design must run every job correctly after the reset.
 
@@ -437,7 +437,7 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - error log, interrupts
      - passes, seed 1
    * - ``err_late``
-     - Code 9 from record responses steered to either side of the budget on both rings, including rejected jobs. The testbench predicts each late completion from the record's cycles and the latency it gave the record write, and fails on a missing or an extra entry
+     - Code 9 from record responses steered to either side of the budget on both rings, including rejected jobs. The memory places each record response 16 to 24 cycles from the budget, taken from the record's ``cycles``, and the testbench fails on a missing or an extra entry
      - error log, interrupts
      - passes, seed 1
    * - ``err_overflow``

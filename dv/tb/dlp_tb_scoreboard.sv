@@ -82,7 +82,7 @@ module dlp_tb_scoreboard
   int unsigned     err_group_min_lost   [int unsigned];
   bit              err_replaceable      [int unsigned];
 
-  // the clock at a record's write response is known to within these cycles of the measured one
+  // the record's grant may lead its AW, and the clock counts from the cycle of its start event
   localparam int unsigned GRANT_LEAD = 4;
   localparam int unsigned CLOCK_SLACK = 1;
 
@@ -410,19 +410,87 @@ module dlp_tb_scoreboard
     return overlap;
   endfunction
 
-  // a late completion is expected when the budget clock at the record's write response passes the
-  // budget and the record did not set budget_overrun; the clock is bounded from the record's cycles,
-  // its AW and its B, less any cycles a high-ring clock ran in between for a normal-ring job
-  function automatic int late_outcome(input err_item_t item, input int unsigned occurrence,
+  // ring of a watched slot, 1 for high, -1 when no job uses it
+  function automatic int ring_of_slot(input logic [31:0] slot);
+    foreach (jobs[i]) begin
+      if (jobs[i].slot == slot) begin
+        return jobs[i].hi ? 1 : 0;
+      end
+    end
+    return -1;
+  endfunction
+
+  // cycles first..last in which the normal-ring clock stands still: those in which a high-ring clock
+  // advances, from the third cycle after its start to its record response, and the cycle after that response
+  function automatic longint unsigned hi_pause(input longint unsigned first,
+                                               input longint unsigned last);
+    longint unsigned start;
+    longint unsigned done;
+    longint unsigned from;
+    longint unsigned to;
+    longint unsigned last_done;
+    longint unsigned paused;
+    int unsigned     index;
+    paused    = 0;
+    last_done = 0;
+    index     = 0;
+    foreach (tb_top.u_mem.slot_log[i]) begin
+      if (ring_of_slot(tb_top.u_mem.slot_log[i].addr) != 1) begin
+        continue;
+      end
+      start     = clock_start(1, index, last_done);
+      done      = tb_top.u_mem.slot_log[i].cycle;
+      last_done = done;
+      index++;
+      if (start == 0) begin
+        continue;
+      end
+      from = start + 3 > first ? start + 3 : first;
+      to   = done + 1 < last ? done + 1 : last;
+      if (to >= from) begin
+        paused += to - from + 1;
+      end
+    end
+    return paused;
+  endfunction
+
+  // budget clock of the job of a record in a cycle from the second after its start, which is when it
+  // reads zero; 0 when no doorbell covers the job
+  function automatic bit clock_at(input int unsigned log_index, input longint unsigned cycle,
+                                  output longint unsigned clock);
+    int              ring;
+    int unsigned     position;
+    longint unsigned previous_done;
+    longint unsigned start;
+    ring          = ring_of_slot(tb_top.u_mem.slot_log[log_index].addr);
+    position      = 0;
+    previous_done = 0;
+    clock         = 0;
+    for (int i = 0; i < int'(log_index); i++) begin
+      if (ring_of_slot(tb_top.u_mem.slot_log[i].addr) == ring) begin
+        position++;
+        previous_done = tb_top.u_mem.slot_log[i].cycle;
+      end
+    end
+    start = ring < 0 ? 0 : clock_start(ring, position, previous_done);
+    if (start == 0 || cycle < start + 2) begin
+      return 1'b0;
+    end
+    clock = cycle - start - 2;
+    if (ring == 0) begin
+      clock -= hi_pause(start + 3, cycle);
+    end
+    return 1'b1;
+  endfunction
+
+  // code 9 is due when the clock at the record's B handshake exceeds the budget and the record left
+  // budget_overrun clear
+  function automatic bit late_outcome(input err_item_t item, input int unsigned occurrence,
                                       output string why);
     int unsigned                     seen;
     logic            [BEAT_BITS-1:0] record;
-    longint unsigned                 cycles;
-    longint unsigned                 issued;
     longint unsigned                 done;
-    longint unsigned                 low;
-    longint unsigned                 high;
-    longint unsigned                 paused;
+    longint unsigned                 clock;
     seen = 0;
     foreach (tb_top.u_mem.slot_log[i]) begin
       if (tb_top.u_mem.slot_log[i].addr != item.slot) begin
@@ -432,35 +500,22 @@ module dlp_tb_scoreboard
         continue;
       end
       record = tb_top.u_mem.slot_log[i].data;
-      cycles = 64'(record[63:32]);
-      issued = tb_top.u_mem.slot_log[i].issued;
       done   = tb_top.u_mem.slot_log[i].cycle;
-      if (record[21]) begin
-        why = "budget_overrun set";
-        return 0;
+      if (!clock_at(i, done, clock)) begin
+        why = "no doorbell covers the job";
+        return 1'b0;
       end
-      paused = item.hi ? 0 : hi_clock_overlap(issued - GRANT_LEAD, done);
-      high   = cycles + (done - issued) + GRANT_LEAD + CLOCK_SLACK;
-      low    = cycles + (done - issued) - CLOCK_SLACK;
-      low    = (low > paused + CLOCK_SLACK) ? low - paused - CLOCK_SLACK : 0;
-      why    = $sformatf(
-          "%0d record cycles, AW to B %0d, clock at B %0d to %0d, budget %0d",
-          cycles,
-          done - issued,
-          low,
-          high,
-          item.budget
+      why = $sformatf(
+          "record B at cycle %0d, clock %0d, budget %0d, budget_overrun %0d",
+          done,
+          clock,
+          item.budget,
+          record[21]
       );
-      if (low > item.budget) begin
-        return 1;
-      end
-      if (high <= item.budget) begin
-        return 0;
-      end
-      return -1;
+      return !record[21] && clock > item.budget;
     end
     why = "no record written";
-    return 0;
+    return 1'b0;
   endfunction
 
   function automatic bit fields_match(input err_item_t item, input err_read_t got);
@@ -513,7 +568,7 @@ module dlp_tb_scoreboard
     int unsigned occurrence   [logic          [31:0]];
     bit          claimed      [logic          [31:0]];
     bit          claimed_log  [int];
-    int          outcome;
+    bit          late;
     int          found;
     int          waiting;
     bit          ready;
@@ -535,23 +590,18 @@ module dlp_tb_scoreboard
         if (!occurrence.exists(item.slot)) begin
           occurrence[item.slot] = 0;
         end
-        outcome = late_outcome(item, occurrence[item.slot], why);
+        late = late_outcome(item, occurrence[item.slot], why);
         occurrence[item.slot]++;
         tb_info($sformatf(
-                "slot %h tag %0d: late completion %s (%s)",
+                "slot %h tag %0d: late completion %sexpected (%s)",
                 item.slot,
                 item.tag,
-                outcome == 1 ? "expected" : (outcome == 0 ? "not expected" : "either way"),
+                late ? "" : "not ",
                 why
                 ));
-        if (outcome == -1 && tb_top.u_mem.late_steer) begin
-          tb_fail($sformatf("slot %h: the steered record response fell inside the late-completion window",
-                            item.slot));
-        end
-        late_count += outcome == 1 ? 1 : 0;
-        ontime_count += outcome == 0 ? 1 : 0;
-        if (outcome != 0) begin
-          item.optional = outcome == -1;
+        late_count += late ? 1 : 0;
+        ontime_count += late ? 0 : 1;
+        if (late) begin
           expected.push_back(item);
         end else begin
           done[item.id] = 1'b1;
@@ -800,21 +850,24 @@ module dlp_tb_scoreboard
     end
   endfunction
 
-  // a high-ring job's clock never pauses, so doorbell to record response bounds it
+  // a high-ring clock never pauses and reads zero two cycles after its start
   function automatic void check_hi_latency(input longint unsigned start, input longint unsigned done,
                                            input job_t job, input bit timed);
-    if (timed && done - start > job.budget) begin
+    if (timed && done - start - 2 > job.budget) begin
       tb_fail($sformatf(
-              "hi ring tag %0d: completed %0d cycles after its start, budget %0d",
+              "hi ring tag %0d: clock %0d at its record response (cycle %0d), budget %0d",
               job.tag,
-              done - start,
+              done - start - 2,
+              done,
               job.budget
               ));
     end
-    tb_info(
-        $sformatf(
-        "hi ring tag %0d: doorbell or predecessor to completion %0d cycles", job.tag, done - start
-        ));
+    tb_info($sformatf(
+            "hi ring tag %0d: doorbell or predecessor to completion %0d cycles, clock %0d at the response",
+            job.tag,
+            done - start,
+            done - start - 2
+            ));
   endfunction
 
   // the record's cycles against the clock at its AW, which the grant may lead by up to GRANT_LEAD cycles

@@ -780,8 +780,6 @@ ABORT_HELD_MAX = 4
 NUMBER_WRAP = 1 << 16
 JOB_ENTRIES = {"hi": 8, "lo": 32}
 FETCH_BURSTS = 2
-GRANT_LEAD = 4
-CLOCK_SLACK = 1
 REG_ERR_HEAD0 = 0x04C
 REG_ERR_HEAD1 = 0x050
 
@@ -810,6 +808,7 @@ class PortJob:
     position: int
     slot: int
     doorbell: int
+    previous: object = field(default=None, compare=False, repr=False)
     arrival: object = None
     fetch_error: bool = False
     d: object = None
@@ -866,9 +865,8 @@ def parse_trace(lines):
 class PortReplay:
     """One run between resets: jobs, aborts and the error events with the cycle each is raised in."""
 
-    def __init__(self, events, lateness):
+    def __init__(self, events):
         self.events = sorted(events, key=lambda e: e[0])
-        self.lateness = lateness
         self.base = {"hi": 0, "lo": 0}
         self.size = {"hi": 0, "lo": 0}
         self.jobs = {"hi": [], "lo": []}
@@ -879,7 +877,6 @@ class PortReplay:
         self.pops = []
         self.clears = []
         self.problems = []
-        self.late_open = []
         self.replaced = []
         self.epochs = []
         self.fetch_next = {"hi": 0, "lo": 0}
@@ -1041,32 +1038,37 @@ class PortReplay:
         self.problems.append(f"cycle {cycle}: {direction} error at {addr:08X} (ID {axi_id}) belongs to no job")
         return "", 0
 
-    def hi_clock_overlap(self, start, end):
-        overlap, last = 0, 0
+    @staticmethod
+    def clock_start(job):
+        """The later of the doorbell's access cycle and the predecessor's record response."""
+        if job.previous is not None and job.previous.record_done is not None:
+            return max(job.doorbell, job.previous.record_done)
+        return job.doorbell
+
+    def hi_pause(self, first, last):
+        """Cycles first..last in which the normal-ring clock stands still: every cycle in which a high-ring
+        clock advances, from the third after its start to its record response, and the cycle after that."""
+        paused = 0
         for job in self.jobs["hi"]:
-            if job.record_done is None:
-                continue
-            begin = max(job.doorbell, last)
-            overlap += max(0, min(job.record_done, end) - max(begin, start))
-            last = job.record_done
-        return overlap
+            if job.record_done is not None:
+                paused += max(0, min(job.record_done + 1, last) - max(self.clock_start(job) + 3, first) + 1)
+        return paused
+
+    def clock_at(self, job, cycle):
+        """The job's budget clock, which reads zero in the second cycle after its start."""
+        start = self.clock_start(job)
+        clock = cycle - start - 2
+        if job.ring == "lo":
+            clock -= self.hi_pause(start + 3, cycle)
+        return clock
 
     def late(self, cycle, job):
         word = job.record_word
         if word is None or word >> 21 & 1:
             return
-        cycles, issued = word >> 32, job.record_valid
-        paused = 0 if job.ring == "hi" else self.hi_clock_overlap(issued - GRANT_LEAD, cycle)
-        high = cycles + cycle - issued + GRANT_LEAD + CLOCK_SLACK
-        low = max(cycles + cycle - issued - CLOCK_SLACK - paused - CLOCK_SLACK, 0)
-        event = Event(LATE, job.ring, tag=job.d.tag, addr=job.slot)
-        if low > job.d.budget:
-            self.raise_event(cycle + 1, RING_OFFSET[job.ring] + SOURCE_LATE, event)
-        elif high > job.d.budget:
-            choice = self.lateness.get(len(self.late_open), False)
-            self.late_open.append(job)
-            if choice:
-                self.raise_event(cycle + 1, RING_OFFSET[job.ring] + SOURCE_LATE, event)
+        if self.clock_at(job, cycle) > job.d.budget:
+            self.raise_event(cycle + 1, RING_OFFSET[job.ring] + SOURCE_LATE, Event(LATE, job.ring, tag=job.d.tag,
+                                                                                 addr=job.slot))
 
     def raise_event(self, cycle, source, event):
         self.raised.append((cycle, source, event))
@@ -1097,8 +1099,9 @@ class PortReplay:
             elif count:
                 for _ in range(count):
                     position = len(self.jobs[ring])
+                    previous = self.jobs[ring][-1] if position else None
                     self.jobs[ring].append(PortJob(ring, position, self.base[ring] + 64 * (position % self.size[ring]),
-                                                   access + 1))
+                                                   access, previous))
         elif kind in ("base", "size"):
             if pending > 0 and slverr:
                 self.apb_events.append((access, Event(RING_BUSY, ring, addr=offset)))
@@ -1322,8 +1325,8 @@ def compare_replaced(replaced, unlogged):
     return out
 
 
-def replay(trace_lines, lateness_limit=8, scoreboard_log=None):
-    """Replays every run of a trace. Completions whose lateness the ports leave open are tried both ways.
+def replay(trace_lines, scoreboard_log=None):
+    """Replays every run of a trace.
 
     With the lines of the simulation log, the drops the scoreboard missed are compared with those the
     replayed log loses to a later event of their source."""
@@ -1331,23 +1334,10 @@ def replay(trace_lines, lateness_limit=8, scoreboard_log=None):
     report = {"mismatches": [], "aborted": [], "problems": [], "notes": [], "replaced": []}
     replaced = []
     for number, run in enumerate(runs):
-        best = None
-        choice = 0
-        while True:
-            lateness = {i: bool(choice >> i & 1) for i in range(lateness_limit)}
-            port = PortReplay(run["events"], lateness)
-            port.collect()
-            mismatches, log_trace, _ = port.log()
-            if best is None or len(mismatches) < len(best[1]):
-                best = (port, mismatches, log_trace, choice)
-            open_count = min(len(port.late_open), lateness_limit)
-            if not mismatches or choice + 1 >= 1 << open_count:
-                break
-            choice += 1
-        port, mismatches, log_trace, choice = best
+        port = PortReplay(run["events"])
+        port.collect()
+        mismatches, log_trace, _ = port.log()
         replaced += port.replaced
-        if len(port.late_open) > lateness_limit:
-            report["problems"].append(f"run {number}: {len(port.late_open)} late completions left open")
         report["mismatches"] += [f"run {number}: {m}" for m in mismatches]
         report["aborted"] += [f"run {number}: {m}" for m in port.check_aborted()]
         report["problems"] += [f"run {number}: {p}" for p in port.problems]
@@ -1356,8 +1346,7 @@ def replay(trace_lines, lateness_limit=8, scoreboard_log=None):
             f"run {number}: {len(port.raised)} source events, {len(port.apb_events)} APB events, "
             f"{len(port.reads)} log reads, {sum(1 for a in aborts if a.outcome == 'claimed')} aborts claimed, "
             f"{sum(1 for a in aborts if a.outcome == 'dropped')} dropped, "
-            f"{sum(1 for a in aborts if a.outcome == 'held')} still held, "
-            f"{len(port.late_open)} late completions open")
+            f"{sum(1 for a in aborts if a.outcome == 'held')} still held")
         # held aborts that saw the descriptor at their P arrive before their drop, the one with their tag first
         for abort in aborts:
             if abort.passed is not None:

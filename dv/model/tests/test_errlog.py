@@ -313,7 +313,7 @@ def normal_ring(*lines):
 
 def replayed_aborts(lines):
     run = errlog.parse_trace(lines)[0]
-    port = errlog.PortReplay(run["events"], {})
+    port = errlog.PortReplay(run["events"])
     port.collect()
     return port, [(a.tag, a.outcome, a.drop_cycle, a.job.position if a.job else None) for a in port.aborts["lo"]]
 
@@ -415,7 +415,7 @@ def test_replay_checks_the_drops_the_scoreboard_missed():
     trace = both_rings_drop_together()
     report = errlog.replay(trace)
     run = errlog.parse_trace(trace)[0]
-    port = errlog.PortReplay(run["events"], {})
+    port = errlog.PortReplay(run["events"])
     port.collect()
     port.log()
     lost = [(event.ring, event.tag) for event in port.replaced]
@@ -447,7 +447,7 @@ def test_replay_logs_one_fetch_entry_per_burst_at_its_last_beat():
              "APB 62 048 0 00000000 0000000f 0"]
     report = errlog.replay(port_trace(*lines))
     assert not report["mismatches"] and not report["problems"], report
-    port = errlog.PortReplay(errlog.parse_trace(port_trace(*lines))[0]["events"], {})
+    port = errlog.PortReplay(errlog.parse_trace(port_trace(*lines))[0]["events"])
     port.collect()
     assert [(job.arrival, job.fetch_error) for job in port.jobs["lo"]] == [(43, False), (44, True), (45, True)]
     wrong = errlog.replay(port_trace(*lines[:7], "APB 54 050 0 80010040 0000000f 0", *lines[8:]))
@@ -517,3 +517,32 @@ def test_replay_bounds_the_fetch_bursts_of_a_ring():
     assert any("with 2 of its fetches outstanding" in problem for problem in report["problems"]), report
     report = errlog.replay(high_ring(("fetch", 30, 0, 1), ("fetch", 31, 1, 1), ("fetch", 50, 2, 1)))
     assert not any("fetches outstanding" in problem for problem in report["problems"]), report
+
+
+def rejected_job(ring, doorbell, fetch, record, response, budget, tag):
+    """A descriptor rejected for max_it 0 and its record, on slot 0 of a ring of port_trace."""
+    base, block = (0x80000000, 0x100) if ring == "hi" else (0x80010000, 0x140)
+    beat = f"{int.from_bytes(decode(tag=tag, max_it=0, budget=budget).pack(), 'little'):0128x}"
+    word = 58 << 32 | 1 << 31 | 1 << 19 | tag << 8 | 1
+    return [f"APB {doorbell} {block + 8:03x} 1 00000001 0000000f 0", f"AR {fetch} 0 {base:08x} 0",
+            f"R {fetch + 20} 0 0 1 {beat}", f"AWV {record} 0 {base:08x}", f"AW {record} 0 {base:08x} 0",
+            f"W {record + 1} 1 {word:016x}", f"B {response} 0 0"]
+
+
+def late_events(lines):
+    port = errlog.PortReplay(errlog.parse_trace(port_trace(*lines))[0]["events"])
+    port.collect()
+    return [(cycle, event.ring, event.tag) for cycle, _, event in port.raised if event.code == errlog.LATE]
+
+
+def test_replay_logs_a_late_completion_only_past_the_budget():
+    # the clock reads zero two cycles after the doorbell's access cycle, so it reads 188 at the response in 1389
+    assert late_events(rejected_job("hi", 1199, 1203, 1260, 1389, 188, 7)) == []
+    assert late_events(rejected_job("hi", 1199, 1203, 1260, 1390, 188, 7)) == [(1391, "hi", 7)]
+
+
+def test_replay_pauses_the_normal_ring_clock_for_a_high_ring_job():
+    # the high-ring clock advances in 2103 to 2300 and the normal-ring clock also stands still in 2301
+    high = rejected_job("hi", 2100, 2104, 2161, 2300, 1000, 8)
+    assert late_events(rejected_job("lo", 2000, 2004, 2400, 2501, 300, 9) + high) == []
+    assert late_events(rejected_job("lo", 2000, 2004, 2400, 2502, 300, 9) + high) == [(2503, "lo", 9)]
