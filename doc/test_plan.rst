@@ -107,6 +107,10 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``HOLD_B_UNTIL``, ``HOLD_B_ID``
      - 0, all
      - No B response, or none of that AXI ID, is offered before this cycle after reset
+   * - ``tb.edge_steer``
+     - ``EDGE_STEER``
+     - 0
+     - Each job record's B response is held until the job's budget clock reads its budget, and the next one of its ring until the clock reads one more, taking the clock from the doorbells and the ring's previous record response with the other ring idle. A record with ``budget_overrun`` set, or whose ring still waits for an earlier record response, gets the drawn latency
    * - ``tb.ar_stall_period``, ``tb.ar_stall_len``
      - ``AR_STALL_PERIOD``, ``AR_STALL_LEN``
      - 0, 0
@@ -262,7 +266,7 @@ Once the dispatcher loaded a decode task only while the front end is ready, ever
 
 The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p``, ``harq_order_intake`` and ``pending_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait``, ``harq_order_intake`` and ``pending_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
-The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst``, ``desc_fetch_burst_error`` and ``record_clock_aw`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival``, ``desc_check_qm6`` and ``hi_fetch_first`` are written by ``dv/tests/gen_fetch_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
+The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst``, ``desc_fetch_burst_error``, ``record_clock_aw`` and ``late_at_budget`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival``, ``desc_check_qm6`` and ``hi_fetch_first`` are written by ``dv/tests/gen_fetch_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
 
 .. list-table::
    :header-rows: 1
@@ -656,6 +660,10 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - Six rounds 30,000 cycles apart, with AWREADY high in 5 % of the cycles and the memory answering in 100 to 192 cycles. Each round rings twelve high-ring jobs that end at once (two of them in all with C = 0, the others decodes and encodes with a budget one below their static cost) ahead of a high-ring job with a write backlog. In four rounds this is a one-iteration decode of base graph 1 at Z = 384 with E = 2,400 that writes back its whole HARQ buffer, and in two it is an encode of ten code blocks. Four normal-ring jobs that end at once are rung with each round and six more 600 to 1,500 cycles later. Every budget is at least 4 L + 512, above which the model expects no late completion of a job that ends at once. The engine monitor times every high-ring record against the other AWs (see Record priority), and at least twelve of them must fall due while high-ring data AWs are issued (``tb.record_beside``)
      - high-ring record beside a normal-ring record and a high-ring write backlog
      - passes, seeds 1 to 3, 153,733 cycles at seed 1, with 72 records timed, 17 of them beside high-ring data writes, and at most one other AW past the grace. It fails on tree ``5bb9a4b``, whose single record command holds a waiting normal-ring record, where at seed 1 four high-ring records came after 24 to 45 other AWs past the grace
+   * - ``late_at_budget``
+     - Jobs that complete as soon as their descriptor is checked, on one ring at a time with the memory answering reads in exactly 20 cycles: descriptors rejected for ``max_it`` 0, decodes and an encode whose budget is below their static cost, with budgets of 97 to 250 cycles. Each of four phases (high, normal, high, normal ring) rings a group on one doorbell, so that every job after the first starts at its predecessor's record response, and the first two phases then ring four jobs on doorbells of their own. The memory holds every record response until the job's budget clock reads its budget or one more, alternately on each ring (``tb.edge_steer``), and one job per ring has a budget of 20, below its record's ``cycles``, so it sets ``budget_overrun``. The scoreboard and the port replay require a code 9 entry with the job's tag and slot exactly for the responses at budget + 1, and none at the budget or with ``budget_overrun`` set. Each ring must show at least one response at the budget and one at budget + 1 with ``budget_overrun`` clear, and every held response must come in the cycle it was held to
+     - late completion at the budget edge on both rings, with the clock started by a doorbell and by the predecessor's response
+     - passes, seeds 1 to 5, 20,350 cycles at seed 1, with six responses at the budget and six at budget + 1 on each ring
 
 Packed decode
 ~~~~~~~~~~~~~

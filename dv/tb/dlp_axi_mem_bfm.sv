@@ -144,6 +144,12 @@ module dlp_axi_mem_bfm
   int unsigned                     late_margin = 16;
   int unsigned                     late_share = 0;
   longint unsigned                 slot_budget            [int unsigned];
+
+  // record responses held until the job's budget clock reads its budget, or one more, alternately per ring
+  bit                              edge_steer = 1'b0;
+  bit                              slot_hi                [int unsigned];
+  int unsigned                     edge_count             [2];
+  longint unsigned                 edge_target            [int unsigned];
   bit                              aw_waiting = 1'b0;
   longint unsigned                 aw_since = 0;
 
@@ -304,6 +310,50 @@ module dlp_axi_mem_bfm
       late_share = late_share >= 100 ? late_share - 100 : 0;
     end
     return resp.issued + target;
+  endfunction
+
+  // the clock reads zero two cycles after the job's start and the scenario keeps the other ring idle, so
+  // the response is due one cycle before the handshake at budget + offset
+  function automatic longint unsigned edge_due(input b_resp_t resp, input longint unsigned drawn);
+    logic            [BEAT_BITS-1:0] beat;
+    int unsigned                     ring;
+    int unsigned                     position;
+    longint unsigned                 previous_done;
+    longint unsigned                 start;
+    longint unsigned                 target;
+    beat = resp.data[BEAT_BITS-1:0];
+    if (!edge_steer || resp.beats != 1 || !resp.strb[0] || !slot_hi.exists(resp.addr)
+        || !slot_budget.exists(resp.addr) || beat[21]) begin
+      return drawn;
+    end
+    ring = slot_hi[resp.addr] ? 1 : 0;
+
+    // the predecessor's response must be known
+    foreach (b_q[i]) begin
+      if (slot_hi.exists(b_q[i].addr) && slot_hi[b_q[i].addr] == (ring == 1)) begin
+        return drawn;
+      end
+    end
+    position = 0;
+    previous_done = 0;
+    foreach (slot_log[i]) begin
+      if (slot_hi.exists(slot_log[i].addr) && slot_hi[slot_log[i].addr] == (ring == 1)) begin
+        position++;
+        previous_done = slot_log[i].cycle;
+      end
+    end
+    start = tb_top.u_sb.clock_start(ring, position, previous_done);
+    if (start == 0) begin
+      return drawn;
+    end
+
+    target = start + 2 + slot_budget[resp.addr] + 64'(edge_count[ring] % 2);
+    if (target < tb_cycle + 1) begin
+      return drawn;
+    end
+    edge_count[ring]++;
+    edge_target[resp.addr] = target;
+    return target - 1;
   endfunction
 
   // oldest entry of each id is eligible once due, pick one of them
@@ -536,7 +586,7 @@ module dlp_axi_mem_bfm
           resp.strb[beat*BEAT_BYTES+:BEAT_BYTES] = wbeat.strb;
         end
         resp.err = burst_hits(cmd.addr, cmd.beats, slverr_wr_lo, slverr_wr_hi);
-        resp.due = batched(record_due(resp, resp.due));
+        resp.due = batched(edge_due(resp, record_due(resp, resp.due)));
         if (resp.err) begin
           wr_errors_injected++;
           err_log.push_back('{write: 1'b1, id: cmd.id, addr: cmd.addr});

@@ -919,6 +919,56 @@ module dlp_tb_scoreboard
     end
   endfunction
 
+  // each ring must show a record response at a clock equal to the budget and one at a clock one above it,
+  // both with budget_overrun clear, and every steered response must fall in the cycle it was steered to
+  function automatic void check_edge_hits();
+    int unsigned                     hits   [2][2];
+    int                              ring;
+    logic            [         31:0] slot;
+    logic            [BEAT_BITS-1:0] record;
+    longint unsigned                 done;
+    longint unsigned                 clock;
+    longint unsigned                 budget;
+    string                           how;
+    hits = '{default: 0};
+    foreach (tb_top.u_mem.slot_log[i]) begin
+      slot   = tb_top.u_mem.slot_log[i].addr;
+      record = tb_top.u_mem.slot_log[i].data;
+      done   = tb_top.u_mem.slot_log[i].cycle;
+      ring   = ring_of_slot(slot);
+      if (ring < 0 || !clock_at(i, done, clock)) begin
+        continue;
+      end
+      budget = tb_top.u_mem.slot_budget[slot];
+      if (tb_top.u_mem.edge_target.exists(slot) && tb_top.u_mem.edge_target[slot] != done) begin
+        tb_fail($sformatf("slot %h: record response at cycle %0d, steered to cycle %0d", slot, done,
+                          tb_top.u_mem.edge_target[slot]));
+      end
+      if (!record[21] && clock >= budget && clock <= budget + 1) begin
+        hits[ring][clock-budget]++;
+      end
+      how = tb_top.u_mem.edge_target.exists(slot) ? "steered" : "drawn";
+      tb_info($sformatf(
+              "%s ring slot %h: record response at cycle %0d, clock %0d, budget %0d, budget_overrun %0d, %s",
+              ring == 1 ? "hi" : "lo",
+              slot,
+              done,
+              clock,
+              budget,
+              record[21],
+              how
+              ));
+    end
+    for (int r = 0; r < 2; r++) begin
+      tb_info($sformatf("%s ring: %0d record responses at clock = budget and %0d at budget + 1",
+                        r == 1 ? "hi" : "lo", hits[r][0], hits[r][1]));
+      if (hits[r][0] == 0 || hits[r][1] == 0) begin
+        tb_fail($sformatf("%s ring: no record response at clock = budget (%0d) or none at budget + 1 (%0d)",
+                          r == 1 ? "hi" : "lo", hits[r][0], hits[r][1]));
+      end
+    end
+  endfunction
+
   // completion order per ring and the records as written
   function automatic void check_records();
     job_t                            expected   [$];
@@ -1015,6 +1065,9 @@ module dlp_tb_scoreboard
         tb_fail($sformatf(
                 "%s ring: %0d of %0d jobs completed", ring_name, next_index, expected.size()));
       end
+    end
+    if (tb_top.u_mem.edge_steer) begin
+      check_edge_hits();
     end
   endfunction
 

@@ -120,7 +120,8 @@ TOP_TESTS := \
 	et_first_layer \
 	record_clock_aw \
 	hi_fetch_first \
-	record_ring_priority
+	record_ring_priority \
+	late_at_budget
 
 TB_TESTS += $(TOP_TESTS)
 

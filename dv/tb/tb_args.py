@@ -34,6 +34,7 @@ KNOBS = {
     "irq_phases": "IRQ_PHASES",
     "late_pct": "LATE_PCT",
     "late_margin": "LATE_MARGIN",
+    "edge_steer": "EDGE_STEER",
     "timeout": "TIMEOUT",
     "engine_overlap": "ENGINE_OVERLAP",
     "fe_rate": "FE_RATE",

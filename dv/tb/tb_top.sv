@@ -411,6 +411,7 @@ module tb_top;
     u_mem.late_steer = plus_int("LATE_STEER", 0) != 0;
     u_mem.late_pct = plus_int("LATE_PCT", 50);
     u_mem.late_margin = plus_int("LATE_MARGIN", 16);
+    u_mem.edge_steer = plus_int("EDGE_STEER", 0) != 0;
     u_sb.reachable_budget = 64'(2 * u_mem.lat_max + 64);
     u_watchdog.limit = 64'(plus_int("TIMEOUT", 2_000_000));
     reset_at = 64'(plus_int("RESET_AT", 0));
@@ -1044,6 +1045,7 @@ module tb_top;
     foreach (u_sb.jobs[i]) begin
       u_mem.watch_slot[u_sb.jobs[i].slot] = 1'b1;
       u_mem.slot_budget[u_sb.jobs[i].slot] = u_sb.jobs[i].budget;
+      u_mem.slot_hi[u_sb.jobs[i].slot] = u_sb.jobs[i].hi;
     end
 
     power_on_reset();

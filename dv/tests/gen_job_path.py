@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Write the scenarios of read_error_charge_llr, read_error_charge_harq, harq_same_buffer_lat20,
 harq_same_buffer_lat200, harq_distinct_buffers, harq_table_full, desc_reject_burst,
-desc_fetch_burst_error and record_clock_aw.
+desc_fetch_burst_error, record_clock_aw and late_at_budget.
 
 usage: gen_job_path.py [case ...]    (all of them when none is named)
 
@@ -240,6 +240,39 @@ def record_clock_aw():
             "aborts": []}
 
 
+def late_at_budget():
+    """Jobs that complete as soon as their descriptor is checked, on one ring at a time.
+
+    The memory holds each record response until the job's budget clock reads its budget, or one more,
+    alternately per ring. Each phase rings a group of six on one doorbell, so that all but the first start
+    at their predecessor's response, and then four jobs on doorbells of their own. The fourth of those has
+    a budget below the record's cycles, so it sets budget_overrun and its response is not held.
+    """
+    kinds = {"group": [("X", 188), ("B", 150), ("X", 120), ("E", 200), ("X", 97), ("B", 250)],
+             "single": [("X", 188), ("X", 20), ("B", 160), ("X", 140)], "short": [("X", 130), ("B", 110), ("X", 100)]}
+    phases = [("hi", 0, ["group", "single"]), ("lo", 8000, ["group", "single"]), ("hi", 16000, ["short"]),
+              ("lo", 19000, ["short"])]
+    jobs, apb_at, index, done = [], [], 0, {"hi": 0, "lo": 0}
+    for ring, start, parts in phases:
+        at = start
+        for part in parts:
+            for number, (kind, budget) in enumerate(kinds[part]):
+                tag = (0x20 if ring == "lo" else 0xA0) + index
+                if part == "single":
+                    at = start + 2500 + 1000 * number
+                fields = {"doorbell_at": at, "budget": budget}
+                if kind == "X":
+                    fields.update(max_it=0)
+                elif kind == "E":
+                    fields.update(op="enc", src=address(0xA0000000 + index * 0x10000))
+                jobs.append(decode(ring, tag, index, **fields))
+                index += 1
+                done[ring] += 1
+        apb_at.append({"at": at + 1000, "cmds": [f"WAITDONE {ring} {done[ring]}", "ERRLOG"]})
+    return {"mem_latency": 20, "oms_offset": [2, 2], "rings": RINGS, "slow_memory": True,
+            "tb": {"lat_min": 20, "lat_max": 20, "edge_steer": 1}, "jobs": jobs, "aborts": [], "apb_at": apb_at}
+
+
 CASES = {
     "read_error_charge_llr": lambda: read_error_charge("llr"),
     "read_error_charge_harq": lambda: read_error_charge("harq"),
@@ -250,6 +283,7 @@ CASES = {
     "desc_reject_burst": desc_reject_burst,
     "desc_fetch_burst_error": desc_fetch_burst_error,
     "record_clock_aw": record_clock_aw,
+    "late_at_budget": late_at_budget,
 }
 
 

@@ -250,7 +250,7 @@ def error_log(scenario, apb, notes, views, faults, mem_latency):
     # a write response can come later than MEM_LATENCY only with these memory knobs
     lat_max = number(tb.get("lat_max", max(mem_latency - 8, 1)))
     slow = (scenario.get("slow_memory", False) or lat_max > mem_latency
-            or any(tb.get(knob) for knob in ("late_steer", "hold_b_until", "resp_batch")))
+            or any(tb.get(knob) for knob in ("late_steer", "edge_steer", "hold_b_until", "resp_batch")))
     timing = {"lat_min": number(tb.get("lat_min", mem_latency // 2)), "mem_latency": mem_latency, "slow": slow}
     merge = scenario.get("errlog_merge")
     items, overflow, status, min_lost = errlog.predict(commands, views, faults, timing, merge,
