@@ -107,6 +107,10 @@ The latency of a burst is drawn uniformly from ``[lat_min, lat_max]`` cycles, me
      - ``HOLD_B_UNTIL``, ``HOLD_B_ID``
      - 0, all
      - No B response, or none of that AXI ID, is offered before this cycle after reset
+   * - ``tb.edge_steer``
+     - ``EDGE_STEER``
+     - 0
+     - Each job record's B response is held until the job's budget clock reads its budget, and the next one of its ring until the clock reads one more, taking the clock from the doorbells and the ring's previous record response with the other ring idle. A record with ``budget_overrun`` set, or whose ring still waits for an earlier record response, gets the drawn latency
    * - ``tb.ar_stall_period``, ``tb.ar_stall_len``
      - ``AR_STALL_PERIOD``, ``AR_STALL_LEN``
      - 0, 0
@@ -200,7 +204,7 @@ Every test makes the checks below. Any of them failing fails the test, and a vec
      - scoreboard
    * - A record's ``cycles`` does not exceed the job's budget and ``budget_overrun`` is clear, for every budget of at least two memory round trips plus 64 cycles
      - scoreboard
-   * - A high-ring job completes (record B response) within its budget of the later of its doorbell and its predecessor's completion
+   * - A high-ring job's budget clock at its record B response does not exceed its budget
      - scoreboard
    * - A record's ``cycles`` lies between the budget clock at the first valid cycle of its AW less five cycles and that clock plus one, and ``budget_overrun`` is set exactly when ``cycles`` exceeds the job's budget (not compared for a failed descriptor fetch)
      - scoreboard
@@ -244,7 +248,7 @@ The replay also counts the jobs of each ring whose descriptor fetch has been iss
 
 The scoreboard takes the budget clock from the ports alone. It starts at the later of the access cycle of the doorbell that made the job visible and the record B response of the ring's predecessor, and a normal-ring clock does not count the cycles in which a high-ring clock runs, up to that high-ring job's record B response. The record's grant may lead its AW by four cycles, and one more cycle on each side covers the cycle in which the clock counts from, so ``cycles`` must lie between the clock at the AW's first valid cycle less five and that clock plus one. The check runs in every top-level test.
 
-A late completion is decided from the record's ``cycles``, the first valid cycle of its AW, its B cycle and the high-ring jobs' clocks, as in the scoreboard. The clocks of high-ring jobs whose records return after that B count as well, so the decision is taken once the whole trace has been read. When that leaves the outcome open by a cycle or two, the replay tries both, up to eight such completions per run, and accepts the log if one combination matches.
+A code 9 entry is expected exactly when the budget clock in the cycle of the record's B handshake exceeds the budget and the record has ``budget_overrun`` clear. The clock reads zero in the second cycle after the job's start. A normal-ring clock also stands still in every cycle from the third after a high-ring job's start up to that job's record B response, in which the high-ring clock advances, and in the cycle after that response. The port events fix the clock exactly, and the scoreboard and the replay both decide from it. A high-ring job whose record returns after that B can still pause the normal-ring clock, so the replay decides once the whole trace has been read.
 
 When ``tb.reset_at`` is set, the runner asserts ``rst_ni`` asynchronously in mid-cycle at that cycle, reloads the initial memory, releases reset and starts an ``ID`` read in the first cycle after the logic leaves reset. It then checks that both completion indices read zero and plays the whole APB program again, so the design must run every job correctly after the reset.
 
@@ -266,7 +270,7 @@ Once the dispatcher loaded a decode task only while the front end is ready, ever
 
 The scenarios of ``ring_wrap``, ``err_log_burst``, ``out_backpressure``, ``enc_offer_wait``, ``abort_at_record``, ``ar_backpressure``, ``enc_rate_cross``, ``preempt_last_layer``, ``enc_copy_wait``, ``abort_past_p``, ``harq_order_intake`` and ``pending_intake`` are written by ``dv/tests/gen_cases.py``, which also holds the offsets measured for ``err_log_burst``, ``preempt_last_layer``, ``enc_copy_wait``, ``harq_order_intake`` and ``pending_intake``. The scenarios of ``enc_intake_sizes``, ``enc_crc_span``, ``enc_abort_sweep``, ``enc_preempt_boundary``, ``enc_desc_crc16_split`` and ``enc_desc_rules`` are written by ``dv/tests/gen_enc_intake.py``, which holds the cycles measured for the last two.
 
-The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst``, ``desc_fetch_burst_error`` and ``record_clock_aw`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival``, ``desc_check_qm6`` and ``hi_fetch_first`` are written by ``dv/tests/gen_fetch_ahead.py``, and those of ``fe_read_ahead_tight`` and ``fe_read_ahead_ar_stall`` by ``dv/tests/gen_read_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
+The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_same_buffer_lat20``, ``harq_same_buffer_lat200``, ``harq_distinct_buffers``, ``harq_table_full``, ``desc_reject_burst``, ``desc_fetch_burst_error``, ``record_clock_aw`` and ``late_at_budget`` are written by ``dv/tests/gen_job_path.py``. Those of ``abort_before_arrival``, ``desc_check_qm6`` and ``hi_fetch_first`` are written by ``dv/tests/gen_fetch_ahead.py``, and those of ``fe_read_ahead_tight`` and ``fe_read_ahead_ar_stall`` by ``dv/tests/gen_read_ahead.py``. The scenario of ``example_hi_small_z`` and the streams of ``make pack-rate`` are written by ``dv/tests/gen_pack_rate.py``.
 
 .. list-table::
    :header-rows: 1
@@ -441,7 +445,7 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - error log, interrupts
      - passes, seed 1
    * - ``err_late``
-     - Code 9 from record responses steered to either side of the budget on both rings, including rejected jobs. The testbench predicts each late completion from the record's cycles and the latency it gave the record write, and fails on a missing or an extra entry
+     - Code 9 from record responses steered to either side of the budget on both rings, including rejected jobs. The memory places each record response 16 to 24 cycles from the budget, taken from the record's ``cycles``, and the testbench fails on a missing or an extra entry
      - error log, interrupts
      - passes, seed 1
    * - ``err_overflow``
@@ -668,6 +672,10 @@ The scenarios of ``read_error_charge_llr``, ``read_error_charge_harq``, ``harq_s
      - A stream drawn the same way from another seed of the generator: 56 normal-ring decodes with 115 code blocks, 41 of them single blocks and 15 jobs of two to nine blocks, rung at cycles 0, 3,000 and 6,000, and a high-ring decode every 8,000 cycles from cycle 2,500. The memory answers in 0 to 12 cycles, returns the responses of different IDs out of AR order and interleaves their beats. ARREADY is high in 60 % of cycles and low for the first 40 of every 500, so that commands queued during a stall are granted in a run after it. In 37 of the 113 pairs of consecutive code blocks the HARQ and LLR beats exceed 128. Budgets are large, as in ``ar_backpressure``, and the requirements on the reads ahead and the checks of ``dlp_tb_ar_mon`` are those of ``fe_read_ahead_tight``. Results byte-exact
      - normal-ring reads ahead under AR backpressure, with responses out of order and interleaved across IDs
      - passes, seeds 1 to 5 (``make tb-test-fe_read_ahead_ar_stall`` at tree ``e9029b8``), 86,054 cycles at seed 1. ``dlp_tb_ar_mon`` counted 105 to 118 bursts staged for certain and peaks of 41 to 56 beats, and at most 15 normal-ring read bursts were outstanding
+   * - ``late_at_budget``
+     - Jobs that complete as soon as their descriptor is checked, on one ring at a time with the memory answering reads in exactly 20 cycles: descriptors rejected for ``max_it`` 0, decodes and an encode whose budget is below their static cost, with budgets of 97 to 250 cycles. Each of four phases (high, normal, high, normal ring) rings a group on one doorbell, so that every job after the first starts at its predecessor's record response, and the first two phases then ring four jobs on doorbells of their own. The memory holds every record response until the job's budget clock reads its budget or one more, alternately on each ring (``tb.edge_steer``), and one job per ring has a budget of 20, below its record's ``cycles``, so it sets ``budget_overrun``. The scoreboard and the port replay require a code 9 entry with the job's tag and slot exactly for the responses at budget + 1, and none at the budget or with ``budget_overrun`` set. Each ring must show at least one response at the budget and one at budget + 1 with ``budget_overrun`` clear, and every held response must come in the cycle it was held to
+     - late completion at the budget edge on both rings, with the clock started by a doorbell and by the predecessor's response
+     - passes, seeds 1 to 5, 20,350 cycles at seed 1, with six responses at the budget and six at budget + 1 on each ring. It fails on tree ``03d5707``, whose rings compared the clock of the cycle after the B, where all twelve responses at the budget were logged with code 9
 
 Packed decode
 ~~~~~~~~~~~~~

@@ -122,7 +122,8 @@ TOP_TESTS := \
 	hi_fetch_first \
 	record_ring_priority \
 	fe_read_ahead_tight \
-	fe_read_ahead_ar_stall
+	fe_read_ahead_ar_stall \
+	late_at_budget
 
 TB_TESTS += $(TOP_TESTS)
 
