@@ -83,12 +83,12 @@ Each figure was taken by the target of its row. A row without a tree gives the f
 | Encode of the example job per code block (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 264, parity 380, copy 66, output 208 cycles | intake 123 to 129, parity 315 to 321, copy 72, output 201 (61.1 bits per cycle), and 1,777 cycles from job to done | `make test TEST=unit-dlp_enc` |
 | Encode per code block at small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200) | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
 | Line and branch coverage, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,049 of 4,081), 98.4 % of branches (1,683 of 1,711), 307 of 307 cover points | `make coverage` |
-| Clock of the 384-lane instance at the slow corner, ideal wires | 3,125 ps (320 MHz) | missed by 37.4 ps on 9 endpoints, from `m_axi_arready_i` into the staging buffer of the reads ahead, +635.2 ps from flop to flop. 1,299,614 cells and 364,052 um2, of which 200,954 um2 in 1,039 register files | `make synth` at tree b8cb8fa |
+| Clock of the 384-lane instance at the slow corner, ideal wires | 3,125 ps (320 MHz) | met with +93.3 ps, from `m_axi_awready_i` into the write-response bookkeeping of `dlp_axi`, +628.2 ps from flop to flop. 1,298,404 cells and 363,941 um2, of which 200,954 um2 in 1,039 register files | `make synth` at tree d41d184 |
 | The same clock, the instance in one run | 3,125 ps | met with +75.1 ps, +645.8 ps from flop to flop, 1,680,911 cells and 455,004 um2 | `make synth-flat` at tree 7aaf786, before the area cuts |
 | Encoder alone, ports at 70 % of the period | 3,125 ps | met with +983.5 ps from port to port and +1,872 ps from flop to flop. At tree 8244e94 the run gave 157,728 cells and was not timed | `make synth-unit UNIT=dlp_enc` at tree d6d3748 |
 | Rate recovery and HARQ alone, ports at 70 % of the period | 3,125 ps | `dlp_rrec` +530 ps, `dlp_rrec_ctb` +962 ps, `dlp_harq` at least +1,346 ps on its AXI ready inputs | `make synth-unit UNIT=<unit>` |
-| Cells of the encoder in the instance | below 150,000, the aim of the area cuts | 138,998 without its 1-bit shifter, 155,209 with it, against 501,392 before the cuts | `make synth` at tree b8cb8fa |
-| Logic of `dlp_llrmem` beside its register files | below 200,000 cells, the aim of the area cuts | 136,932 cells beside its 827 register files in the instance against 303,290 before the cuts, and 101,905 in its own run with the function modules kept against 307,472 | `make synth` at tree b8cb8fa, `make synth-unit UNIT=dlp_llrmem` at tree c4a447b |
+| Cells of the encoder in the instance | below 150,000, the aim of the area cuts | 138,998 without its 1-bit shifter, 155,209 with it, against 501,392 before the cuts | `make synth` at tree d41d184 |
+| Logic of `dlp_llrmem` beside its register files | below 200,000 cells, the aim of the area cuts | 136,932 cells beside its 827 register files in the instance against 303,290 before the cuts, and 101,905 in its own run with the function modules kept against 307,472 | `make synth` at tree d41d184, `make synth-unit UNIT=dlp_llrmem` at tree c4a447b |
 | Routed `dlp_regs` netlist in Icarus from unknown flops | every output known after reset | met on each of the 16 cycles after reset, in both layouts | `make pnr-reset` at trees 44a88a5 and e4a0c40 |
 | Netlist of the `make synth` flow at 24 lanes in Icarus from unknown flops | every control output known after reset | met on each of the 16 cycles after reset | `make netlist-reset` at tree 61845e4 |
 | Top-level tests on the same netlist in Verilator | one top-level test passes | `harq_sat4_bg1` and `enc_example` pass with the cycles of `make netlist-rtl` | `make netlist-test` at tree 61845e4 |
@@ -176,16 +176,14 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. Arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded in `dv/coverage/exclusions.txt`. |
 | Mutant row m141 survives | Its fault in the staging buffer of the reads ahead changes nothing at the ports of the instance by argument, but `formal/mutant_equiv.py` in `dlp_front` under the read port's burst contract did not close its induction, also with an assumption on the task fields that the descriptor check and the job setup guarantee. No test kills it, and it is listed in `dv/known_failing.txt`. |
 | Mutant proofs rest on input assumptions, and eqy proves none | Of the 161 rows, 144 are killed, 15 are proved equivalent by `formal/mutant_equiv.py`, m179 is waived with its reason and m141 is a known failure. m45, m64, m65, m74, m145 and m157 assume properties of their inputs. eqy had not closed the induction of m49, m57 or m70 at ten times that script's time, so it proves no row (test plan, Equivalence proofs). |
-| The instance misses 320 MHz in `make synth` | At tree b8cb8fa the slow corner fails by 37.4 ps on 9 endpoints, on paths from `m_axi_arready_i` through the read-address arbiter of `dlp_axi` into the counters of the staging buffer of the normal-ring reads ahead (`dlp_front_stage`), which add a granted burst in the grant's own cycle. The run at tree 5bb9a4b, before the per-ring commands of `dlp_jobq`, fails on the same paths by the same slack, so the miss came with the reads ahead, which no earlier `make synth` timed. The fix needs an RTL change in the staging buffer, which has not been made. `make synth-flat` was last run on tree 7aaf786, before the area cuts. |
 | The netlist checks run at 24 lanes | The 384-lane netlist (1,143,744 cells) did not compile in Icarus within 11 GiB and does not fit one Verilator run in 8 GiB. At 24 lanes the encoder, front end, job and bus units are those of the 384-lane instance, and `make netlist-reset NETLIST_LANES=384` runs the full netlist where memory allows. |
 | The netlist tests use cell models of their own | Verilator 5.052 does not simulate the UDP tables of the platform's sequential cells as written, so `make netlist-test` uses `syn/sim/asap7_seq.v`, which `make netlist-cells` compares with the tables. `syn/README.md` gives the failure and the one race left out of the comparison. |
+| The scoreboard's check of a record's `cycles` is looser than the rule | The check counts the clock at the record's AW from the start event itself rather than from the cycle in which the clock reads zero, and gives one cycle of slack on each side. Against the rule (the clock at the grant, zero to four cycles before the AW) it accepts values up to three above the clock at the AW and would reject a grant four cycles before the AW. The late-completion checks of the scoreboard and the port replay compute the clock at the B handshake exactly. |
 | Code 7 entries can be lost | A ring drops at most one abort per cycle, so when both rings drop aborts in consecutive cycles the log loses code 7 events as for any source that raises events faster than the log takes them. Software then sees fewer drop entries than dropped aborts. |
 | `abort_past_p` was not shown to reach the window of the old held-abort rule | On the design before the fetch ahead, no sequence found at the ports made the old rule claim a job past P, because a ring then fetched one descriptor at a time, and the old rule was not tried against the fetch ahead. The rule is proved by `jobq_abort_window` and checked by its twin in every simulation. |
-| The error-log replay allows two outcomes near the budget | A record's `cycles` may be taken up to four cycles before its AW, so the port replay accepts a completion within a cycle or two of its budget either way, at most eight times per run. |
 | Bounded parts of the proofs | `sched_start` is unbounded only with two layer slots, eight V2C entries and a fetch depth of four, and is the bounded check `sched_start_product` of depth 60 at the product sizes. `jobq_progress` has no simulation twin, because its bound assumes memory responses within a bound that a simulation does not keep. The job-queue proofs run at a table of four entries, and `jobq_order`, `jobq_once` and `jobq_dispatch` also at eight. No proof runs at the normal ring's 32 entries, and `jobq_abort` and `jobq_progress` did not finish at eight within four and six minutes. |
 | `dlp_jobq_ring` is longer than the file guideline | It has about 690 lines, against about 600 lines of logic per file, since the job index and the 32-entry table were added. |
 | Two mutant rows name one fault | m76 and m83 carry the same fault on the same line of `dlp_jobq_abort`, as they have since before packed decode. |
 | Repeated code | Checkers, `dlp_top`, the testbench and the proof harnesses restate unit port lists, records share fields, and each proved job-queue property is written in its harness and again as its SVA twin. Queue pointers and vector loaders repeat where their signals or file formats differ, and the bit order of the AXI byte lanes is written in both `dlp_enc_wr` and `dlp_out_queue`, because a shared function would move lines that the mutant table names by number. |
 | Job records of a ring are written one at a time | Each record's AW waits for the write response of the record before it, so a ring completes at most one job per memory round trip. In `job_table_full`, with memory answering in 300 to 392 cycles, the normal-ring table stayed full and packs of three to six formed instead of eight. `make pack-rate` at 192 cycles meets both packing targets. |
 | Two tests reach their window by timing alone | `harq_order_intake` (m90) and `pending_intake` (m143) sweep a doorbell over a window found from the port trace or against the mutated copy. If the design's timing moves, they can stop reaching the window and still pass, and only `make mutants` shows it. |
-| The codeword-buffer writes are captured on the falling edge | The register stage in front of the register files of `dlp_enc_cwbuf` gives the paths from the encoder stages half a cycle. The part alone meets every check, but `make synth` has not been run since, so these paths have not been timed in the whole instance. |

@@ -123,7 +123,7 @@ Against tree 444c2c6 the instance has 2,228 more cells (0.19 %) and about 160 um
 
 The worst slack fell by 10.5 ps. The path from `paddr_i` into `dlp_regs` kept its +147.4 ps, because `dlp_regs` maps to the same netlist. The path from `m_axi_arready_i` through `dlp_axi` into `dlp_harq` had +167.3 ps at tree 444c2c6 and now has +136.9 ps, so its 30.4 ps were lost in `dlp_axi` and the fanout buffers of the path. The worst flop-to-flop path lost 105.2 ps, 64 ps of them inside `dlp_rrec` and 41 ps inside `dlp_axi`. The run times of the two trees are not comparable, because both runs shared the machine under different loads.
 
-`make synth` was run a fourth time at tree b8cb8fa, with four unit runs at a time (`SYNTH_JOBS=4`) beside other work on the machine, and once more at tree 5bb9a4b, before the per-ring fetch and record commands of `dlp_jobq`. The two runs differ only in `dlp_jobq`, which has 503 more cells (0.5 %) and 80.6 um2 more area at b8cb8fa, and they time the same ten worst paths to the same slack. The instance misses the clock at the slow corner by 37.4 ps on nine endpoints, on paths from `m_axi_arready_i` through the read-address arbiter of `dlp_axi` into the counters of the staging buffer of the normal-ring reads ahead (`u_front.u_stage`), which the grant updates in its own cycle. The reads ahead came after tree e485ae2, so no earlier run timed these paths. They need an RTL change in the staging buffer, which is listed in the README's known issues.
+`make synth` was run a fourth time at tree b8cb8fa, with four unit runs at a time (`SYNTH_JOBS=4`) beside other work on the machine, and once more at tree 5bb9a4b, before the per-ring fetch and record commands of `dlp_jobq`. The two runs differ only in `dlp_jobq`, which has 503 more cells (0.5 %) and 80.6 um2 more area at b8cb8fa, and they time the same ten worst paths to the same slack. The instance misses the clock at the slow corner by 37.4 ps on nine endpoints, on paths from `m_axi_arready_i` through the read-address arbiter of `dlp_axi` into the counters of the staging buffer of the normal-ring reads ahead (`u_front.u_stage`), which the grant updates in its own cycle. The reads ahead came after tree e485ae2, so no earlier run timed these paths. The staging buffer was changed for the fifth run below.
 
 | Figure | `make synth` at tree b8cb8fa |
 |---|---|
@@ -138,9 +138,24 @@ The worst slack fell by 10.5 ps. The path from `paddr_i` into `dlp_regs` kept it
 
 The longest unit runs were `dlp_llrmem` (14 min), the 10-bit `dlp_shift` of the core (11 min), `dlp_enc` (7 min) and `dlp_term` (7 min). After the failing paths, the ten worst run from `m_axi_arready_i` into the tail pointer and pending count of the staging buffer and into a spare command register of the encoder intake, from `m_axi_awready_i` into the write bookkeeping of `dlp_axi`, and from `paddr_i` into `dlp_regs`, with slack up to +194.9 ps.
 
+`make synth` was run a fifth time at tree d41d184, with four unit runs at a time beside a layout run and simulations. Against tree b8cb8fa the staging buffer takes a granted burst into its counters, its tail pointer and its burst records in the cycle after the grant, from registers of the grant, so `m_axi_arready_i` ends at these registers and at the shadow of the command queue. The rings of `dlp_jobq` also register their overrun compare for the late completion. The instance meets the clock at the slow corner with no failing endpoint, and the half-cycle paths into and out of the falling-edge write stage of `dlp_enc_cwbuf` are among the endpoints timed.
+
+| Figure | `make synth` at tree d41d184 |
+|---|---|
+| Cells | 1,298,404 |
+| Area | 363,941 um2, of which 200,954 um2 are register files |
+| Macros | 546 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 427 `fakeregfile_32x46` |
+| Worst slack | +93.3 ps, `m_axi_awready_i` into the pending-response bookkeeping of `dlp_axi` (`u_axi/u_resp`) |
+| Failing endpoints | none |
+| Worst slack from flop to flop | +628.2 ps, the rate-recovery fetch into the AXI read bookkeeping |
+| Run time | 24 min 27 s, of which 7 min 35 s timing |
+| Peak memory | 7.1 GiB in the timing run, 5.4 GiB in the largest unit run (`dlp_term`) |
+
+The longest unit runs were `dlp_llrmem` (10 min), the 10-bit `dlp_shift` of the core (8 min), `dlp_term` (6 min) and `dlp_enc` (6 min). After the two paths from `m_axi_awready_i`, the worst run from `m_axi_arready_i` into a spare command register of the encoder intake (+187.2 ps) and from `paddr_i` into `dlp_regs` (+188.9 ps). Against tree b8cb8fa the instance has 1,210 fewer cells, 711 of them in `dlp_jobq` and 499 in `dlp_top` with the staging buffer, and every other unit maps to the same cells.
+
 ### Area by unit
 
-The cells and area of each kept unit come from the `make synth` run at tree b8cb8fa, beside the cells of the run at tree e485ae2. Each unit is counted without the kept units below it, and a register file counts as one cell with its area included. `dlp_top` itself now holds the front end with its staging buffer, whose RAM takes 9 register files.
+The cells and area of each kept unit come from the `make synth` run at tree d41d184, beside the cells of the run at tree e485ae2. Each unit is counted without the kept units below it, and a register file counts as one cell with its area included. `dlp_top` itself now holds the front end with its staging buffer, whose RAM takes 9 register files.
 
 | Unit | Cells | Area | Register files | Cells at tree e485ae2 |
 |---|---|---|---|---|
@@ -149,17 +164,17 @@ The cells and area of each kept unit come from the `make synth` run at tree b8cb
 | `dlp_enc` | 138,998 | 28,844 um2 | 34 `fakeregfile_128x64`, 26 `fakeregfile_32x46` | 135,011 |
 | `dlp_llrmem` | 137,759 | 177,107 um2 | 420 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 341 `fakeregfile_32x46` | 122,415 |
 | `dlp_rrec` | 128,046 | 32,887 um2 | 64 `fakeregfile_128x64` | 124,969 |
-| `dlp_jobq` | 99,038 | 14,019 um2 | 10 `fakeregfile_32x46` | 45,306 |
+| `dlp_jobq` | 98,327 | 13,955 um2 | 10 `fakeregfile_32x46` | 45,306 |
 | `dlp_axi` | 54,299 | 12,559 um2 | 19 `fakeregfile_128x64` | 49,101 |
 | `dlp_rrec_ctb` | 49,708 | 6,945 um2 | none | 49,708 |
 | `dlp_sched` | 43,080 | 5,224 um2 | none | 41,956 |
 | `dlp_out` | 40,882 | 7,409 um2 | 26 `fakeregfile_32x46` | 40,083 |
 | `dlp_term` | 38,882 | 4,697 um2 | none | 9,722 |
 | `dlp_shift`, 1 bit, two instances in `dlp_out` and `dlp_enc` | 32,422 | 3,790 um2 | none | 32,330 |
-| `dlp_top` itself and `dlp_rst_sync` | 19,114 | 4,781 um2 | 9 `fakeregfile_128x64` | 6 |
+| `dlp_top` itself and `dlp_rst_sync` | 18,615 | 4,734 um2 | 9 `fakeregfile_128x64` | 6 |
 | `dlp_harq` | 14,130 | 4,036 um2 | 24 `fakeregfile_32x46` | 12,580 |
 | `dlp_regs` | 7,243 | 950 um2 | none | 7,189 |
-| Total | 1,299,614 | 364,052 um2 | 546 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 427 `fakeregfile_32x46` (200,954 um2) | 1,145,972 |
+| Total | 1,298,404 | 363,941 um2 | 546 `fakeregfile_128x64`, 66 `fakeregfile_64x64`, 427 `fakeregfile_32x46` (200,954 um2) | 1,145,972 |
 
 ## Constraints
 
