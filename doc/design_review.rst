@@ -95,7 +95,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The budget clock stopped at the record's write response, but the record itself carries the cycles and the overrun flag.
      - moderate
      - The record's cycles are sampled when the AW arbiter grants the record write, one cycle before its AW is valid. A completion that turns out late at the write response is logged as a late completion before the completion index advances.
-     - top-level ``budget_slow_memory``, and ``err_late``, which predicts every late completion from the record's cycles and the latency of its write and compares the code 9 entries
+     - top-level ``budget_slow_memory``, ``err_late``, which steers record responses to either side of the budget and compares the code 9 entries, and ``late_at_budget``, which holds record responses to the cycle in which the clock reads the budget or one more
      - passes
    * - 15
      - A read error during an in-place HARQ decode accumulated invalid data and wrote it over the only copy of the combined buffer.
