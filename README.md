@@ -71,15 +71,15 @@ Each figure was taken by the target of its row. A row without a tree gives the f
 |---|---|---|---|
 | Decode efficiency, BG1 | at most 1.15 cycles per circulant (363 per iteration) | 345 cycles per iteration (1.092 per circulant) at each of the 51 lifting sizes | `make efficiency` at tree 5addd6a |
 | Decode efficiency, BG2 | at most 1.15 cycles per circulant (226 per iteration) | 213 cycles per iteration (1.081 per circulant) at each of the 51 lifting sizes | `make efficiency` at tree 5addd6a |
-| High-ring start, last LLR into bank H to first check-node update | one layer plus 40 cycles (59) | 15 cycles at worst over the preemption runs | `make test TEST=unit-dlp_sched` |
-| High-ring start under a saturated normal ring | 59 cycles | never exceeded, `a_high_ring_start` held throughout the run at seed 1 | `make test TEST=example_hi_loaded` at tree 5addd6a |
-| Example job under a saturated normal ring (BG1, Z = 384, 20 iterations, memory latency up to 200 cycles) | 3,200-cycle budget | 2,436 cycles from doorbell to completion at seed 1 | `make test TEST=example_hi_loaded` at tree 5addd6a |
-| Packed decode, BG2, Z = 48 (A = 360, QPSK, E = 1,200, HARQ combining, 8 iterations, memory answering in 192 cycles with `MEM_LATENCY` = 200) | at least 6 times the code blocks per cycle of `PACK_CTRL` = 0 | 8.00 times (0.004651 against 0.000581 code blocks per cycle), mean pack size 8.00, core busy 99.9 % of the cycles | `make pack-rate` at tree 5addd6a |
-| Packed decode, BG1, Z = 96 (A = 2,048, QPSK, E = 3,000, HARQ combining, 8 iterations, memory answering in 192 cycles with `MEM_LATENCY` = 200) | at least 3.5 times the code blocks per cycle of `PACK_CTRL` = 0 | 4.00 times (0.001441 against 0.000360 code blocks per cycle), mean pack size 4.00, core busy 100.0 % of the cycles | `make pack-rate` at tree 5addd6a |
-| Example job beside a normal-ring stream of BG2, Z = 48 jobs with HARQ and packing on (memory latency 192 cycles) | 3,200-cycle budget | 2,427 cycles at worst over six doorbells at seed 1, each preempting a pack of eight | `make test TEST=example_hi_small_z` at tree 5addd6a |
+| High-ring start, last LLR into bank H to first check-node update | one layer plus 40 cycles (59) | 15 cycles at worst over the preemption runs | `make test TEST=unit-dlp_sched` at tree d41d184 |
+| High-ring start under a saturated normal ring | 59 cycles | never exceeded, `a_high_ring_start` held throughout the run at seed 1 | `make test TEST=example_hi_loaded` at tree 9b5eacf |
+| Example job under a saturated normal ring (BG1, Z = 384, 20 iterations, memory latency up to 200 cycles) | 3,200-cycle budget | 2,438 cycles from doorbell to completion at seed 1, with the budget clock at 2,436 at the record's B | `make test TEST=example_hi_loaded` at tree 9b5eacf |
+| Packed decode, BG2, Z = 48 (A = 360, QPSK, E = 1,200, HARQ combining, 8 iterations, memory answering in 192 cycles with `MEM_LATENCY` = 200) | at least 6 times the code blocks per cycle of `PACK_CTRL` = 0 | 8.00 times (0.004651 against 0.000581 code blocks per cycle), mean pack size 8.00, core busy 99.9 % of the cycles | `make pack-rate` at tree d41d184 |
+| Packed decode, BG1, Z = 96 (A = 2,048, QPSK, E = 3,000, HARQ combining, 8 iterations, memory answering in 192 cycles with `MEM_LATENCY` = 200) | at least 3.5 times the code blocks per cycle of `PACK_CTRL` = 0 | 4.00 times (0.001441 against 0.000360 code blocks per cycle), mean pack size 4.00, core busy 100.0 % of the cycles | `make pack-rate` at tree d41d184 |
+| Example job beside a normal-ring stream of BG2, Z = 48 jobs with HARQ and packing on (memory latency 192 cycles) | 3,200-cycle budget | 2,461 cycles at worst over six doorbells at seed 1, with the budget clock at 2,459 at the record's B, each preempting a pack of eight | `make test TEST=example_hi_small_z` at tree 9b5eacf |
 | Jobs past their budget in the random regressions | none | none in `random_jobs` and `random_memory` at seeds 1 to 8 | `make test TEST=random_jobs SEED=<n>` |
-| Rate recovery with 200-cycle memory, over the read phase of a code block that has a free bank, HARQ base beats included | 64 LLRs per cycle. A code block with HARQ combining takes its HARQ base beats and its LLR beats at one beat per cycle in all while the memory returns the bursts of the phase in their AR order. LLR bursts returned ahead of the last HARQ base bursts wait for them in read slots, so the rate is then lower | 63.8 (BG1 Z = 384 Qm 8, normal ring) and 63.8 (BG2 Z = 384 Qm 2, high ring), both without HARQ combining | `make test TEST=unit-dlp_rrec` |
-| Decode front end beside a normal-ring encode, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.2 beside the encoder (0.894 beats per cycle, 1,598 beats in 1,788 cycles at seed 1), which misses the 64 of the target and is listed under Known issues. The same scenario without the encoder gave 64.0 when last recorded, on a tree that was not recorded | `make test TEST=enc_fe_rate` at tree 5addd6a |
+| Rate recovery with 200-cycle memory, over the read phase of a code block that has a free bank, HARQ base beats included | 64 LLRs per cycle. A code block with HARQ combining takes its HARQ base beats and its LLR beats at one beat per cycle in all while the memory returns the bursts of the phase in their AR order. LLR bursts returned ahead of the last HARQ base bursts wait for them in read slots, so the rate is then lower | 63.8 (BG1 Z = 384 Qm 8, normal ring) and 63.8 (BG2 Z = 384 Qm 2, high ring), both without HARQ combining | `make test TEST=unit-dlp_rrec` at tree d41d184 |
+| Decode front end beside a normal-ring encode, 192-cycle memory | 64 LLRs per cycle without the encoder | 57.2 beside the encoder (0.894 beats per cycle, 1,598 beats in 1,788 cycles at seed 1), which misses the 64 of the target and is listed under Known issues. The same scenario without the encoder gave 64.0 when last recorded, on a tree that was not recorded | `make test TEST=enc_fe_rate` at tree d41d184 |
 | Encode of the example job per code block (BG1, Z = 384, C = 3, rv 0, Qm = 8, E = 12,288, normal ring), 200-cycle memory | intake 264, parity 380, copy 66, output 208 cycles | intake 123 to 129, parity 315 to 321, copy 72, output 201 (61.1 bits per cycle), and 1,777 cycles from job to done | `make test TEST=unit-dlp_enc` |
 | Encode per code block at small Z (BG2, Z = 16, K' = 120, Qm = 2, E = 1,200) | intake 6, parity 261, copy 50, output 23 cycles | intake 1, parity 215, copy 54, output 22 with 20 span reads | `make test TEST=unit-dlp_enc` |
 | Line and branch coverage, all benches and top-level tests at seed 1 | 90 % each | 99.2 % of lines (4,049 of 4,081), 98.4 % of branches (1,683 of 1,711), 307 of 307 cover points | `make coverage` |
@@ -171,7 +171,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | Most units are not laid out whole | Only `dlp_regs`, `dlp_cnu_lane`, `dlp_harq`, the 1-bit `dlp_shift`, nine parts of larger units and `dlp_cnu` at 32 lanes meet every check (Place and route), besides the parts of the units changed by packed decode listed below. Each unit that fits one run but is not laid out needs the shared machine alone for about three hours with 15 to 18 GB. |
 | Not every unit that packed decode changed is laid out again | After packed decode `dlp_regs`, `dlp_llrmem_pack`, the load port, the segment state of `dlp_sched`, the field check, the normal-ring dispatcher, the normal ring without its dispatcher, abort search and field check, and the logic without rings and log of `dlp_jobq`, and `dlp_term` at 192 lanes meet every check (Place and route). `dlp_term` at 384 lanes did not finish in two layouts, the second still in detailed routing at 14 GB. The normal-ring abort search misses setup by 242.9 ps on its own, on port-to-port paths from `head_i` that start at a register in the unit and have at least +947 ps in its unit run. The queues of `dlp_out` meet every check on a 20 % core after a first run stopped in global routing with congestion at 40 %, and the placement with its shifter (`dlp_out_place`) was killed in detailed routing at 9.0 GiB when the machine ran out of memory. The APP banks (42,257 cells) and `dlp_axi` (54,566) are above the split limit with no parts to split along, and the logic of `dlp_sched` and `dlp_out` themselves has no run (`syn/README.md`, Parts not laid out). The logic of `dlp_jobq` without its rings, log and feedthroughs meets every check on a 15 % core, after a first run with the feedthroughs kept stopped in the hold repair at CTS. The normal ring without the sub-modules laid out on their own meets every check on a 25 % core, with +10.8 ps of setup at WC on a port-to-port path and +1.5 ps of hold at BC. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget uses only that sum. |
-| The decode front end slows beside an encode of its ring | It takes 57.2 instead of 64 LLRs per cycle, because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it, which covers down to 0.8 beats per cycle. The rate fell slightly with the normal-ring reads ahead, from 0.896 beats per cycle to the 0.894 that `enc_fe_rate` measures at seed 1 on tree 5addd6a (1,598 beats in 1,788 cycles). It is taken over the read phases of the decodes, and the reads ahead add up to 127 beats of the next code block to each phase. With the encoder's beats on the channel, only the first 24 bursts of a phase return back to back. Later ones come at the pace at which the read port frees their slots, eight beats in nine cycles, because the port hands over one beat per cycle to all its clients. The phases of a three-block decode then hold 50, 34 and 18 bursts instead of 34 each, and 64 encoder beats fall inside them instead of 40. A copy of this tree that issues normal-ring reads only for the code block in the soft buffer measures 0.929, and the decodes of both complete in the same cycles. |
+| The decode front end slows beside an encode of its ring | It takes 57.2 instead of 64 LLRs per cycle, because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it, which covers down to 0.8 beats per cycle. The rate fell slightly with the normal-ring reads ahead, from 0.896 beats per cycle to the 0.894 that `enc_fe_rate` measures at seed 1 on tree d41d184 (1,598 beats in 1,788 cycles). It is taken over the read phases of the decodes, and the reads ahead add up to 127 beats of the next code block to each phase. With the encoder's beats on the channel, only the first 24 bursts of a phase return back to back. Later ones come at the pace at which the read port frees their slots, eight beats in nine cycles, because the port hands over one beat per cycle to all its clients. The phases of a three-block decode then hold 50, 34 and 18 bursts instead of 34 each, and 64 encoder beats fall inside them instead of 40. A copy of this tree that issues normal-ring reads only for the code block in the soft buffer measures 0.929, and the decodes of both complete in the same cycles. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check, and `enc_z_sweep` runs it as a rejected descriptor. |
 | Coverage holes | Verilator 5.052 never counts a branch arm that leaves its function by `return`, so 28 such arms count as missed although they run. Arms that the proofs `enc_offer` and `enc_parity` show unreachable are excluded in `dv/coverage/exclusions.txt`. |
 | Mutant row m141 survives | Its fault in the staging buffer of the reads ahead changes nothing at the ports of the instance by argument, but `formal/mutant_equiv.py` in `dlp_front` under the read port's burst contract did not close its induction, also with an assumption on the task fields that the descriptor check and the job setup guarantee. No test kills it, and it is listed in `dv/known_failing.txt`. |
