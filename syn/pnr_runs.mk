@@ -92,7 +92,7 @@ dlp_llrmem_load_SETTINGS := CORE_UTILIZATION=20
 dlp_llrmem_fwd_SETTINGS := CORE_UTILIZATION=4
 dlp_llrmem_rec_LANES96_SETTINGS := CORE_UTILIZATION=25
 dlp_cnu_LANES32_SETTINGS := CORE_UTILIZATION=20
-dlp_jobq_ring_SETTINGS += CORE_UTILIZATION=20
+dlp_jobq_ring_SETTINGS += CORE_UTILIZATION=25 FASTROUTE_TCL=$(abspath syn/pnr_fastroute_ring.tcl)
 # the 2,007 ports of dlp_jobq without its rings, log and feedthroughs face 789 um2 of cells
 dlp_jobq_logic_SETTINGS += CORE_UTILIZATION=15
 
