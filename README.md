@@ -179,6 +179,8 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | The netlist checks run at 24 lanes | The 384-lane netlist (1,143,744 cells) did not compile in Icarus within 11 GiB and does not fit one Verilator run in 8 GiB. At 24 lanes the encoder, front end, job and bus units are those of the 384-lane instance, and `make netlist-reset NETLIST_LANES=384` runs the full netlist where memory allows. |
 | The netlist tests use cell models of their own | Verilator 5.052 does not simulate the UDP tables of the platform's sequential cells as written, so `make netlist-test` uses `syn/sim/asap7_seq.v`, which `make netlist-cells` compares with the tables. `syn/README.md` gives the failure and the one race left out of the comparison. |
 | The scoreboard's check of a record's `cycles` is looser than the rule | The check counts the clock at the record's AW from the start event itself rather than from the cycle in which the clock reads zero, and gives one cycle of slack on each side. Against the rule (the clock at the grant, zero to four cycles before the AW) it accepts values up to three above the clock at the AW and would reject a grant four cycles before the AW. The late-completion checks of the scoreboard and the port replay compute the clock at the B handshake exactly. |
+| Three slips of the staging-buffer grant registers are seen by assertions only, or not at all | Planted one at a time in copies of `dlp_front_stage`, a record room that leaves out the burst granted in the previous cycle and a command shadow that shifts one cycle late are caught in the unit bench of `dlp_rrec` by `a_record_budget`, but pass every top-level test at the ports, the first because the 28 normal-ring read slots never fill the 32 burst records. A staged count that takes the code-block id of the count cycle instead of the grant cycle passes every test, because no run granted a staged burst in the cycle in which the ring accepted a new code block. Whether the command order rules that cycle out was not analysed. |
+| The unit bench of `dlp_rrec` exits with status 0 on its watchdog | It prints a FAIL line and calls `$finish`, so only the log scan of `make test` counts the failure. |
 | Code 7 entries can be lost | A ring drops at most one abort per cycle, so when both rings drop aborts in consecutive cycles the log loses code 7 events as for any source that raises events faster than the log takes them. Software then sees fewer drop entries than dropped aborts. |
 | `abort_past_p` was not shown to reach the window of the old held-abort rule | On the design before the fetch ahead, no sequence found at the ports made the old rule claim a job past P, because a ring then fetched one descriptor at a time, and the old rule was not tried against the fetch ahead. The rule is proved by `jobq_abort_window` and checked by its twin in every simulation. |
 | Bounded parts of the proofs | `sched_start` is unbounded only with two layer slots, eight V2C entries and a fetch depth of four, and is the bounded check `sched_start_product` of depth 60 at the product sizes. `jobq_progress` has no simulation twin, because its bound assumes memory responses within a bound that a simulation does not keep. The job-queue proofs run at a table of four entries, and `jobq_order`, `jobq_once` and `jobq_dispatch` also at eight. No proof runs at the normal ring's 32 entries, and `jobq_abort` and `jobq_progress` did not finish at eight within four and six minutes. |
