@@ -2611,6 +2611,12 @@ These runs of ``bash .ci/run`` were taken on clean clones. The machine has eight
      - not finished when recorded
      - formal 12.8, then lint 5.1, elab 34.6 for both builds and coverage 62.5, then mutants
      - every check passed up to the mutant stage
+   * - 2
+     - ``09ef49e``
+     - a layout run on four other cores throughout, and simulations on two others for the first 20 min
+     - 63.5 min
+     - formal 5.8, then lint 2.7, elab 16.1 for both builds and coverage 31.0 (lines 99.3 %, branches 98.4 %, 331 of 331 cover points), then mutants 26.6
+     - 831 passed, 0 failed, 1 known failure (m141) and the waived row m179 skipped, with an 11.0 GB peak. The mutant stage closed with ``mutant table: 161 rows, 144 killed, 15 proved equivalent, 1 waived, 1 known failures, 0 failed``
 
 The failure on tree ``edc428c`` is m54, whose line in ``dlp_jobq_abort.sv`` the held-abort fix had rewritten in that tree, so the runner no longer found its text. In that run rows m47 and m67 ran the product ``dlp_sched`` bench to its cycle watchdog in 9.6 min each. The reduced bench runs first from ``fc38594`` on and stops both in 12 s. In the six-core run on tree ``091a891`` the proofs of the six equivalent mutant rows took 16 CPU-minutes of the mutant stage.
 

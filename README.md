@@ -39,7 +39,7 @@ The test command of CI is `bash .ci/run`. It installs NumPy, py3gpp 0.6.0 and py
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with the Yices and Bitwuzla solvers, and Python 3.11. `make synth` and `make pnr` need the OpenROAD flow scripts (`FLOW_HOME`) and are not part of CI.
 
-On all eight cores a clean clone's run on tree b4de5c7 took 26.3 min with a 4.8 GiB peak and ended with 728 passed, 0 failed and one known failure (mutant row m141). On two cores (`taskset -c 0,1`) the run on tree 8bb90d4 took 54.8 min and ended with 715 passed and 1 failed, the proof of m103, whose harness b4de5c7 rebuilt for the reads ahead. Both shared the machine with other work. On two cores the run on tree 5addd6a, with packed decode, took 104.3 min at a load average near 10 and ended with 782 passed and 9 failed. The run on tree d439f73 took 70.6 min (proofs 10.1 min, then coverage and the tests 27.5 min, then the mutant stage 32.9 min) with an 11.0 GiB peak, and ended with 786 passed, 0 failed and 9 known failures. Three layouts and five other builds worked on the other six cores at a load average of 10 to 22, so neither gives the time on an idle machine. On eight cores the run on tree 3f56e5b took 39.2 min and ended with 809 passed, 0 failed and one known failure (m141). Its mutant stage was the last to end, because the row m126 ran 23.5 min against `err_desc`, against 12.4 min in the two-core run on tree d439f73. The test plan lists every run with its stage times under CI runs.
+On all eight cores a clean clone's run on tree b4de5c7 took 26.3 min with a 4.8 GiB peak and ended with 728 passed, 0 failed and one known failure (mutant row m141). On two cores (`taskset -c 0,1`) the run on tree 8bb90d4 took 54.8 min and ended with 715 passed and 1 failed, the proof of m103, whose harness b4de5c7 rebuilt for the reads ahead. Both shared the machine with other work. On two cores the run on tree 5addd6a, with packed decode, took 104.3 min at a load average near 10 and ended with 782 passed and 9 failed. The run on tree d439f73 took 70.6 min (proofs 10.1 min, then coverage and the tests 27.5 min, then the mutant stage 32.9 min) with an 11.0 GiB peak, and ended with 786 passed, 0 failed and 9 known failures. Three layouts and five other builds worked on the other six cores at a load average of 10 to 22, so neither gives the time on an idle machine. On eight cores the run on tree 3f56e5b took 39.2 min and ended with 809 passed, 0 failed and one known failure (m141). Its mutant stage was the last to end, because the row m126 ran 23.5 min against `err_desc`, against 12.4 min in the two-core run on tree d439f73. On two cores the run on tree 09ef49e took 63.5 min (proofs 5.8 min, then coverage and the tests 31.0 min beside lint and elab, then the mutant stage 26.6 min) with an 11.0 GB peak, and ended with 831 passed, 0 failed and one known failure (m141), while a layout run worked on four other cores. The test plan lists every run with its stage times under CI runs.
 
 | Target | Function |
 |---|---|
@@ -166,7 +166,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 
 | Issue | Reason |
 |---|---|
-| The test command is not shown to finish well inside two hours on two cores | `bash .ci/run` on two cores (`taskset -c 0,1`, empty `HOME`, clean clone of tree 61f4fc2) passed every check, 823 in all with one known failure and one waived row, in 148.6 minutes: formal 27.2, then lint 7.4, elab 45.1 for both builds and coverage with the tests 74.5 side by side, then mutants 46.8. For its first 45 minutes the mutant stage of a stopped run shared the same two cores, and a second two-core run on tree 0792b5a ran on two other cores from its 71st minute, so these times are high. That second run took 12.8 minutes for formal, 5.1 for lint, 34.6 for elab and 62.5 for coverage, and its mutant stage had not ended when this was written. Run one at a time on trees a86baa7 and b8cb8fa, formal took 11.0 minutes, lint with coverage 49.3 and the mutant stage 53.5, before seven slow rows were given faster tests and hanging rows were cut at twice their test's cycles. So the total on two cores lies near the 120-minute limit of a run and far over the half hour of the requirements. Most of it is the 384-lane builds, the tests under coverage, the runs of the named tests with no row selected in the mutant stage and the Yosys check of elab, which takes 7 of its 10 minutes and 10.6 GB for each build. The test plan lists every run under CI runs. |
+| The test command takes an hour on two cores | `bash .ci/run` on two cores (`taskset -c 0,1`, empty `HOME`, clean clone of tree 09ef49e) passed every check, 831 in all with one known failure and one waived row, in 63.5 minutes, against the half hour aimed at in the requirements. The proofs took 5.8 minutes, then lint 2.7, elab 16.1 for both builds and coverage with the tests 31.0 side by side, then the mutants 26.6. A layout run worked on four other cores throughout. Most of the time goes to the 384-lane builds, the tests under coverage and the mutant rows. The test plan lists every run under CI runs. |
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw, the selector copy, the runs and the report, against 183 to 344 lines for each of the other check scripts. |
 | Most units are not laid out whole | Only `dlp_regs`, `dlp_cnu_lane`, `dlp_harq`, the 1-bit `dlp_shift`, nine parts of larger units and `dlp_cnu` at 32 lanes meet every check (Place and route), besides the parts of the units changed by packed decode listed below. Each unit that fits one run but is not laid out needs the shared machine alone for about three hours with 15 to 18 GB. |
 | Not every unit that packed decode changed is laid out again | After packed decode `dlp_regs`, `dlp_llrmem_pack`, the load port, the segment state of `dlp_sched`, the field check, the normal-ring dispatcher, the normal ring without its dispatcher, abort search and field check, and the logic without rings and log of `dlp_jobq`, and `dlp_term` at 192 lanes meet every check (Place and route). `dlp_term` at 384 lanes did not finish in two layouts, the second still in detailed routing at 14 GB. The normal-ring abort search misses setup by 242.9 ps on its own, on port-to-port paths from `head_i` that start at a register in the unit and have at least +947 ps in its unit run. The queues of `dlp_out` meet every check on a 20 % core after a first run stopped in global routing with congestion at 40 %, and the placement with its shifter (`dlp_out_place`) was killed in detailed routing at 9.0 GiB when the machine ran out of memory. The APP banks (42,257 cells) and `dlp_axi` (54,566) are above the split limit with no parts to split along, and the logic of `dlp_sched` and `dlp_out` themselves has no run (`syn/README.md`, Parts not laid out). The logic of `dlp_jobq` without its rings, log and feedthroughs meets every check on a 15 % core, after a first run with the feedthroughs kept stopped in the hold repair at CTS. The normal ring without the sub-modules laid out on their own meets every check on a 25 % core, with +10.8 ps of setup at WC on a port-to-port path and +1.5 ps of hold at BC. |
