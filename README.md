@@ -153,6 +153,10 @@ A layout meets the target when every net is routed and it has no DRC or antenna 
 | `dlp_jobq_logic`, default parameters, DLP_CUT_UNITS=dlp_jobq_ring dlp_jobq_log DLP_DROP_FEEDTHROUGHS=1 CORE_UTILIZATION=15 | 40e8b28 | `make pnr UNIT=dlp_jobq_logic PNR_CORES=2 PNR_TIMEOUT=3h` | +879.6 ps | +15.6 ps | 0 and 0 of 1,893 | 0 | 0 | 7,509 | 5,244 um2, 19.0 % | 32 min | 4.4 GiB | met |
 | `dlp_jobq_ring`, RING_HI=0 JOBS=32 FETCH_BURSTS=2, DLP_CUT_UNITS=dlp_jobq_check dlp_jobq_disp dlp_jobq_abort CORE_UTILIZATION=25 | 3b5d3d2 | `make pnr UNIT=dlp_jobq_ring PNR_CORES=4 PNR_TIMEOUT=3h` | not reached | not reached | - | - | - | - | - | about 2 h 30 min, stopped | 14.9 GiB in the router | not finished, stopped in detailed routing (5_2_route) with 1,060 violations after its third pass |
 | `dlp_jobq_ring`, RING_HI=0 JOBS=32 FETCH_BURSTS=2, DLP_CUT_UNITS=dlp_jobq_check dlp_jobq_disp dlp_jobq_abort CORE_UTILIZATION=25 | 3b5d3d2 to global routing, 1d1877b after | `make pnr UNIT=dlp_jobq_ring PNR_CORES=4 PNR_TIMEOUT=5h`, resumed from the global route of the run above | +10.8 ps | +1.5 ps | 0 and 0 of 10,556 | 0 | 0 | 35,150 | 20,277 um2, 26.7 % | 2 h 37 min of flow steps | 14.7 GiB | met |
+| `dlp_jobq_ring`, RING_HI=0 JOBS=32 FETCH_BURSTS=2, DLP_CUT_UNITS=dlp_jobq_check dlp_jobq_disp dlp_jobq_abort CORE_UTILIZATION=25 | b9d7815 | `make pnr UNIT=dlp_jobq_ring PNR_CORES=4 PNR_TIMEOUT=5h` | not reached | not reached | - | - | - | - | - | 17 min | 1.1 GiB | not finished, status 2, [ERROR GRT-0116] Global routing finished with congestion. Check the congestion regions in the DRC Viewer, in 5_1_grt (global routing) |
+| `dlp_jobq_ring`, RING_HI=0 JOBS=32 FETCH_BURSTS=2, DLP_CUT_UNITS=dlp_jobq_check dlp_jobq_disp dlp_jobq_abort CORE_UTILIZATION=25 PLACE_DENSITY=0.45 | 962929d | `make pnr UNIT=dlp_jobq_ring PNR_CORES=4 PNR_TIMEOUT=5h` | not reached | not reached | - | - | - | - | - | 24 min | 1.1 GiB | not finished, status 2, [ERROR GRT-0116] Global routing finished with congestion. Check the congestion regions in the DRC Viewer, in 5_1_grt (global routing) |
+| `dlp_jobq_ring`, RING_HI=0 JOBS=32 FETCH_BURSTS=2, DLP_CUT_UNITS=dlp_jobq_check dlp_jobq_disp dlp_jobq_abort CORE_UTILIZATION=20 | 3892ca0 | `make pnr UNIT=dlp_jobq_ring PNR_CORES=4 PNR_TIMEOUT=5h` | not reached | not reached | - | - | - | - | - | 22 min | 1.2 GiB | not finished, status 2, [ERROR GRT-0116] Global routing finished with congestion. Check the congestion regions in the DRC Viewer, in 5_1_grt (global routing) |
+| `dlp_jobq_ring`, RING_HI=0 JOBS=32 FETCH_BURSTS=2, DLP_CUT_UNITS=dlp_jobq_check dlp_jobq_disp dlp_jobq_abort CORE_UTILIZATION=25 FASTROUTE_TCL=syn/pnr_fastroute_ring.tcl | 09ef49e | `make pnr UNIT=dlp_jobq_ring PNR_CORES=4 PNR_TIMEOUT=5h` | +29.0 ps | +8.7 ps | 0 and 0 of 10,558 | 0 | 0 | 36,424 | 20,285 um2, 27.1 % | 59 min | 14.5 GiB | met |
 
 The area of every unit in `make synth` is given in `syn/README.md` under Area by unit.
 
@@ -169,7 +173,7 @@ Checks listed in `dv/known_failing.txt` are run and reported as known failures w
 | The test command takes an hour on two cores | `bash .ci/run` on two cores (`taskset -c 0,1`, empty `HOME`, clean clone of tree 09ef49e) passed every check, 831 in all with one known failure and one waived row, in 63.5 minutes, against the half hour aimed at in the requirements. The proofs took 5.8 minutes, then lint 2.7, elab 16.1 for both builds and coverage with the tests 31.0 side by side, then the mutants 26.6. A layout run worked on four other cores throughout. Most of the time goes to the 384-lane builds, the tests under coverage and the mutant rows. The test plan lists every run under CI runs. |
 | The mutant runner is not a short script | `scripts/mutants.py` has 880 lines for the draw, the selector copy, the runs and the report, against 183 to 344 lines for each of the other check scripts. |
 | Most units are not laid out whole | Only `dlp_regs`, `dlp_cnu_lane`, `dlp_harq`, the 1-bit `dlp_shift`, nine parts of larger units and `dlp_cnu` at 32 lanes meet every check (Place and route), besides the parts of the units changed by packed decode listed below. Each unit that fits one run but is not laid out needs the shared machine alone for about three hours with 15 to 18 GB. |
-| Not every unit that packed decode changed is laid out again | After packed decode `dlp_regs`, `dlp_llrmem_pack`, the load port, the segment state of `dlp_sched`, the field check, the normal-ring dispatcher, the normal ring without its dispatcher, abort search and field check, and the logic without rings and log of `dlp_jobq`, and `dlp_term` at 192 lanes meet every check (Place and route). `dlp_term` at 384 lanes did not finish in two layouts, the second still in detailed routing at 14 GB. The normal-ring abort search misses setup by 242.9 ps on its own, on port-to-port paths from `head_i` that start at a register in the unit and have at least +947 ps in its unit run. The queues of `dlp_out` meet every check on a 20 % core after a first run stopped in global routing with congestion at 40 %, and the placement with its shifter (`dlp_out_place`) was killed in detailed routing at 9.0 GiB when the machine ran out of memory. The APP banks (42,257 cells) and `dlp_axi` (54,566) are above the split limit with no parts to split along, and the logic of `dlp_sched` and `dlp_out` themselves has no run (`syn/README.md`, Parts not laid out). The logic of `dlp_jobq` without its rings, log and feedthroughs meets every check on a 15 % core, after a first run with the feedthroughs kept stopped in the hold repair at CTS. The normal ring without the sub-modules laid out on their own meets every check on a 25 % core, with +10.8 ps of setup at WC on a port-to-port path and +1.5 ps of hold at BC. |
+| Not every unit that packed decode changed is laid out again | After packed decode `dlp_regs`, `dlp_llrmem_pack`, the load port, the segment state of `dlp_sched`, the field check, the normal-ring dispatcher, the normal ring without its dispatcher, abort search and field check, and the logic without rings and log of `dlp_jobq`, and `dlp_term` at 192 lanes meet every check (Place and route). `dlp_term` at 384 lanes did not finish in two layouts, the second still in detailed routing at 14 GB. The normal-ring abort search misses setup by 242.9 ps on its own, on port-to-port paths from `head_i` that start at a register in the unit and have at least +947 ps in its unit run. The queues of `dlp_out` meet every check on a 20 % core after a first run stopped in global routing with congestion at 40 %, and the placement with its shifter (`dlp_out_place`) was killed in detailed routing at 9.0 GiB when the machine ran out of memory. The APP banks (42,257 cells) and `dlp_axi` (54,566) are above the split limit with no parts to split along, and the logic of `dlp_sched` and `dlp_out` themselves has no run (`syn/README.md`, Parts not laid out). The logic of `dlp_jobq` without its rings, log and feedthroughs meets every check on a 15 % core, after a first run with the feedthroughs kept stopped in the hold repair at CTS. The normal ring without the sub-modules laid out on their own meets every check on a 25 % core with a global-routing layer adjustment of 0.20, with +29.0 ps of setup at WC on a port-to-port path and +8.7 ps of hold at BC, after three runs with the platform's adjustment of 0.25 ended global routing with congestion. |
 | The encoder intake exceeds its own stage term at small Z | The intake writes one codeword column per cycle, so at BG1 Z = 16 it takes 25 cycles where I = 2 ceil64(K) gives 12. Intake and parity together stay below I + P at every Z, and the encode budget uses only that sum. |
 | The decode front end slows beside an encode of its ring | It takes 57.2 instead of 64 LLRs per cycle, because the encoder keeps four read bursts and takes beats on the R channel. The static cap charges floor(R / 4) for it, which covers down to 0.8 beats per cycle. The rate fell slightly with the normal-ring reads ahead, from 0.896 beats per cycle to the 0.894 that `enc_fe_rate` measures at seed 1 on tree d41d184 (1,598 beats in 1,788 cycles). It is taken over the read phases of the decodes, and the reads ahead add up to 127 beats of the next code block to each phase. With the encoder's beats on the channel, only the first 24 bursts of a phase return back to back. Later ones come at the pace at which the read port frees their slots, eight beats in nine cycles, because the port hands over one beat per cycle to all its clients. The phases of a three-block decode then hold 50, 34 and 18 bursts instead of 34 each, and 64 encoder beats fall inside them instead of 40. A copy of this tree that issues normal-ring reads only for the code block in the soft buffer measures 0.929, and the decodes of both complete in the same cycles. |
 | Base graph 2 at Z = 2 has no encode | K = 20 is smaller than the 24 bits of the smallest transport block with its CRC16, so no descriptor passes the check, and `enc_z_sweep` runs it as a rejected descriptor. |

@@ -523,6 +523,14 @@ Its clock tree reached the 1,240 sinks with an average sink wire of 113 um. The 
 
 At the other corners the ring had +615.0 ps for setup at BC and +24.6 ps for hold at WC. The worst setup endpoint at WC is `log_desc_o[12]`, on the port-to-port path from `u_check_verdict_job_o[1]` that the two port budgets leave 1,250 ps, and the worst hold endpoint at BC is the write data of a descriptor register file (`wdata_in[37]`).
 
+The ring RTL that compares the budget clock of the B handshake has one register more, and it synthesizes to 31,645 cells against 31,608 for tree 1d1877b. On the same flow it ended global routing with congestion in three runs: on the 25 % core at the default placement density of 0.6 (3,331 overflowing gcells, 3,136 of them horizontal on M6) and at 0.45 (3,527), and on a 20 % core (1,329). The overflow lay within 10 um of the left edge of the core, among the nets of the ring's ports. The RTL of tree 1d1877b, taken to global routing on the same flow and core (`PNR_STOP=grt`), routed without overflow. The ring therefore runs with `syn/pnr_fastroute_ring.tcl`, which holds back 0.20 of each routing layer for detailed routing instead of the platform's 0.25, after the global router had suggested 0.22 (GRT-0704). On tree 09ef49e its global route had no overflow, and the layout met every check.
+
+| Run | Tree | Cells | Setup at WC, WNS and TNS | Hold at BC, WNS and TNS | Failing endpoints | DRC and antenna violations | Die and core | Utilization | Macros | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `dlp_jobq_ring`, normal ring, 25 % core, layer adjustment 0.20 | 09ef49e | 36,424 | +29.0 ps, 0 | +8.7 ps, 0 | none of 10,558 | 0 and 0 | 21,505 um2 and 20,285 um2 | 27.1 % | 12 `fakeregfile_32x46` | 59 min | 14.5 GiB |
+
+At the other corners the ring had +605.8 ps for setup at BC and +32.0 ps for hold at WC. The worst setup endpoint at WC is `rd_err_tag_o[7]`, on the port-to-port path from `rd_err_slot_i[0]` through the search of the job table that the two port budgets leave 1,250 ps, and the worst hold endpoint at BC is the feedthrough from `regs_oms_offset_i[2]` to the cut dispatcher's `u_disp_regs_oms_offset_i[2]`. The repair at CTS inserted 2,574 hold buffers and the repair after global routing 42. The router's passes ended with 10,461, 1,471, 936, 13, 1 and 0 violations at a peak of 14.5 GiB, in 38 min.
+
 ### Results
 
 | Run | Tree | Cells | Setup at WC, WNS and TNS | Hold at BC, WNS and TNS | Failing endpoints | DRC and antenna violations | Die and core | Utilization | Macros | Run time | Peak memory |
